@@ -1,0 +1,91 @@
+Internal interfaces
+===================
+
+Every internal interface is a valid/ready stream of a packed struct from
+``mnc_pkg``, or a fixed-latency port where the decoder's timing must not
+depend on its partner. A transfer happens in a cycle where valid and ready
+are both high. Valid never waits for ready, and a raised valid holds its
+data until the transfer. Wide data (channel columns, hard-decision columns)
+travels on its own port beside the struct, sized by ``Cfg.ZMax``.
+
+All units take ``Cfg`` (``mnc_pkg::mnc_cfg_t``), ``clk_i`` and ``rst_ni``,
+and the register state ``ctrl_i`` (``mnc_ctrl_t``) where they need it.
+Every unit reports counted memory errors on an ``err_o`` port
+(``mnc_err_t``, one event a cycle).
+
+Job control and stages
+----------------------
+
+``mnc_fault`` sends every stage the same block command
+(``mnc_blk_cmd_t``) on its own stream and receives a done record per
+command. It owns the two channel-buffer slots and the two hard-decision
+buffers and names them in each command.
+
+================= ============== ======================== =====================================
+stream            from → to      struct                   meaning
+================= ============== ======================== =====================================
+desc              regs → fault   ``mnc_desc_entry_t``     next descriptor by queue priority
+record            fault → regs   ``mnc_record_t``         completion record, ready low on a full ring
+log               fault → regs   ``mnc_log_entry_t``      fault log entry (valid only, never dropped)
+load_cmd          fault → ratrec ``mnc_blk_cmd_t``        load block ``cb`` into ``slot``/``half``
+load_done         ratrec → fault ``mnc_load_done_t``      slot filled, column activity valid
+dec_cmd           fault → dec    ``mnc_blk_cmd_t``        decode ``slot``, read out into ``hd_buf``
+dec_done          dec → fault    ``mnc_dec_done_t``       iterations, converged, after read-out
+unload_cmd        fault → crc    ``mnc_blk_cmd_t``        check block ``cb`` in ``hd_buf``/``half``
+verdict           crc → fault    ``mnc_verdict_t``        CB check result (TB check for C = 1)
+commit            fault → crc    ``mnc_commit_t``         emit the block, or discard it for a retry
+unload_done       crc → fault    ``mnc_unload_done_t``    block left its buffer; on the last block
+                                                          of a job, every output write has its
+                                                          BRESP and ``tb_crc_ok`` is final
+================= ============== ======================== =====================================
+
+In dual-block mode one decode command (``dual`` set) covers blocks ``cb``
+(lanes below ``ZMax/2``) and ``cb + 1`` (the upper half), both loaded into
+one slot by two load commands with ``half`` 0 and 1. The unload commands
+stay one per block, with ``half`` naming the lanes.
+
+``abort_job_i[j]`` from ``mnc_fault`` makes every unit drop the work of job
+``j``: queued commands are discarded, running stages stop at the next
+safe point, and the unit reports ``idle_job_o[j]`` once it holds no state
+and no outstanding memory access for the job.
+
+DMA client ports
+----------------
+
+Read clients (``RdClientLlr``, ``RdClientHarq``, ``RdClientSched``,
+``RdClientTb``) each have a request stream (``mnc_dma_req_t``: byte
+address, byte length, job) and a data stream (``mnc_dma_rdata_t``). Stream
+byte ``i`` arrives in byte lane ``i mod 16`` of data beat ``i / 16``,
+whatever the start address, and ``last`` marks the final beat. A client
+may queue its next request before the previous stream has finished. The
+streams of one client are delivered in request order. A client must accept
+the data of every stream it requested without waiting for any other DMA
+stream, so every reassembly slot drains. After an unrecoverable error the
+stream ends early with a beat that has ``err`` and ``last`` set.
+
+Write clients (``WrClientTb``, ``WrClientHarq``, ``WrClientEnc``) have a
+request stream (address aligned to 16 bytes, byte length, job), a data
+stream of whole beats (``mnc_dma_wdata_t``, the last beat's unused bytes
+are not written) and a response stream (``mnc_dma_wresp_t``) with one
+response per request, sent after the request's last BRESP.
+
+Decoder ports
+-------------
+
+``mnc_dec_ctl`` sends ``mnc_sched`` one ``mnc_sched_cmd_t`` per decode,
+with the slot's column activity of both halves beside it. ``mnc_sched``
+then streams the edges (``mnc_edge_t``) of every layer active in either
+half, iteration after iteration, until the decoder raises ``sched_stop``.
+The edge's shift is already reduced modulo ``Zc``, and ``half_active``
+tells each half whether the layer is active for it. An edge read with an
+uncorrectable schedule error has ``err`` set.
+
+The channel-buffer read port of ``mnc_ratrec`` has no ready. A request
+(slot, column ``2 <= c < C_bg``) is answered exactly ``ChReadLatency``
+cycles later with all ``ZMax`` lanes (int8 each) and an uncorrectable flag.
+The decoder has absolute priority on this port.
+
+The hard-decision stream (``mnc_hd_ctl_t`` with ``ZMax`` bits beside it)
+carries the information columns of one read-out in column order, lane
+``j`` of column ``c`` being bit ``c * Zc + j`` of the block in the lower
+half, or of the upper block at lane ``ZMax/2 + j`` in dual mode.

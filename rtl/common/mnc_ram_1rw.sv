@@ -1,0 +1,66 @@
+module mnc_ram_1rw #(
+  parameter int unsigned Width = 32,
+  parameter int unsigned Depth = 64,
+  parameter int unsigned MaskWidth = 1,
+  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                 clk_i,
+  input  logic                 en_i,
+  input  logic                 we_i,
+  input  logic [AddrWidth-1:0] addr_i,
+  input  logic [Width-1:0]     wdata_i,
+  input  logic [MaskWidth-1:0] wmask_i,
+  output logic [Width-1:0]     rdata_o
+);
+
+  localparam int unsigned SegWidth = Width / MaskWidth;
+
+`ifdef MNC_SRAM_MACROS
+  mnc_ram_1rw_macro #(
+    .Width    (Width),
+    .Depth    (Depth),
+    .MaskWidth(MaskWidth)
+  ) u_macro (
+    .clk_i  (clk_i),
+    .en_i   (en_i),
+    .we_i   (we_i),
+    .addr_i (addr_i),
+    .wdata_i(wdata_i),
+    .wmask_i(wmask_i),
+    .rdata_o(rdata_o)
+  );
+`else
+  logic [Width-1:0] mem [Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && we_i) begin
+      for (int unsigned s = 0; s < MaskWidth; s++) begin
+        if (wmask_i[s]) begin
+          mem[addr_i][s*SegWidth+:SegWidth] <= wdata_i[s*SegWidth+:SegWidth];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i && !we_i) begin
+      rdata_o <= mem[addr_i];
+    end
+  end
+
+`ifndef SYNTHESIS
+  function automatic void flip_bit(int unsigned addr, int unsigned bit_index);
+    mem[addr][bit_index] = ~mem[addr][bit_index];
+  endfunction
+`endif
+`endif
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Width % MaskWidth == 0)
+    else $fatal(1, "mask must divide width");
+  end
+  a_addr: assert property (@(posedge clk_i) en_i |-> addr_i < AddrWidth'(Depth));
+`endif
+
+endmodule
