@@ -89,3 +89,16 @@ The hard-decision stream (``mnc_hd_ctl_t`` with ``ZMax`` bits beside it)
 carries the information columns of one read-out in column order, lane
 ``j`` of column ``c`` being bit ``c * Zc + j`` of the block in the lower
 half, or of the upper block at lane ``ZMax/2 + j`` in dual mode.
+
+Shifter
+-------
+
+``mnc_shift`` (parameters ``ZMax`` and ``ElemWidth``) rotates a vector of
+``ZMax`` elements with a fixed latency of ``ShiftLatency`` cycles and no
+backpressure. Its ports are ``valid_i``, ``data_i``, ``zc_i``, ``split_i``,
+``shift_i[1:0]``, ``valid_o`` and ``data_o``. In full mode output element
+``j < Zc`` is input element ``(j + shift_i[0]) mod Zc``. In split mode each
+half ``h`` of ``ZMax/2`` elements rotates on its own: output element
+``h ZMax/2 + j`` is input element ``h ZMax/2 + (j + shift_i[h]) mod Zc``
+for ``j < Zc``. Output elements at or above ``Zc`` within their half (or
+within the vector in full mode) are zero. Shifts are below ``Zc``.

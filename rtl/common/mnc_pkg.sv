@@ -90,6 +90,7 @@ package mnc_pkg;
 
   // fixed pipeline contracts
   localparam int unsigned ChReadLatency = 2;
+  localparam int unsigned ShiftLatency  = 2;
 
   // dma clients
   localparam int unsigned NumRdClients  = 4;
