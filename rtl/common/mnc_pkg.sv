@@ -504,19 +504,4 @@ package mnc_pkg;
     return secded_hamming_bits(data_width) + 1;
   endfunction
 
-  // codeword position of data bit index, skipping powers of two
-  function automatic int unsigned secded_position(int unsigned index);
-    int unsigned count;
-    count = 0;
-    for (int unsigned pos = 3; pos < 8192; pos++) begin
-      if ((pos & (pos - 1)) != 0) begin
-        if (count == index) begin
-          return pos;
-        end
-        count++;
-      end
-    end
-    return 0;
-  endfunction
-
 endpackage

@@ -10,7 +10,28 @@ module mnc_secded_dec #(
   output logic                  uncorrectable_o
 );
 
+  typedef logic [DataWidth-1:0][HammingWidth-1:0] position_t;
+
+  function automatic position_t positions();
+    position_t   table_out;
+    int unsigned index;
+    table_out = '0;
+    index = 0;
+    for (int unsigned pos = 3; index < DataWidth; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        table_out[index] = HammingWidth'(pos);
+        index++;
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam position_t Position = positions();
+
+  // the received word's overall parity is checked whole, so the recomputed one goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CheckWidth-1:0]   check_calc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [HammingWidth-1:0] syndrome;
   logic                    parity_error;
 
@@ -26,11 +47,8 @@ module mnc_secded_dec #(
 
   // flip the data bit whose position equals the syndrome
   always_comb begin
-    data_o = data_i;
     for (int unsigned i = 0; i < DataWidth; i++) begin
-      if (parity_error && syndrome == HammingWidth'(mnc_pkg::secded_position(i))) begin
-        data_o[i] = ~data_i[i];
-      end
+      data_o[i] = data_i[i] ^ (parity_error && syndrome == Position[i]);
     end
   end
 
