@@ -1,0 +1,56 @@
+include tools/flow.mk
+
+BUILD      ?= build
+FILELIST   ?= rtl/mnc_decoder.f
+TOP        ?= mnc_top
+TESTS      ?= dv/tests.list
+ONLY       ?=
+JOBS       ?= $(shell nproc)
+PYTHON     ?= python3
+
+export SIM_TEMPLATE SIM_RANDOM
+
+.PHONY: all lint lint-verilator lint-slang elab test vectors mutants ci clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST) --top-module $(TOP)
+
+lint-slang:
+	slang -q -f $(FILELIST) --top $(TOP)
+
+elab:
+	$(ELAB_CMD) -f $(FILELIST)
+
+test:
+	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --workdir $(BUILD)/mutants --jobs $(JOBS)
+
+ci:
+	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
+	for step in lint elab; do \
+	  if $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; then \
+	    passed=$$((passed + 1)); echo "pass $$step"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$step, see $(BUILD)/ci/$$step.log"; tail -n 30 $(BUILD)/ci/$$step.log; \
+	  fi; \
+	done; \
+	for step in test mutants; do \
+	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci/$$step.log; \
+	  tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -n 1); \
+	  if [ -z "$$tally" ]; then \
+	    failed=$$((failed + 1)); echo "FAIL $$step, no tally"; \
+	  else \
+	    passed=$$((passed + $${tally%% passed*})); rest=$${tally#*, }; failed=$$((failed + $${rest%% failed*})); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+clean:
+	rm -rf $(BUILD)
