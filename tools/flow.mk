@@ -2,6 +2,7 @@
 
 SIM_TEMPLATE   ?= poppy sim -f {filelist} --top {top} --seed {seed} {args}
 SIM_RANDOM     ?= --two-state=random:{seed} --two-state-module mnc_top
+SIM_LINT_TEMPLATE ?= poppy sim --lint-only -f {filelist} --top {top}
 ELAB_CMD       ?= gatesyn lint --top mnc_top --rules chip --no-latches
 SYNTH_CMD      ?= gatesyn
 EQUIV_CMD      ?= eqcheck
