@@ -8,7 +8,7 @@ ONLY       ?=
 JOBS       ?= $(shell nproc)
 PYTHON     ?= python3
 
-export SIM_TEMPLATE SIM_RANDOM
+export SIM_TEMPLATE SIM_RANDOM SIM_LINT_TEMPLATE
 
 .PHONY: all lint lint-verilator lint-slang elab test vectors mutants ci clean
 
@@ -29,7 +29,7 @@ test:
 	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --workdir $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS)
 
 ci:
 	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \

@@ -1,0 +1,238 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into a table, and run the table's mutants against their tests.
+
+draw: picks lines with shuf from the units' RTL, half of them control lines,
+and takes each line's fault from a fixed list of operators. Later draws only
+add rows. run: applies each mutant of an active unit to a copy of rtl/ and
+runs the row's test there. A mutant that does not build is reported, never
+counted as killed; a wall-clock time-out is not a kill either.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+
+# operator list, tried in order after a seeded shuffle
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=\s*[^=])", None),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r">=", ">"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\^", "|"),
+    (r"(?<![&|])&(?![&])", "|"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|done|busy|stall|count|ptr|en|enable|last|first)\w*")
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|parameter\b|localparam\b|typedef\b|"
+                  r"logic\b|end\b|begin\b|else\b|endcase|endfunction|function\b|assert|a_\w+:|property|default:)")
+
+
+def candidate_lines(units):
+    lines = []
+    for unit in units:
+        folder = os.path.join("rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".sv"):
+                continue
+            path = os.path.join(folder, name)
+            in_assertions = False
+            with open(path) as handle:
+                for number, text in enumerate(handle, 1):
+                    if "`ifndef SYNTHESIS" in text:
+                        in_assertions = True
+                    if in_assertions:
+                        if "`endif" in text:
+                            in_assertions = False
+                        continue
+                    stripped = text.split("//", 1)[0].rstrip()
+                    if not stripped.strip() or SKIP.match(stripped):
+                        continue
+                    if not any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
+                        continue
+                    kind = "control" if CONTROL_WORDS.search(stripped) else "data"
+                    lines.append(dict(unit=unit, file=path, line=number, kind=kind, text=stripped))
+    return lines
+
+
+def shuffled(items, seed):
+    data = "\n".join(str(index) for index in range(len(items))) + "\n"
+    source = f"<(yes {seed})"
+    result = subprocess.run(["bash", "-c", f"shuf --random-source={source}"], input=data, text=True,
+                            capture_output=True, check=True)
+    return [items[int(word)] for word in result.stdout.split()]
+
+
+def mutate(text, seed_index):
+    order = list(range(len(OPERATORS)))
+    order = order[seed_index % len(order):] + order[:seed_index % len(order)]
+    for index in order:
+        pattern, replacement = OPERATORS[index]
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        if replacement is None:
+            # a nonblocking assignment is no operator, a less-or-equal is
+            if re.match(r"^\s*[\w\[\]\.:+ ]+\s*<=", text) and text.count("<=") == 1:
+                continue
+            replacement = "<"
+        new = text[:match.start()] + replacement + text[match.end():]
+        if new != text:
+            return new
+    return None
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({key: row.get(key, "") for key in FIELDS})
+
+
+def draw(arguments):
+    rows = read_table(arguments.table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    units = arguments.units.split(",")
+    tests = dict(item.split("=", 1) for item in arguments.tests.split(","))
+    pool = [line for line in candidate_lines(units) if (line["file"], str(line["line"])) not in taken]
+    control = shuffled([line for line in pool if line["kind"] == "control"], arguments.seed)
+    data = shuffled([line for line in pool if line["kind"] == "data"], arguments.seed + 1)
+    wanted_control = arguments.count // 2
+    picked = control[:wanted_control] + data[:arguments.count - wanted_control]
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for index, line in enumerate(picked):
+        new = mutate(line["text"], arguments.seed + index)
+        if new is None:
+            continue
+        rows.append(dict(id=next_id, unit=line["unit"], file=line["file"], line=line["line"],
+                         kind=line["kind"], old=line["text"].strip(), new=new.strip(),
+                         test=tests.get(line["unit"], ""), note=""))
+        next_id += 1
+    write_table(arguments.table, rows)
+    print(f"{len(picked)} lines drawn, table has {len(rows)} rows")
+    return 0
+
+
+def run_one(row, arguments, template, lint_template, tests):
+    workdir = os.path.join(arguments.workdir, f"m{int(row['id']):03d}")
+    shutil.rmtree(workdir, ignore_errors=True)
+    os.makedirs(workdir)
+    shutil.copytree("rtl", os.path.join(workdir, "rtl"))
+    for name in ("dv", "scripts", "doc"):
+        os.symlink(os.path.abspath(name), os.path.join(workdir, name))
+    path = os.path.join(workdir, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        return row, "line gone"
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+    test = tests.get(row["test"])
+    if test is None:
+        return row, "no such test"
+    log = os.path.join(workdir, "run.log")
+    lint = lint_template.format(filelist=test["filelist"], top=test["top"])
+    with open(log, "w") as out:
+        built = subprocess.run(shlex.split(lint), cwd=workdir, stdout=out, stderr=subprocess.STDOUT)
+    if built.returncode != 0:
+        return row, "does not build"
+    command = template.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
+                              args=" ".join(shlex.quote(word) for word in test["args"]))
+    try:
+        with open(log, "a") as out:
+            result = subprocess.run(shlex.split(command), cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=arguments.timeout)
+    except subprocess.TimeoutExpired:
+        return row, "survived (wall-clock time-out)"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if result.returncode != 0 or f"PASS {row['test']}" not in text:
+        return row, "killed"
+    return row, "survived"
+
+
+def run(arguments):
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    from run_tests import parse_list
+
+    template = os.environ.get("SIM_TEMPLATE")
+    lint_template = os.environ.get("SIM_LINT_TEMPLATE")
+    if not template or not lint_template:
+        sys.exit("SIM_TEMPLATE and SIM_LINT_TEMPLATE must be set")
+    rows = read_table(arguments.table)
+    with open(arguments.units) as handle:
+        active = {word.strip() for word in handle.read().split() if word.strip()}
+    tests = {test["name"]: test for test in parse_list(arguments.tests)}
+    selected = [row for row in rows if row["unit"] in active]
+    if not selected:
+        sys.exit("no mutant of an active unit")
+    os.makedirs(arguments.workdir, exist_ok=True)
+    killed = survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [pool.submit(run_one, row, arguments, template, lint_template, tests) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict = future.result()
+            waived = row["note"].startswith("waived")
+            if verdict == "killed":
+                killed += 1
+            elif waived:
+                verdict += ", waived"
+                killed += 1
+            else:
+                survived += 1
+            print(f"mutant {int(row['id']):3d} {row['unit']:8s} {row['file']}:{row['line']:5s} {verdict}",
+                  flush=True)
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--units", required=True)
+    draw_parser.add_argument("--tests", required=True, help="unit=test,...")
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--units", required=True, help="file listing the units whose mutants run")
+    run_parser.add_argument("--tests", default="dv/tests.list")
+    run_parser.add_argument("--workdir", required=True)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    arguments = parser.parse_args()
+    return draw(arguments) if arguments.command == "draw" else run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
