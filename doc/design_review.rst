@@ -1,0 +1,155 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete
+cases through it: operations that meet on one state, full queues, errors
+and resets in mid-operation, and the budgets. A second review of the plan
+added cases S1 to S4. The table keeps each fault, its severity, the fix,
+and the test or run that covers it. Where no test exists yet, the row says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - test or run
+   * - R1
+     - In the first iteration, layer 1 reads a column before layer 0's
+       write to it lands, and gets the previous block's P (or X after
+       reset).
+     - high
+     - A written bit per column and half, cleared at block start. Every
+       read of an unwritten column takes the channel buffer (zero for
+       columns 0 and 1) with offset 0.
+     - not yet covered
+   * - R2
+     - Decoder, encoder and scrubber share one schedule read port, so an
+       encode job either stalls the decoder (changing its timing) or
+       starves, and the scrubber gets no slot.
+     - high
+     - Two edges a schedule word. The decoder reads through a prefetch
+       FIFO with first priority and uses at most half of the slots. The
+       scrubber is guaranteed a slot in every 64 cycles.
+     - not yet covered
+   * - R3
+     - A dual-block pair across the E0/E1 switch has one more active layer
+       in the second block, which changes the first block's conflicts.
+     - medium
+     - The edge stream covers the union of both halves' active layers, and
+       each half masks its writes and counts on its inactive layers.
+     - not yet covered
+   * - R4
+     - rv2 combining at Zc 384 fills all read slots with LLR bursts, so the
+       HARQ burst is never issued and the job hangs. With repetition the
+       saturated sum depends on arrival order.
+     - high
+     - The HARQ region is preloaded before the LLRs are read, and values
+       are added in transmission order with saturation after every
+       addition.
+     - not yet covered
+   * - R5
+     - A block passes the syndrome check but fails its CRC after its slot
+       was reloaded and its bits entered the TB CRC, so it cannot be
+       decoded again.
+     - high
+     - The slot and the hard-decision buffer are held until the CRC
+       verdict, the TB CRC and output take a block only after it, and the
+       block is decoded again from its slot before later blocks unload.
+     - not yet covered
+   * - R6
+     - A job faults during HARQ write-back, and the next job combines onto
+       the half-written region.
+     - high
+     - After a fault, later jobs with HARQ combine or fence complete as
+       ABORTED until software clears the halt bit. The faulted record names
+       the first incomplete HARQ region.
+     - not yet covered
+   * - R7
+     - A Zc 384 descriptor on the ZMax 96 build, an encode descriptor on the
+       decode-only build, and E = 0 or Ncb = 0 pass validation.
+     - medium
+     - Validation checks Zc <= ZMax, the operation against the build,
+       E >= Qm and K - 2 Zc <= Ncb <= N.
+     - not yet covered
+   * - R8
+     - An upset in a parity-protected codeword buffer leaves a valid
+       codeword of wrong data that the H·c check passes.
+     - high
+     - SECDED on codeword and rate-matching buffers, and stream state
+       checkpointed in TMR at each block start.
+     - not built yet (encoder)
+   * - R9
+     - A double-bit error in the descriptor word that holds the tag makes
+       the error record name another job.
+     - medium
+     - Every record carries the queue and a per-queue sequence number from
+       TMR counters. A ring or log read with an uncorrectable error returns
+       PSLVERR and sets record lost.
+     - not yet covered
+   * - R10
+     - Every combining job waited for all earlier writes, which removed the
+       overlap between jobs.
+     - medium
+     - A HARQ read waits only for an overlapping store range of an earlier
+       job. The fence flag still waits for all.
+     - not yet covered
+   * - R11
+     - The residue write had no old message, because the check-node RAM is
+       updated before the layer's writes.
+     - medium
+     - Each Q FIFO entry carries the old sign, and the old record of every
+       layer in the write pipeline is held in registers.
+     - not built yet (residue replay)
+   * - R12
+     - Four outstanding writes carry about 0.55 beats a cycle at 100 cycles
+       of latency, so HARQ store takes most of the block time.
+     - medium
+     - None at the interface, because four writes are required. The
+       throughput figure without HARQ is the target, and the figure with
+       HARQ store is reported beside it.
+     - not yet covered
+   * - R13
+     - P (68 words) and the channel slots (66 words) do not fit 64-word
+       macros.
+     - low
+     - The RAM wrapper puts the first 64 words in 64-deep macros and the
+       rest in a flop bank.
+     - not yet run (synthesis)
+   * - S1
+     - Jobs A and B use one HARQ region. B starts loading when A's last
+       load ends, before A's write-back has issued anything, so B's preload
+       reads the old contents and later overwrites A's result.
+     - high
+     - A job's whole HARQ store range is reserved at dispatch and each
+       block's part is released after its last write response. Overlapping
+       HARQ reads of later jobs wait on the reservation.
+     - not built yet (HARQ)
+   * - S2
+     - A register that only moves data between protected buffers (TB word
+       before CRC attach, interleaver, HARQ adder) takes an upset, which is
+       then protected faithfully and delivered with a valid CRC.
+     - high
+     - Parity carried through moving registers, and duplicate-and-compare
+       on transforming stages, with a retry before data is committed.
+     - still open
+   * - S3
+     - The hard-decision buffer is released at the CRC verdict while its
+       payload still waits for the write path, so a later block overwrites
+       it.
+     - high
+     - The buffer is released only after the block's last bit has left it
+       for the packer or the DMA.
+     - not yet covered
+   * - S4
+     - A per-stream limit of half the read slots gives 0.55 beats a cycle
+       at 100 cycles of latency, so a combining load takes about 5,740
+       cycles.
+     - high
+     - No per-stream limit. A client must consume every stream it
+       requested without waiting for another DMA stream, so every slot
+       drains, and one stream may use all eight slots.
+     - not yet covered

@@ -1,0 +1,294 @@
+Registers
+=========
+
+The block has one APB4 subordinate with 32-bit data and a 4 KB window.
+Every register is 32 bits wide and word aligned. Registers hold the
+configuration, stage descriptors into four priority queues, expose the
+completion ring and the fault log, and control the single interrupt line
+``irq_o``. The C header ``sw/mnc_regs.h`` gives the same offsets, masks and
+shifts.
+
+Transfers
+---------
+
+PREADY is driven high in the first access cycle of every transfer, so no
+transfer has wait states. Reads of the completion ring and of the fault log
+start the RAM read in the setup cycle and decode the SECDED word in the
+access cycle. PPROT is ignored.
+
+A transfer completes with PSLVERR in these cases, and a write that ends
+with PSLVERR changes no state:
+
+* the address is not in the map below, or PADDR[1:0] is not zero,
+* a write to a read-only register (access RO),
+* a write whose PSTRB is not 4'b1111,
+* a push to a full queue, or while a staging word has a parity error,
+* a write of RING_TAIL that moves the tail past RING_HEAD,
+* a write of THRESH whose thresholds are not in ascending order,
+* a write of 1 to SCHED_LOAD.START while a load is running,
+* a ring or log read that meets an uncorrectable error. That read also
+  sets STATUS.RECORD_LOST and IRQ_STATUS.RECORD_LOST, and returns zero.
+
+Reads of the write-only registers (HALT_CLEAR and DESC_PUSH) return zero
+without error.
+
+Register map
+------------
+
+Access types: RO is read-only, RW read-write, W1C write 1 to clear, WO
+write-only and WC cleared by any write. Reserved bits read as zero and
+ignore writes.
+
+====== ================ ====== ============ ==========================================
+offset name             access reset        description
+====== ================ ====== ============ ==========================================
+0x000  ID               RO     0x4D4E434C   block identifier
+0x004  VERSION          RO     build        revision and build options
+0x008  CTRL             RW     0x00000000   enable, overlap and dual-block mode
+0x00C  STATUS           RO/W1C 0x00000000   busy, halted, record lost, parity error
+0x010  IRQ_STATUS       W1C    0x00000000   pending interrupt causes
+0x014  IRQ_ENABLE       RW     0x00000000   interrupt cause enables
+0x018  IRQ_COALESCE     RW     0x00000001   completion interrupt coalescing
+0x01C  HALT_CLEAR       WO     0x00000000   clears the halt after a job fault
+0x020  RETRY_LIMIT      RW     0x00000002   retries allowed per code block
+0x024  WDOG_LIMIT       RW     0x00100000   stage watchdog limit in cycles
+0x028  SCHED_BASE_LO    RW     0x00000000   schedule image address, bits 31:0
+0x02C  SCHED_BASE_HI    RW     0x00000000   schedule image address, bits 39:32
+0x030  SCHED_LOAD       RW     0x00000000   schedule load start and state
+0x034  CFG_ERR          RO     0x00000000   configuration registers with a parity error
+0x040  ALPHA0           RW     0xCCCCCCCC   normalization codes, degree classes 0 and 1
+0x044  ALPHA1           RW     0xCCCCCCCC   normalization codes, degree classes 2 and 3
+0x050  THRESH           RW     0x00602008   normalization bin thresholds
+0x060  ECC_QUEUE        WC     0x00000000   descriptor queue RAM error counts
+0x064  ECC_RING         WC     0x00000000   completion ring RAM error counts
+0x068  ECC_LOG          WC     0x00000000   fault log RAM error counts
+0x06C  TMR_MISMATCH     WC     0x00000000   corrected triplicated register upsets
+0x080  DESC_STAGE0      RW     0x00000000   descriptor word 0
+...    ...              ...    ...          ...
+0x0A4  DESC_STAGE9      RW     0x00000000   descriptor word 9
+0x0B0  DESC_PUSH        WO     0x00000000   pushes the staged descriptor
+0x0B4  QUEUE_STATUS     RO/W1C 0x00000000   queue fill levels and overflow flags
+0x0B8  QUEUE_SEQ        RO     0x00000000   next sequence number of each queue
+0x0C0  RING_HEAD        RO     0x00000000   completion ring head
+0x0C4  RING_TAIL        RW     0x00000000   completion ring tail
+0x0C8  LOG_COUNT        WC     0x00000000   fault log count and next index
+0x100  RING_RECORD      RO     none         16 records of 4 words, 0x100 + 16 i + 4 w
+0x200  LOG_ENTRY        RO     none         16 entries of 1 word, 0x200 + 4 i
+====== ================ ====== ============ ==========================================
+
+Fields
+------
+
+==================== ======= ================ =======================================================
+register             bits    field            description
+==================== ======= ================ =======================================================
+VERSION              7:0     MINOR            minor revision, 0
+VERSION              15:8    MAJOR            major revision, 1
+VERSION              24:16   ZMAX             ``Cfg.ZMax`` of the build
+VERSION              31      ENCODER          1 in the codec build, 0 in the decode-only build
+CTRL                 0       ENABLE           dispatch descriptors from the queues
+CTRL                 1       OVERLAP          run load, decode and unload on consecutive blocks at once
+CTRL                 2       DUAL_EN          allow dual-block decoding
+STATUS               0       BUSY             a job is in flight or a descriptor is queued (RO)
+STATUS               1       HALTED           a job has faulted and the halt is not cleared (RO)
+STATUS               2       RECORD_LOST      a ring or log read met an uncorrectable error (W1C)
+STATUS               3       CFG_PARITY       a configuration register has a parity error (RO)
+IRQ_STATUS           0       DONE             completion records are waiting (coalesced)
+IRQ_STATUS           1       FAULT            a fault log entry was written
+IRQ_STATUS           2       QUEUE_OVERFLOW   a push was refused by a full queue
+IRQ_STATUS           3       RECORD_LOST      a ring or log read met an uncorrectable error
+IRQ_STATUS           4       SCHED_LOADED     a schedule load has finished without error
+IRQ_STATUS           5       SCHED_ERROR      a schedule load has failed
+IRQ_ENABLE           5:0     (as IRQ_STATUS)  1 lets the cause drive ``irq_o``
+IRQ_COALESCE         4:0     COUNT            records per completion interrupt, 1 to 16 (0 acts as 1)
+IRQ_COALESCE         31:16   AGE              age limit in units of 64 cycles, 0 turns the timer off
+HALT_CLEAR           0       CLEAR            1 clears the halt of job control
+RETRY_LIMIT          7:0     LIMIT            retries allowed per code block
+WDOG_LIMIT           23:0    LIMIT            cycles a stage may go without progress, 1 or more
+SCHED_BASE_HI        7:0     ADDR             address bits 39:32
+SCHED_LOAD           0       START            write 1 to load the schedule image, reads as BUSY
+SCHED_LOAD           1       READY            a valid schedule is loaded (RO)
+SCHED_LOAD           2       ERROR            the last load failed (RO)
+CFG_ERR              9:0     REG              one bit per configuration register, in the order
+                                              CTRL, IRQ_ENABLE, IRQ_COALESCE, RETRY_LIMIT,
+                                              WDOG_LIMIT, SCHED_BASE_LO, SCHED_BASE_HI, ALPHA0,
+                                              ALPHA1, THRESH
+CFG_ERR              10      STAGE            a descriptor staging word has a parity error
+ALPHA0, ALPHA1       31:0    CODE             4-bit code ``a[d][b]`` meaning ``a/16`` at bits
+                                              ``4 (4 d + b) + 3 : 4 (4 d + b)``, less 32 in ALPHA1
+THRESH               7:0     T0               lowest bin threshold in units of 1/256
+THRESH               15:8    T1               middle bin threshold
+THRESH               23:16   T2               highest bin threshold
+ECC_QUEUE, _RING,    15:0    CORRECTED        corrected single-bit errors, saturating
+_LOG                 31:16   UNCORRECTABLE    uncorrectable errors, saturating
+TMR_MISMATCH         15:0    COUNT            cycles with a disagreeing copy, saturating
+DESC_PUSH            1:0     QUEUE            queue that receives the staged descriptor
+QUEUE_STATUS         8q+4:8q LEVEL            entries in queue ``q`` (RO)
+QUEUE_STATUS         8q+7    OVERFLOW         a push to queue ``q`` was refused (W1C)
+QUEUE_SEQ            8q+7:8q SEQ              sequence number of the next push to queue ``q``
+RING_HEAD            4:0     HEAD             records posted, modulo 32
+RING_TAIL            4:0     TAIL             records freed by software, modulo 32
+LOG_COUNT            15:0    COUNT            entries written since the last clear, saturating
+LOG_COUNT            19:16   NEXT             index of the next entry to be written
+==================== ======= ================ =======================================================
+
+Configuration registers
+-----------------------
+
+CTRL, IRQ_ENABLE, IRQ_COALESCE, RETRY_LIMIT, WDOG_LIMIT, SCHED_BASE_LO,
+SCHED_BASE_HI, ALPHA0, ALPHA1 and THRESH each keep a parity bit, which is
+computed on every write. When a stored value no longer matches its parity,
+the register's CFG_ERR bit and STATUS.CFG_PARITY are set, dispatch of new
+jobs stops, IRQ_STATUS.FAULT is set and a fault log entry is written with
+unit REGS, kind CFG_PARITY and the CFG_ERR bit index in its block field.
+Rewriting the register clears the error and lets dispatch resume. Jobs
+already in flight are not stopped.
+
+The reset values of ALPHA0 and ALPHA1 set every code to 12 (0.75). The
+reset thresholds are 8, 32 and 96 in units of 1/256.
+
+Descriptors
+-----------
+
+A descriptor is ten words, staged in DESC_STAGE0 to DESC_STAGE9. Word 0
+holds the least significant bits of ``mnc_pkg::mnc_desc_t``.
+
+==== ======= ============== ==================================================
+word bits    field          description
+==== ======= ============== ==================================================
+0    0       OP             0 decode, 1 encode
+0    1       BG             0 base graph 1, 1 base graph 2
+0    2       CRC16          for C = 1, check CRC16 instead of CRC24A
+0    4:3     RV             redundancy version
+0    8:5     QM             modulation order
+0    14:9    MAX_ITER       iteration limit, 1 to 63
+0    31:16   TAG            software tag, copied into the record
+1    8:0     ZC             lifting size
+1    22:9    KPRIME         K', information bits with CRC per block
+1    23      HARQ_COMBINE   start from the stored HARQ regions
+1    24      HARQ_STORE     write the combined buffers back
+1    25      FENCE          wait for every earlier write before reading
+1    26      EARLY_TERM     stop decoding once the syndrome is zero
+1    27      DUAL_ALLOWED   the job may be decoded two blocks at a time
+2    13:0    FILLER         filler bits F per block
+2    28:14   NCB            circular buffer length
+3    7:0     NUM_CB         code block count C
+3    15:8    E1_FIRST       first block that uses E1
+4    23:0    E0             rate-matched length of the first blocks
+5    23:0    E1             rate-matched length of the last blocks
+6    31:0    IN_ADDR_LO     LLR input address, bits 31:0
+7    31:0    OUT_ADDR_LO    output address, bits 31:0
+8    31:0    HARQ_ADDR_LO   HARQ buffer address, bits 31:0
+9    7:0     IN_ADDR_HI     LLR input address, bits 39:32
+9    15:8    OUT_ADDR_HI    output address, bits 39:32
+9    23:16   HARQ_ADDR_HI   HARQ buffer address, bits 39:32
+==== ======= ============== ==================================================
+
+Reserved fields must be written as zero. Job control checks the fields at
+dispatch, as the job control chapter describes.
+
+To submit a job, software writes the ten staging words and then writes the
+queue number to DESC_PUSH. The push copies the staging words into the tail
+of the queue and leaves the staging words unchanged, so a second push
+enqueues the same descriptor again. Queue 0 has the highest priority. Each
+queue holds 16 descriptors in SECDED RAM. The entry takes the queue's
+sequence number, which QUEUE_SEQ shows before the push and which the
+completion record returns. Sequence numbers count pushes per queue modulo
+256 and are kept in triplicated registers, so a gap in the sequence numbers
+of the records means that a record was lost.
+
+A push to a queue that holds 16 entries ends with PSLVERR, sets the queue's
+OVERFLOW bit and IRQ_STATUS.QUEUE_OVERFLOW, and does not change the queue.
+Each staging word keeps a parity bit, and a push while any staging word has
+a parity error ends with PSLVERR and sets CFG_ERR.STAGE until that word is
+rewritten.
+
+Completion ring
+---------------
+
+Job control posts one record of four words per job, in dispatch order, into
+a ring of 16 records in SECDED RAM. RING_HEAD counts posted records and
+RING_TAIL counts records freed by software, both modulo 32. The ring holds
+``(RING_HEAD - RING_TAIL) mod 32`` records, the oldest at index
+``RING_TAIL mod 16``. Record ``i`` word ``w`` is read at ``0x100 + 16 i +
+4 w``. Word 0 holds the least significant bits of ``mnc_pkg::mnc_record_t``.
+
+==== ======= ================ ================================================
+word bits    field            description
+==== ======= ================ ================================================
+0    15:0    TAG              descriptor tag
+0    23:16   SEQ              sequence number within the queue
+0    25:24   QUEUE            queue the descriptor came from
+0    26      OP               operation
+0    27      TB_CRC_OK        the transport block CRC passed
+0    31:28   STATUS           OK 0, FAIL 1, INVALID 2, FAULT 3, ABORTED 4, DESC_LOST 5
+1    7:0     MAX_ITER_USED    largest iteration count of any block
+1    23:8    TOTAL_ITER       iterations of all blocks
+1    31:24   CB_CRC_FAIL      blocks whose final CB CRC failed
+2    7:0     CORRECTED        corrected memory errors and register upsets
+2    15:8    UNCORRECTABLE    uncorrectable memory errors
+2    23:16   RETRIES          stage retries of all blocks
+2    31:24   HARQ_INCOMPLETE  first block whose HARQ region is incomplete, 255 for none
+3    7:0     UNCONVERGED      blocks that ended without a zero syndrome
+3    15:8    FIRST_FAIL_CB    first block that failed, 255 for none
+==== ======= ================ ================================================
+
+The counts saturate at their field's maximum. To read records, software
+reads RING_HEAD, reads the records from the tail up to the head, and then
+writes the new tail to RING_TAIL. A tail write that would pass the head
+ends with PSLVERR. While the ring holds 16 records, job control waits to
+post and drops nothing.
+
+A record becomes readable in the cycle after RING_HEAD counts it. A read
+of the entry that is being posted in the same cycle returns its previous
+contents, and the post waits one cycle, because the read has priority on
+the RAM.
+
+Fault log
+---------
+
+Every fault writes one entry into a log of 16 words in SECDED RAM, at
+index LOG_COUNT.NEXT, which then advances modulo 16, so the newest 16
+entries are kept. A write of LOG_COUNT clears the count and NEXT. An entry
+logged in the same cycle as that write counts after the clear.
+
+==== ======= ====== ==========================================================
+word bits    field  description
+==== ======= ====== ==========================================================
+0    3:0     KIND   fault kind, ``mnc_pkg::mnc_fault_e``
+0    7:4     UNIT   unit that reported it, ``mnc_pkg::mnc_unit_e``
+0    15:8    CB     code block index, 255 when the fault belongs to no block
+0    31:16   TAG    tag of the job, zero when the fault belongs to no job
+==== ======= ====== ==========================================================
+
+A log read of the entry that is written in the same cycle returns the new
+entry.
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit of IRQ_STATUS is set together with its
+IRQ_ENABLE bit. Software clears a cause by writing 1 to its IRQ_STATUS bit.
+A cause that is raised in the same cycle as its clear stays set.
+
+The completion interrupt is coalesced. Each posted record counts as
+unsignalled. IRQ_STATUS.DONE is set, and the unsignalled count returns to
+zero, when the count reaches IRQ_COALESCE.COUNT, or when the timer reaches
+64 times IRQ_COALESCE.AGE cycles. The timer runs while the count is
+nonzero and restarts when the count returns to zero. After reset every
+record sets DONE.
+
+Halt
+----
+
+After a job fault, job control sets STATUS.HALTED. While it is set, every
+job with HARQ combine or fence completes as ABORTED. Writing 1 to
+HALT_CLEAR.CLEAR clears it.
+
+Schedule load
+-------------
+
+Writing 1 to SCHED_LOAD.START makes the schedule unit load the image at
+SCHED_BASE. SCHED_LOAD.START reads as 1 until the load ends.
+IRQ_STATUS.SCHED_LOADED is set when READY rises and
+IRQ_STATUS.SCHED_ERROR when ERROR rises.
