@@ -10,26 +10,46 @@ module mnc_tmr_reg #(
   output logic mismatch_o
 );
 
-  // keep stops synthesis from merging the copies
-  (* keep *) T copy0_q;
-  (* keep *) T copy1_q;
-  (* keep *) T copy2_q;
+  T copy0_q;
+  T copy1_q;
+  T copy2_q;
   T vote;
+  T next;
 
   assign vote = T'((copy0_q & copy1_q) | (copy1_q & copy2_q) | (copy0_q & copy2_q));
+  assign next = en_i ? d_i : vote;
 
-  // each copy reloads from the vote, so one upset lasts a single cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy0_q <= ResetValue;
-      copy1_q <= ResetValue;
-      copy2_q <= ResetValue;
-    end else begin
-      copy0_q <= en_i ? d_i : vote;
-      copy1_q <= en_i ? d_i : vote;
-      copy2_q <= en_i ? d_i : vote;
-    end
-  end
+  // each copy is its own kept instance, so synthesis cannot merge them, and each
+  // reloads from the vote, so one upset lasts a single cycle
+  mnc_tmr_copy #(
+    .T         (T),
+    .ResetValue(ResetValue)
+  ) u_copy0 (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (next),
+    .q_o   (copy0_q)
+  );
+
+  mnc_tmr_copy #(
+    .T         (T),
+    .ResetValue(ResetValue)
+  ) u_copy1 (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (next),
+    .q_o   (copy1_q)
+  );
+
+  mnc_tmr_copy #(
+    .T         (T),
+    .ResetValue(ResetValue)
+  ) u_copy2 (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (next),
+    .q_o   (copy2_q)
+  );
 
   assign q_o        = vote;
   assign mismatch_o = (copy0_q != copy1_q) || (copy1_q != copy2_q);

@@ -183,9 +183,9 @@ module tb;
     tmr_en = 1'b0;
     for (int copy = 0; copy < 3; copy++) begin
       case (copy)
-        0: begin force u_tmr.copy0_q = 12'h0f3 ^ 12'h040; release u_tmr.copy0_q; end
-        1: begin force u_tmr.copy1_q = 12'h0f3 ^ 12'h800; release u_tmr.copy1_q; end
-        default: begin force u_tmr.copy2_q = 12'h0f3 ^ 12'h001; release u_tmr.copy2_q; end
+        0: begin force u_tmr.u_copy0.value_q = 12'h0f3 ^ 12'h040; release u_tmr.u_copy0.value_q; end
+        1: begin force u_tmr.u_copy1.value_q = 12'h0f3 ^ 12'h800; release u_tmr.u_copy1.value_q; end
+        default: begin force u_tmr.u_copy2.value_q = 12'h0f3 ^ 12'h001; release u_tmr.u_copy2.value_q; end
       endcase
       #1;
       if (tmr_q != 12'h0f3) begin
