@@ -64,8 +64,10 @@ module mnc_ram_1r1w #(
     assert (Width % MaskWidth == 0)
     else $fatal(1, "mask must divide width");
   end
-  a_wr_addr: assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < AddrWidth'(Depth));
-  a_rd_addr: assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < AddrWidth'(Depth));
+  if (Depth != (1 << AddrWidth)) begin : g_addr_check
+    a_wr_addr: assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < AddrWidth'(Depth));
+    a_rd_addr: assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < AddrWidth'(Depth));
+  end
   a_no_collision: assert property (@(posedge clk_i)
     !(wr_en_i && rd_en_i && wr_addr_i == rd_addr_i));
 `endif

@@ -60,7 +60,9 @@ module mnc_ram_1rw #(
     assert (Width % MaskWidth == 0)
     else $fatal(1, "mask must divide width");
   end
-  a_addr: assert property (@(posedge clk_i) en_i |-> addr_i < AddrWidth'(Depth));
+  if (Depth != (1 << AddrWidth)) begin : g_addr_check
+    a_addr: assert property (@(posedge clk_i) en_i |-> addr_i < AddrWidth'(Depth));
+  end
 `endif
 
 endmodule
