@@ -47,7 +47,9 @@ stay one per block, with ``half`` naming the lanes.
 ``abort_job_i[j]`` from ``mnc_fault`` makes every unit drop the work of job
 ``j``: queued commands are discarded, running stages stop at the next
 safe point, and the unit reports ``idle_job_o[j]`` once it holds no state
-and no outstanding memory access for the job.
+and no outstanding memory access for the job. The abort is a level, held
+until every unit reports idle. A write client still sends every data beat
+of each request that the DMA accepted, also after an abort.
 
 DMA client ports
 ----------------
@@ -60,8 +62,10 @@ whatever the start address, and ``last`` marks the final beat. A client
 may queue its next request before the previous stream has finished. The
 streams of one client are delivered in request order. A client must accept
 the data of every stream it requested without waiting for any other DMA
-stream, so every reassembly slot drains. After an unrecoverable error the
-stream ends early with a beat that has ``err`` and ``last`` set.
+stream, or for a unit that itself waits on DMA reads, so every reassembly
+slot drains. Every accepted read request ends with exactly one beat that
+has ``last`` set. After an unrecoverable error the stream ends early with a
+beat that has ``err`` and ``last`` set.
 
 Write clients (``WrClientTb``, ``WrClientHarq``, ``WrClientEnc``) have a
 request stream (address aligned to 16 bytes, byte length, job), a data

@@ -34,7 +34,8 @@ module mnc_ram_1r1w #(
 `else
   logic [Width-1:0] mem [Depth];
 
-  always_ff @(posedge clk_i) begin
+  // a plain always lets the upset injector write the same array
+  always @(posedge clk_i) begin
     if (wr_en_i) begin
       for (int unsigned s = 0; s < MaskWidth; s++) begin
         if (wr_mask_i[s]) begin
@@ -53,9 +54,11 @@ module mnc_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // upset injection for the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic void flip_bit(int unsigned addr, int unsigned bit_index);
     mem[addr][bit_index] = ~mem[addr][bit_index];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 `endif
 `endif
 

@@ -32,7 +32,8 @@ module mnc_ram_1rw #(
 `else
   logic [Width-1:0] mem [Depth];
 
-  always_ff @(posedge clk_i) begin
+  // a plain always lets the upset injector write the same array
+  always @(posedge clk_i) begin
     if (en_i && we_i) begin
       for (int unsigned s = 0; s < MaskWidth; s++) begin
         if (wmask_i[s]) begin
@@ -49,9 +50,11 @@ module mnc_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic void flip_bit(int unsigned addr, int unsigned bit_index);
     mem[addr][bit_index] = ~mem[addr][bit_index];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 `endif
 `endif
 
