@@ -174,7 +174,7 @@ def run_one(row, arguments, template, lint_template, tests):
         return row, "survived (wall-clock time-out)"
     with open(log, errors="replace") as handle:
         text = handle.read()
-    if result.returncode != 0 or f"PASS {row['test']}" not in text:
+    if result.returncode != 0 or f"PASS {row['test'].split('@')[0]}" not in text:
         return row, "killed"
     return row, "survived"
 

@@ -47,7 +47,7 @@ def run_one(test, template, random_template, logdir, timeout):
         code = "timeout"
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = code == 0 and f"PASS {test['name']}" in text
+    passed = code == 0 and f"PASS {test['name'].split('@')[0]}" in text
     return test, passed, code, time.time() - start, log
 
 

@@ -1,0 +1,72 @@
+package mnc_dma_pkg;
+
+  import mnc_pkg::*;
+
+  // burst geometry
+  localparam int unsigned Lanes = AxiDataWidth / 8;
+  localparam int unsigned LaneWidth = $clog2(Lanes);
+  localparam int unsigned BurstBeats = 16;
+  localparam int unsigned BeatWidth = $clog2(BurstBeats);
+  localparam int unsigned BeatCountWidth = BeatWidth + 1;
+  localparam int unsigned BeatAddrWidth = AddrWidthMax - LaneWidth;
+  localparam int unsigned StreamBeatWidth = LenWidth - LaneWidth + 1;
+  localparam logic [2:0] AxiSizeBeat = 3'(LaneWidth);
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCacheNormal = 4'b0011;
+
+  // read engine
+  localparam int unsigned RdSlots = 8;
+  localparam int unsigned RdSlotWidth = $clog2(RdSlots);
+  localparam int unsigned RdQueueDepth = 16;
+  localparam int unsigned RdQueuePtrWidth = $clog2(RdQueueDepth) + 1;
+  localparam int unsigned RdOutDepth = 4;
+  localparam int unsigned RdStreamCount = 6;
+  localparam int unsigned ParityRetries = 3;
+
+  // write engine
+  localparam int unsigned WrSlots = 6;
+  localparam int unsigned WrSlotWidth = $clog2(WrSlots);
+  localparam int unsigned WrOutstanding = 4;
+  localparam int unsigned WrReqDepth = 4;
+  localparam int unsigned WrReqPtrWidth = $clog2(WrReqDepth) + 1;
+  localparam int unsigned WrOutDepth = 4;
+  localparam int unsigned WrCheckWidth = secded_check_width(AxiDataWidth);
+
+  typedef logic [BeatAddrWidth-1:0] mnc_dma_beat_addr_t;
+  typedef logic [StreamBeatWidth-1:0] mnc_dma_stream_beats_t;
+
+  // burst of a read stream, or a marker that closes a stream cut short
+  typedef struct packed {
+    logic                 marker;
+    mnc_dma_beat_addr_t   beat_addr;
+    logic [BeatWidth-1:0] last_beat;
+    logic                 first;
+    logic                 last;
+    logic [LaneWidth-1:0] offset;
+    logic                 flush;
+    logic                 job;
+  } mnc_dma_rd_burst_t;
+
+  // delivery order entry
+  typedef struct packed {
+    logic                   marker;
+    logic [RdSlotWidth-1:0] slot;
+    logic                   first;
+    logic                   last;
+    logic [LaneWidth-1:0]   offset;
+    logic                   flush;
+    logic                   job;
+  } mnc_dma_rd_entry_t;
+
+  typedef struct packed {
+    mnc_dma_rdata_t rdata;
+    logic           job;
+  } mnc_dma_rd_out_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+  } mnc_dma_wbeat_t;
+
+endpackage
