@@ -1,0 +1,4 @@
+rtl/crc/mnc_crc_step.sv
+rtl/crc/mnc_crc_hd_buf.sv
+rtl/crc/mnc_crc_extract.sv
+rtl/crc/mnc_crc.sv
