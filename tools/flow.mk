@@ -1,7 +1,7 @@
 # team tool commands, included by the Makefile
 
 SIM_TEMPLATE   ?= poppy sim -f {filelist} --top {top} --seed {seed} {args}
-SIM_RANDOM     ?= --two-state=random:{seed} --two-state-module mnc_top
+SIM_RANDOM     ?= --two-state=random:{seed} --two-state-module {module}
 SIM_LINT_TEMPLATE ?= poppy sim --lint-only -f {filelist} --top {top}
 ELAB_CMD       ?= gatesyn lint --top mnc_top --rules chip --no-latches
 SYNTH_CMD      ?= gatesyn
