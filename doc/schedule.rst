@@ -62,15 +62,15 @@ bits      field
 
 Edge word, one per edge:
 
-============================ ==============================================
-bits                         field
-============================ ==============================================
-7:0                          column ``c``
-15:8                         row ``r`` of the layer
-31:16                        reserved
-``32 + 12 i + 11 : 32 + 12 i`` shift value ``V`` of lifting set ``i``
-                             (``i`` = 0 to 7, value 0 to 383)
-============================ ==============================================
+================================ ==========================================
+bits                             field
+================================ ==========================================
+7:0                              column ``c``
+15:8                             row ``r`` of the layer
+31:16                            reserved
+``32 + 12 i + 11 : 32 + 12 i``   shift value ``V`` of lifting set ``i``
+                                 (``i`` = 0 to 7, value 0 to 383)
+================================ ==========================================
 
 A layer's edges are the ``d`` edge words from its first edge index, in
 processing order. A layer of odd degree is followed by one all-zero padding
@@ -127,10 +127,14 @@ activate the extension layers by row, so the active layers of any block
 are still processed nearly in row order.
 
 Edge order. A conflict is a column that a layer writes and the next layer
-reads before the write has landed. With the decoder reading one edge a
-cycle, the layer after ``A`` reads its edge ``f`` about ``f - e`` edges
-after ``A`` writes its edge ``e`` back, and the generator takes
-``--latency`` (6) edges as the distance needed. For every pair of
+reads before the write has landed. The decoder reads one edge a cycle and
+writes a layer's edges back in the same order once the layer has been
+read. When layer ``B`` follows layer ``A``, ``B`` reads its edge ``f`` at
+cycle ``f`` of its turn, while ``A`` writes its edge ``e`` at about cycle
+``e`` plus the pipeline depth. The read sees the write when ``f - e`` is
+at least that depth, which the generator takes as ``--latency`` (6) edges.
+The figure is nominal, because the decoder resolves every conflict itself
+and the image is correct for any pipeline depth. For every pair of
 consecutive layers, the last and first of the iteration included, it sums
 the shortfall ``max(0, latency - (f - e))`` over their shared columns. Each
 layer starts with the columns it shares with the next layer at the front
@@ -150,3 +154,211 @@ BG   edges  shortfall, natural order  shortfall, generated order
 ==== ====== ========================= =========================
 
 The natural order is rows in index order with edges in column order.
+
+Schedule RAM
+------------
+
+The schedule RAM has ``Cfg.SchedWords`` words (512 in both shipped
+configurations, a power of two from 64 to 512) of 158 data bits and 9 check
+bits. The check bits are the extended Hamming code of ``mnc_secded_enc``,
+so every word corrects one flipped bit and detects two.
+
+================================== ========================================
+words                              contents
+================================== ========================================
+0 to ``E1/2 - 1``                  BG1 edges, two a word
+``E1/2`` to ``(E1 + E2)/2 - 1``    BG2 edges, two a word
+``SchedWords - 32`` + 0 to 15      BG1 layer table, four entries a word
+``SchedWords - 32`` + 16 to 31     BG2 layer table, four entries a word
+================================== ========================================
+
+Edge word ``k`` of a section is held in RAM word ``base + k/2``, in the low
+half of the data when ``k`` is even. Each half holds one edge:
+
+========= ==========================================================
+bits      field
+========= ==========================================================
+6:0       column
+78:7      shift value ``V`` of lifting set ``i`` at bits
+          ``7 + 9 i + 8 : 7 + 9 i``
+========= ==========================================================
+
+Entry ``p`` of a layer table (processing position ``p``) is held in word
+``p/4`` of the table at bits ``29 (p mod 4) + 28 : 29 (p mod 4)``. The
+unused entries of the last table word and bits 157:116 are zero.
+
+========= ================================================
+bits      field
+========= ================================================
+5:0       row
+7:6       degree class
+14:8      extension-parity column, 127 for none
+23:15     RAM word of the first edge
+28:24     degree
+========= ================================================
+
+The ready flag, the load error flag, the layer count of each base graph
+and the end of the edge region are held in a triplicated register
+(``mnc_tmr_reg``). Words that no image wrote are never read.
+
+Loading
+-------
+
+A pulse on ``load_i`` (SCHED_LOAD.START) makes a load pending. The load
+starts once no edge stream is open, because the RAM is rewritten in place.
+``busy_o`` is high from the cycle after the pulse up to and including the
+cycle in which the result is known, so ``ready_o`` and ``load_err_o`` are
+valid when it falls. ``ready_o`` is low from the start of the load.
+
+The load reads the header word as one 16-byte DMA stream from
+``ctrl_i.sched_base``, checks it, and then reads the remaining
+``total - 1`` words as a second stream from ``sched_base + 16``. Every
+word is accepted in the cycle it arrives, converted and written, so a load
+of the generated image takes 647 beats plus two DMA latencies. The load
+fails, and ``load_err_o`` stays high until the next load starts, when:
+
+* a stream ends with a beat that has ``err`` set,
+* the header has the wrong magic or version, a layer count of zero or more
+  than 46, an edge word count of zero or an odd one, more edge words than
+  the RAM holds below the tables, a total that does not match its counts,
+  or nonzero reserved bits,
+* a layer word has a row, degree class or extension-parity column out of
+  range, a degree of zero or above 31, an odd first index, edges past the
+  end of its section, or nonzero reserved bits,
+* an edge word has a column or row out of range, a shift value of 384 or
+  more, or nonzero reserved bits,
+* the second stream ends before or after its last expected word.
+
+A failed load leaves ``ready_o`` low, so no decode can start until a load
+succeeds.
+
+Edge stream
+-----------
+
+``cmd_ready_o`` is high while no stream is open, an image is held and no
+load is pending. With the command (``mnc_sched_cmd_t``) the unit takes
+``col_active_i``. It then reads the layer table of the base graph (12
+words for BG1, 11 for BG2) and marks each position active for half ``h``
+when its layer has no extension-parity column or
+``col_active_i[h][x]`` is set for its column ``x``. Half 1 is active only
+in dual mode. A layer active in either half is streamed.
+
+The stream repeats the active layers in table order, iteration after
+iteration, until ``stop_i``. Each edge carries:
+
+================ ==========================================================
+field            value
+================ ==========================================================
+``col``          column of the edge
+``shift``        ``V mod Zc`` for the lifting set of ``zc``
+``layer``        base-graph row of the layer
+``deg_class``    degree class of the layer
+``half_active``  bit ``h`` set when the layer is active for half ``h``
+``layer_first``  first edge of the layer
+``layer_last``   last edge of the layer
+``iter_last``    last edge of the last active layer of the iteration
+``err``          the edge is not valid, see below
+================ ==========================================================
+
+The shift is reduced by eight conditional subtractions of ``Zc`` shifted
+left by 7 down to 0, three pipeline stages long, so no divider is used.
+
+The first edge is valid 22 cycles (BG1) or 21 cycles (BG2) after the
+command transfer, plus one cycle for each scrub or repair access that
+falls into that time. Each RAM read gives two edges, and the reads go into
+a prefetch FIFO of eight words whose credit counts the reads in flight.
+Once the first edge is valid, ``edge_valid_o`` stays high for as long as
+the decoder takes one edge a cycle, across layer and iteration boundaries.
+
+``stop_i`` may be raised in any cycle. It empties the FIFO, drops the
+reads in flight and closes the stream, so ``edge_valid_o`` is low in the
+next cycle and a new command can be taken. Raising ``stop_i`` while no
+stream is open has no effect.
+
+RAM access
+----------
+
+The RAM has one port, and each cycle serves the first of these requests:
+
+===== ==================================================== ==============
+order request                                              when
+===== ==================================================== ==============
+1     load write                                           loading only
+2     repair write of a corrected word                     after a correctable read
+3     scrub read, forced                                   48 cycles after the last scrub read
+4     decoder prefetch read                                FIFO credit left
+5     encoder read                                         codec build
+6     scrub read                                           16 cycles after the last scrub read
+===== ==================================================== ==============
+
+The decoder prefetch reads at most one word for every edge it delivers, so
+the encoder, which has no port in the decode-only build, gets the cycles
+in which the FIFO is full. A forced scrub read or a repair write takes one
+cycle from the prefetch, which the FIFO absorbs.
+
+Scrubber
+--------
+
+While an image is held and no load runs, the scrubber reads the written
+words in address order (the edge region, then the BG1 and BG2 tables, then
+again from word 0). It reads when the port is free and at least 16 cycles
+have passed since its last read, and it takes the port with priority after
+48 cycles, so two scrub reads are never more than 50 cycles apart. A scrub
+read that finds a single-bit error rewrites the word through the repair
+write. A word without error is not written back.
+
+Errors and reload
+-----------------
+
+Every read is checked. A single-bit error is corrected before the data is
+used, the corrected word is written back by the repair write in one of the
+next cycles, and ``err_o`` reports one event with ``corrected`` set and
+kind ``FaultSchedErr``. This holds for decoder, table and scrub reads
+alike.
+
+A double-bit error reports an event with ``uncorrectable`` set and kind
+``FaultSchedErr``, drops ``ready_o`` and makes a reload pending. When the
+word belonged to the decoder's stream, its two edges have ``err`` set, and
+so has every later edge of the stream. A failed stream that has nothing
+left to deliver adds one edge with only ``err`` set, so the decoder never
+waits on a stream that will not continue. When the error was found by the
+scrubber or in the table read of an open stream, the stream fails in the
+same way. The reload reads the image again from ``ctrl_i.sched_base`` once
+the decoder has raised ``stop_i``, and ``ready_o`` rises when it succeeds.
+
+The list of active positions built for a stream is held in flops with one
+parity bit per entry and one over the activity mask. A parity error ends
+the stream with an ``err`` edge and reports an uncorrectable event of kind
+``FaultParity``. The image in the RAM is unaffected, so no reload follows,
+and the next command builds the list again. A disagreement between the
+copies of the triplicated register is reported as a corrected event of
+kind ``FaultTmr``.
+
+``err_o.job`` is always 0, because the schedule belongs to no job.
+
+Limitations
+-----------
+
+* The state machines, the sequencer position and address counters and the
+  read pipeline are not protected. An upset there gives a wrong edge
+  stream for the rest of one decode, which the block's syndrome check and
+  CRC report as a failed block rather than as a schedule error.
+* One repair write is pending at a time. A second correctable word read
+  while a repair is pending is corrected in use and left for the scrubber
+  to rewrite.
+* A word with a single-bit error that is read again before its repair
+  write lands is reported twice.
+
+Shifter
+-------
+
+``mnc_shift`` forms the rotation by ``s`` modulo ``Zc`` from two
+zero-filled logarithmic shifts of the whole vector: element ``j`` is taken
+from the shift down by ``s`` when ``j < Zc - s`` and from the shift up by
+``Zc - s`` otherwise, and is zero from ``Zc`` upwards. Each shift stage
+takes its control from the half that contains the output element. In
+split mode each half's output below ``Zc`` only draws on elements of the
+same half, so one pair of shifters serves both modes. The first cycle
+registers the input vector, the two shift amounts of each half and the
+output masks, and the second runs every shift stage and the merge into
+the output register.

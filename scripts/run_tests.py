@@ -23,8 +23,8 @@ def parse_list(path):
             name, filelist, top, seed = fields[:4]
             rest = fields[4:]
             known = "known" in rest
-            random_start = "random" in rest
-            args = [word for word in rest if word not in ("known", "random")]
+            random_start = next((word.split(":", 1)[1] for word in rest if word.startswith("random:")), "")
+            args = [word for word in rest if word != "known" and not word.startswith("random:")]
             tests.append(dict(name=name, filelist=filelist, top=top, seed=seed,
                               args=args, known=known, random=random_start))
     return tests
@@ -33,7 +33,7 @@ def parse_list(path):
 def run_one(test, template, random_template, logdir, timeout):
     extra = list(test["args"])
     if test["random"]:
-        extra += shlex.split(random_template.format(seed=test["seed"]))
+        extra += shlex.split(random_template.format(seed=test["seed"], module=test["random"]))
     command = template.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
                               args=" ".join(shlex.quote(word) for word in extra))
     log = os.path.join(logdir, test["name"] + ".log")

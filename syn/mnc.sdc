@@ -3,7 +3,7 @@ create_clock -name clk -period 15.625 [get_ports clk_i]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
 # ports are timed against the same clock, with separate max and min delays
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_inputs [get_ports {apb_req_i* axi_resp_i*}]
 set_input_delay -clock clk -max 6.0 $data_inputs
 set_input_delay -clock clk -min 0.5 $data_inputs
 set_output_delay -clock clk -max 6.0 [all_outputs]

@@ -1,0 +1,322 @@
+module mnc_sched_load
+  import mnc_pkg::*;
+  import mnc_sched_pkg::*;
+#(
+  parameter mnc_cfg_t Cfg = MncCfgDefault
+) (
+  input  logic            clk_i,
+  // the assertions' disable iff samples the reset, which is simulation only
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic            rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic            start_i,
+  input  mnc_addr_t       base_i,
+  output logic            busy_o,
+  output logic            done_o,
+  output logic            fail_o,
+  output mnc_sched_geom_t geom_o,
+  output logic            img_req_valid_o,
+  input  logic            img_req_ready_i,
+  output mnc_dma_req_t    img_req_o,
+  input  logic            img_data_valid_i,
+  output logic            img_data_ready_o,
+  input  mnc_dma_rdata_t  img_data_i,
+  output logic            wr_valid_o,
+  output mnc_sched_addr_t wr_addr_o,
+  output mnc_sched_data_t wr_data_o
+);
+
+  localparam int unsigned TableBase = Cfg.SchedWords - TableRegion;
+  localparam int unsigned BytesPerWord = AxiDataWidth / 8;
+  localparam int unsigned ValueLimit = 384;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StHeadReq,
+    StHeadData,
+    StBodyReq,
+    StBody
+  } state_e;
+
+  typedef enum logic [1:0] {
+    SecBg1Layers,
+    SecBg1Edges,
+    SecBg2Layers,
+    SecBg2Edges
+  } section_e;
+
+  state_e            state_q;
+  section_e          section_q;
+  logic [15:0]       count_q;
+  logic [15:0]       remaining_q;
+  logic              bad_q;
+  mnc_addr_t         base_q;
+  mnc_sched_header_t header_q;
+  logic              beat;
+
+  assign beat             = img_data_valid_i && img_data_ready_o;
+  assign img_data_ready_o = state_q == StHeadData || state_q == StBody;
+  assign busy_o           = state_q != StIdle;
+
+  // header check
+  mnc_sched_header_t header;
+  logic              header_ok;
+  logic [15:0]       expected_total;
+
+  assign header = mnc_sched_header_t'(img_data_i.data);
+
+  always_comb begin
+    expected_total = 16'd1 + 16'(header.bg1_layers) + header.bg1_edge_words
+        + 16'(header.bg2_layers) + header.bg2_edge_words;
+    header_ok = header.magic == ImageMagic
+        && header.version == ImageVersion
+        && header.bg1_layers != '0
+        && header.bg2_layers != '0
+        && header.bg1_layers <= 8'(NumLayersMax)
+        && header.bg2_layers <= 8'(NumLayersMax)
+        && header.bg1_edge_words != '0
+        && header.bg2_edge_words != '0
+        && header.bg1_edge_words[0] == 1'b0
+        && header.bg2_edge_words[0] == 1'b0
+        && 17'(header.bg1_edge_words) + 17'(header.bg2_edge_words) <= 17'(2 * TableBase)
+        && header.total_words == expected_total
+        && header.rsvd == '0;
+  end
+
+  // section bookkeeping
+  logic        bg_sel;
+  logic        is_layer;
+  logic [15:0] section_words;
+  logic [15:0] edge_words;
+  mnc_sched_addr_t edge_base;
+
+  always_comb begin
+    bg_sel    = section_q == SecBg2Layers || section_q == SecBg2Edges;
+    is_layer  = section_q == SecBg1Layers || section_q == SecBg2Layers;
+    edge_words = bg_sel ? header_q.bg2_edge_words : header_q.bg1_edge_words;
+    edge_base = bg_sel ? mnc_sched_addr_t'(header_q.bg1_edge_words >> 1) : '0;
+    case (section_q)
+      SecBg1Layers: section_words = 16'(header_q.bg1_layers);
+      SecBg1Edges:  section_words = header_q.bg1_edge_words;
+      SecBg2Layers: section_words = 16'(header_q.bg2_layers);
+      default:      section_words = header_q.bg2_edge_words;
+    endcase
+  end
+
+  // word conversion
+  mnc_sched_image_layer_t image_layer;
+  mnc_sched_image_edge_t  image_edge;
+  mnc_sched_entry_t       entry;
+  mnc_sched_ram_edge_t    ram_edge;
+  logic                   layer_ok;
+  logic                   edge_ok;
+  logic                   section_end;
+
+  assign image_layer = mnc_sched_image_layer_t'(img_data_i.data);
+  assign image_edge  = mnc_sched_image_edge_t'(img_data_i.data);
+  assign section_end = count_q == section_words - 16'd1;
+
+  always_comb begin
+    entry.row       = image_layer.row[LayerWidth-1:0];
+    entry.deg_class = image_layer.deg_class[1:0];
+    entry.ext_col   = image_layer.ext_col[ColWidth-1:0];
+    entry.degree    = image_layer.degree[DegreeWidth-1:0];
+    entry.addr      = edge_base + mnc_sched_addr_t'(image_layer.first >> 1);
+    layer_ok = image_layer.row < 8'(NumLayersMax)
+        && image_layer.deg_class < 8'(NumDegClasses)
+        && (image_layer.ext_col < 8'(NumColsMax) || image_layer.ext_col == 8'(NoExtCol))
+        && image_layer.degree != '0
+        && image_layer.degree < 8'(1 << DegreeWidth)
+        && image_layer.first[0] == 1'b0
+        && 17'(image_layer.first) + 17'(image_layer.degree) <= 17'(edge_words)
+        && image_layer.rsvd == '0;
+
+    ram_edge.col = image_edge.col[ColWidth-1:0];
+    edge_ok      = image_edge.col < 8'(NumColsMax)
+        && image_edge.row < 8'(NumLayersMax)
+        && image_edge.rsvd == '0;
+    for (int unsigned s = 0; s < NumLiftSets; s++) begin
+      ram_edge.value[s] = image_edge.value[s][ValueWidth-1:0];
+      edge_ok = edge_ok && image_edge.value[s] < ImageValueWidth'(ValueLimit);
+    end
+  end
+
+  // staging of a ram word
+  mnc_sched_entry_t [EntriesPerWord-1:0] entries_q;
+  mnc_sched_ram_edge_t                   edge_q;
+  logic                                  wr_valid_q;
+  mnc_sched_addr_t                       wr_addr_q;
+  mnc_sched_data_t                       wr_data_q;
+  mnc_sched_entry_t [EntriesPerWord-1:0] entries_next;
+  logic [1:0]                            entry_slot;
+
+  assign entry_slot = count_q[1:0];
+
+  always_comb begin
+    entries_next             = entries_q;
+    entries_next[entry_slot] = entry;
+    for (int unsigned e = 0; e < EntriesPerWord; e++) begin
+      if (e > entry_slot) begin
+        entries_next[e] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat && state_q == StBody) begin
+      if (is_layer) begin
+        entries_q[entry_slot] <= entry;
+        wr_addr_q <= mnc_sched_addr_t'(TableBase + (bg_sel ? TableWords : 0))
+            + mnc_sched_addr_t'(count_q >> 2);
+        wr_data_q <= {TablePad'(0), entries_next};
+      end else begin
+        edge_q    <= ram_edge;
+        wr_addr_q <= edge_base + mnc_sched_addr_t'(count_q >> 1);
+        wr_data_q <= {ram_edge, edge_q};
+      end
+    end
+  end
+
+  assign wr_valid_o = wr_valid_q;
+  assign wr_addr_o  = wr_addr_q;
+  assign wr_data_o  = wr_data_q;
+
+  // control
+  logic stream_end;
+  logic body_ok;
+
+  assign stream_end = beat && img_data_i.last;
+  assign body_ok = section_q == SecBg2Edges && section_end && !img_data_i.err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      section_q   <= SecBg1Layers;
+      count_q     <= '0;
+      remaining_q <= '0;
+      bad_q       <= 1'b0;
+      base_q      <= '0;
+      header_q    <= '0;
+      wr_valid_q  <= 1'b0;
+      done_o      <= 1'b0;
+      fail_o      <= 1'b0;
+    end else begin
+      wr_valid_q <= 1'b0;
+      done_o     <= 1'b0;
+      fail_o     <= 1'b0;
+
+      case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            base_q  <= base_i;
+            bad_q   <= 1'b0;
+            state_q <= StHeadReq;
+          end
+        end
+
+        StHeadReq: begin
+          if (img_req_ready_i) begin
+            state_q <= StHeadData;
+          end
+        end
+
+        StHeadData: begin
+          if (beat) begin
+            header_q <= header;
+            if (!img_data_i.last) begin
+              bad_q <= 1'b1;
+            end else if (img_data_i.err || !header_ok || bad_q) begin
+              fail_o  <= 1'b1;
+              state_q <= StIdle;
+            end else begin
+              state_q <= StBodyReq;
+            end
+          end
+        end
+
+        StBodyReq: begin
+          section_q   <= SecBg1Layers;
+          count_q     <= '0;
+          remaining_q <= header_q.total_words - 16'd1;
+          if (img_req_ready_i) begin
+            state_q <= StBody;
+          end
+        end
+
+        default: begin
+          if (beat) begin
+            remaining_q <= remaining_q - 16'd1;
+            if (is_layer ? !layer_ok : !edge_ok) begin
+              bad_q <= 1'b1;
+            end
+            if (is_layer ? (entry_slot == 2'd3 || section_end) : count_q[0]) begin
+              wr_valid_q <= !img_data_i.err;
+            end
+            if (section_end) begin
+              count_q   <= '0;
+              section_q <= section_e'(section_q + 2'd1);
+            end else begin
+              count_q <= count_q + 16'd1;
+            end
+            if (img_data_i.last != (remaining_q == 16'd1)) begin
+              bad_q <= 1'b1;
+            end
+            if (stream_end) begin
+              if (body_ok && !bad_q && (is_layer ? layer_ok : edge_ok)) begin
+                done_o <= 1'b1;
+              end else begin
+                fail_o <= 1'b1;
+              end
+              state_q <= StIdle;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // dma requests
+  always_comb begin
+    img_req_valid_o = state_q == StHeadReq || state_q == StBodyReq;
+    img_req_o.job   = 1'b0;
+    if (state_q == StHeadReq) begin
+      img_req_o.addr = base_q;
+      img_req_o.len  = LenWidth'(BytesPerWord);
+    end else begin
+      img_req_o.addr = base_q + mnc_addr_t'(BytesPerWord);
+      img_req_o.len  = LenWidth'(header_q.total_words - 16'd1) * LenWidth'(BytesPerWord);
+    end
+  end
+
+  // magic and version were checked on arrival
+  logic unused_header;
+  assign unused_header = ^{header_q.rsvd, header_q.version, header_q.magic};
+
+  // geometry of the held image
+  always_comb begin
+    geom_o.num_layers[0] = NumLayersWidth'(header_q.bg1_layers);
+    geom_o.num_layers[1] = NumLayersWidth'(header_q.bg2_layers);
+    geom_o.edge_end      = mnc_sched_addr_t'((header_q.bg1_edge_words
+                                              + header_q.bg2_edge_words) >> 1);
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.SchedWords >= 2 * TableRegion && Cfg.SchedWords <= (1 << WordAddrWidth))
+    else $fatal(1, "SchedWords out of range");
+    assert (2 ** $clog2(Cfg.SchedWords) == Cfg.SchedWords)
+    else $fatal(1, "SchedWords must be a power of two");
+  end
+
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StIdle);
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    img_req_valid_o && !img_req_ready_i |=> img_req_valid_o && $stable(
+      img_req_o
+  ));
+  a_one_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(done_o && fail_o));
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/shift/mnc_shift.sv
