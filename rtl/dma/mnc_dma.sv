@@ -129,7 +129,7 @@ module mnc_dma
     axi_req_o.ar.len   = 8'(ar_last_beat);
     axi_req_o.ar.size  = AxiSizeBeat;
     axi_req_o.ar.burst = AxiBurstIncr;
-    axi_req_o.ar.cache = AxiCacheNormal;
+    axi_req_o.ar.cache = AxiCacheNone;
     axi_req_o.r_ready  = r_ready;
     axi_req_o.aw_valid = aw_valid;
     axi_req_o.aw.id    = IdWidth'(aw_slot);
@@ -137,7 +137,7 @@ module mnc_dma
     axi_req_o.aw.len   = 8'(aw_last_beat);
     axi_req_o.aw.size  = AxiSizeBeat;
     axi_req_o.aw.burst = AxiBurstIncr;
-    axi_req_o.aw.cache = AxiCacheNormal;
+    axi_req_o.aw.cache = AxiCacheNone;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.w.data   = w_beat.data;
     axi_req_o.w.strb   = w_beat.strb;
@@ -214,7 +214,7 @@ module mnc_dma
     end
   end
 
-  // verible-verilog-format: off
+  // verilog_format: off
 `ifndef SYNTHESIS
   // manager-side protocol checks
   logic [3:0] reads_out_q;
@@ -298,6 +298,6 @@ module mnc_dma
     else $fatal(1, "AXI ID width below the slot index width");
   end
 `endif
-  // verible-verilog-format: on
+  // verilog_format: on
 
 endmodule

@@ -42,11 +42,11 @@ module mnc_dma_arb #(
     end
   end
 
-  // verible-verilog-format: off
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> request_i[index_o]);
 `endif
-  // verible-verilog-format: on
+  // verilog_format: on
 
 endmodule

@@ -12,7 +12,7 @@ package mnc_dma_pkg;
   localparam int unsigned StreamBeatWidth = LenWidth - LaneWidth + 1;
   localparam logic [2:0] AxiSizeBeat = 3'(LaneWidth);
   localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCacheNormal = 4'b0011;
+  localparam logic [3:0] AxiCacheNone = 4'b0000;
 
   // read engine
   localparam int unsigned RdSlots = 8;

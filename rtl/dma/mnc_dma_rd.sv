@@ -453,7 +453,7 @@ module mnc_dma_rd
     end
   end
 
-  // verible-verilog-format: off
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_r_known_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -483,6 +483,6 @@ module mnc_dma_rd
       ar_last_beat_o
   ));
 `endif
-  // verible-verilog-format: on
+  // verilog_format: on
 
 endmodule

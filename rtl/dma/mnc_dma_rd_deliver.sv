@@ -339,7 +339,7 @@ module mnc_dma_rd_deliver
     );
   end
 
-  // verible-verilog-format: off
+  // verilog_format: off
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NumRdClients; c++) begin : g_assert
     a_out_credit :
@@ -356,6 +356,6 @@ module mnc_dma_rd_deliver
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_perr |-> !(grant_valid && grant == s1_client_q));
 `endif
-  // verible-verilog-format: on
+  // verilog_format: on
 
 endmodule

@@ -115,7 +115,7 @@ module mnc_dma_rd_split
   assign busy_job_o[0] = active_q && !job_q;
   assign busy_job_o[1] = active_q && job_q;
 
-  // verible-verilog-format: off
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_len_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> req_i.len != '0);
@@ -130,6 +130,6 @@ module mnc_dma_rd_split
     burst_valid_o && !burst_o.marker |->
       {1'b0, burst_o.beat_addr[7:0]} + 9'(burst_o.last_beat) < 9'd256);
 `endif
-  // verible-verilog-format: on
+  // verilog_format: on
 
 endmodule

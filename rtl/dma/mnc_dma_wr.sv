@@ -567,7 +567,7 @@ module mnc_dma_wr
     end
   end
 
-  // verible-verilog-format: off
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_wout_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> wout_ready);
@@ -607,6 +607,6 @@ module mnc_dma_wr
     ));
   end
 `endif
-  // verible-verilog-format: on
+  // verilog_format: on
 
 endmodule

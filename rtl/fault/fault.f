@@ -1,0 +1,4 @@
+rtl/fault/mnc_fault_pkg.sv
+rtl/fault/mnc_fault_check.sv
+rtl/fault/mnc_fault_out.sv
+rtl/fault/mnc_fault.sv

@@ -1,0 +1,102 @@
+module mnc_fault_out
+  import mnc_pkg::*;
+  import mnc_fault_pkg::*;
+(
+  input  state_t                           state_i,
+  output logic                             load_cmd_valid_o,
+  output mnc_blk_cmd_t                     load_cmd_o,
+  output logic                             dec_cmd_valid_o,
+  output mnc_blk_cmd_t                     dec_cmd_o,
+  output logic                             unload_cmd_valid_o,
+  output mnc_blk_cmd_t                     unload_cmd_o,
+  output logic                             commit_valid_o,
+  output mnc_commit_t                      commit_o,
+  output logic                             record_valid_o,
+  output mnc_record_t                      record_o,
+  output logic                             log_valid_o,
+  output mnc_log_entry_t                   log_o,
+  output logic           [LogSrcWidth-1:0] log_pick_o,
+  output logic           [    NumJobs-1:0] abort_job_o,
+  output logic                             halted_o,
+  output logic                             busy_o
+);
+
+  // the outputs read only parts of the state and of the job contexts
+  /* verilator lint_off UNUSEDSIGNAL */
+  state_t q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign q = state_i;
+
+  // stage commands
+  block_t load_block;
+  block_t dec_block;
+  block_t unload_block;
+
+  assign load_block = q.slot[q.load_pres.slot].block[q.load_pres.half];
+  assign dec_block = q.slot[q.dec_pres.slot].block[0];
+  assign unload_block = q.slot[q.unload_pres.slot].block[q.unload_pres.half];
+
+  assign load_cmd_valid_o = q.load_pres.valid;
+  assign load_cmd_o = build_cmd(
+    q.job[load_block.job],
+    load_block,
+    q.load_pres.slot,
+    q.load_pres.half,
+    q.slot[q.load_pres.slot].dual,
+    1'b0
+  );
+  assign dec_cmd_valid_o = q.dec_pres.valid;
+  assign dec_cmd_o = build_cmd(
+    q.job[dec_block.job],
+    dec_block,
+    q.dec_pres.slot,
+    1'b0,
+    q.slot[q.dec_pres.slot].dual,
+    q.slot[q.dec_pres.slot].hd_buf
+  );
+  assign unload_cmd_valid_o = q.unload_pres.valid;
+  assign unload_cmd_o = build_cmd(
+    q.job[unload_block.job],
+    unload_block,
+    q.unload_pres.slot,
+    q.unload_pres.half,
+    q.slot[q.unload_pres.slot].dual,
+    q.slot[q.unload_pres.slot].hd_buf
+  );
+  assign commit_valid_o = q.commit_valid;
+  assign commit_o = q.commit;
+
+  assign halted_o = q.halted;
+
+  always_comb begin
+    busy_o = 1'b0;
+    for (int j = 0; j < NumJobs; j++) begin
+      abort_job_o[j] = q.job[j].phase == JobAbort;
+      busy_o |= q.job[j].phase != JobIdle;
+    end
+  end
+
+  // record of the oldest job
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_t oldest;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign oldest         = q.job[q.oldest_job];
+  assign record_valid_o = oldest.phase == JobPost;
+  assign record_o       = job_record(oldest);
+
+  // fault log drain, one entry a cycle
+  always_comb begin
+    log_valid_o = 1'b0;
+    log_pick_o  = '0;
+    for (int i = NumLogSrcs - 1; i >= 0; i--) begin
+      if (q.log_pend[i].valid) begin
+        log_valid_o = 1'b1;
+        log_pick_o  = LogSrcWidth'(i);
+      end
+    end
+    log_o = q.log_pend[log_pick_o].entry;
+  end
+
+endmodule

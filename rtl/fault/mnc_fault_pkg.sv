@@ -1,0 +1,303 @@
+package mnc_fault_pkg;
+
+  import mnc_pkg::*;
+
+  localparam int unsigned MaxErrSrcs = 5;
+  localparam int unsigned LogLoad = 0;
+  localparam int unsigned LogDec = 1;
+  localparam int unsigned LogUnload = 2;
+  localparam int unsigned LogJob = 3;
+  localparam int unsigned LogErr = 4;
+  localparam int unsigned NumLogSrcs = LogErr + MaxErrSrcs;
+  localparam int unsigned LogSrcWidth = $clog2(NumLogSrcs);
+  localparam int unsigned NumJobs = 2;
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned NumHalves = 2;
+  localparam int unsigned NumStages = 3;
+  localparam int unsigned StageLoad = 0;
+  localparam int unsigned StageDec = 1;
+  localparam int unsigned StageUnload = 2;
+  localparam int unsigned WdogWidth = 24;
+  localparam int unsigned StatWidth = 8;
+  localparam int unsigned TotalWidth = 16;
+  localparam int unsigned DivSteps = 6;
+  localparam int unsigned StepWidth = 3;
+  localparam int unsigned DivWidth = NcbWidth + DivSteps;
+  localparam int unsigned SizeWidth = ZcWidth + 7;
+  localparam int unsigned AgeWidth = 3;
+
+  typedef enum logic [2:0] {
+    JobIdle,
+    JobDivide,
+    JobRun,
+    JobAbort,
+    JobPost
+  } job_phase_e;
+
+  typedef enum logic [2:0] {
+    SlotFree,
+    SlotLoad,
+    SlotReady,
+    SlotDecode,
+    SlotDecoded
+  } slot_phase_e;
+
+  typedef struct packed {
+    job_phase_e            phase;
+    logic                  status_fixed;
+    mnc_status_e           status;
+    logic [QueueWidth-1:0] queue_index;
+    logic [SeqWidth-1:0]   seq;
+    logic [TagWidth-1:0]   tag;
+    logic                  op;
+    logic                  bg;
+    logic                  crc16;
+    logic [3:0]            qm;
+    logic [IterWidth-1:0]  max_iter;
+    logic [ZcWidth-1:0]    zc;
+    logic [KWidth-1:0]     kprime;
+    logic [KWidth-1:0]     filler;
+    logic                  harq_combine;
+    logic                  fence;
+    logic                  harq_store;
+    logic                  early_term;
+    logic                  dual_allowed;
+    logic [NcbWidth-1:0]   ncb;
+    logic [CbWidth-1:0]    num_cb;
+    logic [CbWidth-1:0]    e1_first;
+    logic [EWidth-1:0]     e0;
+    logic [EWidth-1:0]     e1;
+    mnc_addr_t             out_addr;
+    logic [2:0]            ils;
+    logic [NcbWidth-1:0]   k0;
+    logic [StepWidth-1:0]  div_step;
+    logic [DivWidth-1:0]   div_rem;
+    logic [CbWidth-1:0]    next_cb;
+    mnc_addr_t             next_llr;
+    mnc_addr_t             next_harq;
+    logic [CbWidth-1:0]    final_count;
+    logic [2:0]            emit_pending;
+    logic                  out_done;
+    logic                  tb_crc_ok;
+    logic [StatWidth-1:0]  max_iter_used;
+    logic [TotalWidth-1:0] total_iter;
+    logic [StatWidth-1:0]  cb_crc_fail;
+    logic [StatWidth-1:0]  corrected;
+    logic [StatWidth-1:0]  uncorrectable;
+    logic [StatWidth-1:0]  retries;
+    logic [StatWidth-1:0]  unconverged;
+    logic [StatWidth-1:0]  unload_trips;
+    logic [CbWidth-1:0]    first_fail_cb;
+    logic [AgeWidth-1:0]   abort_age;
+    logic                  overlap;
+    logic                  dual_en;
+    logic [StatWidth-1:0]  retry_limit;
+    logic [WdogWidth-1:0]  wdog_limit;
+  } job_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 job;
+    logic [CbWidth-1:0]   cb;
+    logic [EWidth-1:0]    e;
+    mnc_addr_t            llr_addr;
+    mnc_addr_t            harq_addr;
+    logic                 load_issued;
+    logic                 loaded;
+    logic                 committed;
+    logic                 redecoded;
+    logic                 converged;
+    logic [IterWidth-1:0] iters;
+    logic [StatWidth-1:0] retries;
+  } block_t;
+
+  typedef struct packed {
+    slot_phase_e            phase;
+    logic                   dual;
+    logic                   hd_buf;
+    block_t [NumHalves-1:0] block;
+  } slot_t;
+
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic half;
+  } ref_t;
+
+  typedef struct packed {
+    logic           valid;
+    mnc_log_entry_t entry;
+  } log_pend_t;
+
+  typedef struct packed {
+    job_t [NumJobs-1:0]                  job;
+    slot_t [NumSlots-1:0]                slot;
+    logic                                older_slot;
+    logic [NumSlots-1:0][NumHalves-1:0]  hd_pending;
+    logic [NumSlots-1:0][NumHalves-1:0]  hd_job;
+    ref_t                                load_pres;
+    ref_t                                dec_pres;
+    ref_t                                unload_pres;
+    ref_t                                unload_wait;
+    logic                                commit_valid;
+    mnc_commit_t                         commit;
+    logic                                next_job;
+    logic                                oldest_job;
+    logic                                halted;
+    logic [NumStages-1:0][WdogWidth-1:0] wdog;
+    log_pend_t [NumLogSrcs-1:0]          log_pend;
+  } state_t;
+
+  // helpers
+  function automatic logic [StatWidth-1:0] bump(logic [StatWidth-1:0] value);
+    return (value == '1) ? value : value + 1'b1;
+  endfunction
+
+  // the helpers below read a few fields of whole job and block contexts
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [EWidth-1:0] block_e(job_t job, logic [CbWidth-1:0] cb);
+    return (cb < job.e1_first) ? job.e0 : job.e1;
+  endfunction
+
+  function automatic mnc_addr_t ncb_stride(logic [NcbWidth-1:0] ncb);
+    logic [NcbWidth:0] rounded;
+    rounded = ({1'b0, ncb} + (NcbWidth + 1)'(15)) & ~(NcbWidth + 1)'(15);
+    return mnc_addr_t'(rounded);
+  endfunction
+
+  function automatic logic [DivWidth-1:0] k0_numerator(logic bg, logic [1:0] rv,
+                                                       logic [NcbWidth-1:0] ncb);
+    logic [DivWidth-1:0] n;
+    n = DivWidth'(ncb);
+    case ({
+      bg, rv
+    })
+      3'b0_01: return n * DivWidth'(17);
+      3'b0_10: return n * DivWidth'(33);
+      3'b0_11: return n * DivWidth'(56);
+      3'b1_01: return n * DivWidth'(13);
+      3'b1_10: return n * DivWidth'(25);
+      3'b1_11: return n * DivWidth'(43);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic mnc_blk_cmd_t build_cmd(job_t job, block_t blk, logic slot, logic half,
+                                             logic dual, logic hd_buf);
+    mnc_blk_cmd_t cmd;
+    cmd.job          = blk.job;
+    cmd.cb           = blk.cb;
+    cmd.last_cb      = blk.cb == job.num_cb - 1'b1;
+    cmd.num_cb       = job.num_cb;
+    cmd.bg           = job.bg;
+    cmd.zc           = job.zc;
+    cmd.ils          = job.ils;
+    cmd.kprime       = job.kprime;
+    cmd.filler       = job.filler;
+    cmd.e            = blk.e;
+    cmd.ncb          = job.ncb;
+    cmd.k0           = job.k0;
+    cmd.qm           = job.qm;
+    cmd.max_iter     = job.max_iter;
+    cmd.early_term   = job.early_term;
+    cmd.harq_combine = job.harq_combine;
+    cmd.harq_store   = job.harq_store;
+    cmd.crc16        = job.crc16;
+    cmd.slot         = slot;
+    cmd.half         = half;
+    cmd.dual         = dual;
+    cmd.hd_buf       = hd_buf;
+    cmd.llr_addr     = blk.llr_addr;
+    cmd.harq_addr    = blk.harq_addr;
+    cmd.out_addr     = job.out_addr;
+    return cmd;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic log_pend_t make_log(logic [TagWidth-1:0] tag, logic [CbWidth-1:0] cb,
+                                         mnc_unit_e unit, mnc_fault_e kind);
+    log_pend_t entry;
+    entry.valid      = 1'b1;
+    entry.entry.tag  = tag;
+    entry.entry.cb   = cb;
+    entry.entry.unit = unit;
+    entry.entry.kind = kind;
+    return entry;
+  endfunction
+
+  // a job keeps the settings sampled at dispatch, not the whole register state
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic job_t job_from_desc(mnc_desc_entry_t entry, mnc_ctrl_t ctrl);
+    job_t job;
+    job               = '0;
+    job.queue_index   = entry.queue;
+    job.seq           = entry.seq;
+    job.tag           = entry.lost ? '0 : entry.desc.tag;
+    job.op            = entry.desc.op;
+    job.bg            = entry.desc.bg;
+    job.crc16         = entry.desc.crc16;
+    job.qm            = entry.desc.qm;
+    job.max_iter      = entry.desc.max_iter;
+    job.zc            = entry.desc.zc;
+    job.kprime        = entry.desc.kprime;
+    job.filler        = entry.desc.filler;
+    job.harq_combine  = entry.desc.harq_combine;
+    job.fence         = entry.desc.fence;
+    job.harq_store    = entry.desc.harq_store;
+    job.early_term    = entry.desc.early_term;
+    job.dual_allowed  = entry.desc.dual_allowed;
+    job.ncb           = entry.desc.ncb;
+    job.num_cb        = entry.desc.num_cb;
+    job.e1_first      = entry.desc.e1_first;
+    job.e0            = entry.desc.e0;
+    job.e1            = entry.desc.e1;
+    job.out_addr      = {entry.desc.out_addr_hi, entry.desc.out_addr_lo};
+    job.next_llr      = {entry.desc.in_addr_hi, entry.desc.in_addr_lo};
+    job.next_harq     = {entry.desc.harq_addr_hi, entry.desc.harq_addr_lo};
+    job.ils           = zc_lift_set(entry.desc.zc);
+    job.div_step      = StepWidth'(DivSteps - 1);
+    job.div_rem       = k0_numerator(entry.desc.bg, entry.desc.rv, entry.desc.ncb);
+    job.first_fail_cb = CbNone;
+    job.overlap       = ctrl.overlap;
+    job.dual_en       = ctrl.dual_en;
+    job.retry_limit   = ctrl.retry_limit;
+    job.wdog_limit    = ctrl.wdog_limit;
+    return job;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the record takes only part of the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mnc_record_t job_record(job_t job);
+    mnc_record_t record;
+    record                 = '0;
+    record.tag             = job.tag;
+    record.seq             = job.seq;
+    record.queue           = job.queue_index;
+    record.op              = job.op;
+    record.tb_crc_ok       = job.tb_crc_ok;
+    record.max_iter_used   = job.max_iter_used;
+    record.total_iter      = job.total_iter;
+    record.cb_crc_fail     = job.cb_crc_fail;
+    record.corrected       = job.corrected;
+    record.uncorrectable   = job.uncorrectable;
+    record.retries         = job.retries;
+    record.unconverged     = job.unconverged;
+    record.first_fail_cb   = job.first_fail_cb;
+    record.harq_incomplete = CbNone;
+    if (job.status_fixed) begin
+      record.status = job.status;
+    end else if (job.cb_crc_fail == '0 && job.unconverged == '0 && job.tb_crc_ok) begin
+      record.status = StatusOk;
+    end else begin
+      record.status = StatusFail;
+    end
+    // no write-back runs in this build, so a storing job leaves every region unwritten
+    if (job.harq_store && (!job.status_fixed || job.status == StatusFault)) begin
+      record.harq_incomplete = '0;
+    end
+    return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
