@@ -100,11 +100,11 @@ IRQ_STATUS           3       RECORD_LOST      a ring or log read met an uncorrec
 IRQ_STATUS           4       SCHED_LOADED     a schedule load has finished without error
 IRQ_STATUS           5       SCHED_ERROR      a schedule load has failed
 IRQ_ENABLE           5:0     (as IRQ_STATUS)  1 lets the cause drive ``irq_o``
-IRQ_COALESCE         4:0     COUNT            records per completion interrupt, 1 to 16 (0 acts as 1)
+IRQ_COALESCE         4:0     COUNT            records per completion interrupt, 0 acts as 1 and above 16 as 16
 IRQ_COALESCE         31:16   AGE              age limit in units of 64 cycles, 0 turns the timer off
 HALT_CLEAR           0       CLEAR            1 clears the halt of job control
 RETRY_LIMIT          7:0     LIMIT            retries allowed per code block
-WDOG_LIMIT           23:0    LIMIT            cycles a stage may go without progress, 1 or more
+WDOG_LIMIT           23:0    LIMIT            cycles a stage may go without progress, 0 turns it off
 SCHED_BASE_HI        7:0     ADDR             address bits 39:32
 SCHED_LOAD           0       START            write 1 to load the schedule image, reads as BUSY
 SCHED_LOAD           1       READY            a valid schedule is loaded (RO)
@@ -114,16 +114,18 @@ CFG_ERR              9:0     REG              one bit per configuration register
                                               WDOG_LIMIT, SCHED_BASE_LO, SCHED_BASE_HI, ALPHA0,
                                               ALPHA1, THRESH
 CFG_ERR              10      STAGE            a descriptor staging word has a parity error
-ALPHA0, ALPHA1       31:0    CODE             4-bit code ``a[d][b]`` meaning ``a/16`` at bits
-                                              ``4 (4 d + b) + 3 : 4 (4 d + b)``, less 32 in ALPHA1
+ALPHA0, ALPHA1       31:0    CODE             4-bit code ``a[d][b]``, meaning ``a/16``, at bit
+                                              ``4 (4 d + b)`` of the pair ALPHA1:ALPHA0
 THRESH               7:0     T0               lowest bin threshold in units of 1/256
 THRESH               15:8    T1               middle bin threshold
 THRESH               23:16   T2               highest bin threshold
-ECC_QUEUE, _RING,    15:0    CORRECTED        corrected single-bit errors, saturating
-_LOG                 31:16   UNCORRECTABLE    uncorrectable errors, saturating
-TMR_MISMATCH         15:0    COUNT            cycles with a disagreeing copy, saturating
+ECC_QUEUE, _RING,    15:0    CORRECTED        reads that corrected a single-bit error, saturating
+_LOG                 31:16   UNCORRECTABLE    reads that met an uncorrectable error, saturating
+TMR_MISMATCH         15:0    COUNT            cycles in which a copy of a queue, ring or log
+                                              pointer disagreed, saturating
 DESC_PUSH            1:0     QUEUE            queue that receives the staged descriptor
-QUEUE_STATUS         8q+4:8q LEVEL            entries in queue ``q`` (RO)
+QUEUE_STATUS         8q+4:8q LEVEL            entries in queue ``q``, the one presented to
+                                              job control included (RO)
 QUEUE_STATUS         8q+7    OVERFLOW         a push to queue ``q`` was refused (W1C)
 QUEUE_SEQ            8q+7:8q SEQ              sequence number of the next push to queue ``q``
 RING_HEAD            4:0     HEAD             records posted, modulo 32
@@ -150,42 +152,10 @@ reset thresholds are 8, 32 and 96 in units of 1/256.
 Descriptors
 -----------
 
-A descriptor is ten words, staged in DESC_STAGE0 to DESC_STAGE9. Word 0
-holds the least significant bits of ``mnc_pkg::mnc_desc_t``.
-
-==== ======= ============== ==================================================
-word bits    field          description
-==== ======= ============== ==================================================
-0    0       OP             0 decode, 1 encode
-0    1       BG             0 base graph 1, 1 base graph 2
-0    2       CRC16          for C = 1, check CRC16 instead of CRC24A
-0    4:3     RV             redundancy version
-0    8:5     QM             modulation order
-0    14:9    MAX_ITER       iteration limit, 1 to 63
-0    31:16   TAG            software tag, copied into the record
-1    8:0     ZC             lifting size
-1    22:9    KPRIME         K', information bits with CRC per block
-1    23      HARQ_COMBINE   start from the stored HARQ regions
-1    24      HARQ_STORE     write the combined buffers back
-1    25      FENCE          wait for every earlier write before reading
-1    26      EARLY_TERM     stop decoding once the syndrome is zero
-1    27      DUAL_ALLOWED   the job may be decoded two blocks at a time
-2    13:0    FILLER         filler bits F per block
-2    28:14   NCB            circular buffer length
-3    7:0     NUM_CB         code block count C
-3    15:8    E1_FIRST       first block that uses E1
-4    23:0    E0             rate-matched length of the first blocks
-5    23:0    E1             rate-matched length of the last blocks
-6    31:0    IN_ADDR_LO     LLR input address, bits 31:0
-7    31:0    OUT_ADDR_LO    output address, bits 31:0
-8    31:0    HARQ_ADDR_LO   HARQ buffer address, bits 31:0
-9    7:0     IN_ADDR_HI     LLR input address, bits 39:32
-9    15:8    OUT_ADDR_HI    output address, bits 39:32
-9    23:16   HARQ_ADDR_HI   HARQ buffer address, bits 39:32
-==== ======= ============== ==================================================
-
-Reserved fields must be written as zero. Job control checks the fields at
-dispatch, as the job control chapter describes.
+A descriptor is ten words, staged in DESC_STAGE0 to DESC_STAGE9, with
+the layout of the descriptor table in the interface chapter. Word 0 holds
+the least significant bits of ``mnc_pkg::mnc_desc_t``. Job control checks
+the fields at dispatch, as the job control chapter describes.
 
 To submit a job, software writes the ten staging words and then writes the
 queue number to DESC_PUSH. The push copies the staging words into the tail
@@ -211,31 +181,12 @@ a ring of 16 records in SECDED RAM. RING_HEAD counts posted records and
 RING_TAIL counts records freed by software, both modulo 32. The ring holds
 ``(RING_HEAD - RING_TAIL) mod 32`` records, the oldest at index
 ``RING_TAIL mod 16``. Record ``i`` word ``w`` is read at ``0x100 + 16 i +
-4 w``. Word 0 holds the least significant bits of ``mnc_pkg::mnc_record_t``.
+4 w``, with the layout of the completion record table in the interface
+chapter. Word 0 holds the least significant bits of
+``mnc_pkg::mnc_record_t``.
 
-==== ======= ================ ================================================
-word bits    field            description
-==== ======= ================ ================================================
-0    15:0    TAG              descriptor tag
-0    23:16   SEQ              sequence number within the queue
-0    25:24   QUEUE            queue the descriptor came from
-0    26      OP               operation
-0    27      TB_CRC_OK        the transport block CRC passed
-0    31:28   STATUS           OK 0, FAIL 1, INVALID 2, FAULT 3, ABORTED 4, DESC_LOST 5
-1    7:0     MAX_ITER_USED    largest iteration count of any block
-1    23:8    TOTAL_ITER       iterations of all blocks
-1    31:24   CB_CRC_FAIL      blocks whose final CB CRC failed
-2    7:0     CORRECTED        corrected memory errors and register upsets
-2    15:8    UNCORRECTABLE    uncorrectable memory errors
-2    23:16   RETRIES          stage retries of all blocks
-2    31:24   HARQ_INCOMPLETE  first block whose HARQ region is incomplete, 255 for none
-3    7:0     UNCONVERGED      blocks that ended without a zero syndrome
-3    15:8    FIRST_FAIL_CB    first block that failed, 255 for none
-==== ======= ================ ================================================
-
-The counts saturate at their field's maximum. To read records, software
-reads RING_HEAD, reads the records from the tail up to the head, and then
-writes the new tail to RING_TAIL. A tail write that would pass the head
+To read records, software reads RING_HEAD, reads the records from the
+tail up to the head, and then writes the new tail to RING_TAIL. A tail write that would pass the head
 ends with PSLVERR. While the ring holds 16 records, job control waits to
 post and drops nothing.
 
@@ -281,9 +232,8 @@ record sets DONE.
 Halt
 ----
 
-After a job fault, job control sets STATUS.HALTED. While it is set, every
-job with HARQ combine or fence completes as ABORTED. Writing 1 to
-HALT_CLEAR.CLEAR clears it.
+STATUS.HALTED is set by a job fault and cleared by writing 1 to
+HALT_CLEAR.CLEAR. The job control chapter gives its effect on later jobs.
 
 Schedule load
 -------------

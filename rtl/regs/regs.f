@@ -1,0 +1,4 @@
+rtl/regs/mnc_regs_queue.sv
+rtl/regs/mnc_regs_ring.sv
+rtl/regs/mnc_regs_log.sv
+rtl/regs/mnc_regs.sv
