@@ -1,0 +1,170 @@
+module mnc_dec_iter
+  import mnc_pkg::*;
+#(
+  parameter int unsigned CountWidth = 9,
+  localparam int unsigned LayerCountWidth = $clog2(NumLayersMax + 1),
+  localparam int unsigned ChecksWidth = LayerCountWidth + ZcWidth,
+  localparam int unsigned ScaledWidth = ChecksWidth + ThreshWidth
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  // block start
+  input  logic                                start_i,
+  input  logic                                dual_i,
+  input  logic [ZcWidth-1:0]                  zc_i,
+  input  logic [IterWidth-1:0]                max_iter_i,
+  input  logic                                early_term_i,
+  input  logic [2:0][ThreshWidth-1:0]         thresh_i,
+  // active layers, counted in the first iteration
+  input  logic                                layer_i,
+  input  logic [1:0]                          layer_active_i,
+  input  logic                                layers_done_i,
+  // results of each written layer
+  input  logic [1:0]                          flip_i,
+  input  logic                                fail_i,
+  input  logic [1:0][CountWidth-1:0]          fail_count_i,
+  // end of an iteration
+  input  logic                                decide_i,
+  output logic [1:0]                          running_o,
+  output logic                                finish_o,
+  output logic [1:0][1:0]                     bin_o,
+  output logic [1:0][IterWidth-1:0]           iters_o,
+  output logic [1:0]                          converged_o
+);
+
+  localparam int unsigned FailWidth = ChecksWidth;
+
+  logic [1:0][LayerCountWidth-1:0]  layers_q;
+  logic                             layers_done_q;
+  logic [1:0][2:0][ScaledWidth-1:0] scaled_q;
+  logic [1:0][FailWidth-1:0]        fails_q;
+  logic [1:0]                       flip_q;
+  logic [1:0]                       running_q;
+  logic [1:0][1:0]                  bin_q;
+  logic [1:0][IterWidth-1:0]        iter_q;
+  logic [1:0]                       converged_q;
+
+  // bin thresholds scaled by the number of checks, fixed after the first iteration
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layers_q      <= '0;
+      layers_done_q <= 1'b0;
+      scaled_q      <= '0;
+    end else if (start_i) begin
+      layers_q      <= '0;
+      layers_done_q <= 1'b0;
+    end else begin
+      if (layer_i && !layers_done_q) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          layers_q[h] <= layers_q[h] + LayerCountWidth'(layer_active_i[h]);
+        end
+      end
+      if (layers_done_i) begin
+        layers_done_q <= 1'b1;
+      end
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          scaled_q[h][i] <= ScaledWidth'(thresh_i[i]) * ScaledWidth'(layers_q[h])
+                          * ScaledWidth'(zc_i);
+        end
+      end
+    end
+  end
+
+  // failed checks and sign flips of the current iteration
+  logic [1:0][FailWidth-1:0] fail_add;
+
+  always_comb begin
+    fail_add = '0;
+    if (dual_i) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        fail_add[h] = FailWidth'(fail_count_i[h]);
+      end
+    end else begin
+      fail_add[0] = FailWidth'(fail_count_i[0]) + FailWidth'(fail_count_i[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fails_q <= '0;
+      flip_q  <= '0;
+    end else if (start_i || decide_i) begin
+      fails_q <= '0;
+      flip_q  <= '0;
+    end else begin
+      if (fail_i) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          fails_q[h] <= fails_q[h] + fail_add[h];
+        end
+      end
+      flip_q <= flip_q | flip_i;
+    end
+  end
+
+  // termination and next bin
+  logic [1:0]      converged;
+  logic [1:0]      stop;
+  logic [1:0][1:0] next_bin;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      converged[h] = fails_q[h] == '0 && !flip_q[h];
+      stop[h]      = (converged[h] && early_term_i) || iter_q[h] == max_iter_i;
+      next_bin[h]  = '0;
+      for (int unsigned i = 0; i < 3; i++) begin
+        if ({fails_q[h], 8'd0} >= (FailWidth + 8)'(scaled_q[h][i])) begin
+          next_bin[h] = next_bin[h] + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q   <= '0;
+      bin_q       <= '0;
+      iter_q      <= '0;
+      converged_q <= '0;
+    end else if (start_i) begin
+      running_q   <= {dual_i, 1'b1};
+      bin_q       <= {2'd3, 2'd3};
+      iter_q      <= {IterWidth'(1), IterWidth'(1)};
+      converged_q <= '0;
+    end else if (decide_i) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (running_q[h]) begin
+          converged_q[h] <= converged[h];
+          if (stop[h]) begin
+            running_q[h] <= 1'b0;
+          end else begin
+            iter_q[h] <= iter_q[h] + IterWidth'(1);
+            bin_q[h]  <= next_bin[h];
+          end
+        end
+      end
+    end
+  end
+
+  assign running_o   = running_q;
+  assign finish_o    = decide_i && (~running_q | stop) == 2'b11;
+  assign bin_o       = bin_q;
+  assign converged_o = converged_q;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      iters_o[h] = (h == 0 || dual_i) ? iter_q[h] : '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_fail_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fail_i |-> fails_q[0] + fail_add[0] >= fails_q[0] && fails_q[1] + fail_add[1] >= fails_q[1]);
+  a_layers_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide_i |-> layers_done_q);
+  a_max_iter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> max_iter_i != '0);
+`endif
+
+endmodule
