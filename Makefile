@@ -25,7 +25,11 @@ lint-slang:
 elab:
 	$(ELAB_CMD) -f $(FILELIST)
 
-test:
+vectors:
+	mkdir -p $(BUILD)
+	$(PYTHON) dv/gen/gen_ratrec_check.py --out $(BUILD)/vectors/ratrec > $(BUILD)/vectors.log
+
+test: vectors
 	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
 
 mutants:

@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Second, NumPy implementation of rate recovery and the fixed-point decoder
+of the decoder arithmetic chapter, for cross-checking the SystemVerilog model.
+
+For every case folder listed in <cases>/decode_list.txt it reads params.txt
+and llr.hex, decodes every block with the schedule image, and writes
+dec_ref.txt (one line per block: iterations, converged, the total and
+last failed-check counts, then the count of every iteration) and hard.hex
+(the K information decisions of each block, packed as info.hex is).
+"""
+
+import argparse
+import os
+
+import numpy as np
+
+import mnc_vectors as mv
+
+NO_EXT_COL = 127
+DEFAULT_ALPHA = 0xCCCCCCCC
+DEFAULT_THRESH = 0x00602008
+
+
+def read_hex_bytes(path):
+    data = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("//"):
+                continue
+            word = int(line, 16)
+            data.extend((word >> (8 * b)) & 0xFF for b in range(16))
+    return np.array(data, dtype=np.uint8)
+
+
+def read_params(path):
+    params = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2 and not fields[0].startswith("//"):
+                params[fields[0]] = float(fields[1]) if "." in fields[1] else int(fields[1])
+    return params
+
+
+def read_schedule(path):
+    """Layers per base graph as (row, degree class, extension column, [(col, V[8])])."""
+    words = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("//"):
+                words.append(int(line, 16))
+    header = words[0]
+    if header & 0xFFFFFFFF != 0x53434E4D:
+        raise ValueError("schedule image magic")
+    counts = [(header >> 64) & 0xFF, (header >> 72) & 0xFF]
+    edges = [(header >> 80) & 0xFFFF, (header >> 96) & 0xFFFF]
+    graphs = []
+    base = 1
+    for bg in range(2):
+        layers = []
+        for l in range(counts[bg]):
+            word = words[base + l]
+            degree = (word >> 8) & 0xFF
+            first = (word >> 32) & 0xFFFF
+            layer_edges = []
+            for e in range(degree):
+                edge = words[base + counts[bg] + first + e]
+                layer_edges.append((edge & 0xFF, [(edge >> (32 + 12 * i)) & 0xFFF for i in range(8)]))
+            layers.append((word & 0xFF, (word >> 16) & 0xFF, (word >> 24) & 0xFF, layer_edges))
+        graphs.append(layers)
+        base += counts[bg] + edges[bg]
+    return graphs
+
+
+def recover(p, llr):
+    """Channel slot ch[c][j] of one block, the rules of the rate-recovery chapter."""
+    bg, zc, kprime, filler, ncb, qm, e = p["bg"], p["zc"], p["kprime"], p["filler"], p["ncb"], p["qm"], p["e"]
+    n = mv.COLS[bg] * zc
+    k_bits = kprime + filler
+    k0 = mv.k0_of(bg, p["rv"], ncb, zc)
+    is_filler = lambda k: kprime <= k + 2 * zc < k_bits
+    pos = []
+    k = k0
+    while len(pos) < e:
+        if not is_filler(k):
+            pos.append(k)
+        k = 0 if k + 1 == ncb else k + 1
+    circ = np.zeros(n, dtype=np.int64)
+    for idx in range(e):
+        index = (idx % qm) * (e // qm) + idx // qm
+        y = int(np.clip(int(np.int8(llr[idx])), -31, 31))
+        circ[pos[index]] = np.clip(circ[pos[index]] + y, -127, 127)
+    for k in range(n):
+        if is_filler(k):
+            circ[k] = 127
+    ch = np.zeros((mv.COLS[bg] + 2, zc), dtype=np.int64)
+    ch[2:, :] = circ.reshape(-1, zc)
+    return ch
+
+
+def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
+    ils = mv.lift_set(zc)
+    cols = ch.shape[0]
+    values = np.zeros((cols, zc), dtype=np.int64)
+    written = np.zeros(cols, dtype=bool)
+    active = [ext == NO_EXT_COL or bool(np.any(ch[ext] != 0)) for (_, _, ext, _) in layers]
+    total = sum(active) * zc
+    records = {}
+    lanes = np.arange(zc)
+    bin_index = 3
+    fails = []
+    converged = False
+    for t in range(1, max_iter + 1):
+        failed = 0
+        flipped = False
+        for l, (_, deg_class, _, edges) in enumerate(layers):
+            if not active[l]:
+                continue
+            d = len(edges)
+            col = np.array([c for c, _ in edges])
+            shift = np.array([v[ils] % zc for _, v in edges])
+            pos = (lanes[None, :] + shift[:, None]) % zc
+            read = np.array([values[col[e], pos[e]] if written[col[e]] else ch[col[e], pos[e]]
+                             for e in range(d)])
+            if t == 1:
+                old = np.zeros((d, zc), dtype=np.int64)
+            else:
+                n1, n2, idx, g = records[l]
+                mag = np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :])
+                old = np.where(g, -mag, mag)
+            q = np.clip(read - old, -127, 127)
+            mags = np.minimum(np.abs(q), 31)
+            idx = np.argmin(mags, axis=0)
+            m1 = mags[idx, lanes]
+            others = mags.copy()
+            others[idx, lanes] = 99
+            m2 = others.min(axis=0)
+            signs = q < 0
+            s = np.logical_xor.reduce(signs, axis=0)
+            a = (alpha >> (4 * (4 * deg_class + bin_index))) & 0xF
+            n1 = (m1 * a + 8) >> 4
+            n2 = (m2 * a + 8) >> 4
+            g = np.logical_xor(s[None, :], signs)
+            new = np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :])
+            new = np.where(g, -new, new)
+            result = np.clip(q + new, -127, 127)
+            for e in range(d):
+                values[col[e], pos[e]] = result[e]
+            failed += int(np.logical_xor.reduce(result < 0, axis=0).sum())
+            flipped |= bool(np.any((result < 0) != (read < 0)))
+            written[col] = True
+            records[l] = (n1, n2, idx, g)
+        fails.append(failed)
+        converged = failed == 0 and not flipped
+        if converged and early_term:
+            break
+        bin_index = sum(int(256 * failed >= ((thresh >> (8 * b)) & 0xFF) * total) for b in range(3))
+    info = mv.INFO_COLS[1 if cols == 68 else 2]
+    hard = np.concatenate([(np.where(written[c], values[c], ch[c]) < 0) for c in range(info)])
+    return len(fails), converged, fails, hard.astype(np.uint8)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--cases", default="dv/tests/cases")
+    parser.add_argument("--sched", default="dv/tests/cases/sched/sched_image.hex")
+    args = parser.parse_args()
+    graphs = read_schedule(args.sched)
+    with open(os.path.join(args.cases, "decode_list.txt")) as handle:
+        names = [w.split()[0] for w in handle if w.strip() and not w.startswith("//")]
+    for name in names:
+        folder = os.path.join(args.cases, name)
+        p = read_params(os.path.join(folder, "params.txt"))
+        llr = read_hex_bytes(os.path.join(folder, "llr.hex"))
+        alpha = p.get("alpha0", DEFAULT_ALPHA) | (p.get("alpha1", DEFAULT_ALPHA) << 32)
+        thresh = p.get("thresh", DEFAULT_THRESH)
+        lines = []
+        hard_all = []
+        offset = 0
+        for r in range(p["num_cb"]):
+            block = dict(p, e=p["e0"] if r < p["e1_first"] else p["e1"])
+            ch = recover(block, llr[offset:offset + block["e"]])
+            offset += block["e"]
+            iters, conv, fails, hard = decode(graphs[p["bg"] - 1], ch, p["zc"], alpha, thresh,
+                                              p["max_iter"], p["early_term"])
+            lines.append(f"{r} {iters} {int(conv)} {sum(fails)} {fails[-1]} " + " ".join(str(f) for f in fails))
+            packed = mv.pack_bits(hard)
+            pad = (-len(packed)) % mv.BYTES_PER_LINE
+            hard_all.append(np.concatenate([packed, np.zeros(pad, dtype=np.uint8)]))
+        with open(os.path.join(folder, "dec_ref.txt"), "w") as handle:
+            handle.write("// block iterations converged failed-checks-total failed-checks-last per-iteration, "
+                         "generated by dv/gen/gen_dec_ref.py\n")
+            handle.write("\n".join(lines) + "\n")
+        mv.write_hex(os.path.join(folder, "hard.hex"), np.concatenate(hard_all),
+                     f"{name}, generated by dv/gen/gen_dec_ref.py")
+        print(f"{name}: " + "; ".join(lines))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/mnc_model_pkg.sv

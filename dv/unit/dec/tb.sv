@@ -1,0 +1,943 @@
+module tb;
+
+  import mnc_pkg::*;
+  import mnc_model_pkg::*;
+
+  localparam mnc_cfg_t Cfg = MncCfgDefault;
+  localparam int unsigned ZMax = Cfg.ZMax;
+  localparam int unsigned HalfLanes = ZMax / 2;
+  localparam int unsigned ChBits = ZMax * Cfg.ChWidth;
+  localparam int unsigned StallLimit = 200000;
+  localparam real TargetBg1 = 395.0;
+  localparam real TargetBg2 = 246.0;
+
+  // one decode command: a block, or a pair in dual mode
+  class dec_item;
+    string         label;
+    bit            dual;
+    bit            bg;
+    int unsigned   zc;
+    int unsigned   max_iter;
+    bit            early_term;
+    mnc_model_slot slots       [2];
+    bit            hard        [2] [$];
+    int unsigned   iters       [2];
+    bit            converged   [2];
+    bit            slot;
+    bit            hd_buf;
+    bit            measure;
+    longint        start_cycle;
+  endclass
+
+  // one read-out as seen on the hard-decision stream
+  class hd_readout;
+    logic [    ZMax-1:0] bits    [$];
+    logic [ColWidth-1:0] cols    [$];
+    bit                  buf_sel;
+  endclass
+
+  logic clk;
+  logic rst_n;
+
+  // reset falls before the first clock edge, as an asynchronous reset does in hardware
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // dut ports
+  mnc_ctrl_t                                                     ctrl;
+  logic                                                          cmd_valid;
+  logic                                                          cmd_ready;
+  mnc_blk_cmd_t                                                  cmd;
+  logic                                                          done_valid;
+  logic                                                          done_ready;
+  mnc_dec_done_t                                                 done;
+  logic                                                          sched_cmd_valid;
+  logic                                                          sched_cmd_ready;
+  mnc_sched_cmd_t                                                sched_cmd;
+  logic           [         1:0][NumColsMax-1:0]                 sched_col_active;
+  logic                                                          edge_valid;
+  logic                                                          edge_ready;
+  mnc_edge_t                                                     edge_data;
+  logic                                                          sched_stop;
+  logic           [         1:0][           1:0][NumColsMax-1:0] ch_active;
+  logic                                                          ch_rd_en;
+  logic                                                          ch_rd_slot;
+  logic           [ColWidth-1:0]                                 ch_rd_col;
+  logic           [  ChBits-1:0]                                 ch_rd_data;
+  logic                                                          ch_rd_err;
+  logic                                                          hd_valid;
+  logic                                                          hd_ready;
+  mnc_hd_ctl_t                                                   hd_ctl;
+  logic           [    ZMax-1:0]                                 hd_bits;
+  logic           [         1:0]                                 abort_job;
+  logic           [         1:0]                                 idle_job;
+  mnc_err_t                                                      err;
+
+  mnc_dec #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ctrl_i            (ctrl),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .done_valid_o      (done_valid),
+      .done_ready_i      (done_ready),
+      .done_o            (done),
+      .sched_cmd_valid_o (sched_cmd_valid),
+      .sched_cmd_ready_i (sched_cmd_ready),
+      .sched_cmd_o       (sched_cmd),
+      .sched_col_active_o(sched_col_active),
+      .edge_valid_i      (edge_valid),
+      .edge_ready_o      (edge_ready),
+      .edge_i            (edge_data),
+      .sched_stop_o      (sched_stop),
+      .ch_active_i       (ch_active),
+      .ch_rd_en_o        (ch_rd_en),
+      .ch_rd_slot_o      (ch_rd_slot),
+      .ch_rd_col_o       (ch_rd_col),
+      .ch_rd_data_i      (ch_rd_data),
+      .ch_rd_err_i       (ch_rd_err),
+      .hd_valid_o        (hd_valid),
+      .hd_ready_i        (hd_ready),
+      .hd_ctl_o          (hd_ctl),
+      .hd_bits_o         (hd_bits),
+      .abort_job_i       (abort_job),
+      .idle_job_o        (idle_job),
+      .err_o             (err)
+  );
+
+  // test state
+  mnc_model_sched              sched;
+  mnc_model_dec                model;
+  dec_item                     pending        [$];
+  hd_readout                   readouts       [$];
+  hd_readout                   current;
+  bit                          slot_busy      [2];
+  logic           [ChBits-1:0] slot_data      [2] [NumColsMax];
+  int unsigned                 errors;
+  int unsigned                 blocks_checked;
+  longint                      cycle;
+  longint                      last_progress;
+  int unsigned                 hd_ready_pct;
+  int unsigned                 done_ready_pct;
+  bit                          edge_layer_row;
+  real                         iter_cycles    [2];
+  bit                          iter_measured  [2];
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - last_progress > longint'(StallLimit)) begin
+      $fatal(1, "watchdog: no decoder progress for %0d cycles, %0d commands outstanding",
+             StallLimit, pending.size());
+    end
+  end
+
+  // schedule engine
+  logic           [1:0][NumColsMax-1:0] expect_active      [$];
+  mnc_sched_cmd_t                       expect_sched       [$];
+  logic           [1:0][NumColsMax-1:0] stream_active;
+  bit                                   activity_from_slot;
+  mnc_edge_t                            edge_list          [$];
+  int unsigned                          edge_index;
+  bit                                   streaming;
+  longint                               iter_marks         [$];
+
+  function automatic void build_edges(bit bg, int unsigned zc, bit dual,
+                                      logic [1:0][NumColsMax-1:0] col_active);
+    bit             active_half[2] [NumColsMax];
+    bit             layer_half [2];
+    int             last_layer;
+    mnc_model_layer layer;
+    mnc_edge_t      entry;
+    edge_list.delete();
+    for (int h = 0; h < 2; h++) begin
+      for (int c = 0; c < NumColsMax; c++) active_half[h][c] = col_active[h][c];
+    end
+    last_layer = -1;
+    for (int unsigned l = 0; l < sched.num_layers(bg); l++) begin
+      layer_half[0] = sched.layer_active(bg, l, active_half[0]);
+      layer_half[1] = dual && sched.layer_active(bg, l, active_half[1]);
+      if (!layer_half[0] && !layer_half[1]) continue;
+      layer = sched.layers[bg][l];
+      for (int unsigned e = 0; e < layer.degree(); e++) begin
+        entry             = '0;
+        entry.col         = ColWidth'(layer.col(e));
+        entry.shift       = ShiftWidth'(layer.shift(e, zc));
+        entry.layer       = LayerWidth'(edge_layer_row ? layer.row : l);
+        entry.deg_class   = 2'(layer.deg_class);
+        entry.half_active = {layer_half[1], layer_half[0]};
+        entry.layer_first = (e == 0);
+        entry.layer_last  = (e == layer.degree() - 1);
+        edge_list.push_back(entry);
+      end
+      last_layer = int'(l);
+    end
+    if (edge_list.size() != 0) edge_list[edge_list.size()-1].iter_last = 1'b1;
+  endfunction
+
+  assign sched_cmd_ready = rst_n && !streaming;
+
+  // the schedule command and column activity of each decode, in command order
+  function automatic void check_sched_cmd(output logic [1:0][NumColsMax-1:0] active);
+    mnc_sched_cmd_t value;
+    active = '0;
+    if (expect_sched.size() == 0) begin
+      $error("schedule command without a decode command");
+      errors++;
+      return;
+    end
+    active = expect_active.pop_front();
+    value  = expect_sched.pop_front();
+    if (sched_cmd != value) begin
+      $error("schedule command bg %0d zc %0d dual %0d, expected bg %0d zc %0d dual %0d",
+             sched_cmd.bg, sched_cmd.zc, sched_cmd.dual, value.bg, value.zc, value.dual);
+      errors++;
+    end
+    if (sched_col_active[0] != active[0] || (value.dual && sched_col_active[1] != active[1])) begin
+      $error("schedule column activity %h %h, slot activity %h %h", sched_col_active[1],
+             sched_col_active[0], active[1], active[0]);
+      errors++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming  <= 1'b0;
+      edge_valid <= 1'b0;
+      edge_data  <= '0;
+      edge_index = 0;
+    end else if (streaming && sched_stop) begin
+      streaming  <= 1'b0;
+      edge_valid <= 1'b0;
+    end else if (sched_cmd_valid && sched_cmd_ready) begin
+      check_sched_cmd(stream_active);
+      build_edges(sched_cmd.bg, int'(sched_cmd.zc), sched_cmd.dual,
+                  activity_from_slot ? stream_active : sched_col_active);
+      iter_marks.delete();
+      if (edge_list.size() == 0) begin
+        $error("schedule command with no active layer");
+        errors++;
+      end else begin
+        edge_index = 0;
+        streaming  <= 1'b1;
+        edge_valid <= 1'b1;
+        edge_data  <= edge_list[0];
+      end
+    end else if (streaming && edge_ready) begin
+      if (edge_list[edge_index].iter_last) iter_marks.push_back(cycle);
+      edge_index = (edge_index + 1 == edge_list.size()) ? 0 : edge_index + 1;
+      edge_data <= edge_list[edge_index];
+    end
+  end
+
+  // channel-buffer port, answered ChReadLatency cycles after the request
+  logic                rd_en_q  [ChReadLatency];
+  logic                rd_slot_q[ChReadLatency];
+  logic [ColWidth-1:0] rd_col_q [ChReadLatency];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_q[0] <= 1'b0;
+    end else begin
+      rd_en_q[0] <= ch_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_slot_q[0] <= ch_rd_slot;
+    rd_col_q[0]  <= ch_rd_col;
+    for (int i = 1; i < ChReadLatency - 1; i++) begin
+      rd_en_q[i]   <= rd_en_q[i-1];
+      rd_slot_q[i] <= rd_slot_q[i-1];
+      rd_col_q[i]  <= rd_col_q[i-1];
+    end
+  end
+
+  a_ch_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ch_rd_en |-> int'(ch_rd_col) >= 2 && int'(ch_rd_col) < NumColsMax);
+
+  function automatic logic [ChBits-1:0] noise();
+    logic [ChBits-1:0] value;
+    value = '0;
+    repeat (ChBits / 32) value = {value[ChBits-33:0], 32'($urandom())};
+    return value;
+  endfunction
+
+  // data is only valid in the answer cycle, so any other cycle carries noise
+  always @(posedge clk) begin
+    if (rd_en_q[ChReadLatency-2] && int'(rd_col_q[ChReadLatency-2]) < NumColsMax) begin
+      ch_rd_data <= slot_data[rd_slot_q[ChReadLatency-2]][rd_col_q[ChReadLatency-2]];
+    end else begin
+      ch_rd_data <= noise();
+    end
+  end
+
+  assign ch_rd_err = 1'b0;
+  assign abort_job = 2'b00;
+
+  function automatic bit lanes_clear(logic [ZMax-1:0] bits, dec_item item);
+    bit in_block;
+    for (int unsigned lane = 0; lane < ZMax; lane++) begin
+      in_block = item.dual ? (lane % HalfLanes < item.zc) : (lane < item.zc);
+      if (!in_block && bits[lane] !== 1'b0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // job 0 is busy from command acceptance to the done handshake, job 1 never
+  always @(negedge clk) begin
+    if (rst_n && $time > 1 && !(cmd_valid && cmd_ready) && !(done_valid && done_ready)) begin
+      if (idle_job[0] != (pending.size() == 0) || !idle_job[1]) begin
+        $error("idle_job %b with %0d commands outstanding", idle_job, pending.size());
+        errors++;
+      end
+    end
+  end
+
+  // hard-decision and done sinks, the read-out taken first within a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_ready   <= 1'b0;
+      done_ready <= 1'b0;
+      current = null;
+    end else begin
+      hd_ready   <= ($urandom_range(99) < hd_ready_pct);
+      done_ready <= ($urandom_range(99) < done_ready_pct);
+      if (hd_valid && hd_ready) begin
+        if (current == null) begin
+          current = new();
+          current.buf_sel = hd_ctl.buf_sel;
+        end
+        if (hd_ctl.buf_sel != current.buf_sel) begin
+          $error("hard-decision buffer select changed within a read-out");
+          errors++;
+        end
+        if (pending.size() != 0 && !lanes_clear(hd_bits, pending[0])) begin
+          $error("%s: read-out column %0d has ones in lanes at or above Zc", pending[0].label,
+                 hd_ctl.col);
+          errors++;
+        end
+        current.bits.push_back(hd_bits);
+        current.cols.push_back(hd_ctl.col);
+        if (hd_ctl.last) begin
+          readouts.push_back(current);
+          current = null;
+        end
+      end
+      if (done_valid && done_ready) begin
+        last_progress = cycle;
+        check_done(done);
+      end
+      if (err.valid) begin
+        $error("decoder reported a memory error (kind %s)", err.kind.name());
+        errors++;
+      end
+    end
+  end
+
+  function automatic void check_done(mnc_dec_done_t result);
+    dec_item     item;
+    hd_readout   readout;
+    int unsigned halves;
+    int unsigned cols;
+    int unsigned lane;
+    int unsigned mismatches;
+    longint      cycles;
+    int unsigned marks;
+    if (pending.size() == 0) begin
+      $error("done record without a command");
+      errors++;
+      return;
+    end
+    item = pending.pop_front();
+    slot_busy[item.slot] = 1'b0;
+    cycles = cycle - item.start_cycle;
+    halves = item.dual ? 2 : 1;
+    cols = bg_info_cols(item.bg);
+
+    if (result.slot != item.slot || result.dual != item.dual || result.status != StageOk) begin
+      $error("%s: done slot %0d dual %0d status %s, expected slot %0d dual %0d OK", item.label,
+             result.slot, result.dual, result.status.name(), item.slot, item.dual);
+      errors++;
+    end
+    for (int unsigned h = 0; h < halves; h++) begin
+      if (int'(result.iters[h]) != item.iters[h] || result.converged[h] != item.converged[h]) begin
+        $error("%s half %0d: iterations %0d converged %0d, model %0d and %0d", item.label, h,
+               result.iters[h], result.converged[h], item.iters[h], item.converged[h]);
+        errors++;
+      end
+    end
+
+    // hard decisions
+    if (readouts.size() == 0) begin
+      $error("%s: done record before its read-out ended", item.label);
+      errors++;
+      return;
+    end
+    readout = readouts.pop_front();
+    if (readout.bits.size() != cols || readout.buf_sel != item.hd_buf) begin
+      $error("%s: read-out of %0d columns into buffer %0d, expected %0d into %0d", item.label,
+             readout.bits.size(), readout.buf_sel, cols, item.hd_buf);
+      errors++;
+    end
+    mismatches = 0;
+    for (int unsigned c = 0; c < cols && c < readout.bits.size(); c++) begin
+      if (readout.cols[c] != ColWidth'(c)) begin
+        $error("%s: read-out column %0d in place %0d", item.label, readout.cols[c], c);
+        errors++;
+      end
+      for (int unsigned h = 0; h < halves; h++) begin
+        for (int unsigned j = 0; j < item.zc; j++) begin
+          lane = h * HalfLanes + j;
+          if (readout.bits[c][lane] !== item.hard[h][c*item.zc+j]) begin
+            if (mismatches < 8) begin
+              $error("%s half %0d: bit %0d (column %0d lane %0d) is %b, model %b", item.label, h,
+                     c * item.zc + j, c, j, readout.bits[c][lane], item.hard[h][c*item.zc+j]);
+            end
+            mismatches++;
+          end
+        end
+      end
+    end
+    errors += mismatches;
+    blocks_checked += halves;
+    $display("%0t %s: iterations %0d/%0d converged %0d/%0d, %0d cycles, %0d bit mismatches", $time,
+             item.label, item.iters[0], item.dual ? item.iters[1] : 0, item.converged[0],
+             item.dual ? item.converged[1] : 1'b0, cycles, mismatches);
+
+    // iteration time from the ends of iterations 1 to the last
+    if (item.measure && iter_marks.size() >= 2) begin
+      marks = (iter_marks.size() < item.max_iter) ? iter_marks.size() : item.max_iter;
+      iter_cycles[item.bg] = real'(iter_marks[marks-1] - iter_marks[0]) / real'(marks - 1);
+      iter_measured[item.bg] = 1'b1;
+    end
+  endfunction
+
+  // stimulus
+  function automatic int gauss(int mean, int spread);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < 12; i++) sum += int'($urandom_range(1000));
+    return mean + ((sum - 6000) * spread) / 1000;
+  endfunction
+
+  // slot from LLRs of the all-zero codeword through the model's rate recovery
+  function automatic mnc_model_slot zero_codeword(bit bg, int unsigned zc, int unsigned filler,
+                                                  int unsigned e, int unsigned ncb, int unsigned rv,
+                                                  int unsigned qm, int mean, int spread);
+    mnc_model_blk blk;
+    byte          llr  [$];
+    byte          start[$];
+    blk = new();
+    blk.set(bg, zc, bg_info_cols(bg) * zc - filler, filler, (ncb == 0) ? bg_n(bg, zc) : ncb, rv, qm,
+            e);
+    for (int unsigned p = 0; p < e; p++) llr.push_back(byte'(sat(gauss(mean, spread), 127)));
+    mnc_model_ratrec::recover(blk, llr, start);
+    return blk.slot;
+  endfunction
+
+  // slot of random values over the full range, columns from first_zero on left empty
+  function automatic mnc_model_slot random_slot(bit bg, int unsigned zc, int unsigned first_zero);
+    mnc_model_slot slot;
+    slot = new(zc);
+    for (int unsigned c = 2; c < bg_cols(bg) && c < first_zero; c++) begin
+      for (int unsigned j = 0; j < zc; j++) slot.ch[c][j] = byte'($urandom_range(254) - 127);
+    end
+    return slot;
+  endfunction
+
+  function automatic mnc_ctrl_t random_ctrl();
+    mnc_ctrl_t value;
+    int        t0;
+    int        t1;
+    value = mnc_model_case::default_ctrl();
+    for (int d = 0; d < NumDegClasses; d++) begin
+      for (int b = 0; b < NumAlphaBins; b++) value.alpha[d][b] = 4'($urandom_range(15, 6));
+    end
+    t0 = $urandom_range(40);
+    t1 = t0 + $urandom_range(80);
+    value.thresh[0] = 8'(t0);
+    value.thresh[1] = 8'(t1);
+    value.thresh[2] = 8'(t1 + $urandom_range(255 - t1));
+    return value;
+  endfunction
+
+  function automatic dec_item make_item(string label, bit bg, int unsigned zc,
+                                        int unsigned max_iter, bit early_term, mnc_model_slot low,
+                                        mnc_model_slot high = null);
+    dec_item item;
+    item            = new();
+    item.label      = label;
+    item.bg         = bg;
+    item.zc         = zc;
+    item.max_iter   = max_iter;
+    item.early_term = early_term;
+    item.dual       = (high != null);
+    item.slots[0]   = low;
+    item.slots[1]   = high;
+    for (int unsigned h = 0; h < (item.dual ? 2 : 1); h++) begin
+      model.decode(sched, item.slots[h], bg, zc, ctrl, max_iter, early_term);
+      item.hard[h]      = model.hard;
+      item.iters[h]     = model.iters;
+      item.converged[h] = model.converged;
+    end
+    return item;
+  endfunction
+
+  // loads the slot and sends the command, with up to two commands in flight
+  bit next_slot;
+  bit next_buf;
+  int unsigned next_cb;
+
+  task automatic issue(dec_item item, bit immediate = 1'b0);
+    bit                                        active;
+    logic         [       1:0][NumColsMax-1:0] activity;
+    logic         [ChBits-1:0]                 lanes;
+    mnc_blk_cmd_t                              value;
+    while (slot_busy[next_slot]) @(posedge clk);
+    item.slot   = next_slot;
+    item.hd_buf = next_buf;
+    next_slot   = !next_slot;
+    next_buf    = !next_buf;
+    slot_busy[item.slot] = 1'b1;
+
+    // lanes past Zc carry noise, the other half's lanes the second block
+    for (int unsigned c = 0; c < NumColsMax; c++) begin
+      lanes = noise();
+      for (int unsigned h = 0; h < (item.dual ? 2 : 1); h++) begin
+        for (int unsigned j = 0; j < item.zc; j++) begin
+          lanes[(h*HalfLanes+j)*8+:8] = item.slots[h].ch[c][j];
+        end
+      end
+      slot_data[item.slot][c] = lanes;
+    end
+    for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned c = 0; c < NumColsMax; c++) begin
+        active = (h == 0 || item.dual) && c < bg_cols(item.bg) && item.slots[h].col_active(c);
+        activity[h][c] = active;
+      end
+    end
+
+    // one whole-slot write, because a loop of element writes was lost in one simulator
+    ch_active[item.slot] <= activity;
+
+    value            = '0;
+    value.cb         = CbWidth'(next_cb);
+    value.num_cb     = CbWidth'(next_cb + (item.dual ? 2 : 1));
+    value.last_cb    = 1'b1;
+    value.bg         = item.bg;
+    value.zc         = ZcWidth'(item.zc);
+    value.ils        = 3'(lift_set(item.zc));
+    value.kprime     = KWidth'(bg_info_cols(item.bg) * item.zc);
+    value.max_iter   = IterWidth'(item.max_iter);
+    value.early_term = item.early_term;
+    value.slot       = item.slot;
+    value.dual       = item.dual;
+    value.hd_buf     = item.hd_buf;
+    value.ncb        = NcbWidth'(bg_n(item.bg, item.zc));
+    value.e          = EWidth'(bg_n(item.bg, item.zc));
+    value.qm         = 4'd2;
+    next_cb += item.dual ? 2 : 1;
+
+    if (!immediate) @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd       <= value;
+    @(posedge clk);
+    while (!cmd_ready) @(posedge clk);
+    item.start_cycle = cycle;
+    pending.push_back(item);
+    expect_active.push_back(activity);
+    expect_sched.push_back('{bg: item.bg, zc: ZcWidth'(item.zc), dual: item.dual});
+    last_progress = cycle;
+    cmd_valid <= 1'b0;
+  endtask
+
+  task automatic drain();
+    while (pending.size() != 0) @(posedge clk);
+  endtask
+
+  // decoder configuration changes only while no block is in flight
+  task automatic set_ctrl(mnc_ctrl_t value);
+    drain();
+    ctrl <= value;
+    @(posedge clk);
+  endtask
+
+  // sequences
+  task automatic run_cases(string folder, int unsigned max_blocks);
+    string          names [$];
+    mnc_model_case  tc;
+    mnc_model_job   job;
+    mnc_model_mem_t mem;
+    int unsigned    count;
+    if (mnc_model_case::read_list({folder, "/decode_list.txt"}, names) != 0) begin
+      $error("no case list in %s", folder);
+      errors++;
+      return;
+    end
+    count = 0;
+    foreach (names[i]) begin
+      tc = new();
+      if (tc.load(folder, names[i]) != 0) begin
+        $error("cannot read case %s", names[i]);
+        errors++;
+        continue;
+      end
+      mem.delete();
+      tc.place(mem, 0);
+      job = new();
+      job.run(tc.desc(0, 64'h100_0000, 64'h200_0000), ctrl, sched, mem);
+      foreach (job.blks[r]) begin
+        if (count == max_blocks) return;
+        issue(make_item(
+              $sformatf(
+                  "%s cb %0d", names[i], r
+              ),
+              job.blks[r].bg,
+              job.blks[r].zc,
+              job.blks[r].max_iter,
+              job.blks[r].early_term,
+              job.blks[r].slot
+              ));
+        if (count % 3 == 0) begin
+          issue(make_item(
+                $sformatf(
+                    "%s cb %0d, no early termination", names[i], r
+                ),
+                job.blks[r].bg,
+                job.blks[r].zc,
+                4,
+                1'b0,
+                job.blks[r].slot
+                ));
+        end
+        count++;
+      end
+    end
+  endtask
+
+  task automatic run_sweep(bit bg, int unsigned zc);
+    int unsigned n;
+    int unsigned e;
+    int unsigned qm;
+    int unsigned filler;
+    n      = bg_n(bg, zc);
+    qm     = 2;
+    filler = $urandom_range(bg_info_cols(bg) * zc / 4);
+    e      = ($urandom_range(n, n / 3) / qm) * qm;
+    if (e < qm) e = qm;
+    issue(make_item(
+          $sformatf(
+              "BG%0d Zc %0d codeword F %0d E %0d", bg + 1, zc, filler, e
+          ),
+          bg,
+          zc,
+          $urandom_range(
+              12, 4
+          ),
+          1'($urandom_range(
+              1
+          )),
+          zero_codeword(
+              bg, zc, filler, e, 0, $urandom_range(3), qm, 8, 4)
+          ));
+    issue(make_item(
+          $sformatf(
+              "BG%0d Zc %0d random", bg + 1, zc
+          ),
+          bg,
+          zc,
+          $urandom_range(
+              4, 1
+          ),
+          1'($urandom_range(
+              1
+          )),
+          random_slot(
+              bg, zc, $urandom_range(bg_cols(bg), 26))
+          ));
+  endtask
+
+  task automatic run_dual(bit bg, int unsigned zc);
+    int unsigned n;
+    n = bg_n(bg, zc);
+    issue(make_item(
+          $sformatf(
+              "BG%0d Zc %0d pair, both converge", bg + 1, zc
+          ),
+          bg,
+          zc,
+          10,
+          1'b1,
+          zero_codeword(
+              bg, zc, 0, n / 2 * 2, 0, 0, 2, 8, 4
+          ),
+          zero_codeword(
+              bg, zc, zc, (n * 3 / 5) / 2 * 2, 0, 0, 2, 8, 4)
+          ));
+    issue(make_item(
+          $sformatf(
+              "BG%0d Zc %0d pair, lower stops early", bg + 1, zc
+          ),
+          bg,
+          zc,
+          6,
+          1'b1,
+          zero_codeword(
+              bg, zc, 0, n / 2 * 2, 0, 0, 2, 10, 3
+          ),
+          random_slot(
+              bg, zc, bg_cols(bg))
+          ));
+    issue(make_item(
+          $sformatf(
+              "BG%0d Zc %0d pair, upper stops early", bg + 1, zc
+          ),
+          bg,
+          zc,
+          6,
+          1'b1,
+          random_slot(
+              bg, zc, 30
+          ),
+          zero_codeword(
+              bg, zc, 0, n / 4 * 2, 0, 0, 2, 10, 3)
+          ));
+    issue(make_item(
+          $sformatf(
+              "BG%0d Zc %0d pair, no early termination", bg + 1, zc
+          ),
+          bg,
+          zc,
+          3,
+          1'b0,
+          zero_codeword(
+              bg, zc, zc / 2, n / 2 * 2, 0, 1, 2, 8, 4
+          ),
+          zero_codeword(
+              bg, zc, 0, (n / 3) / 2 * 2, 0, 3, 2, 8, 4)
+          ));
+  endtask
+
+  // reset in the middle of a decode, then a command in the first cycle after it
+  task automatic run_reset(int unsigned delay);
+    issue(make_item(
+          "decode cut by reset", ModelBg1, 384, 6, 1'b0, random_slot(ModelBg1, 384, ColsBg1)));
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    cmd_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    pending.delete();
+    readouts.delete();
+    expect_active.delete();
+    expect_sched.delete();
+    slot_busy = '{default: 1'b0};
+    rst_n <= 1'b1;
+    issue(make_item(
+          "first command after a reset in mid-decode",
+          ModelBg2,
+          96,
+          5,
+          1'b1,
+          zero_codeword(
+              ModelBg2, 96, 20, 2400, 0, 0, 2, 8, 4)
+          ), 1'b1);
+    issue(make_item(
+          "second command after a reset, not converging",
+          ModelBg1,
+          208,
+          6,
+          1'b1,
+          zero_codeword(
+              ModelBg1, 208, 30, 6000, 0, 0, 2, 2, 6)
+          ));
+    drain();
+  endtask
+
+  // every column active, no early termination, for the iteration time
+  task automatic run_measure(bit bg);
+    dec_item item;
+    item = make_item(
+        $sformatf(
+            "BG%0d Zc 384 all layers, cycle count", bg + 1
+        ),
+        bg,
+        384,
+        5,
+        1'b0,
+        random_slot(
+            bg, 384, bg_cols(bg))
+    );
+    item.measure = 1'b1;
+    issue(item);
+    drain();
+  endtask
+
+  initial begin
+    string       cases;
+    string       image;
+    int unsigned quick;
+    int unsigned zcs     [$];
+    real         target;
+    string       verdict;
+
+    errors             = 0;
+    blocks_checked     = 0;
+    cycle              = 0;
+    last_progress      = 0;
+    next_slot          = 1'b0;
+    next_buf           = 1'b0;
+    next_cb            = 0;
+    slot_busy          = '{default: 1'b0};
+    iter_measured      = '{default: 1'b0};
+    cmd_valid          = 1'b0;
+    cmd                = '0;
+    ch_active          = '0;
+    edge_layer_row     = $test$plusargs("edge_layer_row");
+
+    // diagnosis only: stream the layers of the slot's activity instead of the decoder's
+    activity_from_slot = $test$plusargs("activity_from_slot");
+    if (!$value$plusargs("hd_ready_pct=%d", hd_ready_pct)) hd_ready_pct = 70;
+    if (!$value$plusargs("done_ready_pct=%d", done_ready_pct)) done_ready_pct = 60;
+    if (!$value$plusargs("cases=%s", cases)) cases = "dv/tests/cases";
+    if (!$value$plusargs("sched=%s", image)) image = "dv/tests/cases/sched/sched_image.hex";
+    if (!$value$plusargs("quick=%d", quick)) quick = 0;
+
+    sched = new();
+    model = new();
+    if (sched.load_hex(image) != 0) $fatal(1, "cannot parse schedule image %s", image);
+    ctrl = mnc_model_case::default_ctrl();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // first block after reset, whatever the RAMs hold
+    issue(make_item(
+          "first block after reset, BG1 Zc 384 random",
+          ModelBg1,
+          384,
+          2,
+          1'b0,
+          random_slot(
+              ModelBg1, 384, ColsBg1)
+          ));
+    issue(make_item(
+          "BG1 Zc 384 codeword",
+          ModelBg1,
+          384,
+          8,
+          1'b1,
+          zero_codeword(
+              ModelBg1, 384, 40, 25344, 0, 0, 2, 8, 4)
+          ));
+
+    // generated transport blocks, back to back
+    run_cases(cases, (quick != 0) ? 3 : 64);
+
+    // lifting sizes
+    zcs = '{2, 3, 4, 5, 6, 7, 9, 11, 13, 15, 16, 22, 36, 52, 64, 104, 144, 192, 208, 256, 320, 384};
+    if (quick != 0) zcs = '{2, 15, 52, 384};
+    foreach (zcs[i]) begin
+      set_ctrl(random_ctrl());
+      run_sweep(ModelBg1, zcs[i]);
+      run_sweep(ModelBg2, zcs[i]);
+    end
+
+    // dual-block pairs
+    set_ctrl(random_ctrl());
+    zcs = '{2, 13, 52, 96, 192};
+    if (quick != 0) zcs = '{52};
+    foreach (zcs[i]) begin
+      run_dual(ModelBg2, zcs[i]);
+      run_dual(ModelBg1, zcs[i]);
+    end
+
+    // resets under traffic
+    set_ctrl(random_ctrl());
+    run_reset(40);
+    run_reset(700);
+
+    // cycles per iteration
+    set_ctrl(mnc_model_case::default_ctrl());
+    run_measure(ModelBg1);
+    run_measure(ModelBg2);
+    drain();
+
+    for (int bg = 0; bg < 2; bg++) begin
+      if (!iter_measured[bg]) begin
+        $display("cycles per iteration BG%0d Zc 384: not measured", bg + 1);
+      end else begin
+        target  = (bg == 0) ? TargetBg1 : TargetBg2;
+        verdict = (iter_cycles[bg] <= target) ? "met" : "missed";
+        $display("cycles per iteration BG%0d Zc 384: %0.1f, target %0.0f, %s", bg + 1,
+                 iter_cycles[bg], target, verdict);
+      end
+    end
+    if (readouts.size() != 0) begin
+      $error("%0d read-outs without a done record", readouts.size());
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
+    $display("%0d blocks checked", blocks_checked);
+    $display("PASS dec");
+    $finish;
+  end
+
+`ifndef SYNTHESIS
+  // nothing is offered while the decoder is in reset, and a ready in reset is noted once
+  bit ready_in_reset_noted;
+
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 0) begin
+      if (done_valid || hd_valid || sched_cmd_valid || ch_rd_en) begin
+        $error("decoder output valid in reset: done %b hd %b sched_cmd %b ch_rd_en %b", done_valid,
+               hd_valid, sched_cmd_valid, ch_rd_en);
+        errors++;
+      end
+      if ((cmd_ready || edge_ready) && !ready_in_reset_noted) begin
+        $display("note: decoder ready in reset (cmd_ready %b edge_ready %b)", cmd_ready,
+                 edge_ready);
+        ready_in_reset_noted = 1'b1;
+      end
+    end
+  end
+
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+  a_done_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid && !done_ready |=> done_valid && $stable(
+      done
+  ));
+  a_hd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hd_valid && !hd_ready |=> hd_valid && $stable(
+      hd_ctl
+  ) && $stable(
+      hd_bits
+  ));
+  a_sched_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_cmd_valid && !sched_cmd_ready |=> sched_cmd_valid && $stable(
+      sched_cmd
+  ));
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cmd_ready, done_valid, sched_cmd_valid, edge_ready, sched_stop, ch_rd_en, hd_valid}
+  ));
+`endif
+
+endmodule
