@@ -49,9 +49,10 @@ State
 * ``w[c]``: the written flag of every column, clear at block start. A read
   of a column with ``w[c]`` clear returns ``ch[c][j]`` (zero for columns 0
   and 1).
-* The record of every layer: magnitudes ``n1`` and ``n2`` (0 to 31), the
-  edge index ``idx`` of the first minimum and a sign ``g[e][j]`` per edge
-  and lane. In the first iteration every layer's old message is zero.
+* The record of every layer, per lane ``j``: magnitudes ``n1`` and ``n2``
+  (0 to 31), the edge index ``idx`` of the first minimum and a sign
+  ``g[e][j]`` per edge. In the first iteration every layer's old message is
+  zero.
 
 Layer update
 ------------

@@ -135,7 +135,8 @@ word bits    field            meaning
 0    31:28   status           see the table below
 1    7:0     max_iter_used    largest iteration count of any block
 1    23:8    total_iter       sum of the iteration counts of all blocks
-1    31:24   cb_crc_fail      blocks whose final CB CRC check failed
+1    31:24   cb_crc_fail      blocks whose final check failed (for C = 1 the
+                              TB check of the single block)
 2    7:0     corrected        corrected memory errors during the job
 2    15:8    uncorrectable    uncorrectable memory errors during the job
 2    23:16   retries          block and stage retries

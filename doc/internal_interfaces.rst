@@ -39,6 +39,13 @@ unload_done       crc → fault    ``mnc_unload_done_t``    block left its buffe
                                                           BRESP and ``tb_crc_ok`` is final
 ================= ============== ======================== =====================================
 
+A stage that answers with status ``StageRetry`` is given the same command
+again. A discarded block gets no unload_done, and an unload_done with
+``StageRetry`` is followed by another one for the same block. A decode that
+ends with kind ``FaultEccUncorr`` (an uncorrectable channel-buffer read)
+reloads the slot before the block is decoded again. After a ``StageFatal``
+verdict job control aborts the job and sends no commit.
+
 In dual-block mode one decode command (``dual`` set) covers blocks ``cb``
 (lanes below ``ZMax/2``) and ``cb + 1`` (the upper half), both loaded into
 one slot by two load commands with ``half`` 0 and 1. The unload commands
@@ -80,14 +87,19 @@ Decoder ports
 with the slot's column activity of both halves beside it. ``mnc_sched``
 then streams the edges (``mnc_edge_t``) of every layer active in either
 half, iteration after iteration, until the decoder raises ``sched_stop``.
-The edge's shift is already reduced modulo ``Zc``, and ``half_active``
-tells each half whether the layer is active for it. An edge read with an
-uncorrectable schedule error has ``err`` set.
+The edge's shift is already reduced modulo ``Zc``, ``layer`` is the
+base-graph row, and ``half_active`` tells each half whether the layer is
+active for it (``half_active[1]`` is 0 outside dual-block mode). An edge
+read with an uncorrectable schedule error has ``err`` set, and the stream
+ends with it.
 
 The channel-buffer read port of ``mnc_ratrec`` has no ready. A request
 (slot, column ``2 <= c < C_bg``) is answered exactly ``ChReadLatency``
 cycles later with all ``ZMax`` lanes (int8 each) and an uncorrectable flag.
-The decoder has absolute priority on this port.
+Lanes at or above ``Zc`` (within each half in dual-block mode) carry no
+defined value and are ignored. The decoder has absolute priority on this
+port. ``ch_active[slot][half][column]`` holds the column activity of each
+slot and half, valid from the slot's load_done until it is loaded again.
 
 The hard-decision stream (``mnc_hd_ctl_t`` with ``ZMax`` bits beside it)
 carries the information columns of one read-out in column order, lane

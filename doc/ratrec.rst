@@ -1,0 +1,285 @@
+Rate recovery unit
+==================
+
+``mnc_ratrec`` turns the LLR stream of one code block into the channel
+buffer that the decoder reads. It takes one load command at a time, clears
+its half or whole slot, requests the block's ``E`` LLR bytes from the DMA,
+and adds every value into its circular-buffer position in transmission
+order. The values are those of the rate recovery chapter, bit for bit. The
+unit also owns the two channel-buffer slots and serves the decoder's read
+port.
+
+Ports
+-----
+
+The port list is fixed by the ``u_ratrec`` instance in ``mnc_top``.
+
+======================== ====== ================================================
+port                     dir    meaning
+======================== ====== ================================================
+``load_cmd_*``           in     block command (``mnc_blk_cmd_t``)
+``load_done_*``          out    slot loaded (``mnc_load_done_t``)
+``llr_req_*``            out    LLR read request, one per block
+``llr_data_*``           in     LLR read data, 16 bytes a beat
+``ch_rd_en_i``,          in     decoder read of one column of one slot
+``ch_rd_slot_i``,
+``ch_rd_col_i``
+``ch_rd_data_o``         out    the column, ``ZMax`` lanes of int8,
+                                ``ChReadLatency`` cycles after the request
+``ch_rd_err_o``          out    the column had an uncorrectable word
+``ch_active_o``          out    column activity per slot, half and column
+``abort_job_i[j]``       in     drop the work of job ``j`` (level)
+``idle_job_o[j]``        out    the unit holds nothing of job ``j``
+``err_o``                out    corrected and uncorrectable buffer words
+``wb_*``, ``harq_*``     \-     not built, see below
+======================== ====== ================================================
+
+Load sequence
+-------------
+
+A command is taken only in the idle state and never during reset or in the
+first cycle after it. On acceptance the unit registers the block
+parameters, raises the LLR request (address ``llr_addr``, length ``E``) and
+starts three things in parallel:
+
+* the slot clear, one word address a cycle over the ``C_bg - 2`` columns of
+  the base graph (66 or 50 cycles), which also writes +127 into every
+  filler position,
+* the stream setup: ``E / Qm`` and then ``(E / Qm) mod (Ncb - F)`` by a
+  restoring divider of 24 steps each, then the start position of each of
+  the ``Qm`` deinterleaver streams, one stream a cycle,
+* the conversion of each stream's start position into column and lane by a
+  7-step divider per stream.
+
+Data beats are taken once the setup is done, and chunks are written once
+the clear is done. After the last value has been written the unit sends
+``load_done`` with status OK. The DMA stream needs no particular start
+byte, because the DMA delivers stream byte ``i`` in lane ``i mod 16`` of
+beat ``i / 16``. Bytes of the last beat beyond ``E`` are ignored.
+
+Streams and positions
+---------------------
+
+Input value ``p`` belongs to stream ``s = p mod Qm``, and the values of one
+stream arrive in increasing index ``m = p div Qm``. Stream ``s`` covers
+rate-matching indices ``s E/Qm`` onwards, which are consecutive positions
+of the circular buffer after the fillers are removed. Each stream therefore
+walks the buffer in a straight line. The unit keeps, for each of the eight
+streams, a position in the filler-free numbering ``v`` (``0 <= v < Ncb -
+F``) together with its column, lane, bank and offset in the bank, and
+advances it by the number of values taken, with no division.
+
+A run is the stretch of positions up to the next break. Breaks are the end
+of a 32-lane bank, the end of the column (lane ``Zc``), the end of a half
+in full-width mode, the first filler (``v = K' - 2 Zc``, where the
+position jumps to column ``K_b``) and the end of the buffer (``v = Ncb -
+F``, where it wraps to column 2, lane 0). The wrap takes precedence when
+the fillers end the buffer.
+
+Deinterleaving and chunks
+-------------------------
+
+A beat is split into its streams by index arithmetic: stream ``s`` takes
+the lanes ``(s - phase) mod Qm + t Qm``, where ``phase`` is the stream of
+lane 0 and advances by 16 mod ``Qm`` a beat. Stream ``s`` has room for 16,
+8, 4, 4, 3, 3, 2 and 2 values a beat for ``s`` = 0 to 7, the most any
+``Qm`` gives it.
+
+Each stream engine accumulates its values into a chunk register of 32
+lanes (one bank word) and a lane mask. In one cycle an engine can finish
+its current chunk, fill and finish a second one, and start a third. A
+finished chunk moves into the engine's queue of two pending chunks. When
+the values of a beat need more than that, or the queue has no room, the
+engine keeps the rest and the beat is held until every engine has taken
+all of its values.
+
+Write order
+-----------
+
+Repetition (``E > Ncb - F``) and, later, HARQ combining make the result
+depend on the order of the additions. The saturation rule asks for
+increasing ``p``. All streams advance at the same rate, so within a bank
+word the stream that is further ahead reached every shared position first,
+and it also leaves the word first. Each pending chunk therefore carries the
+key ``(m_exit, s)``, where ``m_exit`` is the stream index of the first
+value after the chunk, and chunks are written in increasing key order. A
+chunk that a stream leaves unfinished at the end of the block takes the key
+it would have had if the stream had run on to its break.
+
+The arbiter writes the pending chunk with the lowest key, but only when
+that key is below every stream's lower bound for chunks still to come,
+``(m + 1, s)`` for a stream that has taken ``m`` values. A chunk can
+therefore never be overtaken by an older one that is still being filled.
+No test case was found in which this bound holds a chunk back and changes
+a value, so it is kept as a guard rather than shown to be needed.
+
+Read-modify-write
+-----------------
+
+A chunk is written in three stages: the grant reads its bank word, the next
+cycle corrects the word (SECDED), adds each masked lane as ``sat(buf + y,
+127)`` and registers it, and the third cycle encodes and writes it. A grant
+for the word that is being written in the same cycle does not read the
+bank, because the RAM model forbids a read and a write of one address in a
+cycle. It takes the written value from a register instead. A grant right
+behind a write to the same word takes the newer value from the write stage.
+The pipeline thus sustains one chunk a cycle with any address sequence.
+
+Throughput
+----------
+
+The unit takes one beat (16 LLRs) a cycle while streaming for every ``Qm``
+at ``Zc >= 16``, apart from stalls where breaks meet in one beat and at the
+start of a block. Below ``Zc = 16`` a beat spans more runs than an engine
+finishes in a cycle, and the rate falls to about ``Zc`` LLRs a cycle.
+Setup and drain add about 75 cycles to every block, and the DMA latency is
+not hidden, because the next block's command is taken only after
+``load_done``.
+
+The testbench measured, with no gaps and no backpressure on the stream
+(cycles from the first to the last beat, and from command to
+``load_done``):
+
+====== ==== ======= ====== ======= ==================
+``Zc`` Qm   E       beats  cycles  command to done
+====== ==== ======= ====== ======= ==================
+384    8    8000    500    500     578
+384    6    6000    375    375     449
+384    1    5000    313    316     381
+192    6    3996    250    250     325
+128    4    3200    200    200     270
+64     2    1200    75     75      141
+52     4    3000    188    188     259
+36     1    3000    188    193     257
+24     2    2000    125    126     193
+20     8    800     50     50      128
+16     6    1800    113    113     193
+16     8    1920    120    120     198
+16     2    1920    120    123     191
+16     4    640     40     40      113
+16     4    400     25     25      98
+8      2    576     36     72      143
+4      2    774     49     190     260
+2      4    604     38     294     375
+2      2    120     8      60      131
+2      1    70      5      32      99
+====== ==== ======= ====== ======= ==================
+
+The four rows at ``Zc >= 16`` with more cycles than beats miss the figure
+of 16 LLRs a cycle by 1 to 3 %. At ``Zc = 384``, ``Qm = 1`` the stream
+stalls while the slot clear, which is a few cycles longer than the setup,
+is still running. At ``Zc = 36`` the bank words of a column are 32 and 4
+lanes wide, and at ``Zc`` 16 and 24 with repetition some beats meet a full
+pending queue. The timing of the engines (three chained run computations
+and the 16-value placement) has not been checked by synthesis.
+
+Channel buffer
+--------------
+
+Each slot is a separate set of RAM instances, so loading one slot never
+touches the ports of the other. A slot has ``2 ceil(ZMax/64)`` banks (12 at
+``ZMax = 384``), each ``mnc_ram_1r1w`` of 66 words of 266 bits: 32 lanes of
+8 bits and a 10-bit SECDED check (``mnc_secded_enc``). Word address ``c -
+2`` holds column ``c``. Banks 0 to ``ceil(ZMax/64) - 1`` hold the lower
+half of the lanes (``j < ZMax/2``) and the others the upper half, each
+half padded to whole banks when ``ZMax/2`` is not a multiple of 32. In
+full-width mode lane ``j`` of the block is lane ``j`` of the vector, and in
+dual mode lane ``j`` of the upper block is lane ``ZMax/2 + j``. A load
+clears and writes only the banks of its half, or all banks when it is not
+dual. Lanes at or above ``Zc`` stay zero.
+
+Decoder read port
+-----------------
+
+The decoder's request reads every bank of the slot at once and is answered
+exactly ``ChReadLatency`` (2) cycles later with all ``ZMax`` lanes
+corrected. ``ch_rd_err_o`` is high with the data when any bank word was
+uncorrectable. The decoder has absolute priority: a chunk write that needs
+a read of the same slot in that cycle waits. The decoder must not read the
+slot being loaded, which an assertion checks.
+
+Column activity
+---------------
+
+A flag per slot, column and bank records whether the last write to that
+word left any lane nonzero. ``ch_active_o[slot][half][c]`` is the OR of the
+flags of the half's banks, or of all banks for a slot loaded in full-width
+mode, in which case both halves show the same bits. Columns 0 and 1 read
+as inactive. The bits are valid from ``load_done`` until the slot is loaded
+again.
+
+Errors, abort and reset
+-----------------------
+
+============================ ==================================================
+event                        result
+============================ ==================================================
+LLR beat with ``err``        the engines are cleared, the pipeline drains, and
+                             ``load_done`` has status FATAL, kind SLVERR
+uncorrectable word read by   ``err_o`` event, ``load_done`` status RETRY, kind
+a chunk write                ECC_UNCORR
+corrected word (either port) ``err_o`` event, data corrected
+uncorrectable decoder read   ``ch_rd_err_o`` and an ``err_o`` event
+``abort_job_i`` for the      engines cleared, the remaining beats of the stream
+loading job                  taken and dropped, no ``load_done``
+``abort_job_i`` with         ``load_done`` withdrawn
+``load_done`` waiting
+command for an aborted job   taken and dropped
+============================ ==================================================
+
+Events of the decoder port and of the chunk writes go to ``err_o`` with the
+job of the slot read. When both occur in one cycle the chunk-write event
+waits one cycle in a register, and a third event in that cycle is lost.
+
+Reset clears every control register and the activity flags, not the slot
+contents. The command port is not ready during reset and in the first
+cycle after it.
+
+Not built
+---------
+
+HARQ preload and write-back are not built. ``wb_cmd_ready_o``,
+``wb_done_valid_o``, every HARQ and write-back request and data valid, and
+``harq_data_ready_o`` and ``wb_resp_ready_o`` stay low. A command with
+``harq_combine`` set loads from a cleared slot, so its result lacks the
+stored soft values. The preload can enter the chunk write path as chunks
+with a plain write instead of the addition, and the write-back reads can
+share the bank read ports below the decoder, as the chunk writes do now. Filler positions are written
+during the clear, so a preload must rewrite them or store +127, which the
+HARQ region holds anyway.
+
+Verification
+------------
+
+The testbench (``dv/unit/ratrec``) drives the unit alone. It models the
+DMA client streams with random gaps and random request and done
+backpressure, reads every column of each loaded slot through the decoder
+port while the next block loads into the other slot, and checks the data,
+``ch_rd_err_o`` and the column activity. It also runs an LLR stream that
+ends with ``err``, an abort in mid-stream, a single and a double bit error
+injected into a slot word, a reset in the middle of a load followed by a
+command in the first cycle after it, and the rate table above.
+
+The vectors in ``dv/tests/cases/ratrec`` are written by
+``dv/unit/ratrec/gen_vectors.py`` with NumPy and py3gpp. They cover every
+``Qm`` and rv, fillers, a limited ``Ncb`` with rv 3 wrapping, ``k0`` inside
+the fillers, repetition with values near saturation, streams that walk
+the buffer in step or a few positions apart (so chunks of one word follow
+each other into the write pipeline), ``Zc`` from 2 to 384, both base
+graphs and both halves in dual mode. The expected buffers
+come from the chapter's rule computed in Python. py3gpp's LDPC rate
+recovery checks the same cases independently, with these differences:
+
+* py3gpp does not saturate. The comparison uses unsaturated sums of the
+  values after the ingress saturation to 31, and the script reports how
+  many positions the order of saturation changes (10 to 56 in the
+  near-saturation cases).
+* py3gpp returns ``N`` values in circular-buffer order (index ``k`` is
+  codeword bit ``k + 2 Zc``) and marks fillers as infinity, which is mapped
+  to +127.
+* py3gpp's public function takes ``Ncb = N`` and derives ``Zc`` and ``F``
+  from the transport block. One case goes through it, and the others call
+  its internal per-block function with the case's ``Zc``, ``F``, ``Ncb``
+  and ``k0``.
+* py3gpp fails when ``E`` is a multiple of ``Ncb - F`` with repetition,
+  so those four cases are checked against the chapter's rule only.
