@@ -3,7 +3,8 @@ Rate recovery unit
 
 ``mnc_ratrec`` turns the LLR stream of one code block into the channel
 buffer that the decoder reads. It takes one load command at a time, clears
-its half or whole slot, requests the block's ``E`` LLR bytes from the DMA,
+its half or whole slot, preloads the block's stored HARQ region when
+combining is requested, requests the block's ``E`` LLR bytes from the DMA,
 and adds every value into its circular-buffer position in transmission
 order. The values are those of the rate recovery chapter, bit for bit. The
 unit also owns the two channel-buffer slots and serves the decoder's read
@@ -21,6 +22,9 @@ port                     dir    meaning
 ``load_done_*``          out    slot loaded (``mnc_load_done_t``)
 ``llr_req_*``            out    LLR read request, one per block
 ``llr_data_*``           in     LLR read data, 16 bytes a beat
+``harq_req_*``           out    HARQ region read request, one per combining
+                                block
+``harq_data_*``          in     HARQ region read data
 ``ch_rd_en_i``,          in     decoder read of one column of one slot
 ``ch_rd_slot_i``,
 ``ch_rd_col_i``
@@ -31,7 +35,7 @@ port                     dir    meaning
 ``abort_job_i[j]``       in     drop the work of job ``j`` (level)
 ``idle_job_o[j]``        out    the unit holds nothing of job ``j``
 ``err_o``                out    corrected and uncorrectable buffer words
-``wb_*``, ``harq_*``     \-     not built, see below
+``wb_*``                 \-     write-back, not built, see below
 ======================== ====== ================================================
 
 Load sequence
@@ -39,8 +43,9 @@ Load sequence
 
 A command is taken only in the idle state and never during reset or in the
 first cycle after it. On acceptance the unit registers the block
-parameters, raises the LLR request (address ``llr_addr``, length ``E``) and
-starts three things in parallel:
+parameters, raises the LLR request (address ``llr_addr``, length ``E``),
+and with ``harq_combine`` also the HARQ request (address ``harq_addr``,
+length ``Ncb``), and starts three things in parallel:
 
 * the slot clear, one word address a cycle over the ``C_bg - 2`` columns of
   the base graph (66 or 50 cycles), which also writes +127 into every
@@ -51,8 +56,9 @@ starts three things in parallel:
 * the conversion of each stream's start position into column and lane by a
   7-step divider per stream.
 
-Data beats are taken once the setup is done, and chunks are written once
-the clear is done. After the last value has been written the unit sends
+With ``harq_combine`` the stored region is loaded next (see below). Data
+beats are taken once the setup is done, and chunks are written once the
+clear is done. After the last value has been written the unit sends
 ``load_done`` with status OK. The DMA stream needs no particular start
 byte, because the DMA delivers stream byte ``i`` in lane ``i mod 16`` of
 beat ``i / 16``. Bytes of the last beat beyond ``E`` are ignored.
@@ -96,8 +102,8 @@ all of its values.
 Write order
 -----------
 
-Repetition (``E > Ncb - F``) and, later, HARQ combining make the result
-depend on the order of the additions. The saturation rule asks for
+Repetition (``E > Ncb - F``) makes the result depend on the order of the
+additions. The saturation rule asks for
 increasing ``p``. All streams advance at the same rate, so within a bank
 word the stream that is further ahead reached every shared position first,
 and it also leaves the word first. Each pending chunk therefore carries the
@@ -112,6 +118,21 @@ that key is below every stream's lower bound for chunks still to come,
 therefore never be overtaken by an older one that is still being filled.
 No test case was found in which this bound holds a chunk back and changes
 a value, so it is kept as a guard rather than shown to be needed.
+
+HARQ preload
+------------
+
+Byte ``k`` of the stored region is position ``k``. The preload runs the
+region through stream engine 0 as a stream of ``Ncb - F`` values that
+starts at position 0 with ``Qm = 1``, so it shares the placement, the
+chunk queue and the write pipeline with the LLRs. The filler bytes of each
+beat are cut out before the engine, because the clear has already written
++127 at every filler position. Stored values are not saturated at ingress,
+and each one is added to the cleared slot, so a position holds
+``sat(stored, 127)``. The LLR stream starts after every preload chunk has
+been written, so the additions follow in transmission order. The LLR
+request is raised together with the HARQ request, and its data waits in
+the DMA meanwhile.
 
 Read-modify-write
 -----------------
@@ -129,12 +150,14 @@ Throughput
 ----------
 
 The unit takes one beat (16 LLRs) a cycle while streaming for every ``Qm``
-at ``Zc >= 16``, apart from stalls where breaks meet in one beat and at the
-start of a block. Below ``Zc = 16`` a beat spans more runs than an engine
+at ``Zc >= 16``, apart from a stall of a few cycles at the start of a
+block. Below ``Zc = 16`` a beat spans more runs than an engine
 finishes in a cycle, and the rate falls to about ``Zc`` LLRs a cycle.
 Setup and drain add about 75 cycles to every block, and the DMA latency is
 not hidden, because the next block's command is taken only after
-``load_done``.
+``load_done``. A combining load first spends ``Ncb / 16`` cycles on the
+preload (2,042 cycles from command to ``load_done`` for BG1, ``Zc = 384``,
+``E = 6000``, ``Ncb = 25344``).
 
 The testbench measured, with no gaps and no backpressure on the stream
 (cycles from the first to the last beat, and from command to
@@ -166,12 +189,12 @@ The testbench measured, with no gaps and no backpressure on the stream
 ====== ==== ======= ====== ======= ==================
 
 The four rows at ``Zc >= 16`` with more cycles than beats miss the figure
-of 16 LLRs a cycle by 1 to 3 %. At ``Zc = 384``, ``Qm = 1`` the stream
-stalls while the slot clear, which is a few cycles longer than the setup,
-is still running. At ``Zc = 36`` the bank words of a column are 32 and 4
-lanes wide, and at ``Zc`` 16 and 24 with repetition some beats meet a full
-pending queue. The timing of the engines (three chained run computations
-and the 16-value placement) has not been checked by synthesis.
+of 16 LLRs a cycle by 1 to 3 %. In all four the stall falls at the start of
+the block. The slot clear ends a few cycles after the setup, and no chunk
+can be written before it ends, so the stream stops once the pending chunk
+queues are full. No stall was seen later in a block at ``Zc >= 16``. The
+timing of the engines (three chained run computations and the 16-value
+placement) has not been checked by synthesis.
 
 Channel buffer
 --------------
@@ -186,7 +209,9 @@ half padded to whole banks when ``ZMax/2`` is not a multiple of 32. In
 full-width mode lane ``j`` of the block is lane ``j`` of the vector, and in
 dual mode lane ``j`` of the upper block is lane ``ZMax/2 + j``. A load
 clears and writes only the banks of its half, or all banks when it is not
-dual. Lanes at or above ``Zc`` stay zero.
+dual. Lanes at or above ``Zc`` stay zero. Corrected words are not written
+back, so two upsets in one word while a block is held give an
+uncorrectable read.
 
 Decoder read port
 -----------------
@@ -214,8 +239,8 @@ Errors, abort and reset
 ============================ ==================================================
 event                        result
 ============================ ==================================================
-LLR beat with ``err``        the engines are cleared, the pipeline drains, and
-                             ``load_done`` has status FATAL, kind SLVERR
+LLR or HARQ beat with        the engines are cleared, the pipeline drains, and
+``err``                      ``load_done`` has status FATAL, kind SLVERR
 uncorrectable word read by   ``err_o`` event, ``load_done`` status RETRY, kind
 a chunk write                ECC_UNCORR
 corrected word (either port) ``err_o`` event, data corrected
@@ -238,35 +263,36 @@ cycle after it.
 Not built
 ---------
 
-HARQ preload and write-back are not built. ``wb_cmd_ready_o``,
-``wb_done_valid_o``, every HARQ and write-back request and data valid, and
-``harq_data_ready_o`` and ``wb_resp_ready_o`` stay low. A command with
-``harq_combine`` set loads from a cleared slot, so its result lacks the
-stored soft values. The preload can enter the chunk write path as chunks
-with a plain write instead of the addition, and the write-back reads can
-share the bank read ports below the decoder, as the chunk writes do now. Filler positions are written
-during the clear, so a preload must rewrite them or store +127, which the
-HARQ region holds anyway.
+HARQ write-back is not built. ``wb_cmd_ready_o``, ``wb_done_valid_o``,
+``wb_req_valid_o``, ``wb_data_valid_o`` and ``wb_resp_ready_o`` stay low.
+The write-back reads can share the bank read ports below the decoder, as
+the chunk writes do now.
+
+A stored value of -128, which the codec never writes, is loaded as -127.
+A stored filler byte is ignored, so fillers read +127 whatever the region
+holds.
 
 Verification
 ------------
 
-The testbench (``dv/unit/ratrec``) drives the unit alone. It models the
-DMA client streams with random gaps and random request and done
-backpressure, reads every column of each loaded slot through the decoder
-port while the next block loads into the other slot, and checks the data,
-``ch_rd_err_o`` and the column activity. It also runs an LLR stream that
-ends with ``err``, an abort in mid-stream, a single and a double bit error
-injected into a slot word, a reset in the middle of a load followed by a
-command in the first cycle after it, and the rate table above.
+The testbench (``dv/unit/ratrec``) drives the unit alone. It models the DMA
+client streams with random gaps and random request and done backpressure,
+reads every column of each loaded slot through the decoder port while the
+next block loads into the other slot, and checks the data, ``ch_rd_err_o``
+and the column activity. It also serves the HARQ region stream for
+combining loads, runs an LLR stream that ends with ``err``, an abort in
+mid-stream, a single and a double bit error injected into a slot word, a
+reset in the middle of a load followed by a command in the first cycle
+after it, and the rate table above.
 
 The vectors in ``dv/tests/cases/ratrec`` are written by
 ``dv/unit/ratrec/gen_vectors.py`` with NumPy and py3gpp. They cover every
 ``Qm`` and rv, fillers, a limited ``Ncb`` with rv 3 wrapping, ``k0`` inside
 the fillers, repetition with values near saturation, streams that walk
 the buffer in step or a few positions apart (so chunks of one word follow
-each other into the write pipeline), ``Zc`` from 2 to 384, both base
-graphs and both halves in dual mode. The expected buffers
+each other into the write pipeline), HARQ combining onto stored regions
+(with repetition near saturation and in dual mode), ``Zc`` from 2 to 384,
+both base graphs and both halves in dual mode. The expected buffers
 come from the chapter's rule computed in Python. py3gpp's LDPC rate
 recovery checks the same cases independently, with these differences:
 
@@ -274,6 +300,8 @@ recovery checks the same cases independently, with these differences:
   values after the ingress saturation to 31, and the script reports how
   many positions the order of saturation changes (10 to 56 in the
   near-saturation cases).
+* py3gpp has no HARQ combining. For combining cases the stored region is
+  added to its result.
 * py3gpp returns ``N`` values in circular-buffer order (index ``k`` is
   codeword bit ``k + 2 Zc``) and marks fillers as infinity, which is mapped
   to +127.

@@ -1,0 +1,760 @@
+module tb;
+  import mnc_pkg::*;
+
+  localparam mnc_cfg_t Cfg = MncCfgDefault;
+  localparam int unsigned ChBits = Cfg.ZMax * Cfg.ChWidth;
+  localparam int unsigned HalfBits = ChBits / 2;
+  localparam int unsigned NumFields = 16;
+  localparam int unsigned MaxCases = 32;
+  localparam int unsigned MaxBeats = 2048;
+  localparam int unsigned MaxCols = NumColsMax - 2;
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam string CaseDir = "dv/tests/cases/ratrec";
+
+  localparam int unsigned ModeNormal = 0;
+  localparam int unsigned ModeSlvErr = 1;
+  localparam int unsigned ModeAbort = 2;
+
+  // case table fields
+  localparam int unsigned FBg = 0;
+  localparam int unsigned FZc = 1;
+  localparam int unsigned FKprime = 2;
+  localparam int unsigned FFiller = 3;
+  localparam int unsigned FE = 4;
+  localparam int unsigned FNcb = 5;
+  localparam int unsigned FK0 = 6;
+  localparam int unsigned FQm = 7;
+  localparam int unsigned FDual = 8;
+  localparam int unsigned FHalf = 9;
+  localparam int unsigned FGroup = 10;
+  localparam int unsigned FMode = 11;
+  localparam int unsigned FAddr = 12;
+  localparam int unsigned FHarq = 15;
+  localparam mnc_addr_t HarqBase = mnc_addr_t'(40'h40_0000_0000);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // unit ports
+  logic                                               load_cmd_valid;
+  logic                                               load_cmd_ready;
+  mnc_blk_cmd_t                                       load_cmd;
+  logic                                               load_done_valid;
+  logic                                               load_done_ready;
+  mnc_load_done_t                                     load_done;
+  logic                                               wb_cmd_ready;
+  logic                                               wb_done_valid;
+  mnc_load_done_t                                     wb_done;
+  logic                                               llr_req_valid;
+  logic                                               llr_req_ready;
+  mnc_dma_req_t                                       llr_req;
+  logic                                               llr_data_valid;
+  logic                                               llr_data_ready;
+  mnc_dma_rdata_t                                     llr_data;
+  logic                                               harq_req_valid;
+  mnc_dma_req_t                                       harq_req;
+  logic                                               harq_data_ready;
+  logic                                               harq_req_ready;
+  logic                                               harq_data_valid;
+  mnc_dma_rdata_t                                     harq_data;
+  logic                                               wb_req_valid;
+  mnc_dma_req_t                                       wb_req;
+  logic                                               wb_data_valid;
+  mnc_dma_wdata_t                                     wb_data;
+  logic                                               wb_resp_ready;
+  logic                                               ch_rd_en;
+  logic                                               ch_rd_slot;
+  logic           [ColWidth-1:0]                      ch_rd_col;
+  logic           [  ChBits-1:0]                      ch_rd_data;
+  logic                                               ch_rd_err;
+  logic           [         1:0][1:0][NumColsMax-1:0] ch_active;
+  logic           [         1:0]                      abort_job;
+  logic           [         1:0]                      idle_job;
+  mnc_err_t                                           err;
+
+  mnc_ratrec #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .load_cmd_valid_i (load_cmd_valid),
+    .load_cmd_ready_o (load_cmd_ready),
+    .load_cmd_i       (load_cmd),
+    .load_done_valid_o(load_done_valid),
+    .load_done_ready_i(load_done_ready),
+    .load_done_o      (load_done),
+    .wb_cmd_valid_i   (1'b0),
+    .wb_cmd_ready_o   (wb_cmd_ready),
+    .wb_cmd_i         ('0),
+    .wb_done_valid_o  (wb_done_valid),
+    .wb_done_ready_i  (1'b1),
+    .wb_done_o        (wb_done),
+    .llr_req_valid_o  (llr_req_valid),
+    .llr_req_ready_i  (llr_req_ready),
+    .llr_req_o        (llr_req),
+    .llr_data_valid_i (llr_data_valid),
+    .llr_data_ready_o (llr_data_ready),
+    .llr_data_i       (llr_data),
+    .harq_req_valid_o (harq_req_valid),
+    .harq_req_ready_i (harq_req_ready),
+    .harq_req_o       (harq_req),
+    .harq_data_valid_i(harq_data_valid),
+    .harq_data_ready_o(harq_data_ready),
+    .harq_data_i      (harq_data),
+    .wb_req_valid_o   (wb_req_valid),
+    .wb_req_ready_i   (1'b1),
+    .wb_req_o         (wb_req),
+    .wb_data_valid_o  (wb_data_valid),
+    .wb_data_ready_i  (1'b1),
+    .wb_data_o        (wb_data),
+    .wb_resp_valid_i  (1'b0),
+    .wb_resp_ready_o  (wb_resp_ready),
+    .wb_resp_i        ('0),
+    .ch_rd_en_i       (ch_rd_en),
+    .ch_rd_slot_i     (ch_rd_slot),
+    .ch_rd_col_i      (ch_rd_col),
+    .ch_rd_data_o     (ch_rd_data),
+    .ch_rd_err_o      (ch_rd_err),
+    .ch_active_o      (ch_active),
+    .abort_job_i      (abort_job),
+    .idle_job_o       (idle_job),
+    .err_o            (err)
+  );
+
+  int unsigned              errors = 0;
+
+  // vectors
+  logic        [      31:0] fields     [MaxCases * NumFields];
+  logic        [     127:0] llr_mem    [            MaxCases] [MaxBeats];
+  logic        [     127:0] harq_mem   [            MaxCases] [MaxBeats];
+  logic        [ChBits-1:0] exp_mem    [            MaxCases] [ MaxCols];
+  int unsigned              num_cases;
+
+  function automatic int unsigned field(int unsigned index, int unsigned f);
+    return fields[index*NumFields+f];
+  endfunction
+
+  function automatic int unsigned cols_of(int unsigned index);
+    return (field(index, FBg) == 1) ? ColsBg1 - 2 : ColsBg2 - 2;
+  endfunction
+
+  task automatic read_vectors();
+    logic [     127:0] beats[MaxBeats];
+    logic [ChBits-1:0] cols [ MaxCols];
+    // all ones marks the rows the file leaves unset
+    foreach (fields[i]) fields[i] = '1;
+    $readmemh({CaseDir, "/cases.hex"}, fields);
+    num_cases = 0;
+    while (num_cases < MaxCases && fields[num_cases*NumFields] != '1) begin
+      num_cases++;
+    end
+    if (num_cases == 0) begin
+      $fatal(1, "no cases read from %s", CaseDir);
+    end
+    for (int unsigned i = 0; i < num_cases; i++) begin
+      foreach (beats[b]) beats[b] = '0;
+      $readmemh($sformatf("%s/llr_%02d.hex", CaseDir, i), beats);
+      foreach (beats[b]) llr_mem[i][b] = beats[b];
+      if (field(i, FHarq) != 0) begin
+        foreach (beats[b]) beats[b] = '0;
+        $readmemh($sformatf("%s/harq_%02d.hex", CaseDir, i), beats);
+        foreach (beats[b]) harq_mem[i][b] = beats[b];
+      end
+      if (field(i, FMode) == ModeNormal) begin
+        foreach (cols[c]) cols[c] = '0;
+        $readmemh($sformatf("%s/exp_%02d.hex", CaseDir, i), cols, 0, cols_of(i) - 1);
+        foreach (cols[c]) exp_mem[i][c] = cols[c];
+      end
+    end
+  endtask
+
+  // dma stream model
+  typedef struct {
+    int unsigned index;
+    int unsigned beats;
+    int unsigned mode;
+  } stream_t;
+
+  stream_t         expect_req         [$];
+  stream_t         streams            [$];
+  int unsigned     gap_percent = 30;
+  int unsigned     ready_percent = 60;
+  int unsigned     beats_sent = 0;
+  bit              stream_busy = 1'b0;
+  bit              dma_reset = 1'b0;
+  stream_t         expect_harq        [$];
+  stream_t         harq_streams       [$];
+  bit              harq_busy = 1'b0;
+  longint unsigned first_beat_cycle;
+  longint unsigned last_beat_cycle;
+  longint unsigned cmd_cycle;
+  longint unsigned done_cycle;
+
+  // the testbench drives at the falling edge and samples just after it
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && llr_req_valid && llr_req_ready) begin
+      stream_t                  s;
+      mnc_addr_t                addr;
+      logic      [LenWidth-1:0] len;
+      if (expect_req.size() == 0) begin
+        errors++;
+        $error("llr request with no load outstanding");
+      end else begin
+        s    = expect_req.pop_front();
+        addr = mnc_addr_t'(field(s.index, FAddr));
+        len  = LenWidth'(field(s.index, FE));
+        if (llr_req.addr != addr || llr_req.len != len) begin
+          errors++;
+          $error("case %0d: llr request %h/%0d, expected %h/%0d", s.index, llr_req.addr,
+                 llr_req.len, addr, len);
+        end
+        streams.push_back(s);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    llr_req_ready   = $urandom_range(99) < ready_percent;
+    load_done_ready = $urandom_range(99) < ready_percent;
+    harq_req_ready  = $urandom_range(99) < ready_percent;
+  end
+
+  initial begin
+    llr_data_valid = 1'b0;
+    llr_data       = '0;
+    forever begin
+      stream_t s;
+      @(negedge clk);
+      if (streams.size() != 0) begin
+        s           = streams.pop_front();
+        stream_busy = 1'b1;
+        for (int unsigned b = 0; b < s.beats; b++) begin
+          bit fail;
+          fail = s.mode == ModeSlvErr && b == s.beats / 2;
+          while ($urandom_range(99) < gap_percent && !dma_reset) @(negedge clk);
+          llr_data_valid = 1'b1;
+          llr_data.data  = fail ? '0 : llr_mem[s.index][b];
+          llr_data.last  = fail || b == s.beats - 1;
+          llr_data.err   = fail;
+          #1;
+          while (!llr_data_ready && !dma_reset) begin
+            @(negedge clk);
+            #1;
+          end
+          if (dma_reset) begin
+            llr_data_valid = 1'b0;
+            break;
+          end
+          if (b == 0) first_beat_cycle = cycle;
+          last_beat_cycle = cycle;
+          beats_sent++;
+          @(negedge clk);
+          llr_data_valid = 1'b0;
+          if (fail) break;
+        end
+        stream_busy = 1'b0;
+      end
+    end
+  end
+
+  // stored HARQ regions, served like the LLR streams
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && harq_req_valid && harq_req_ready) begin
+      stream_t   s;
+      mnc_addr_t addr;
+      if (expect_harq.size() == 0) begin
+        errors++;
+        $error("HARQ request with no combining load outstanding");
+      end else begin
+        s    = expect_harq.pop_front();
+        addr = HarqBase + (mnc_addr_t'(s.index) << 16);
+        if (harq_req.addr != addr || harq_req.len != LenWidth'(field(s.index, FNcb))) begin
+          errors++;
+          $error("case %0d: HARQ request %h/%0d, expected %h/%0d", s.index, harq_req.addr,
+                 harq_req.len, addr, field(s.index, FNcb));
+        end
+        harq_streams.push_back(s);
+      end
+    end
+  end
+
+  initial begin
+    harq_data_valid = 1'b0;
+    harq_data       = '0;
+    forever begin
+      stream_t s;
+      @(negedge clk);
+      if (harq_streams.size() != 0) begin
+        s         = harq_streams.pop_front();
+        harq_busy = 1'b1;
+        for (int unsigned b = 0; b < s.beats; b++) begin
+          while ($urandom_range(99) < gap_percent && !dma_reset) @(negedge clk);
+          harq_data_valid = 1'b1;
+          harq_data.data  = harq_mem[s.index][b];
+          harq_data.last  = b == s.beats - 1;
+          harq_data.err   = 1'b0;
+          #1;
+          while (!harq_data_ready && !dma_reset) begin
+            @(negedge clk);
+            #1;
+          end
+          if (dma_reset) begin
+            harq_data_valid = 1'b0;
+            break;
+          end
+          @(negedge clk);
+          harq_data_valid = 1'b0;
+        end
+        harq_busy = 1'b0;
+      end
+    end
+  end
+
+  // completions
+  mnc_load_done_t dones[$];
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && load_done_valid && load_done_ready) begin
+      dones.push_back(load_done);
+      done_cycle = cycle;
+    end
+  end
+
+  // cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("unit state %s, request %b, streams %0d, done %0d, stream busy %b",
+               u_dut.state_q.name(), llr_req_valid, streams.size(), dones.size(), stream_busy);
+      $display("beats %0d, engines done %b ready %b empty %b, stream open %b, eq %0d m0 %0d m1 %0d",
+               beats_sent, u_dut.done, u_dut.ready, u_dut.empty, u_dut.stream_open_q, u_dut.eq_q,
+               u_dut.g_stream[0].u_stream.m_q, u_dut.g_stream[1].u_stream.m_q);
+      $fatal(1, "watchdog: ratrec test did not finish");
+    end
+  end
+
+  // memory error events
+  int unsigned corrected_events = 0;
+  int unsigned uncorrectable_events = 0;
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && err.valid) begin
+      corrected_events += int'(err.corrected);
+      uncorrectable_events += int'(err.uncorrectable);
+    end
+  end
+
+  // one load
+  task automatic start_load(int unsigned index, bit slot, bit job);
+    stream_t      s;
+    mnc_blk_cmd_t cmd;
+    s.index = index;
+    s.beats = (field(index, FE) + 15) / 16;
+    s.mode  = field(index, FMode);
+    expect_req.push_back(s);
+
+    cmd              = '0;
+    cmd.job          = job;
+    cmd.cb           = CbWidth'(index);
+    cmd.bg           = field(index, FBg) == 2;
+    cmd.zc           = ZcWidth'(field(index, FZc));
+    cmd.ils          = zc_lift_set(ZcWidth'(field(index, FZc)));
+    cmd.kprime       = KWidth'(field(index, FKprime));
+    cmd.filler       = KWidth'(field(index, FFiller));
+    cmd.e            = EWidth'(field(index, FE));
+    cmd.ncb          = NcbWidth'(field(index, FNcb));
+    cmd.k0           = NcbWidth'(field(index, FK0));
+    cmd.qm           = 4'(field(index, FQm));
+    cmd.slot         = slot;
+    cmd.half         = field(index, FHalf) != 0;
+    cmd.dual         = field(index, FDual) != 0;
+    cmd.llr_addr     = mnc_addr_t'(field(index, FAddr));
+    cmd.harq_combine = field(index, FHarq) != 0;
+    cmd.harq_addr    = HarqBase + (mnc_addr_t'(index) << 16);
+    if (cmd.harq_combine) begin
+      s.beats = (field(index, FNcb) + 15) / 16;
+      expect_harq.push_back(s);
+    end
+    load_cmd       = cmd;
+    load_cmd_valid = 1'b1;
+    #1;
+    while (!load_cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    cmd_cycle = cycle;
+    @(negedge clk);
+    load_cmd_valid = 1'b0;
+  endtask
+
+  task automatic load_case(int unsigned index, bit slot, bit job);
+    stream_t        s;
+    mnc_load_done_t done;
+    int unsigned    mode;
+    bit             half;
+    mode    = field(index, FMode);
+    s.beats = (field(index, FE) + 15) / 16;
+    @(negedge clk);
+    start_load(index, slot, job);
+
+    if (mode == ModeAbort) begin
+      int unsigned sent_before;
+      sent_before = beats_sent;
+      while (beats_sent < sent_before + s.beats / 3) @(negedge clk);
+      abort_job[job] = 1'b1;
+      @(negedge clk);
+      abort_job[job] = 1'b0;
+      while (streams.size() != 0 || stream_busy) @(negedge clk);
+      repeat (10) @(negedge clk);
+      #1;
+      if (!idle_job[job]) begin
+        errors++;
+        $error("case %0d: not idle after abort", index);
+      end
+      if (dones.size() != 0) begin
+        errors++;
+        $error("case %0d: load_done after abort", index);
+      end
+      return;
+    end
+
+    while (dones.size() == 0) @(negedge clk);
+    done = dones.pop_front();
+    half = field(index, FDual) != 0 && field(index, FHalf) != 0;
+    if (done.job != job || done.cb != CbWidth'(index) || done.slot != slot ||
+        done.half != half) begin
+      errors++;
+      $error("case %0d: load_done names job %0d cb %0d slot %0d half %0d", index, done.job,
+             done.cb, done.slot, done.half);
+    end
+    if (mode == ModeSlvErr) begin
+      if (done.status != StageFatal || done.kind != FaultSlvErr) begin
+        errors++;
+        $error("case %0d: load_done %s/%s after err, expected StageFatal/FaultSlvErr", index,
+               done.status.name(), done.kind.name());
+      end
+    end else if (done.status != StageOk) begin
+      errors++;
+      $error("case %0d: load_done status %s", index, done.status.name());
+    end
+  endtask
+
+  // decoder-port reads, answered exactly ChReadLatency cycles later
+  typedef struct {
+    bit                valid;
+    int unsigned       group;
+    int unsigned       col;
+    logic [ChBits-1:0] want;
+    bit                want_err;
+  } read_t;
+
+  // expected words by column, filled before the reads are issued
+  logic        [ChBits-1:0] want_cols         [   NumColsMax];
+  logic        [ChBits-1:0] want_mask = '1;
+  bit                       want_err = 1'b0;
+  int unsigned              want_group = 0;
+  read_t                    read_pipe         [ChReadLatency];
+  int unsigned              read_errors = 0;
+  int unsigned              reads_checked = 0;
+
+  initial begin
+    foreach (read_pipe[i]) read_pipe[i].valid = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    read_t r;
+    if (read_pipe[ChReadLatency-1].valid) begin
+      r = read_pipe[ChReadLatency-1];
+      reads_checked++;
+      if (!r.want_err && (ch_rd_data & want_mask) !== r.want) begin
+        read_errors++;
+        errors++;
+        $error("group %0d column %0d: channel buffer differs", r.group, r.col);
+        for (int unsigned j = 0; j < Cfg.ZMax; j++) begin
+          if ((ch_rd_data[j*8+:8] & want_mask[j*8+:8]) !== r.want[j*8+:8]) begin
+            $display("  lane %0d: got %0d, expected %0d", j, $signed(ch_rd_data[j*8+:8]),
+                     $signed(r.want[j*8+:8]));
+          end
+        end
+      end
+      if (ch_rd_err !== r.want_err) begin
+        errors++;
+        $error("group %0d column %0d: ch_rd_err %b", r.group, r.col, ch_rd_err);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    read_t r;
+    for (int i = ChReadLatency - 1; i > 0; i--) begin
+      read_pipe[i] = read_pipe[i-1];
+    end
+    r.valid      = rst_n && ch_rd_en;
+    r.group      = want_group;
+    r.col        = int'(ch_rd_col);
+    r.want       = want_cols[ch_rd_col];
+    r.want_err   = want_err;
+    read_pipe[0] = r;
+  end
+
+  function automatic logic [ChBits-1:0] want_column(int unsigned index, int unsigned col);
+    logic [ChBits-1:0] w;
+    w = exp_mem[index][col-2];
+    if (field(index, FDual) != 0 && field(index, FHalf) != 0) begin
+      w = w << HalfBits;
+    end
+    return w;
+  endfunction
+
+  task automatic check_group(int unsigned group, bit slot, int unsigned cases[$]);
+    int unsigned cols;
+    cols = cols_of(cases[0]);
+    want_group = group;
+    want_err = 1'b0;
+    want_mask = '0;
+    foreach (cases[i]) begin
+      if (field(cases[i], FDual) == 0) begin
+        want_mask = '1;
+      end else if (field(cases[i], FHalf) == 0) begin
+        want_mask[HalfBits-1:0] = '1;
+      end else begin
+        want_mask[ChBits-1:HalfBits] = '1;
+      end
+    end
+    for (int unsigned c = 2; c < cols + 2; c++) begin
+      want_cols[c] = '0;
+      foreach (cases[i]) want_cols[c] |= want_column(cases[i], c);
+    end
+    @(negedge clk);
+    for (int unsigned c = 2; c < cols + 2; c++) begin
+      ch_rd_en   = 1'b1;
+      ch_rd_slot = slot;
+      ch_rd_col  = ColWidth'(c);
+      @(negedge clk);
+    end
+    ch_rd_en = 1'b0;
+    repeat (ChReadLatency + 1) @(negedge clk);
+    #1;
+
+    // column activity
+    foreach (cases[i]) begin
+      int unsigned index;
+      bit          dual;
+      int unsigned zc;
+      index = cases[i];
+      dual  = field(index, FDual) != 0;
+      zc    = field(index, FZc);
+      for (int unsigned c = 2; c < cols + 2; c++) begin
+        bit active;
+        active = 1'b0;
+        for (int unsigned j = 0; j < zc; j++) begin
+          active |= exp_mem[index][c-2][j*8+:8] != '0;
+        end
+        for (int unsigned h = 0; h < 2; h++) begin
+          if ((!dual || h == field(index, FHalf)) && ch_active[slot][h][c] !== active) begin
+            errors++;
+            $error("case %0d: column %0d half %0d activity %b", index, c, h, ch_active[slot][h][c]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // flip a bit of one slot word, bank 0 or 3
+  task automatic flip(bit slot, int unsigned bank, int unsigned addr, int unsigned bit_index);
+    if (slot == 1'b0 && bank == 3) begin
+      u_dut.u_buf.g_slot[0].g_bank[3].u_ram.flip_bit(addr, bit_index);
+    end else if (slot == 1'b0) begin
+      u_dut.u_buf.g_slot[0].g_bank[0].u_ram.flip_bit(addr, bit_index);
+    end else if (bank == 3) begin
+      u_dut.u_buf.g_slot[1].g_bank[3].u_ram.flip_bit(addr, bit_index);
+    end else begin
+      u_dut.u_buf.g_slot[1].g_bank[0].u_ram.flip_bit(addr, bit_index);
+    end
+  endtask
+
+  task automatic read_one(bit slot, int unsigned col, logic [ChBits-1:0] want, bit with_err);
+    want_group     = 99;
+    want_err       = with_err;
+    want_mask      = '1;
+    want_cols[col] = want;
+    @(negedge clk);
+    ch_rd_en   = 1'b1;
+    ch_rd_slot = slot;
+    ch_rd_col  = ColWidth'(col);
+    @(negedge clk);
+    ch_rd_en = 1'b0;
+    repeat (ChReadLatency + 2) @(negedge clk);
+  endtask
+
+  // groups in file order, slots alternate so a check overlaps the next load
+  int unsigned groups[$][$];
+  int unsigned group_ids[$];
+
+  task automatic run_groups(int unsigned ids[$], int unsigned first_slot);
+    int unsigned prev;
+    bit          have_prev;
+    bit          prev_slot;
+    have_prev = 1'b0;
+    foreach (ids[n]) begin
+      int unsigned g;
+      bit          slot;
+      g    = ids[n];
+      slot = 1'((first_slot + n) % 2);
+      $display("%0t: group %0d into slot %0d", $time, g, slot);
+      fork
+        begin
+          for (int unsigned i = 0; i < groups[g].size(); i++) begin
+            load_case(groups[g][i], slot, 1'(g % 2));
+          end
+        end
+        begin
+          if (have_prev) check_group(group_ids[prev], prev_slot, groups[prev]);
+        end
+      join
+      have_prev = field(groups[g][0], FMode) == ModeNormal;
+      prev      = g;
+      prev_slot = slot;
+    end
+    if (have_prev) check_group(group_ids[prev], prev_slot, groups[prev]);
+  endtask
+
+  initial begin
+    int unsigned ids[$];
+    int unsigned last_index;
+    int unsigned corrected_before;
+    int unsigned uncorrectable_before;
+
+    load_cmd_valid = 1'b0;
+    load_cmd       = '0;
+    abort_job      = '0;
+    ch_rd_en       = 1'b0;
+    ch_rd_slot     = 1'b0;
+    ch_rd_col      = '0;
+    read_vectors();
+
+    for (int unsigned i = 0; i < num_cases; i++) begin
+      int unsigned g;
+      g = field(i, FGroup);
+      if (groups.size() <= g) begin
+        int unsigned empty[$];
+        groups.push_back(empty);
+        group_ids.push_back(g);
+      end
+      groups[g].push_back(i);
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // every group with random gaps and backpressure
+    foreach (groups[g]) ids.push_back(g);
+    run_groups(ids, 0);
+
+    // a load after the failed and aborted streams
+    ids = '{0, 4};
+    run_groups(ids, 1);
+
+    // corrected and uncorrectable words through the decoder port, group 4 is in slot 0
+    last_index           = groups[4][0];
+    corrected_before     = corrected_events;
+    uncorrectable_before = uncorrectable_events;
+    flip(1'b0, 0, 5, 17);
+    read_one(1'b0, 7, want_column(last_index, 7), 1'b0);
+    flip(1'b0, 0, 5, 200);
+    read_one(1'b0, 7, want_column(last_index, 7), 1'b1);
+    repeat (4) @(negedge clk);
+    if (corrected_events != corrected_before + 1 ||
+        uncorrectable_events != uncorrectable_before + 1) begin
+      errors++;
+      $error("memory error events: %0d corrected, %0d uncorrectable, expected one each",
+             corrected_events - corrected_before, uncorrectable_events - uncorrectable_before);
+    end
+
+    // reset in the middle of a load, then a command in the first cycle after it
+    begin
+      int unsigned index;
+      int unsigned sent_before;
+      index = groups[4][0];
+      @(negedge clk);
+      sent_before = beats_sent;
+      start_load(index, 1'b0, 1'b0);
+      while (beats_sent < sent_before + 20) @(negedge clk);
+      rst_n     = 1'b0;
+      dma_reset = 1'b1;
+      repeat (3) begin
+        @(negedge clk);
+        #1;
+        if (load_cmd_ready || load_done_valid || llr_req_valid || llr_data_ready) begin
+          errors++;
+          $error("a port is active in reset");
+        end
+      end
+      expect_req.delete();
+      expect_harq.delete();
+      harq_streams.delete();
+      streams.delete();
+      dones.delete();
+      dma_reset = 1'b0;
+      rst_n     = 1'b1;
+      start_load(index, 1'b0, 1'b0);
+      while (dones.size() == 0) @(negedge clk);
+      if (dones.pop_front().status != StageOk) begin
+        errors++;
+        $error("load after reset failed");
+      end
+      check_group(group_ids[4], 1'b0, groups[4]);
+    end
+
+    // full rate, no gaps and no backpressure
+    gap_percent   = 0;
+    ready_percent = 100;
+    foreach (groups[g]) begin
+      int unsigned index;
+      bit          single;
+      index  = groups[g][0];
+      single = groups[g].size() == 1 && field(index, FMode) == ModeNormal;
+      if (single) begin
+        longint unsigned cycles;
+        int unsigned     beats;
+        real             rate;
+        int unsigned     one    [$];
+        string           note;
+        one = '{g};
+        run_groups(one, 0);
+        beats  = (field(index, FE) + 15) / 16;
+        cycles = last_beat_cycle - first_beat_cycle + 1;
+        rate   = 16.0 * real'(beats) / real'(cycles);
+        note   = "";
+        if (field(index, FZc) >= 16 && cycles > longint'(beats)) begin
+          note = ", below one beat a cycle";
+        end
+        $display(
+          "rate: case %0d Zc %0d Qm %0d E %0d: %0d beats in %0d cycles, %0.2f LLRs a cycle%s",
+          index, field(index, FZc), field(index, FQm), field(index, FE), beats, cycles, rate, note);
+        $display("load: case %0d, %0d cycles from command to done", index, done_cycle - cmd_cycle);
+      end
+    end
+
+    if (wb_cmd_ready || wb_done_valid || wb_req_valid || wb_data_valid) begin
+      errors++;
+      $error("write-back port active");
+    end
+    $display("%0d column reads checked, %0d differ", reads_checked, read_errors);
+    if (errors == 0) begin
+      $display("PASS ratrec");
+    end else begin
+      $display("FAIL ratrec: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,451 @@
+module mnc_ratrec_buf
+  import mnc_pkg::*;
+#(
+  parameter mnc_cfg_t Cfg = MncCfgDefault,
+  parameter type entry_t = logic,
+  localparam int unsigned ChW = Cfg.ChWidth,
+  localparam int unsigned ChunkLanes = 32,
+  localparam int unsigned HalfLanes = Cfg.ZMax / 2,
+  localparam int unsigned HalfBanks = (HalfLanes + ChunkLanes - 1) / ChunkLanes,
+  localparam int unsigned NumBanks = 2 * HalfBanks,
+  localparam int unsigned BankWidth = $clog2(NumBanks),
+  localparam int unsigned GranBits = ChunkLanes * ChW,
+  localparam int unsigned CheckBits = secded_check_width(GranBits),
+  localparam int unsigned WordBits = GranBits + CheckBits,
+  localparam int unsigned Depth = NumColsMax - 2,
+  localparam int unsigned AddrW = $clog2(Depth),
+  localparam int unsigned ChBits = Cfg.ZMax * ChW
+) (
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
+  input  logic                                         slot_i,
+  input  logic                                         dual_i,
+  input  logic                                         half_i,
+  input  logic                                         bg_i,
+  input  logic     [ ZcWidth-1:0]                      zc_i,
+  input  logic     [NcbWidth-1:0]                      fill_start_i,
+  input  logic     [NcbWidth-1:0]                      fill_end_i,
+  input  logic                                         clear_start_i,
+  output logic                                         clear_busy_o,
+  input  logic                                         rmw_valid_i,
+  output logic                                         rmw_ready_o,
+  input  entry_t                                       rmw_i,
+  output logic                                         rmw_busy_o,
+  input  logic                                         load_job_i,
+  input  logic     [         1:0]                      slot_job_i,
+  output logic                                         load_uncorrectable_o,
+  input  logic                                         ch_rd_en_i,
+  input  logic                                         ch_rd_slot_i,
+  input  logic     [ColWidth-1:0]                      ch_rd_col_i,
+  output logic     [  ChBits-1:0]                      ch_rd_data_o,
+  output logic                                         ch_rd_err_o,
+  output mnc_err_t                                     err_o,
+  output logic     [         1:0][1:0][NumColsMax-1:0] ch_active_o
+);
+
+  typedef logic [ChunkLanes-1:0][ChW-1:0] gran_t;
+
+  // bank ports
+  logic [         1:0][NumBanks-1:0]               wr_en;
+  logic [   AddrW-1:0]                             wr_addr;
+  logic [NumBanks-1:0][WordBits-1:0]               wr_word;
+  logic [         1:0][NumBanks-1:0]               rd_en;
+  logic [         1:0][   AddrW-1:0]               rd_addr;
+  logic [         1:0][NumBanks-1:0][WordBits-1:0] rd_word;
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      mnc_ram_1r1w #(
+        .Width    (WordBits),
+        .Depth    (Depth),
+        .MaskWidth(1)
+      ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en[s][b]),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_word[b]),
+        .wr_mask_i(1'b1),
+        .rd_en_i  (rd_en[s][b]),
+        .rd_addr_i(rd_addr[s]),
+        .rd_data_o(rd_word[s][b])
+      );
+    end
+  end
+
+  // lanes of each bank in the block's numbering, -1 for padding
+  function automatic int lane_full(int unsigned b, int unsigned o);
+    int unsigned in_half;
+    in_half = (b % HalfBanks) * ChunkLanes + o;
+    if (in_half >= HalfLanes) return -1;
+    return (b < HalfBanks) ? int'(in_half) : int'(HalfLanes + in_half);
+  endfunction
+
+  function automatic int lane_dual(int unsigned b, int unsigned o);
+    int unsigned in_half;
+    in_half = (b % HalfBanks) * ChunkLanes + o;
+    if (in_half >= HalfLanes) return -1;
+    return int'(in_half);
+  endfunction
+
+  logic [NumBanks-1:0] bank_mask;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_mask[b] = !dual_i || ((b >= HalfBanks) == half_i);
+    end
+  end
+
+  // clear with fillers set
+  logic                                       clr_busy_q;
+  logic        [   AddrW-1:0]                 clr_addr_q;
+  logic        [NcbWidth-1:0]                 clr_base_q;
+  logic signed [NcbWidth+1:0]                 fill_lo;
+  logic signed [NcbWidth+1:0]                 fill_hi;
+  logic        [   AddrW-1:0]                 clr_last;
+  logic        [NumBanks-1:0][ChunkLanes-1:0] fill_lane;
+  gran_t       [NumBanks-1:0]                 clr_gran;
+
+  assign clr_last = bg_i ? AddrW'(ColsBg2 - 3) : AddrW'(ColsBg1 - 3);
+  assign fill_lo  = $signed({2'b00, fill_start_i}) - $signed({2'b00, clr_base_q});
+  assign fill_hi  = $signed({2'b00, fill_end_i}) - $signed({2'b00, clr_base_q});
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned o = 0; o < ChunkLanes; o++) begin
+        int lane;
+        lane = dual_i ? lane_dual(b, o) : lane_full(b, o);
+        fill_lane[b][o] = lane >= 0 && lane < int'(zc_i) && lane >= int'(fill_lo) &&
+                          lane < int'(fill_hi);
+        clr_gran[b][o] = fill_lane[b][o] ? ChW'((1 << (ChW - 1)) - 1) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clr_busy_q <= 1'b0;
+      clr_addr_q <= '0;
+      clr_base_q <= '0;
+    end else if (clear_start_i) begin
+      clr_busy_q <= 1'b1;
+      clr_addr_q <= '0;
+      clr_base_q <= '0;
+    end else if (clr_busy_q) begin
+      clr_addr_q <= clr_addr_q + 1'b1;
+      clr_base_q <= clr_base_q + NcbWidth'(zc_i);
+      clr_busy_q <= clr_addr_q != clr_last;
+    end
+  end
+
+  assign clear_busy_o = clr_busy_q;
+
+  // read, add and write pipeline
+  logic                            grant;
+  logic                            r_valid_q;
+  logic  [ BankWidth-1:0]          r_bank_q;
+  logic  [     AddrW-1:0]          r_addr_q;
+  logic  [ChunkLanes-1:0]          r_mask_q;
+  logic  [ChunkLanes-1:0][ChW-1:0] r_vals_q;
+  logic                            r_from_last_q;
+  logic                            w_valid_q;
+  logic  [ BankWidth-1:0]          w_bank_q;
+  logic  [     AddrW-1:0]          w_addr_q;
+  gran_t                           w_gran_q;
+  gran_t                           last_gran_q;
+  logic  [     AddrW-1:0]          g_addr;
+  logic                            g_hits_write;
+
+  assign rmw_ready_o = !clr_busy_q && !(ch_rd_en_i && ch_rd_slot_i == slot_i);
+  assign grant       = rmw_valid_i && rmw_ready_o;
+  assign g_addr      = AddrW'(rmw_i.col - ColWidth'(2));
+
+  logic unused_key;
+  assign unused_key   = ^rmw_i.key;
+  assign g_hits_write = w_valid_q && w_bank_q == rmw_i.bank && w_addr_q == g_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= grant;
+      w_valid_q <= r_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      r_bank_q      <= rmw_i.bank;
+      r_addr_q      <= g_addr;
+      r_mask_q      <= rmw_i.mask;
+      r_vals_q      <= rmw_i.data;
+      r_from_last_q <= g_hits_write;
+    end
+    if (r_valid_q) begin
+      w_bank_q <= r_bank_q;
+      w_addr_q <= r_addr_q;
+    end
+    if (w_valid_q) begin
+      last_gran_q <= w_gran_q;
+    end
+  end
+
+  // newest write first, then the write the read skipped, then the bank
+  logic  [WordBits-1:0] r_word;
+  gran_t                r_ram_gran;
+  logic                 r_corrected;
+  logic                 r_uncorrectable;
+  gran_t                r_base;
+  gran_t                r_sum;
+  logic                 r_hits_write;
+
+  assign r_word = (r_bank_q < BankWidth'(NumBanks)) ? rd_word[slot_i][r_bank_q] : '0;
+
+  mnc_secded_dec #(
+    .DataWidth(GranBits)
+  ) u_load_dec (
+    .data_i         (r_word[GranBits-1:0]),
+    .check_i        (r_word[WordBits-1:GranBits]),
+    .data_o         (r_ram_gran),
+    .corrected_o    (r_corrected),
+    .uncorrectable_o(r_uncorrectable)
+  );
+
+  assign r_hits_write = w_valid_q && w_bank_q == r_bank_q && w_addr_q == r_addr_q;
+
+  always_comb begin
+    if (r_hits_write) begin
+      r_base = w_gran_q;
+    end else if (r_from_last_q) begin
+      r_base = last_gran_q;
+    end else begin
+      r_base = r_ram_gran;
+    end
+    for (int unsigned a = 0; a < ChunkLanes; a++) begin
+      logic signed [ChW:0] sum;
+      sum = $signed({r_base[a][ChW-1], r_base[a]}) + (ChW + 1)'($signed(r_vals_q[a]));
+      if (!r_mask_q[a]) begin
+        r_sum[a] = r_base[a];
+      end else if (sum > $signed((ChW + 1)'((1 << (ChW - 1)) - 1))) begin
+        r_sum[a] = ChW'((1 << (ChW - 1)) - 1);
+      end else if (sum < -$signed((ChW + 1)'((1 << (ChW - 1)) - 1))) begin
+        r_sum[a] = ChW'(-((1 << (ChW - 1)) - 1));
+      end else begin
+        r_sum[a] = sum[ChW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      w_gran_q <= r_sum;
+    end
+  end
+
+  logic load_corrected;
+
+  assign load_corrected       = r_valid_q && !r_hits_write && !r_from_last_q && r_corrected;
+  assign load_uncorrectable_o = r_valid_q && !r_hits_write && !r_from_last_q && r_uncorrectable;
+  assign rmw_busy_o           = r_valid_q || w_valid_q;
+
+  // write port
+  logic [ NumBanks-1:0][CheckBits-1:0] clr_check;
+  logic [CheckBits-1:0]                w_check;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_clr_enc
+    mnc_secded_enc #(
+      .DataWidth(GranBits)
+    ) u_enc (
+      .data_i (clr_gran[b]),
+      .check_o(clr_check[b])
+    );
+  end
+
+  mnc_secded_enc #(
+    .DataWidth(GranBits)
+  ) u_load_enc (
+    .data_i (w_gran_q),
+    .check_o(w_check)
+  );
+
+  always_comb begin
+    wr_en   = '0;
+    wr_addr = clr_busy_q ? clr_addr_q : w_addr_q;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      wr_word[b] = clr_busy_q ? {clr_check[b], clr_gran[b]} : {w_check, w_gran_q};
+      wr_en[slot_i][b] = clr_busy_q ? bank_mask[b] : (w_valid_q && w_bank_q == BankWidth'(b));
+    end
+  end
+
+  // read ports, the decoder first
+  always_comb begin
+    rd_en   = '0;
+    rd_addr = '0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      if (ch_rd_en_i && ch_rd_slot_i == s[0]) begin
+        rd_en[s]   = '1;
+        rd_addr[s] = AddrW'(ch_rd_col_i - ColWidth'(2));
+      end else if (grant && slot_i == s[0]) begin
+        rd_addr[s] = g_addr;
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          rd_en[s][b] = rmw_i.bank == BankWidth'(b) && !g_hits_write;
+        end
+      end
+    end
+  end
+
+  // decoder read
+  logic                 dec_valid_q;
+  logic                 dec_slot_q;
+  logic                 out_valid_q;
+  logic                 out_slot_q;
+  logic                 out_corrected_q;
+  logic                 out_uncorrectable_q;
+  gran_t [NumBanks-1:0] dec_gran;
+  logic  [NumBanks-1:0] dec_corrected;
+  logic  [NumBanks-1:0] dec_uncorrectable;
+  logic  [  ChBits-1:0] dec_lanes;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_dec
+    mnc_secded_dec #(
+      .DataWidth(GranBits)
+    ) u_dec (
+      .data_i         (rd_word[dec_slot_q][b][GranBits-1:0]),
+      .check_i        (rd_word[dec_slot_q][b][WordBits-1:GranBits]),
+      .data_o         (dec_gran[b]),
+      .corrected_o    (dec_corrected[b]),
+      .uncorrectable_o(dec_uncorrectable[b])
+    );
+  end
+
+  always_comb begin
+    dec_lanes = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned o = 0; o < ChunkLanes; o++) begin
+        int lane;
+        lane = lane_full(b, o);
+        if (lane >= 0) begin
+          dec_lanes[lane*ChW+:ChW] = dec_gran[b][o];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q         <= 1'b0;
+      dec_slot_q          <= 1'b0;
+      out_valid_q         <= 1'b0;
+      out_slot_q          <= 1'b0;
+      out_corrected_q     <= 1'b0;
+      out_uncorrectable_q <= 1'b0;
+    end else begin
+      dec_valid_q <= ch_rd_en_i;
+      if (ch_rd_en_i) begin
+        dec_slot_q <= ch_rd_slot_i;
+      end
+      out_valid_q         <= dec_valid_q;
+      out_slot_q          <= dec_slot_q;
+      out_corrected_q     <= dec_valid_q && |dec_corrected;
+      out_uncorrectable_q <= dec_valid_q && |dec_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_valid_q) begin
+      ch_rd_data_o <= dec_lanes;
+    end
+  end
+
+  assign ch_rd_err_o = out_uncorrectable_q;
+  // memory error events, the decoder's first
+  mnc_err_t dec_err;
+  mnc_err_t load_err;
+  mnc_err_t held_err_q;
+
+  always_comb begin
+    dec_err                = '0;
+    dec_err.valid          = out_valid_q && (out_corrected_q || out_uncorrectable_q);
+    dec_err.job            = slot_job_i[out_slot_q];
+    dec_err.corrected      = out_corrected_q && !out_uncorrectable_q;
+    dec_err.uncorrectable  = out_uncorrectable_q;
+    dec_err.kind           = out_uncorrectable_q ? FaultEccUncorr : FaultNone;
+    load_err               = '0;
+    load_err.valid         = load_corrected || load_uncorrectable_o;
+    load_err.job           = load_job_i;
+    load_err.corrected     = load_corrected;
+    load_err.uncorrectable = load_uncorrectable_o;
+    load_err.kind          = load_uncorrectable_o ? FaultEccUncorr : FaultNone;
+  end
+
+  // a chunk-write event waits one cycle behind a decoder event, a third one is lost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_err_q <= '0;
+      err_o      <= '0;
+    end else begin
+      if (dec_err.valid) begin
+        err_o <= dec_err;
+        if (load_err.valid) begin
+          held_err_q <= load_err;
+        end
+      end else if (held_err_q.valid) begin
+        err_o      <= held_err_q;
+        held_err_q <= load_err;
+      end else begin
+        err_o <= load_err;
+      end
+    end
+  end
+
+  // column activity, one flag per bank word
+  logic [1:0][Depth-1:0][NumBanks-1:0] nonzero_q;
+  logic [1:0]                          slot_dual_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonzero_q   <= '0;
+      slot_dual_q <= '0;
+    end else begin
+      if (clear_start_i) begin
+        slot_dual_q[slot_i] <= dual_i;
+      end
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (clr_busy_q && bank_mask[b]) begin
+          nonzero_q[slot_i][clr_addr_q][b] <= |fill_lane[b];
+        end else if (!clr_busy_q && w_valid_q && w_bank_q == BankWidth'(b)) begin
+          nonzero_q[slot_i][w_addr_q][b] <= |w_gran_q;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ch_active_o = '0;
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        for (int unsigned a = 0; a < Depth; a++) begin
+          for (int unsigned b = 0; b < NumBanks; b++) begin
+            if (!slot_dual_q[s] || ((b >= HalfBanks) == (h == 1))) begin
+              ch_active_o[s][h][a+2] = ch_active_o[s][h][a+2] | nonzero_q[s][a][b];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_rd_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ch_rd_en_i |-> ch_rd_col_i >= ColWidth'(2) && ch_rd_col_i < ColWidth'(NumColsMax));
+  a_grant_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant |-> rmw_i.col >= ColWidth'(2) && rmw_i.col < ColWidth'(NumColsMax));
+  a_no_clear_overlap: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_start_i |-> !clr_busy_q && !rmw_busy_o);
+  a_write_slot_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |wr_en[slot_i] |-> !(ch_rd_en_i && ch_rd_slot_i == slot_i));
+`endif
+// verilog_format: on
+
+endmodule

@@ -1,0 +1,80 @@
+module mnc_ratrec_split
+  import mnc_pkg::*;
+#(
+  parameter mnc_cfg_t Cfg = MncCfgDefault,
+  parameter int unsigned NumStreams = 8,
+  localparam int unsigned ChW = Cfg.ChWidth,
+  localparam int unsigned LlrW = Cfg.LlrWidth,
+  localparam int unsigned BeatBytes = AxiDataWidth / 8,
+  localparam int unsigned ByteCntWidth = $clog2(BeatBytes + 1),
+  localparam int unsigned LlrMax = (1 << (LlrW - 1)) - 1
+) (
+  input  logic                                               preload_i,
+  input  logic [             3:0]                            qm_i,
+  input  logic [             2:0]                            phase_i,
+  input  logic [ByteCntWidth-1:0]                            bytes_i,
+  input  logic [ByteCntWidth-1:0]                            cut_lo_i,
+  input  logic [ByteCntWidth-1:0]                            cut_hi_i,
+  input  logic [AxiDataWidth-1:0]                            data_i,
+  output logic [  NumStreams-1:0][   BeatBytes-1:0][ChW-1:0] vals_o,
+  output logic [  NumStreams-1:0][ByteCntWidth-1:0]          cnt_o,
+  output logic [             2:0]                            phase_next_o
+);
+
+  // LLRs saturate at ingress, stored soft values pass as they are
+  logic [BeatBytes-1:0][ChW-1:0] beat;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      logic signed [7:0] x;
+      x = $signed(data_i[i*8+:8]);
+      if (preload_i) begin
+        beat[i] = ChW'(x);
+      end else if (x > $signed(8'(LlrMax))) begin
+        beat[i] = ChW'(LlrMax);
+      end else if (x < -$signed(8'(LlrMax))) begin
+        beat[i] = ChW'(-LlrMax);
+      end else begin
+        beat[i] = ChW'(x);
+      end
+    end
+  end
+
+  // stream s takes lanes (s - phase) mod Qm + t Qm, and exists only for Qm > s
+  always_comb begin
+    vals_o = '0;
+    cnt_o  = '0;
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      logic [3:0] first;
+      first = (3'(s) >= phase_i) ? 4'(s) - 4'(phase_i) : 4'(s) + qm_i - 4'(phase_i);
+      for (int unsigned t = 0; t * (s + 1) < BeatBytes; t++) begin
+        logic [7:0] index;
+        unique case (qm_i)
+          4'd2:    index = 8'(first) + 8'(t << 1);
+          4'd4:    index = 8'(first) + 8'(t << 2);
+          4'd6:    index = 8'(first) + 8'(t << 2) + 8'(t << 1);
+          4'd8:    index = 8'(first) + 8'(t << 3);
+          default: index = 8'(first) + 8'(t);
+        endcase
+        // the preload drops the filler bytes of the region, lanes cut_lo to cut_hi - 1
+        if (preload_i && index >= 8'(cut_lo_i)) begin
+          index = index + 8'(cut_hi_i) - 8'(cut_lo_i);
+        end
+        if (4'(s) < qm_i && index < 8'(bytes_i)) begin
+          vals_o[s][t] = beat[index[3:0]];
+          cnt_o[s]     = cnt_o[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // stream of lane 0 in the next beat
+  always_comb begin
+    if (qm_i == 4'd6) begin
+      phase_next_o = (phase_i >= 3'd2) ? phase_i - 3'd2 : phase_i + 3'd4;
+    end else begin
+      phase_next_o = '0;
+    end
+  end
+
+endmodule
