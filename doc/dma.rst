@@ -37,7 +37,7 @@ Client indices are ``RdClientLlr``, ``RdClientHarq``, ``RdClientSched`` and
 ``WrClientEnc`` for writes. A request carries a byte address, a byte length
 from 1 to 2^24 - 1 and a job bit. Request ready is low during reset and in
 the first cycle after it. Other AXI attributes are fixed: AxBURST INCR,
-AxCACHE 0011, AxLOCK, AxPROT and AxQOS zero.
+AxCACHE, AxLOCK, AxPROT and AxQOS zero.
 
 Read engine
 -----------

@@ -75,7 +75,9 @@ Every transaction is an INCR burst of 16-byte beats (AxSIZE 4) of at most
 16 beats that never crosses a 4 KB boundary. At most 8 reads and 4 writes
 are outstanding. Reads use IDs 0 to 7, one per reassembly slot, and the
 block accepts read data in any order across IDs and interleaved at beat
-level. Only partial first or last beats of a write carry a partial WSTRB.
+level. Only partial first or last beats of a write carry a partial WSTRB,
+except that a beat whose buffered data has an uncorrectable error is sent
+with WSTRB zero and its request faults.
 AxLOCK, AxCACHE, AxPROT and AxQOS are driven to zero. An SLVERR response
 is retried once, and a second SLVERR or any DECERR faults the job that
 issued the transaction (see job control). The DMA chapter gives the

@@ -58,55 +58,69 @@ These checks run in every test:
 * PREADY and every AXI VALID and READY driven by the block are low while
   ``rst_ni`` is low and on the first two rising edges after it rises.
 * AXI protocol, checked by the memory model: INCR bursts of AxSIZE 4, at
-  most 16 beats, no 4 KB crossing, WLAST on the last beat, at most 8 reads
-  and 4 writes outstanding, AR, AW and W held stable until ready, read IDs 0
-  to 7, AxLOCK, AxCACHE, AxPROT and AxQOS zero.
+  most 16 beats, no 4 KB crossing, WLAST on the last beat, full WSTRB on
+  every beat but the first and last of a burst, at most 8 reads and 4
+  writes outstanding, AR, AW and W held stable until ready, no VALID in
+  reset. The testbench adds read IDs 0 to 7 and AxLOCK, AxCACHE, AxPROT and
+  AxQOS zero.
 * A cycle watchdog ends every run (``+max_cycles``, default 20,000,000).
 
 Tests
 -----
 
-Status is the result of the run against the integrated ``mnc_top``. A
-failing test is listed with its cause under Known issues.
+Status is the result of the last run against the integrated ``mnc_top``,
+in the simulator and in the coverage build. A failing test is listed with
+its cause under Known issues.
 
-=================== ======================================================================= ========
-test                what it checks                                                          status
-=================== ======================================================================= ========
-smoke               one BG2 Zc 16 job: AXI traffic, a record, output bytes                  pass
-cases               the generated cases of ``dv/tests/cases/decode_list.txt`` (BG1 and      pass
-                    BG2, Zc 4 to 384, Qm 2 to 6, fillers, Ncb with rv3, repetition, C 2),
-                    against the model and against the transmitted block
-lift_sizes          BG1 and BG2 at Zc 2, 15, 52 and 384, each with a noisy all-zero         pass
+=================== ================================================================ ======
+test                what it checks                                                   status
+=================== ================================================================ ======
+smoke               one BG2 Zc 16 job: AXI traffic, a record, output bytes           pass
+cases               the generated cases of ``dv/tests/cases/decode_list.txt`` (BG1   pass
+                    and BG2, Zc 4 to 384, Qm 2 to 6, fillers, Ncb with rv3,
+                    repetition, C 2), against the model and against the transmitted
+                    block
+lift_sizes          BG1 and BG2 at Zc 2, 15, 52 and 384, each with a noisy all-zero  pass
                     codeword and with random LLRs
-fillers             K' < K on BG1 Zc 52 and BG2 Zc 26, rv0 and rv1                          pass
-ncb_rv3             limited Ncb with rv3 so that selection wraps at Ncb, Qm 6 and 4        pass
-repetition          E > Ncb − F with input values near saturation                           pass
-crc_single          C = 1 with CRC24A and with CRC16                                        pass
-multi_cb            C = 4 with E0 and E1 and an input start at an odd byte, and C = 3      fail
-first_block         the same input decoded twice after power-up                             fail
-back_to_back        six jobs of two blocks, with CTRL.OVERLAP set and then clear            fail
-priority            jobs in all four queues, dispatch by priority after the presented entry pass
-queue_full          16 pushes, a refused 17th push, OVERFLOW, QUEUE_OVERFLOW, QUEUE_SEQ     pass
-ring_full           24 records against a ring of 16, a refused tail write, no record lost   pass
-invalid             one descriptor per validation rule, each INVALID without AXI traffic    pass
-slverr_single       one read SLVERR and one write SLVERR, each retried, job OK              pass
-bus_fault           two read SLVERRs, two write SLVERRs and a DECERR: FAULT, HALTED,        pass
-                    IRQ FAULT, a later plain job runs, a fenced job is ABORTED
-reset_traffic       reset during LLR reads, an APB read started in the cycle reset ends,   pass
-                    reset values, then a new job
-reset_first_write   an APB write in the first cycle after reset                             pass
-registers           reset values, RO, unmapped, misaligned and partial-strobe accesses,    pass
-                    THRESH order, RING_TAIL past the head
-irq_coalesce        DONE after IRQ_COALESCE.COUNT records and after the age limit, W1C     pass
-irq_jobs            jobs read out from the interrupt instead of polling                     pass
-harq                HARQ combine from stored regions with rv0, 2, 3 and 1, values near     fail
-                    saturation, no HARQ write
-dual                dual-block mode with E0 and E1 in one pair, and C = 3                   fail
-watchdog            a stage stalled by memory latency: WATCHDOG log entries, FAULT within  pass
-                    the bound, the next job runs
-throughput          BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on           pass
-iteration_cycles    cycles per iteration at Zc 384 for BG1 and BG2                          pass
-=================== ======================================================================= ========
+fillers             K' < K on BG1 Zc 52 and BG2 Zc 26, rv0 and rv1                   pass
+ncb_rv3             limited Ncb with rv3 so that selection wraps at Ncb, Qm 6 and 4  pass
+repetition          E > Ncb − F with input values near saturation                    pass
+crc_single          C = 1 with CRC24A and with CRC16                                 pass
+multi_cb            C = 4 with E0 and E1 and an input start at an odd byte, and C =  pass
+                    3
+first_block         the same input decoded twice after power-up, both equal to the   pass
+                    model and to each other
+back_to_back        six jobs of two blocks, rv0 and rv3, with CTRL.OVERLAP set and   pass
+                    then clear
+priority            jobs in all four queues, dispatched by priority after the entry  pass
+                    already presented
+queue_full          16 pushes, a refused 17th push, OVERFLOW, QUEUE_OVERFLOW,        pass
+                    QUEUE_SEQ unchanged
+ring_full           24 records against a ring of 16, a refused tail write, no record pass
+                    lost
+invalid             one descriptor per validation rule, each INVALID without AXI     pass
+                    traffic
+slverr_single       one read SLVERR and one write SLVERR, each retried, job OK with  pass
+                    no retry counted
+bus_fault           two read SLVERRs, two write SLVERRs and a DECERR: FAULT with     pass
+                    nothing outstanding, HALTED, IRQ FAULT, a later plain job runs,
+                    a fenced job is ABORTED without AXI traffic
+reset_traffic       reset during LLR reads, an APB read started in the cycle reset   pass
+                    ends, reset values, then a new job
+reset_first_write   an APB write in the first cycle after reset                      pass
+registers           reset values, RO, unmapped, misaligned and partial-strobe        pass
+                    accesses, THRESH order, RING_TAIL past the head
+irq_coalesce        DONE after IRQ_COALESCE.COUNT records and after the age limit,   pass
+                    W1C
+irq_jobs            jobs read out from the interrupt instead of polling              pass
+harq                HARQ combine from stored regions with rv0, 2, 3 and 1, values    pass
+                    near saturation, reads of the regions, no HARQ write
+dual                dual-block mode with E0 and E1 in one pair, and C = 3            pass
+watchdog            a stage stalled by memory latency: WATCHDOG log entries, FAULT   pass
+                    within the bound, the next job runs
+throughput          BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on     pass
+iteration_cycles    cycles per iteration at Zc 384 for BG1 and BG2                   pass
+=================== ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.
 ``dv/tb/tests.list`` runs every test but the two measurements once more
@@ -116,22 +130,21 @@ from a random initial state of ``mnc_top`` (name suffix ``_random``, seed
 Measured figures
 ----------------
 
-=============================================== ================ ==========
-figure                                          measured         target
-=============================================== ================ ==========
-BG1 Zc 384, two jobs of 4 blocks, push to last  3,392 cycles a   160 Mb/s
-record                                          block, 159.0
-                                                Mb/s
-the same, second job after the first            3,122 cycles a   160 Mb/s
-                                                block, 172.7
-                                                Mb/s
-cycles per iteration, BG1 Zc 384                386.8            395
-cycles per iteration, BG2 Zc 384                238.0            246
-=============================================== ================ ==========
+================================================ ================== ==========
+figure                                           measured           target
+================================================ ================== ==========
+BG1 Zc 384, two jobs of 4 blocks, first push to  3,392 cycles a     160 Mb/s
+last record                                      block, 159.0 Mb/s
+the same, second record after the first          3,122 cycles a     160 Mb/s
+                                                 block, 172.7 Mb/s
+cycles per iteration, BG1 Zc 384                 382.5 to 386.8     395
+cycles per iteration, BG2 Zc 384                 238.0 to 242.2     246
+================================================ ================== ==========
 
 Cycles per iteration are the difference of two jobs with 4 and 12
 iterations, early termination off, divided by 8, with the ring polled every
-32 cycles, so the figure is within about 8 cycles.
+32 cycles, so the figure is within about 8 cycles. The two values of each
+range come from the two simulators, whose random LLRs differ.
 
 Cover points
 ------------
@@ -168,21 +181,15 @@ and a configuration register parity error.
 Known issues
 ------------
 
-=================== ====================================================================
-test                cause
-=================== ====================================================================
-all                 The block drives AxCACHE 0011, which the DMA chapter states, while
-                    the interface chapter requires zero. The runs above use
-                    ``+axi_cache=3``. Without it every test fails on this check.
-multi_cb,           The first block decoded after power-up differs from the model when
-first_block,        it does not converge. The same input decoded again matches, so the
-back_to_back        result depends on state that the decoder arithmetic chapter defines
-                    as cleared at block start.
-harq                A job with HARQ_COMBINE issues no read of its HARQ regions. A job
-                    that also has HARQ_STORE writes an all-zero output, so its record
-                    shows TB_CRC_OK 1 and CB_CRC_FAIL 0 for blocks that did not
-                    converge.
-dual                The rate recovery assertion ``a_stream_complete`` fails on the first
-                    job (BG2, Zc 96, C 2, E0 1200, E1 1800 from block 1), and the output
-                    of both jobs differs from the model.
-=================== ====================================================================
+None of the listed tests fails against the current ``mnc_top``. The
+following are known limits of the testbench:
+
+* Random-LLR jobs are only useful where the selected positions reach the
+  systematic columns. The scoreboard prints a note for every job that is
+  predicted to fail with an all-zero output, because such a job does not
+  exercise the output packing.
+* The cycles-per-iteration figure is taken from the ring polled every 32
+  cycles.
+* The per-job bound is counted from the later of the push and the previous
+  record, which can be earlier than the moment the job becomes the oldest,
+  so the check is looser than the stated bound.

@@ -1,17 +1,17 @@
 module mnc_tb_axi_mem #(
-  parameter int unsigned IdWidth = mnc_pkg::AxiIdWidthDefault,
-  parameter int unsigned AddrWidth = mnc_pkg::AxiAddrWidthDefault,
-  parameter int unsigned DataWidth = mnc_pkg::AxiDataWidth,
-  parameter int unsigned MaxReads = 8,
-  parameter int unsigned MaxWrites = 4,
-  parameter int unsigned MaxBurstLen = 16,
-  parameter type axi_req_t = mnc_pkg::mnc_axi_req_t,
-  parameter type axi_resp_t = mnc_pkg::mnc_axi_resp_t
+    parameter int unsigned IdWidth = mnc_pkg::AxiIdWidthDefault,
+    parameter int unsigned AddrWidth = mnc_pkg::AxiAddrWidthDefault,
+    parameter int unsigned DataWidth = mnc_pkg::AxiDataWidth,
+    parameter int unsigned MaxReads = 8,
+    parameter int unsigned MaxWrites = 4,
+    parameter int unsigned MaxBurstLen = 16,
+    parameter type axi_req_t = mnc_pkg::mnc_axi_req_t,
+    parameter type axi_resp_t = mnc_pkg::mnc_axi_resp_t
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  axi_req_t  axi_req_i,
-  output axi_resp_t axi_resp_o
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  axi_req_t  axi_req_i,
+    output axi_resp_t axi_resp_o
 );
 
   localparam int unsigned BeatBytes = DataWidth / 8;
@@ -26,12 +26,12 @@ module mnc_tb_axi_mem #(
   typedef logic [BeatBytes-1:0] strb_t;
 
   typedef struct {
-    id_t         id;
+    id_t             id;
     longint unsigned addr;
-    int unsigned len;
-    int unsigned beat;
+    int unsigned     len;
+    int unsigned     beat;
     longint unsigned due;
-    logic [1:0]  resp;
+    logic [1:0]      resp;
   } burst_t;
 
   typedef struct {
@@ -71,12 +71,13 @@ module mnc_tb_axi_mem #(
   int unsigned peak_reads = 0;
   int unsigned peak_writes = 0;
 
+  longint unsigned ar_log[$];
   fault_t faults[$];
   burst_t rd_q[$];
   burst_t aw_q[$];
   burst_t b_q[$];
-  data_t  w_data_q[$];
-  strb_t  w_strb_q[$];
+  data_t w_data_q[$];
+  strb_t w_strb_q[$];
   int unsigned w_burst_beats[$];
   int unsigned w_open_beats = 0;
 
@@ -104,8 +105,13 @@ module mnc_tb_axi_mem #(
   logic w_stall_q;
 
   initial begin
-    if ($bits(axi_req_i.ar.id) != IdWidth || $bits(axi_req_i.ar.addr) != AddrWidth ||
-        $bits(axi_req_i.w.data) != DataWidth) begin
+    if ($bits(
+            axi_req_i.ar.id
+        ) != IdWidth || $bits(
+            axi_req_i.ar.addr
+        ) != AddrWidth || $bits(
+            axi_req_i.w.data
+        ) != DataWidth) begin
       $fatal(1, "axi_mem: struct widths do not match IdWidth, AddrWidth, DataWidth");
     end
     if ($test$plusargs("axi_fixed_latency")) begin
@@ -150,8 +156,8 @@ module mnc_tb_axi_mem #(
   endfunction
 
   function automatic void set_latency(int unsigned minimum, int unsigned maximum);
-    latency_min = minimum;
-    latency_max = maximum;
+    latency_min   = minimum;
+    latency_max   = maximum;
     fixed_latency = 0;
   endfunction
 
@@ -174,6 +180,13 @@ module mnc_tb_axi_mem #(
     fault.on_write = on_write;
     fault.resp = resp;
     faults.push_back(fault);
+  endfunction
+
+  // read bursts issued so far that start in [lo, hi]
+  function automatic int unsigned reads_in(longint unsigned lo, longint unsigned hi);
+    int unsigned count = 0;
+    foreach (ar_log[i]) if (ar_log[i] >= lo && ar_log[i] <= hi) count++;
+    return count;
   endfunction
 
   function automatic void clear_errors();
@@ -226,12 +239,14 @@ module mnc_tb_axi_mem #(
     $error("axi_mem: %s at cycle %0d", message, cycle);
   endfunction
 
-  function automatic void check_address(string channel, logic [AddrWidth-1:0] addr,
-                                        logic [7:0] len, logic [2:0] size, logic [1:0] burst);
+  function automatic void check_address(string channel, logic [AddrWidth-1:0] addr, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst);
     longint unsigned start;
     start = longint'(addr);
-    if (burst != BurstIncr) protocol_error($sformatf("%s burst type %0d is not INCR", channel, burst));
-    if (int'(len) + 1 > MaxBurstLen) protocol_error($sformatf("%s length %0d beats", channel, len + 1));
+    if (burst != BurstIncr)
+      protocol_error($sformatf("%s burst type %0d is not INCR", channel, burst));
+    if (int'(len) + 1 > MaxBurstLen)
+      protocol_error($sformatf("%s length %0d beats", channel, len + 1));
     if (size != BeatSize[2:0]) protocol_error($sformatf("%s size %0d", channel, size));
     if ((start % PageBytes) + (64'(len) + 1) * BeatBytesWide > PageBytes) begin
       protocol_error($sformatf("%s at 0x%0h, %0d beats, crosses 4 KB", channel, start, len + 1));
@@ -271,7 +286,8 @@ module mnc_tb_axi_mem #(
         mem[base+64'(lane)] = data[lane*8+:8];
         written[base+64'(lane)] = 1'b1;
       end else if (strb[lane]) begin
-        protocol_error($sformatf("write strobe on lane %0d below the start address 0x%0h", lane, addr));
+        protocol_error($sformatf(
+                       "write strobe on lane %0d below the start address 0x%0h", lane, addr));
       end
     end
   endfunction
@@ -290,7 +306,7 @@ module mnc_tb_axi_mem #(
     if (!interleave && r_pick_q >= 0 && r_pick_q < rd_q.size() && rd_q[r_pick_q].beat != 0) begin
       return r_pick_q;
     end
-    return candidates[$urandom_range(candidates.size() - 1, 0)];
+    return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
   function automatic int pick_write_response();
@@ -303,7 +319,7 @@ module mnc_tb_axi_mem #(
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size() - 1, 0)];
+    return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
   // join collected write data with its address in order
@@ -314,13 +330,24 @@ module mnc_tb_axi_mem #(
       burst = aw_q.pop_front();
       beats = w_burst_beats.pop_front();
       if (beats != burst.len + 1) begin
-        protocol_error($sformatf("write id %0d at 0x%0h has %0d data beats for length %0d",
-                                 burst.id, burst.addr, beats, burst.len + 1));
+        protocol_error($sformatf(
+                       "write id %0d at 0x%0h has %0d data beats for length %0d",
+                       burst.id,
+                       burst.addr,
+                       beats,
+                       burst.len + 1
+                       ));
       end
       burst.resp = take_error(burst.addr, burst.len, 1'b0);
       for (int unsigned beat = 0; beat < beats; beat++) begin
         data_t data = w_data_q.pop_front();
         strb_t strb = w_strb_q.pop_front();
+        // a middle beat is either whole or, for a beat the block could not send intact, empty
+        if (beat != 0 && beat + 1 != beats && strb != '1 && strb != '0) begin
+          protocol_error(
+              $sformatf(
+              "write at 0x%0h has strobes %h on beat %0d of %0d", burst.addr, strb, beat, beats));
+        end
         if (burst.resp == mnc_pkg::AxiRespOkay) write_beat(burst.addr, beat, data, strb);
       end
       burst.due = pick_due();
@@ -338,12 +365,13 @@ module mnc_tb_axi_mem #(
     w_open_beats = 0;
     reads_in_flight = 0;
     writes_in_flight = 0;
+    ar_log.delete();
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      // the manager is quiet in reset
-      if (check_reset_idle && (axi_req_i.ar_valid === 1'b1 || axi_req_i.aw_valid === 1'b1 ||
+      // the manager is quiet in reset, checked on clock edges only
+      if (check_reset_idle && clk_i === 1'b1 && (axi_req_i.ar_valid === 1'b1 || axi_req_i.aw_valid === 1'b1 ||
                                axi_req_i.w_valid === 1'b1)) begin
         protocol_error("valid asserted in reset");
       end
@@ -393,13 +421,14 @@ module mnc_tb_axi_mem #(
         if (reads_in_flight >= MaxReads) begin
           protocol_error($sformatf("read issued with %0d already outstanding", reads_in_flight));
         end
-        burst.id = axi_req_i.ar.id;
+        burst.id   = axi_req_i.ar.id;
         burst.addr = longint'(axi_req_i.ar.addr);
-        burst.len = int'(axi_req_i.ar.len);
+        burst.len  = int'(axi_req_i.ar.len);
         burst.beat = 0;
-        burst.due = pick_due();
+        burst.due  = pick_due();
         burst.resp = take_error(burst.addr, burst.len, 1'b1);
         rd_q.push_back(burst);
+        ar_log.push_back(burst.addr);
         ar_count++;
         reads_in_flight++;
         if (reads_in_flight > peak_reads) peak_reads = reads_in_flight;
@@ -412,11 +441,11 @@ module mnc_tb_axi_mem #(
         if (writes_in_flight >= MaxWrites) begin
           protocol_error($sformatf("write issued with %0d already outstanding", writes_in_flight));
         end
-        burst.id = axi_req_i.aw.id;
+        burst.id   = axi_req_i.aw.id;
         burst.addr = longint'(axi_req_i.aw.addr);
-        burst.len = int'(axi_req_i.aw.len);
+        burst.len  = int'(axi_req_i.aw.len);
         burst.beat = 0;
-        burst.due = 0;
+        burst.due  = 0;
         burst.resp = mnc_pkg::AxiRespOkay;
         aw_q.push_back(burst);
         aw_count++;
@@ -493,8 +522,8 @@ module mnc_tb_axi_mem #(
         end
       end
 
-      r_pick_q <= r_next;
-      b_pick_q <= b_next;
+      r_pick_q   <= r_next;
+      b_pick_q   <= b_next;
 
       ar_stall_q <= axi_req_i.ar_valid && !ar_ready_q;
       aw_stall_q <= axi_req_i.aw_valid && !aw_ready_q;

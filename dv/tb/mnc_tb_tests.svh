@@ -1,0 +1,894 @@
+// job builders
+
+function automatic mnc_desc_t job_at(input mnc_desc_t desc, input int unsigned slot);
+  mnc_desc_t placed;
+  placed = desc;
+  set_addresses(placed, InAddr + 64'(slot) * JobStride, OutAddr + 64'(slot) * JobStride,
+                HarqAddr + 64'(slot) * JobStride);
+  return placed;
+endfunction
+
+function automatic longint unsigned in_addr_of(input mnc_desc_t desc);
+  return mnc_model_job::addr_of(desc.in_addr_hi, desc.in_addr_lo);
+endfunction
+
+function automatic longint unsigned harq_addr_of(input mnc_desc_t desc);
+  return mnc_model_job::addr_of(desc.harq_addr_hi, desc.harq_addr_lo);
+endfunction
+
+// E rounded down to a multiple of Qm
+function automatic int unsigned e_for(input int unsigned bits, input int unsigned qm);
+  return (bits / qm) * qm;
+endfunction
+
+// kind 0 noisy zero codeword, 1 random LLRs
+function automatic void stage_input(input mnc_desc_t desc, input int unsigned kind);
+  if (kind == 0) stage_zero_codeword(in_addr_of(desc), total_e(desc), 6, 9);
+  else stage_random_llrs(in_addr_of(desc), total_e(desc), 40);
+endfunction
+
+// one job of a test: place, stage, push
+task automatic run_job(input mnc_desc_t desc, input int unsigned slot, input int unsigned kind,
+                       input int unsigned queue = 0);
+  mnc_desc_t placed;
+  placed = job_at(desc, slot);
+  stage_input(placed, kind);
+  host.push(placed, queue);
+endtask
+
+function automatic mnc_desc_t small_bg2(input logic [15:0] tag);
+  return make_desc(ModelBg2, 16, 160, 1, 480, 2, 0, 0, 8, tag);
+endfunction
+
+// tests
+
+task automatic test_smoke();
+  mnc_desc_t desc;
+  bring_up();
+  desc = small_bg2(16'h5301);
+  run_job(desc, 0, 0);
+  host.drain(200_000);
+  if (u_mem.ar_count == 0 || u_mem.aw_count == 0) begin
+    sb.fail($sformatf("smoke job made %0d reads and %0d writes", u_mem.ar_count, u_mem.aw_count));
+  end
+  finish_test();
+endtask
+
+// BG1 and BG2 at Zc 2, a small odd size, 52 and 384
+task automatic test_lift_sizes();
+  int unsigned sizes[4] = '{2, 15, 52, 384};
+  mnc_desc_t   desc;
+  int unsigned slot;
+  bring_up();
+  slot = 0;
+  for (int bg = 0; bg < 2; bg++) begin
+    foreach (sizes[i]) begin
+      int unsigned zc;
+      int unsigned k;
+      int unsigned kprime;
+      zc = sizes[i];
+      k = bg_k(bg[0], zc);
+      kprime = k;
+      desc = make_desc(bg[0], zc, kprime, 1, e_for(2 * k + 4 * zc, 2), 2, 0, 0, 8,
+                       16'(16'h1000 + slot));
+      desc.crc16 = kprime < 64;
+      run_job(desc, slot, 0);
+      slot++;
+      desc.tag = 16'(16'h1000 + slot);
+      run_job(desc, slot, 1);
+      slot++;
+    end
+  end
+  host.drain(4_000_000);
+  finish_test();
+endtask
+
+// K' < K, so every block carries fillers
+task automatic test_fillers();
+  mnc_desc_t desc;
+  bring_up();
+  desc = make_desc(ModelBg1, 52, 22 * 52 - 100, 1, 3000, 2, 0, 0, 8, 16'h2001);
+  run_job(desc, 0, 0);
+  desc = make_desc(ModelBg2, 26, 10 * 26 - 37, 1, 1200, 4, 1, 0, 8, 16'h2002);
+  run_job(desc, 1, 0);
+  desc = make_desc(ModelBg2, 26, 10 * 26 - 37, 1, 800, 4, 0, 0, 8, 16'h2003);
+  run_job(desc, 2, 1);
+  host.drain(1_000_000);
+  finish_test();
+endtask
+
+// Ncb below N with rv3, so selection wraps at Ncb
+task automatic test_ncb_rv3();
+  mnc_desc_t   desc;
+  int unsigned zc;
+  int unsigned ncb;
+  bring_up();
+  zc   = 32;
+  ncb  = 22 * zc - 2 * zc + 7 * zc + 5;
+  desc = make_desc(ModelBg1, zc, 22 * zc - 40, 1, e_for(ncb - 100, 6), 6, 3, ncb, 8, 16'h3001);
+  run_job(desc, 0, 0);
+  desc.tag = 16'h3002;
+  run_job(desc, 1, 1);
+  zc   = 40;
+  ncb  = 10 * zc - 2 * zc + 3 * zc;
+  desc = make_desc(ModelBg2, zc, 10 * zc - 12, 1, e_for(ncb - 20, 4), 4, 3, ncb, 8, 16'h3003);
+  run_job(desc, 2, 0);
+  host.drain(1_000_000);
+  finish_test();
+endtask
+
+// E > Ncb - F, so positions receive more than one value
+task automatic test_repetition();
+  mnc_desc_t   desc;
+  int unsigned zc;
+  int unsigned ncb;
+  bring_up();
+  zc   = 12;
+  ncb  = 10 * zc;
+  desc = make_desc(ModelBg2, zc, 10 * zc - 8, 1, e_for(3 * ncb + 7, 2), 2, 2, ncb, 8, 16'h4001);
+  run_job(desc, 0, 0);
+  desc.tag = 16'h4002;
+  run_job(desc, 1, 1);
+  // values near saturation make the order of the additions visible
+  desc = job_at(desc, 2);
+  desc.tag = 16'h4003;
+  stage_bytes(in_addr_of(desc), total_e(desc), 100);
+  for (longint unsigned i = 0; i < total_e(desc); i += 3) poke(in_addr_of(desc) + i, 8'h9c);
+  host.push(desc);
+  host.drain(1_000_000);
+  finish_test();
+endtask
+
+// C = 1 with CRC24A and CRC16
+task automatic test_crc_single();
+  mnc_desc_t desc;
+  bring_up();
+  desc = make_desc(ModelBg2, 64, 10 * 64, 1, 1600, 2, 0, 0, 8, 16'h5001);
+  run_job(desc, 0, 0);
+  desc.crc16 = 1'b1;
+  desc.tag   = 16'h5002;
+  run_job(desc, 1, 0);
+  desc.tag = 16'h5003;
+  run_job(desc, 2, 1);
+  desc.crc16 = 1'b0;
+  desc.tag   = 16'h5004;
+  run_job(desc, 3, 1);
+  host.drain(1_000_000);
+  finish_test();
+endtask
+
+// C > 1 with E0 and E1 and a block start at an odd byte
+task automatic test_multi_cb();
+  mnc_desc_t   desc;
+  int unsigned offset;
+  offset = 3;
+  void'($value$plusargs("in_offset=%d", offset));
+  bring_up();
+  desc = make_desc(ModelBg1, 44, 22 * 44 - 16, 4, 2 * 22 * 44 + 6, 2, 0, 0, 8, 16'h6001);
+  desc.e1 = EWidth'(2 * 22 * 44 + 10);
+  desc.e1_first = 8'd2;
+  desc = job_at(desc, 0);
+  desc.in_addr_lo = desc.in_addr_lo + 32'(offset);
+  stage_input(desc, 0);
+  host.push(desc);
+  desc = make_desc(ModelBg2, 20, 10 * 20, 3, 3 * 10 * 20, 6, 3, 0, 8, 16'h6002);
+  desc.e1_first = 8'd1;
+  desc.e1 = EWidth'(3 * 10 * 20 + 6);
+  run_job(desc, 1, 1);
+  host.drain(2_000_000);
+  finish_test();
+endtask
+
+// back-to-back jobs with overlap on, then off
+task automatic test_back_to_back();
+  mnc_desc_t desc;
+  for (int overlap = 1; overlap >= 0; overlap--) begin
+    bring_up(overlap[0]);
+    u_mem.clear_written();
+    sb.exp_written.delete();
+    for (int unsigned j = 0; j < 6; j++) begin
+      desc = make_desc(
+          j[0] ? ModelBg2 : ModelBg1,
+          j[0] ? 36 : 24,
+          0,
+          2,
+          0,
+          2,
+          j[0] ? 3 : 0,
+          0,
+          6,
+          16'(32'h7000 + 16 * overlap + j)
+      );
+      desc.kprime = KWidth'(bg_k(desc.bg, int'(desc.zc)) - 8);
+      desc.filler = KWidth'(8);
+      desc.e0 = EWidth'(e_for(3 * bg_n(desc.bg, int'(desc.zc)) / 4, 2));
+      desc.e1 = desc.e0;
+      run_job(desc, j, (j % 3 == 2) ? 1 : 0);
+    end
+    host.drain(3_000_000);
+    finish_test();
+  end
+endtask
+
+// queues dispatch by strict priority, queue 0 first
+task automatic test_priority();
+  mnc_desc_t desc;
+  bring_up();
+  host.set_ctrl(1'b0, 1'b1);
+  for (int q = 3; q >= 0; q--) begin
+    for (int unsigned j = 0; j < 2; j++) begin
+      desc = small_bg2(16'(32'h8000 + 16 * q + j));
+      run_job(desc, 2 * q + j, j, q);
+    end
+  end
+  host.set_ctrl(1'b1, 1'b1);
+  host.drain(2_000_000);
+
+  // the entry presented while dispatch was off goes first, then strict priority
+  foreach (sb.posted[i]) begin
+    if (i > 1 && sb.posted[i].queue < sb.posted[i-1].queue) begin
+      sb.fail($sformatf(
+              "queue %0d job posted after a queue %0d job", sb.posted[i].queue, sb.posted[i-1].queue
+              ));
+    end
+  end
+  finish_test();
+endtask
+
+// an invalid descriptor completes at once, so it fills queues and the ring cheaply
+function automatic mnc_desc_t invalid_desc(input logic [15:0] tag);
+  mnc_desc_t desc;
+  desc = small_bg2(tag);
+  desc.qm = 4'd3;
+  return desc;
+endfunction
+
+task automatic test_queue_full();
+  logic [31:0] value;
+  bring_up();
+  host.set_ctrl(1'b0, 1'b1);
+  for (int unsigned j = 0; j < Cfg.QueueDepth; j++)
+    host.push(invalid_desc(16'(16'h9000 + j)), 1, 1'b0);
+  host.apb_check(RegQueueStatus, 32'(Cfg.QueueDepth) << 8, 32'h0000_ff00);
+  host.apb_read(RegQueueSeq, value);
+  host.apb_write_error(RegDescPush, 32'h1);
+  host.apb_check(RegQueueStatus, 32'h0000_8000 | (32'(Cfg.QueueDepth) << 8), 32'h0000_ff00);
+  host.apb_check(RegIrqStatus, IrqQueueOverflow, IrqQueueOverflow);
+  host.apb_check(RegQueueSeq, value);
+  // other queues still take pushes
+  host.push(invalid_desc(16'h9100), 2, 1'b0);
+  host.apb_write(RegQueueStatus, 32'h0000_8000);
+  host.apb_write(RegIrqStatus, IrqQueueOverflow);
+  host.set_ctrl(1'b1, 1'b1);
+  host.drain(200_000);
+  host.apb_check(RegQueueStatus, 32'h0, 32'h8f8f_8f8f);
+  finish_test();
+endtask
+
+// the ring holds 16 records, posting waits and nothing is lost
+task automatic test_ring_full();
+  logic [31:0] head;
+  int unsigned count;
+  bring_up();
+  for (int unsigned j = 0; j < 24; j++) host.push(invalid_desc(16'(16'ha000 + j)), j % 4, 1'b0);
+  host.idle(2000);
+  host.apb_read(RegRingHead, head);
+  if ((head - 32'(host.ring_tail)) % RingPtrMod != Cfg.RingDepth) begin
+    sb.fail($sformatf(
+            "ring holds %0d records, expected %0d while full",
+            (head - 32'(host.ring_tail)) % RingPtrMod,
+            Cfg.RingDepth
+            ));
+  end
+  host.apb_write_error(RegRingTail, 32'((host.ring_tail + Cfg.RingDepth + 1) % RingPtrMod));
+  host.collect_records(count);
+  host.drain(200_000);
+  finish_test();
+endtask
+
+// one descriptor per validation rule, each INVALID with no memory access
+localparam int unsigned NumRules = 20;
+
+function automatic mnc_desc_t break_rule(input mnc_desc_t base, input int unsigned rule);
+  mnc_desc_t bad;
+  bad = base;
+  case (rule)
+    0: begin
+      bad.zc = 9'd17;
+      bad.filler = KWidth'(10 * 17 - int'(bad.kprime));
+    end
+    1: bad.zc = 9'd0;
+    2: bad.zc = 9'd385;
+    3: bad.op = OpEncode;
+    4: bad.filler = KWidth'(1);
+    5: bad.kprime = KWidth'(22 * 16);
+    6: bad.ncb = NcbWidth'(10 * 16 - 2 * 16 - 1);
+    7: bad.ncb = NcbWidth'(50 * 16 + 1);
+    8: bad.ncb = NcbWidth'(0);
+    9: bad.qm = 4'd3;
+    10: bad.qm = 4'd0;
+    11: bad.qm = 4'd10;
+    12: begin
+      bad.e0 = EWidth'(481);
+      bad.e1 = EWidth'(481);
+    end
+    13: begin
+      bad.e0 = EWidth'(0);
+      bad.e1 = EWidth'(0);
+    end
+    14: begin
+      bad.e1_first = 8'd0;
+      bad.e1 = EWidth'(1);
+    end
+    15: bad.num_cb = 8'd0;
+    16: bad.max_iter = 6'd0;
+    17: begin
+      bad.num_cb   = 8'd255;
+      bad.e1_first = 8'd255;
+    end
+    18: bad.out_addr_lo = bad.out_addr_lo + 32'd8;
+    default: bad.harq_addr_lo = bad.harq_addr_lo + 32'd4;
+  endcase
+  return bad;
+endfunction
+
+task automatic test_invalid();
+  mnc_desc_t base;
+  mnc_desc_t desc[$];
+  int unsigned reads;
+  int unsigned writes;
+  bring_up();
+  base = job_at(small_bg2(16'hb000), 0);
+  for (int unsigned rule = 0; rule < NumRules; rule++) desc.push_back(break_rule(base, rule));
+
+  foreach (desc[i]) begin
+    desc[i].tag = 16'(16'hb000 + i);
+    reads = u_mem.ar_count;
+    writes = u_mem.aw_count;
+    host.push(desc[i], 0, 1'b0);
+    host.drain(50_000);
+    if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
+      sb.fail($sformatf(
+              "invalid descriptor %0d made %0d reads and %0d writes",
+              i,
+              u_mem.ar_count - reads,
+              u_mem.aw_count - writes
+              ));
+    end
+  end
+
+  // a valid job still runs afterwards
+  run_job(small_bg2(16'hb0ff), 1, 0);
+  host.drain(200_000);
+  finish_test();
+endtask
+
+// a single SLVERR on a read and on a write is retried and the job succeeds
+task automatic test_slverr_single();
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  bring_up();
+  desc = job_at(small_bg2(16'hc001), 0);
+  stage_input(desc, 0);
+  u_mem.inject_error(in_addr_of(desc), in_addr_of(desc) + 15, 1, 1'b1, 1'b0, AxiRespSlvErr);
+  host.push_job(desc, 0, 1'b1, job);
+  host.drain(300_000);
+  desc = job_at(small_bg2(16'hc002), 1);
+  stage_input(desc, 0);
+  u_mem.inject_error(OutAddr + JobStride, OutAddr + JobStride + 4095, 1, 1'b0, 1'b1, AxiRespSlvErr);
+  host.push_job(desc, 0, 1'b1, job);
+  host.drain(300_000);
+  if (u_mem.errors_pending() != 0) sb.fail("an injected SLVERR was never taken");
+  finish_test();
+endtask
+
+// two SLVERRs or a DECERR fault the job, it drains and the next job runs
+task automatic test_bus_fault();
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  logic [31:0] status;
+  int unsigned reads;
+  int unsigned writes;
+  bring_up();
+  for (int unsigned variant = 0; variant < 3; variant++) begin
+    desc = job_at(small_bg2(16'(16'hd000 + 16 * variant)), 2 * variant);
+    stage_input(desc, 0);
+    case (variant)
+      0: u_mem.inject_error(in_addr_of(desc), in_addr_of(desc) + 15, 2, 1'b1, 1'b0, AxiRespSlvErr);
+      1:
+      u_mem.inject_error(OutAddr + JobStride * 2, OutAddr + JobStride * 2 + 4095, 2, 1'b0, 1'b1,
+                         AxiRespSlvErr);
+      default:
+      u_mem.inject_error(in_addr_of(desc), in_addr_of(desc) + 4095, 1, 1'b1, 1'b0, AxiRespDecErr);
+    endcase
+    host.push_job(desc, 0, 1'b1, job);
+    job.status = StatusFault;
+    job.check_fields = 1'b0;
+    sb.release_data(job);
+    host.drain(500_000);
+    if (u_mem.reads_in_flight != 0 || u_mem.writes_in_flight != 0) begin
+      sb.fail($sformatf(
+              "FAULT record posted with %0d reads and %0d writes outstanding",
+              u_mem.reads_in_flight,
+              u_mem.writes_in_flight
+              ));
+    end
+    u_mem.clear_errors();
+    host.apb_read(RegStatus, status);
+    if ((status & StatusHalted) == 0)
+      sb.fail($sformatf("STATUS 0x%08h not halted after a fault", status));
+    host.apb_check(RegIrqStatus, IrqFault, IrqFault);
+    host.apb_write(RegIrqStatus, IrqFault);
+
+    // a job without combine or fence still runs while halted
+    desc = job_at(small_bg2(16'(16'hd001 + 16 * variant)), 2 * variant + 1);
+    stage_input(desc, 0);
+    host.push(desc);
+    host.drain(300_000);
+
+    // a fenced job is aborted until the halt is cleared
+    desc = job_at(small_bg2(16'(16'hd002 + 16 * variant)), 10 + variant);
+    desc.fence = 1'b1;
+    stage_input(desc, 0);
+    reads  = u_mem.ar_count;
+    writes = u_mem.aw_count;
+    host.push_job(desc, 0, 1'b1, job);
+    job.status = StatusAborted;
+    job.check_fields = 1'b0;
+    job.no_traffic = 1'b1;
+    sb.release_data(job);
+    host.drain(300_000);
+    if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
+      sb.fail($sformatf(
+              "aborted job made %0d reads and %0d writes",
+              u_mem.ar_count - reads,
+              u_mem.aw_count - writes
+              ));
+    end
+    host.apb_write(RegHaltClear, 32'h1);
+    host.apb_check(RegStatus, 32'h0, StatusHalted);
+  end
+  finish_test();
+endtask
+
+// reset in mid-traffic, then an access in the first cycle after reset ends
+task automatic test_reset_traffic();
+  mnc_desc_t desc;
+  int unsigned beats;
+  logic [31:0] value;
+  bit error;
+  bring_up();
+  beats = u_mem.r_beats;
+  for (int unsigned j = 0; j < 3; j++) begin
+    run_job(make_desc(ModelBg1, 64, 22 * 64, 1, 3000, 2, 0, 0, 8, 16'(32'he000 + j)), j, 1);
+  end
+  while (u_mem.r_beats < beats + 40) host.idle(1);
+  if (u_mem.idle()) sb.fail("no AXI traffic in flight when reset was asserted");
+  rst_n = 1'b0;
+  apb_if.req = '0;
+  host.idle(5);
+  foreach (sb.jobs[i]) sb.release_data(sb.jobs[i]);
+  sb.reset();
+  host.ring_tail = 0;
+
+  // the access starts in the cycle rst_n rises and waits for the internal release
+  @(negedge clk);
+  rst_n = 1'b1;
+  host.access(1'b0, RegId, 32'h0, 4'h0, value, error);
+  if (error || value != IdValue) sb.fail($sformatf("first access after reset read 0x%08h", value));
+  host.apb_check(RegRingHead, 32'h0);
+  host.apb_check(RegQueueSeq, 32'h0);
+  host.apb_check(RegCtrl, 32'h0);
+  host.apb_check(RegSchedLoad, 32'h0, SchedReady);
+  host.idle(200);
+
+  load_schedule();
+  host.program_config();
+  host.set_ctrl(1'b1, 1'b1);
+  desc = small_bg2(16'he100);
+  run_job(desc, 8, 0);
+  host.drain(300_000);
+  finish_test();
+endtask
+
+// a write in the very first cycle after reset changes the register
+task automatic test_reset_first_write();
+  rst_n = 1'b0;
+  apb_if.req = '0;
+  host.idle(4);
+  sb.reset();
+  rst_n = 1'b1;
+  host.apb_write(RegRetryLimit, 32'h5);
+  host.apb_check(RegRetryLimit, 32'h5, 32'hff);
+  host.apb_write(RegRetryLimit, 32'h2);
+  load_schedule();
+  host.program_config();
+  host.set_ctrl(1'b1, 1'b1);
+  run_job(small_bg2(16'he201), 0, 0);
+  host.drain(300_000);
+  finish_test();
+endtask
+
+// registers, reset values and refused accesses
+task automatic test_registers();
+  bring_up();
+  host.apb_check(RegVersion, {1'b0, 6'h0, 9'(Cfg.ZMax), 8'h1, 8'h0});
+  host.apb_check(RegIrqCoalesce, 32'h1);
+  host.apb_check(RegRetryLimit, 32'h2);
+  host.apb_check(RegWdogLimit, 32'h0010_0000);
+  host.apb_check(RegAlpha0, AlphaReset);
+  host.apb_check(RegThresh, ThreshReset);
+  host.apb_write_error(RegId, 32'h1);
+  host.apb_write_error(12'h03C, 32'h1);
+  host.apb_read_error(12'h03C);
+  host.apb_read_error(12'h009);
+  host.apb_write_error(RegRetryLimit, 32'h7, 4'h1);
+  host.apb_check(RegRetryLimit, 32'h2);
+  host.apb_write_error(RegThresh, 32'h0010_2030);
+  host.apb_check(RegThresh, ThreshReset);
+  host.apb_check(RegHaltClear, 32'h0);
+  host.apb_check(RegDescPush, 32'h0);
+  host.apb_write_error(RegRingTail, 32'h1);
+  finish_test();
+endtask
+
+// completion interrupt after IRQ_COALESCE.COUNT records
+task automatic test_irq_coalesce();
+  logic [31:0] value;
+  bring_up();
+  host.apb_write(RegIrqEnable, IrqDone);
+  host.apb_write(RegIrqStatus, 32'h3f);
+  host.apb_write(RegIrqCoalesce, 32'h3);
+  host.set_ctrl(1'b0, 1'b1);
+  host.push(invalid_desc(16'hf001), 0, 1'b0);
+  host.push(invalid_desc(16'hf002), 0, 1'b0);
+  host.set_ctrl(1'b1, 1'b1);
+  host.idle(500);
+  host.apb_read(RegRingHead, value);
+  if (value[4:0] != 5'd2) sb.fail($sformatf("RING_HEAD %0d after two jobs", value[4:0]));
+  if (irq) sb.fail("interrupt before the coalescing count was reached");
+  host.apb_check(RegIrqStatus, 32'h0, IrqDone);
+  host.push(invalid_desc(16'hf003), 0, 1'b0);
+  host.idle(500);
+  if (!irq) sb.fail("no interrupt at the coalescing count");
+  host.apb_check(RegIrqStatus, IrqDone, IrqDone);
+  host.apb_write(RegIrqStatus, IrqDone);
+  host.idle(2);
+  if (irq) sb.fail("interrupt still high after DONE was cleared");
+
+  // age timer, one record and 2 * 64 cycles
+  host.apb_write(RegIrqCoalesce, 32'h0002_0010);
+  host.push(invalid_desc(16'hf004), 0, 1'b0);
+  host.idle(60);
+  if (irq) sb.fail("interrupt before the age limit");
+  host.idle(300);
+  if (!irq) sb.fail("no interrupt after the age limit");
+  host.apb_write(RegIrqStatus, IrqDone);
+  host.apb_write(RegIrqCoalesce, 32'h1);
+  finish_test();
+endtask
+
+// every job runs with the interrupt instead of polling
+task automatic test_irq_jobs();
+  bring_up();
+  host.apb_write(RegIrqEnable, IrqDone);
+  for (int unsigned j = 0; j < 3; j++) begin
+    run_job(small_bg2(16'(16'hf100 + j)), j, j % 2);
+    host.drain_irq(500_000);
+  end
+  finish_test();
+endtask
+
+// HARQ combining from stored regions; this build writes no HARQ region back
+task automatic test_harq();
+  mnc_desc_t   desc;
+  int unsigned zc;
+  int unsigned ncb;
+  int unsigned rv_order[4] = '{0, 2, 3, 1};
+  bring_up();
+  zc  = 20;
+  ncb = 50 * zc;
+  for (int unsigned step = 0; step < 4; step++) begin
+    desc = make_desc(
+        ModelBg2,
+        zc,
+        10 * zc - 6,
+        2,
+        e_for(
+            10 * zc + 60 * step, 2
+        ),
+        2,
+        rv_order[step],
+        0,
+        4,
+        16'(16'h1100 + step)
+    );
+    desc = job_at(desc, step);
+    desc.harq_combine = 1'b1;
+    desc.harq_store = step[0];
+    for (int unsigned r = 0; r < 2; r++) begin
+      longint unsigned region;
+      region = harq_addr_of(desc) + 64'(r) * harq_stride(ncb);
+      // stored values near saturation make the saturating additions visible
+      for (int unsigned k = 0; k < ncb; k++) begin
+        poke(region + 64'(k), clip_llr(
+             k % 5 == 0 ? 120 - $urandom_range(8, 0) : $urandom_range(254, 0) - 127));
+      end
+    end
+    if (step == 3) stage_input(desc, 0);
+    else stage_random_llrs(in_addr_of(desc), total_e(desc), 40);
+    host.push(desc);
+  end
+  host.drain(2_000_000);
+  for (int unsigned step = 0; step < 4; step++) begin
+    $display("harq: job %0d made %0d read bursts in its HARQ regions", step, u_mem.reads_in(
+             HarqAddr + 64'(step) * JobStride, HarqAddr + 64'(step) * JobStride + 64'hffff));
+    if (u_mem.reads_in(
+            HarqAddr + 64'(step) * JobStride, HarqAddr + 64'(step) * JobStride + 64'hffff
+        ) == 0) begin
+      sb.fail($sformatf("HARQ combine job %0d read nothing from its HARQ regions", step));
+    end
+  end
+  finish_test();
+endtask
+
+// dual-block mode with two and three blocks at Zc <= ZMax / 2
+task automatic test_dual();
+  mnc_desc_t desc;
+  bring_up(1'b1, 1'b1);
+  desc = make_desc(ModelBg2, 96, 10 * 96 - 24, 2, 1200, 2, 0, 0, 8, 16'h1201);
+  desc.dual_allowed = 1'b1;
+  desc.e1_first = 8'd1;
+  desc.e1 = EWidth'(1800);
+  run_job(desc, 0, 0);
+  desc = make_desc(ModelBg1, 32, 22 * 32, 3, 1600, 2, 0, 0, 8, 16'h1202);
+  desc.dual_allowed = 1'b1;
+  run_job(desc, 1, 1);
+  host.drain(2_000_000);
+  finish_test();
+endtask
+
+// BG1, Zc 384, 46 layers, 8 iterations, no early termination, latency 100, overlap on
+task automatic test_throughput();
+  mnc_desc_t desc;
+  int unsigned blocks;
+  longint unsigned start;
+  longint unsigned first_done;
+  real seconds;
+  real rate;
+  bring_up(1'b1);
+  u_mem.set_fixed_latency(100);
+  u_mem.set_backpressure(100, 100);
+  blocks = 4;
+  desc = make_desc(ModelBg1, 384, 22 * 384, blocks, 66 * 384, 2, 0, 0, 8, 16'h1301);
+  desc.early_term = 1'b0;
+  start = cycle;
+  run_job(desc, 0, 0);
+  desc.tag = 16'h1302;
+  run_job(desc, 1, 0);
+  host.drain(4_000_000);
+  first_done = sb.posted.size() == 2 ? sb.posted[0].record_cycle : cycle;
+  seconds = real'(cycle - start) / real'(ClockHz);
+  rate = real'(2 * blocks * (22 * 384 - 24)) / seconds;
+  $display(
+      "throughput: %0d blocks in %0d cycles, %0.1f cycles per block, %0.1f Mb/s at 64 MHz (target 160)",
+      2 * blocks, cycle - start, real'(cycle - start) / real'(2 * blocks), rate / 1.0e6);
+  if (sb.posted.size() == 2) begin
+    $display(
+        "throughput: second job %0d cycles after the first, %0.1f cycles per block, %0.1f Mb/s",
+        sb.posted[1].record_cycle - first_done,
+        real'(sb.posted[1].record_cycle - first_done) / real'(blocks),
+        real'(blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(sb.posted[1].record_cycle - first_done) / 1.0e6);
+  end
+  finish_test();
+endtask
+
+// cycles per iteration from two iteration limits at Zc 384, overlap off
+task automatic test_iteration_cycles();
+  mnc_desc_t desc;
+  longint unsigned span[2];
+  int unsigned iterations[2] = '{4, 12};
+  bring_up(1'b0);
+  u_mem.set_backpressure(100, 100);
+  u_mem.set_fixed_latency(20);
+  for (int bg = 0; bg < 2; bg++) begin
+    for (int unsigned run = 0; run < 2; run++) begin
+      longint unsigned start;
+      desc = make_desc(
+          bg[0],
+          384,
+          bg_k(
+              bg[0], 384
+          ),
+          1,
+          bg_n(
+              bg[0], 384
+          ),
+          2,
+          0,
+          0,
+          iterations[run],
+          16'(32'h1400 + 2 * bg + run)
+      );
+      desc.early_term = 1'b0;
+      desc = job_at(desc, 2 * bg + run);
+      stage_input(desc, 1);
+      start = cycle;
+      host.push(desc);
+      host.drain(2_000_000);
+      span[run] = cycle - start;
+    end
+    $display(
+        "iteration cycles: BG%0d Zc 384, %0.1f cycles per iteration (budget %0d), polled to 32 cycles",
+        bg + 1, real'(span[1] - span[0]) / real'(iterations[1] - iterations[0]),
+        bg == 0 ? 395 : 246);
+  end
+  finish_test();
+endtask
+
+
+// generated cases: channel LLRs from an encoded transport block, checked against the model and
+// against the transmitted block where the model decodes it
+task automatic test_cases();
+  string folder;
+  string names[$];
+  string only;
+  mnc_model_case tc[$];
+  mnc_tb_job jobs[$];
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  bring_up(1'b1);
+  folder = "dv/tests/cases";
+  void'($value$plusargs("cases=%s", folder));
+  if (mnc_model_case::read_list(
+          {folder, "/decode_list.txt"}, names
+      ) != 0 || names.size() == 0) begin
+    $fatal(1, "no decode list in %s", folder);
+  end
+  if ($value$plusargs("case=%s", only)) begin
+    names.delete();
+    names.push_back(only);
+  end
+  foreach (names[i]) begin
+    mnc_model_case item;
+    item = new();
+    if (item.load(folder, names[i]) != 0) $fatal(1, "cannot read case %s", names[i]);
+    desc = item.desc(InAddr + 64'(i) * JobStride, OutAddr + 64'(i) * JobStride,
+                     HarqAddr + 64'(i) * JobStride);
+    desc.tag = 16'(16'h2000 + i);
+    if (item.params.exists("alpha0")) begin
+      host.program_config(32'(item.params["alpha0"]), 32'(item.params["alpha1"]),
+                          32'(item.params["thresh"]));
+    end
+    for (int unsigned b = 0; b < item.get("llr_bytes"); b++) begin
+      poke(InAddr + 64'(i) * JobStride + 64'(b), item.llr[b]);
+    end
+    host.push_job(desc, 0, 1'b1, job);
+    $display("case %s: model status %0d, iterations %0d, blocks failed %0d", names[i],
+             job.model.record.status, job.model.record.total_iter, job.model.record.cb_crc_fail);
+    tc.push_back(item);
+    jobs.push_back(job);
+  end
+  host.drain(20_000_000);
+
+  // the transmitted block where the model recovers it
+  foreach (jobs[i]) begin
+    int unsigned bytes;
+    int unsigned wrong;
+    bytes = tc[i].get("out_bytes");
+    wrong = 0;
+    if (jobs[i].model.record.status == StatusOk) begin
+      for (int unsigned b = 0; b < bytes && b < tc[i].tb.size(); b++) begin
+        if (u_mem.read_byte(OutAddr + 64'(i) * JobStride + 64'(b)) != tc[i].tb[b]) wrong++;
+      end
+      if (wrong != 0)
+        sb.fail($sformatf(
+                "case %s: %0d output bytes differ from the transmitted block", names[i], wrong));
+    end
+    $display(
+        "case %s: status %0d, %0d cycles from push to record, %0d bytes differ from the source",
+        names[i], jobs[i].record.status, jobs[i].record_cycle - jobs[i].push_cycle, wrong);
+  end
+  finish_test();
+endtask
+
+// a stage without progress trips the watchdog, the job faults within its bound
+task automatic test_watchdog();
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  logic [31:0] count;
+  logic [31:0] entry;
+  bit tripped;
+  bring_up();
+  host.apb_write(RegWdogLimit, 32'd400);
+  host.apb_write(RegRetryLimit, 32'd1);
+  host.apb_write(RegLogCount, 32'h0);
+  sb.wdog_limit  = 400;
+  sb.retry_limit = 1;
+  u_mem.set_fixed_latency(3000);
+  desc = job_at(small_bg2(16'h1501), 0);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, job);
+  job.status = StatusFault;
+  job.check_fields = 1'b0;
+  sb.release_data(job);
+  host.drain(100_000);
+  host.apb_read(RegLogCount, count);
+  tripped = 1'b0;
+  for (int unsigned i = 0; i < count[15:0] && i < Cfg.FaultLogDepth; i++) begin
+    host.apb_read(RegLogEntry + 12'(4 * i), entry);
+    $display("fault log %0d: kind %0d unit %0d cb %0d tag %h", i, entry[3:0], entry[7:4],
+             entry[15:8], entry[31:16]);
+    if (entry[3:0] == FaultWatchdog && entry[31:16] == 16'h1501) tripped = 1'b1;
+  end
+  if (!tripped) sb.fail("no WATCHDOG entry in the fault log");
+
+  // normal latency, default limits, the next job runs
+  u_mem.set_latency(1, 128);
+  host.apb_write(RegWdogLimit, 32'h0010_0000);
+  host.apb_write(RegRetryLimit, 32'd2);
+  sb.wdog_limit  = 32'h0010_0000;
+  sb.retry_limit = 2;
+  host.apb_write(RegHaltClear, 32'h1);
+  run_job(small_bg2(16'h1502), 1, 0);
+  host.drain(300_000);
+  finish_test();
+endtask
+
+// the first block after power-up, then the same input again: both must equal the model
+task automatic test_first_block();
+  mnc_desc_t desc;
+  mnc_desc_t again;
+  bring_up();
+  desc = make_desc(ModelBg1, 44, 22 * 44 - 16, 2, 2 * 22 * 44 + 6, 2, 0, 0, 8, 16'h1601);
+  desc = job_at(desc, 0);
+  stage_input(desc, 0);
+  host.push(desc);
+  again = desc;
+  again.tag = 16'h1602;
+  set_addresses(again, in_addr_of(desc), OutAddr + JobStride, HarqAddr + JobStride);
+  host.push(again);
+  host.drain(2_000_000);
+  begin
+    int unsigned differ;
+    differ = 0;
+    for (longint unsigned b = 0; b < 2 * (22 * 44 - 40) / 8; b++) begin
+      if (u_mem.read_byte(OutAddr + b) != u_mem.read_byte(OutAddr + JobStride + b)) differ++;
+    end
+    if (differ != 0)
+      sb.fail($sformatf("the two decodes of one input differ in %0d output bytes", differ));
+  end
+  finish_test();
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke":             test_smoke();
+    "cases":             test_cases();
+    "lift_sizes":        test_lift_sizes();
+    "fillers":           test_fillers();
+    "ncb_rv3":           test_ncb_rv3();
+    "repetition":        test_repetition();
+    "crc_single":        test_crc_single();
+    "multi_cb":          test_multi_cb();
+    "back_to_back":      test_back_to_back();
+    "priority":          test_priority();
+    "queue_full":        test_queue_full();
+    "ring_full":         test_ring_full();
+    "invalid":           test_invalid();
+    "slverr_single":     test_slverr_single();
+    "bus_fault":         test_bus_fault();
+    "reset_traffic":     test_reset_traffic();
+    "reset_first_write": test_reset_first_write();
+    "registers":         test_registers();
+    "irq_coalesce":      test_irq_coalesce();
+    "irq_jobs":          test_irq_jobs();
+    "harq":              test_harq();
+    "dual":              test_dual();
+    "first_block":       test_first_block();
+    "watchdog":          test_watchdog();
+    "throughput":        test_throughput();
+    "iteration_cycles":  test_iteration_cycles();
+    default:             $fatal(1, "unknown test %s", name);
+  endcase
+endtask
