@@ -92,8 +92,20 @@ While a layer is written, lane ``j`` of the layer fails when the XOR of
 iteration ``t``:
 
 * ``F_t`` is the number of failed lanes over all active layers,
+* ``G_t`` is the number of failed lanes over the core layers (the layers
+  without an extension-parity column),
 * ``flip_t`` is set when any write of the iteration flipped a sign,
-* the iteration converged when ``F_t = 0`` and ``flip_t`` is clear.
+* the iteration converged when ``G_t = 0`` and ``flip_t`` is clear.
+
+Convergence looks at the core layers only. Every extension-parity column
+has degree 1, so once the information and core parity bits satisfy the
+core checks, they are a codeword whose extension parity bits follow from
+them, and its syndrome is zero. The decoder's own hard decision of a
+degree-1 column is not used for this, because a channel value larger than
+the largest check message (31 at α = 1) could never change sign and the
+block would never be reported as converged. Because no sign flipped during
+the iteration, the core checks computed at write time still hold for the
+final hard decisions.
 
 The block stops after iteration ``t`` when it converged and early
 termination is enabled, or when ``t`` equals the maximum iteration count.
