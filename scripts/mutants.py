@@ -123,18 +123,24 @@ def draw(arguments):
     control = shuffled([line for line in pool if line["kind"] == "control"], arguments.seed)
     data = shuffled([line for line in pool if line["kind"] == "data"], arguments.seed + 1)
     wanted_control = arguments.count // 2
-    picked = control[:wanted_control] + data[:arguments.count - wanted_control]
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
-    for index, line in enumerate(picked):
-        new = mutate(line["text"], arguments.seed + index)
-        if new is None:
-            continue
-        rows.append(dict(id=next_id, unit=line["unit"], file=line["file"], line=line["line"],
-                         kind=line["kind"], old=line["text"].strip(), new=new.strip(),
-                         test=tests.get(line["unit"], ""), note=""))
-        next_id += 1
+    added = 0
+    for lines, wanted in ((control, wanted_control), (data, arguments.count - wanted_control)):
+        taken_here = 0
+        for index, line in enumerate(lines):
+            if taken_here == wanted:
+                break
+            new = mutate(line["text"], arguments.seed + index)
+            if new is None:
+                continue
+            rows.append(dict(id=next_id, unit=line["unit"], file=line["file"], line=line["line"],
+                             kind=line["kind"], old=line["text"].strip(), new=new.strip(),
+                             test=tests.get(line["unit"], ""), note=""))
+            next_id += 1
+            taken_here += 1
+        added += taken_here
     write_table(arguments.table, rows)
-    print(f"{len(picked)} lines drawn, table has {len(rows)} rows")
+    print(f"{added} mutants drawn, table has {len(rows)} rows")
     return 0
 
 
