@@ -1,4 +1,5 @@
 include tools/flow.mk
+-include $(wildcard tools/synth.mk mk/*.mk)
 
 BUILD      ?= build
 FILELIST   ?= rtl/mnc_decoder.f
@@ -10,7 +11,7 @@ PYTHON     ?= python3
 
 export SIM_TEMPLATE SIM_RANDOM SIM_LINT_TEMPLATE
 
-.PHONY: all lint lint-verilator lint-slang elab test vectors mutants ci clean
+.PHONY: all lint lint-verilator lint-slang elab test vectors mutants mutants-equiv ci clean
 
 all: lint elab test
 
@@ -33,7 +34,8 @@ test: vectors
 	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS) \
+	  --elab "$(ELAB_CMD) -f $(FILELIST)"
 
 ci:
 	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
@@ -58,3 +60,11 @@ ci:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants-equiv:
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 16 --module mnc_dma_wr \
+	  --lists rtl/common/common.f,rtl/dma/dma.f --workdir $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 29 --module mnc_ratrec \
+	  --lists rtl/common/common.f,rtl/ratrec/ratrec.f --workdir $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 31 --module mnc_crc \
+	  --lists rtl/common/common.f,rtl/crc/crc.f --workdir $(BUILD)/mutants

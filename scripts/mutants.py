@@ -168,6 +168,10 @@ def run_one(row, arguments, template, lint_template, tests):
     lint = lint_template.format(filelist=test["filelist"], top=test["top"])
     with open(log, "w") as out:
         built = subprocess.run(shlex.split(lint), cwd=workdir, stdout=out, stderr=subprocess.STDOUT)
+    if built.returncode == 0 and arguments.elab:
+        with open(log, "a") as out:
+            built = subprocess.run(shlex.split(arguments.elab), cwd=workdir, stdout=out,
+                                   stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return row, "does not build"
     command = template.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
@@ -198,6 +202,9 @@ def run(arguments):
         active = {word.strip() for word in handle.read().split() if word.strip()}
     tests = {test["name"]: test for test in parse_list(arguments.tests)}
     selected = [row for row in rows if row["unit"] in active]
+    if arguments.ids:
+        wanted = {word.strip() for word in arguments.ids.split(",")}
+        selected = [row for row in selected if row["id"] in wanted]
     if not selected:
         sys.exit("no mutant of an active unit")
     os.makedirs(arguments.workdir, exist_ok=True)
@@ -206,11 +213,11 @@ def run(arguments):
         futures = [pool.submit(run_one, row, arguments, template, lint_template, tests) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, verdict = future.result()
-            waived = row["note"].startswith("waived")
+            settled = row["note"].startswith(("waived", "equivalent"))
             if verdict == "killed":
                 killed += 1
-            elif waived:
-                verdict += ", waived"
+            elif settled and verdict == "survived":
+                verdict += ", " + row["note"].split(":", 1)[0]
                 killed += 1
             else:
                 survived += 1
@@ -218,6 +225,47 @@ def run(arguments):
                   flush=True)
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
+
+
+EQUIV_TEMPLATE = """[gold]
+read_slang {gold} --top {module} -DSYNTHESIS
+prep -top {module}
+memory_map
+flatten
+
+[gate]
+read_slang {gate} --top {module} -DSYNTHESIS
+prep -top {module}
+memory_map
+flatten
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def equiv(arguments):
+    rows = {row["id"]: row for row in read_table(arguments.table)}
+    row = rows[str(arguments.id)]
+    mutated = os.path.abspath(os.path.join(arguments.workdir, f"m{int(row['id']):03d}", row["file"]))
+    if not os.path.exists(mutated):
+        sys.exit(f"{mutated} is missing, run the mutants first")
+    files = []
+    for filelist in arguments.lists.split(","):
+        with open(filelist) as handle:
+            files += [os.path.abspath(word) for word in handle.read().split() if word.endswith(".sv")]
+    gate = [mutated if path == os.path.abspath(row["file"]) else path for path in files]
+    folder = os.path.abspath(os.path.join(arguments.workdir, f"equiv{int(row['id']):03d}"))
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    config = os.path.join(folder, "proof.eqy")
+    with open(config, "w") as handle:
+        handle.write(EQUIV_TEMPLATE.format(gold=" ".join(files), gate=" ".join(gate), module=arguments.module))
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, capture_output=True, text=True)
+    verdict = "equivalent" if result.returncode == 0 else f"not proved (exit {result.returncode})"
+    print(f"mutant {row['id']}: {verdict}")
+    return 0 if result.returncode == 0 else 1
 
 
 def main():
@@ -235,9 +283,21 @@ def main():
     run_parser.add_argument("--tests", default="dv/tests.list")
     run_parser.add_argument("--workdir", required=True)
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=300)
+    run_parser.add_argument("--ids", default="", help="only these rows, comma separated")
+    run_parser.add_argument("--elab", default="", help="synthesis read of the copy, run after the build")
+    equiv_parser = commands.add_parser("equiv")
+    equiv_parser.add_argument("--table", required=True)
+    equiv_parser.add_argument("--id", type=int, required=True)
+    equiv_parser.add_argument("--module", required=True)
+    equiv_parser.add_argument("--lists", required=True, help="file lists, comma separated")
+    equiv_parser.add_argument("--workdir", required=True)
     arguments = parser.parse_args()
-    return draw(arguments) if arguments.command == "draw" else run(arguments)
+    if arguments.command == "draw":
+        return draw(arguments)
+    if arguments.command == "equiv":
+        return equiv(arguments)
+    return run(arguments)
 
 
 if __name__ == "__main__":
