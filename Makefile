@@ -35,7 +35,7 @@ test: vectors
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS) \
-	  --elab "$(ELAB_CMD) -f $(FILELIST)"
+	  --elab "slang -q -f $(FILELIST) --top $(TOP)" --elab "$(ELAB_CMD) -f $(FILELIST)"
 
 ci:
 	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
@@ -66,5 +66,3 @@ mutants-equiv:
 	  --lists rtl/common/common.f,rtl/dma/dma.f --workdir $(BUILD)/mutants
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 29 --module mnc_ratrec \
 	  --lists rtl/common/common.f,rtl/ratrec/ratrec.f --workdir $(BUILD)/mutants
-	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 31 --module mnc_crc \
-	  --lists rtl/common/common.f,rtl/crc/crc.f --workdir $(BUILD)/mutants

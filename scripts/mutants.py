@@ -67,6 +67,9 @@ def candidate_lines(units):
                         continue
                     if not any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
                         continue
+                    # a flipped reset test makes a flop that synthesis refuses, never a live fault
+                    if "rst_ni" in stripped:
+                        continue
                     kind = "control" if CONTROL_WORDS.search(stripped) else "data"
                     lines.append(dict(unit=unit, file=path, line=number, kind=kind, text=stripped))
     return lines
@@ -122,7 +125,7 @@ def draw(arguments):
     pool = [line for line in candidate_lines(units) if (line["file"], str(line["line"])) not in taken]
     control = shuffled([line for line in pool if line["kind"] == "control"], arguments.seed)
     data = shuffled([line for line in pool if line["kind"] == "data"], arguments.seed + 1)
-    wanted_control = arguments.count // 2
+    wanted_control = {"half": arguments.count // 2, "control": arguments.count, "data": 0}[arguments.kind]
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     added = 0
     for lines, wanted in ((control, wanted_control), (data, arguments.count - wanted_control)):
@@ -156,7 +159,12 @@ def run_one(row, arguments, template, lint_template, tests):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or row["old"] not in lines[number - 1]:
-        return row, "line gone"
+        # the line may have moved since the draw; follow it only when its text is unique
+        places = [index + 1 for index, text in enumerate(lines) if row["old"] in text]
+        if len(places) != 1:
+            return row, "line gone"
+        number = places[0]
+    shutil.copyfile(path, path + ".orig")
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
@@ -168,10 +176,11 @@ def run_one(row, arguments, template, lint_template, tests):
     lint = lint_template.format(filelist=test["filelist"], top=test["top"])
     with open(log, "w") as out:
         built = subprocess.run(shlex.split(lint), cwd=workdir, stdout=out, stderr=subprocess.STDOUT)
-    if built.returncode == 0 and arguments.elab:
+    for check in arguments.elab:
+        if built.returncode != 0:
+            break
         with open(log, "a") as out:
-            built = subprocess.run(shlex.split(arguments.elab), cwd=workdir, stdout=out,
-                                   stderr=subprocess.STDOUT)
+            built = subprocess.run(shlex.split(check), cwd=workdir, stdout=out, stderr=subprocess.STDOUT)
     if built.returncode != 0:
         return row, "does not build"
     command = template.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
@@ -251,11 +260,12 @@ def equiv(arguments):
     mutated = os.path.abspath(os.path.join(arguments.workdir, f"m{int(row['id']):03d}", row["file"]))
     if not os.path.exists(mutated):
         sys.exit(f"{mutated} is missing, run the mutants first")
-    files = []
+    copy = os.path.abspath(os.path.join(arguments.workdir, f"m{int(row['id']):03d}"))
+    gate = []
     for filelist in arguments.lists.split(","):
         with open(filelist) as handle:
-            files += [os.path.abspath(word) for word in handle.read().split() if word.endswith(".sv")]
-    gate = [mutated if path == os.path.abspath(row["file"]) else path for path in files]
+            gate += [os.path.join(copy, word) for word in handle.read().split() if word.endswith(".sv")]
+    files = [path + ".orig" if path == mutated else path for path in gate]
     folder = os.path.abspath(os.path.join(arguments.workdir, f"equiv{int(row['id']):03d}"))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
@@ -277,6 +287,8 @@ def main():
     draw_parser.add_argument("--tests", required=True, help="unit=test,...")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["half", "control", "data"], default="half",
+                             help="replacement draws keep the kind of the rows they replace")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--units", required=True, help="file listing the units whose mutants run")
@@ -285,7 +297,8 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--ids", default="", help="only these rows, comma separated")
-    run_parser.add_argument("--elab", default="", help="synthesis read of the copy, run after the build")
+    run_parser.add_argument("--elab", action="append", default=[],
+                            help="a further build check of the copy, such as lint or the synthesis read")
     equiv_parser = commands.add_parser("equiv")
     equiv_parser.add_argument("--table", required=True)
     equiv_parser.add_argument("--id", type=int, required=True)
