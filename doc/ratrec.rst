@@ -7,8 +7,8 @@ its half or whole slot, preloads the block's stored HARQ region when
 combining is requested, requests the block's ``E`` LLR bytes from the DMA,
 and adds every value into its circular-buffer position in transmission
 order. The values are those of the rate recovery chapter, bit for bit. The
-unit also owns the two channel-buffer slots and serves the decoder's read
-port.
+unit also owns the two channel-buffer slots, serves the decoder's read
+port, and writes a combined slot back to memory as the block's HARQ region.
 
 Ports
 -----
@@ -35,7 +35,11 @@ port                     dir    meaning
 ``abort_job_i[j]``       in     drop the work of job ``j`` (level)
 ``idle_job_o[j]``        out    the unit holds nothing of job ``j``
 ``err_o``                out    corrected and uncorrectable buffer words
-``wb_*``                 \-     write-back, not built, see below
+``wb_cmd_*``             in     write-back command (``mnc_blk_cmd_t``)
+``wb_done_*``            out    region written (``mnc_load_done_t``)
+``wb_req_*``             out    HARQ write request, one per block
+``wb_data_*``            out    HARQ write data, 16 bytes a beat
+``wb_resp_*``            in     HARQ write response
 ======================== ====== ================================================
 
 Load sequence
@@ -134,6 +138,10 @@ been written, so the additions follow in transmission order. The LLR
 request is raised together with the HARQ request, and its data waits in
 the DMA meanwhile.
 
+A stored value of -128, which the codec never writes, is loaded as -127.
+A stored filler byte is ignored, so fillers read +127 whatever the region
+holds.
+
 Read-modify-write
 -----------------
 
@@ -219,9 +227,72 @@ Decoder read port
 The decoder's request reads every bank of the slot at once and is answered
 exactly ``ChReadLatency`` (2) cycles later with all ``ZMax`` lanes
 corrected. ``ch_rd_err_o`` is high with the data when any bank word was
-uncorrectable. The decoder has absolute priority: a chunk write that needs
-a read of the same slot in that cycle waits. The decoder must not read the
-slot being loaded, which an assertion checks.
+uncorrectable. The decoder has absolute priority: a chunk write or a
+write-back read that needs a bank of the same slot in that cycle waits. The
+decoder must not read the slot being loaded, which an assertion checks.
+
+Every bank has its own read address. In a cycle without a decoder read of
+the slot, a bank serves a write-back read first and a chunk write second.
+The two need the same bank only when they work on the same half of one
+slot, which job control never asks for.
+
+HARQ write-back
+---------------
+
+A write-back command stores the block held in ``slot`` (in the lower or
+upper lanes by ``half`` when ``dual`` is set) as its HARQ region. Byte
+``k`` of the region (``k < Ncb``) is circular-buffer position ``k``, which
+is column ``k / Zc + 2``, lane ``k mod Zc`` of the block, fillers included
+as +127. The unit uses the fields ``job``, ``cb``, ``slot``, ``half``,
+``dual``, ``zc``, ``ncb`` and ``harq_addr`` of the command, and
+``harq_addr`` must be a multiple of 16.
+
+When the command is taken the unit raises one write request (address
+``harq_addr``, length ``Ncb``). The data beats follow once the request has
+been accepted, 16 bytes a beat in byte order, and the last beat carries the
+remaining bytes with zeros above them. ``wb_done`` (status OK) is sent
+after the request's write response.
+
+The slot is read column by column from column 2, and within a column one
+bank word at a time over the banks of the block's half, or of both halves
+in full-width mode. A read gives up to 32 bytes, fewer at lane ``Zc`` and
+at byte ``Ncb``. The walk counts lanes up to ``Zc`` and bytes down from
+``Ncb``, so no division is needed. Each bank word is corrected by the
+write-back's own SECDED decoder in the cycle after the read and is placed in
+a queue of four pieces. A read is issued only when its piece will find
+room, counting the read still in flight. A byte funnel moves, each cycle,
+up to ``16 - f`` bytes of the oldest piece into the beat being assembled,
+where ``f`` is the number of bytes already in it, and sends the beat when
+it is full or holds the last byte of the region.
+
+One block is read at a time. The next command is taken once the last beat
+of the current block has been sent, while up to two blocks wait for their
+write responses, which the DMA returns in request order.
+
+The write-back can run while its block decodes, while the other slot loads
+and, in dual mode, while the other half of its own slot loads. Job control
+must not load a half of a slot that a write-back still reads, and must not
+send the write-back of a half before that half's ``load_done``. An assertion
+checks the first rule.
+
+The testbench measured, with no decoder reads and no backpressure, the
+cycles from the first to the last data beat:
+
+====== ======= ====== =======
+``Zc`` Ncb     beats  cycles
+====== ======= ====== =======
+384    25344   1584   1584
+104    5200    325    425
+52     2600    163    237
+16     300     19     19
+2      132     9      59
+====== ======= ====== =======
+
+At ``Zc = 384`` every piece is 32 bytes and the unit sends one beat a
+cycle. At ``Zc = 52`` and ``104`` the column ends inside a bank word, and
+every piece that ends inside a beat costs one more cycle. At ``Zc = 2`` a
+column gives 2 bytes a cycle. The DMA's write engine carries about 0.55
+beats a cycle, so it sets the rate of a long write-back, not the unit.
 
 Column activity
 ---------------
@@ -250,27 +321,32 @@ loading job                  taken and dropped, no ``load_done``
 ``abort_job_i`` with         ``load_done`` withdrawn
 ``load_done`` waiting
 command for an aborted job   taken and dropped
+write response with ``err``  ``wb_done`` status FATAL, kind SLVERR
+uncorrectable word read by   ``err_o`` event, the beats are still sent,
+the write-back               ``wb_done`` status FATAL, kind ECC_UNCORR unless the
+                             response has ``err``
+``abort_job_i`` for the      reads stop, every remaining beat of the request is
+writing job                  sent (zero data), also for a request not yet
+                             accepted, the response is taken, no ``wb_done``
+``abort_job_i`` with         ``wb_done`` withdrawn
+``wb_done`` waiting
+write-back command for an    taken and dropped
+aborted job
 ============================ ==================================================
 
-Events of the decoder port and of the chunk writes go to ``err_o`` with the
-job of the slot read. When both occur in one cycle the chunk-write event
-waits one cycle in a register, and a third event in that cycle is lost.
+Events of the decoder port, the chunk writes and the write-back reads go
+to ``err_o`` with the job of the read. The decoder's event goes out first.
+A chunk-write or write-back event that cannot go out waits in one register
+per source, the chunk write ahead of the write-back, and an event that
+finds its register still full is lost.
+
+``idle_job_o[j]`` is high when neither the load nor the write-back holds a
+block of job ``j``, and no write response or ``wb_done`` of job ``j`` is
+outstanding.
 
 Reset clears every control register and the activity flags, not the slot
-contents. The command port is not ready during reset and in the first
-cycle after it.
-
-Not built
----------
-
-HARQ write-back is not built. ``wb_cmd_ready_o``, ``wb_done_valid_o``,
-``wb_req_valid_o``, ``wb_data_valid_o`` and ``wb_resp_ready_o`` stay low.
-The write-back reads can share the bank read ports below the decoder, as
-the chunk writes do now.
-
-A stored value of -128, which the codec never writes, is loaded as -127.
-A stored filler byte is ignored, so fillers read +127 whatever the region
-holds.
+contents. Neither command port is ready during reset and in the first cycle
+after it.
 
 Verification
 ------------
@@ -284,6 +360,20 @@ combining loads, runs an LLR stream that ends with ``err``, an abort in
 mid-stream, a single and a double bit error injected into a slot word, a
 reset in the middle of a load followed by a command in the first cycle
 after it, and the rate table above.
+
+Every block of the first pass is also written back after its check, while
+the next group loads into the other slot and the decoder port reads random
+columns of the same slot in 70 % of the cycles. The write client model
+takes requests and beats with random backpressure, answers after 2 to 60
+cycles, and checks alignment, the beat count and ``last``. Each region is
+compared byte for byte with the expected buffer, and no byte past ``Ncb``
+may be written. This covers ``Zc`` from 2 to 384, limited ``Ncb``, HARQ
+combined blocks and both halves in dual mode. Directed steps then run a
+write response with ``err``, a write-back that reads the double bit error,
+an abort after 40 beats (every beat of the request sent, no ``wb_done``,
+then the same block written back correctly), a write-back of the lower
+half while the upper half of the same slot loads, and the write-back rate
+table above.
 
 The vectors in ``dv/tests/cases/ratrec`` are written by
 ``dv/unit/ratrec/gen_vectors.py`` with NumPy and py3gpp. They cover every

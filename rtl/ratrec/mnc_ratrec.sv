@@ -382,40 +382,55 @@ module mnc_ratrec
   end
 
   // channel-buffer slots
-  logic clear_busy;
-  logic rmw_busy;
-  logic load_uncorrectable;
-
+  logic                           clear_busy;
+  logic                           rmw_busy;
+  logic                           load_uncorrectable;
+  logic                           wb_rd_valid;
+  logic                           wb_rd_ready;
+  logic                           wb_rd_slot;
+  logic                           wb_rd_job;
+  logic [  ColWidth-1:0]          wb_rd_col;
+  logic [ BankWidth-1:0]          wb_rd_bank;
+  logic [ChunkLanes-1:0][ChW-1:0] wb_rd_data;
+  logic                           wb_rd_uncorrectable;
 
   mnc_ratrec_buf #(
     .Cfg    (Cfg),
     .entry_t(entry_t)
   ) u_buf (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .slot_i              (slot_q),
-    .dual_i              (dual_q),
-    .half_i              (half_q),
-    .bg_i                (bg_q),
-    .zc_i                (zc_q),
-    .fill_start_i        (kf_q),
-    .fill_end_i          (kfe_q),
-    .clear_start_i       (clear_start_q),
-    .clear_busy_o        (clear_busy),
-    .rmw_valid_i         (grant_valid),
-    .rmw_ready_o         (grant_ready),
-    .rmw_i               (grant_entry),
-    .rmw_busy_o          (rmw_busy),
-    .load_job_i          (job_q),
-    .slot_job_i          (slot_job_q),
-    .load_uncorrectable_o(load_uncorrectable),
-    .ch_rd_en_i          (ch_rd_en_i),
-    .ch_rd_slot_i        (ch_rd_slot_i),
-    .ch_rd_col_i         (ch_rd_col_i),
-    .ch_rd_data_o        (ch_rd_data_o),
-    .ch_rd_err_o         (ch_rd_err_o),
-    .err_o               (err_o),
-    .ch_active_o         (ch_active_o)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .slot_i               (slot_q),
+    .dual_i               (dual_q),
+    .half_i               (half_q),
+    .bg_i                 (bg_q),
+    .zc_i                 (zc_q),
+    .fill_start_i         (kf_q),
+    .fill_end_i           (kfe_q),
+    .clear_start_i        (clear_start_q),
+    .clear_busy_o         (clear_busy),
+    .rmw_valid_i          (grant_valid),
+    .rmw_ready_o          (grant_ready),
+    .rmw_i                (grant_entry),
+    .rmw_busy_o           (rmw_busy),
+    .load_job_i           (job_q),
+    .slot_job_i           (slot_job_q),
+    .load_uncorrectable_o (load_uncorrectable),
+    .ch_rd_en_i           (ch_rd_en_i),
+    .ch_rd_slot_i         (ch_rd_slot_i),
+    .ch_rd_col_i          (ch_rd_col_i),
+    .ch_rd_data_o         (ch_rd_data_o),
+    .ch_rd_err_o          (ch_rd_err_o),
+    .wb_rd_valid_i        (wb_rd_valid),
+    .wb_rd_ready_o        (wb_rd_ready),
+    .wb_rd_slot_i         (wb_rd_slot),
+    .wb_rd_job_i          (wb_rd_job),
+    .wb_rd_col_i          (wb_rd_col),
+    .wb_rd_bank_i         (wb_rd_bank),
+    .wb_rd_data_o         (wb_rd_data),
+    .wb_rd_uncorrectable_o(wb_rd_uncorrectable),
+    .err_o                (err_o),
+    .ch_active_o          (ch_active_o)
   );
 
   // block sequencing
@@ -639,28 +654,61 @@ module mnc_ratrec
 
   assign load_done_valid_o = state_q == StDone;
 
+  // harq write-back
+  logic [1:0] wb_idle_job;
+  logic       wb_busy;
+  logic       wb_busy_slot;
+  logic       wb_busy_dual;
+  logic       wb_busy_half;
+
+  mnc_ratrec_wb #(
+    .Cfg    (Cfg),
+    .req_t  (mnc_dma_req_t),
+    .wdata_t(mnc_dma_wdata_t),
+    .wresp_t(mnc_dma_wresp_t)
+  ) u_wb (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cmd_valid_i       (wb_cmd_valid_i),
+    .cmd_ready_o       (wb_cmd_ready_o),
+    .cmd_i             (wb_cmd_i),
+    .done_valid_o      (wb_done_valid_o),
+    .done_ready_i      (wb_done_ready_i),
+    .done_o            (wb_done_o),
+    .req_valid_o       (wb_req_valid_o),
+    .req_ready_i       (wb_req_ready_i),
+    .req_o             (wb_req_o),
+    .data_valid_o      (wb_data_valid_o),
+    .data_ready_i      (wb_data_ready_i),
+    .data_o            (wb_data_o),
+    .resp_valid_i      (wb_resp_valid_i),
+    .resp_ready_o      (wb_resp_ready_o),
+    .resp_i            (wb_resp_i),
+    .rd_valid_o        (wb_rd_valid),
+    .rd_ready_i        (wb_rd_ready),
+    .rd_slot_o         (wb_rd_slot),
+    .rd_job_o          (wb_rd_job),
+    .rd_col_o          (wb_rd_col),
+    .rd_bank_o         (wb_rd_bank),
+    .rd_data_i         (wb_rd_data),
+    .rd_uncorrectable_i(wb_rd_uncorrectable),
+    .busy_o            (wb_busy),
+    .busy_slot_o       (wb_busy_slot),
+    .busy_dual_o       (wb_busy_dual),
+    .busy_half_o       (wb_busy_half),
+    .abort_job_i       (abort_job_i),
+    .idle_job_o        (wb_idle_job)
+  );
+
   always_comb begin
     for (int unsigned j = 0; j < 2; j++) begin
-      idle_job_o[j] = state_q == StIdle || job_q != j[0];
+      idle_job_o[j] = (state_q == StIdle || job_q != j[0]) && wb_idle_job[j];
     end
   end
 
-  // write-back is not built, so its ports stay idle
-  assign wb_cmd_ready_o  = 1'b0;
-  assign wb_done_valid_o = 1'b0;
-  assign wb_done_o       = '0;
-
-  assign wb_req_valid_o  = 1'b0;
-  assign wb_req_o        = '0;
-  assign wb_data_valid_o = 1'b0;
-  assign wb_data_o       = '0;
-  assign wb_resp_ready_o = 1'b0;
-
   logic unused_ports;
   assign unused_ports = ^{div_e_done, div_e_rem, div_l_done, div_l_quo,
-                          div_l_rem[EWidth-1:NcbWidth], wb_cmd_valid_i, wb_cmd_i,
-                          wb_done_ready_i,
-                          wb_req_ready_i, wb_data_ready_i, wb_resp_valid_i, wb_resp_i};
+                          div_l_rem[EWidth-1:NcbWidth]};
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -700,7 +748,10 @@ module mnc_ratrec
     llr_data_valid_i && llr_data_ready_o |-> stream_open_q);
     a_harq_in_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
     harq_data_valid_i && harq_data_ready_o |-> harq_open_q);
-  a_no_wb_resp: assert property (@(posedge clk_i) disable iff (!rst_ni) !wb_resp_valid_i);
+  // job control never loads the half of a slot that a write-back still reads
+  a_wb_not_loading: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_busy && state_q != StIdle && state_q != StDone && wb_busy_slot == slot_q |->
+    dual_q && wb_busy_dual && wb_busy_half != half_q);
   a_qm_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_start |-> load_cmd_i.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
   a_ncb_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)

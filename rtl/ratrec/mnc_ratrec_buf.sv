@@ -16,31 +16,39 @@ module mnc_ratrec_buf
   localparam int unsigned AddrW = $clog2(Depth),
   localparam int unsigned ChBits = Cfg.ZMax * ChW
 ) (
-  input  logic                                         clk_i,
-  input  logic                                         rst_ni,
-  input  logic                                         slot_i,
-  input  logic                                         dual_i,
-  input  logic                                         half_i,
-  input  logic                                         bg_i,
-  input  logic     [ ZcWidth-1:0]                      zc_i,
-  input  logic     [NcbWidth-1:0]                      fill_start_i,
-  input  logic     [NcbWidth-1:0]                      fill_end_i,
-  input  logic                                         clear_start_i,
-  output logic                                         clear_busy_o,
-  input  logic                                         rmw_valid_i,
-  output logic                                         rmw_ready_o,
-  input  entry_t                                       rmw_i,
-  output logic                                         rmw_busy_o,
-  input  logic                                         load_job_i,
-  input  logic     [         1:0]                      slot_job_i,
-  output logic                                         load_uncorrectable_o,
-  input  logic                                         ch_rd_en_i,
-  input  logic                                         ch_rd_slot_i,
-  input  logic     [ColWidth-1:0]                      ch_rd_col_i,
-  output logic     [  ChBits-1:0]                      ch_rd_data_o,
-  output logic                                         ch_rd_err_o,
-  output mnc_err_t                                     err_o,
-  output logic     [         1:0][1:0][NumColsMax-1:0] ch_active_o
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  logic                                               slot_i,
+  input  logic                                               dual_i,
+  input  logic                                               half_i,
+  input  logic                                               bg_i,
+  input  logic     [   ZcWidth-1:0]                          zc_i,
+  input  logic     [  NcbWidth-1:0]                          fill_start_i,
+  input  logic     [  NcbWidth-1:0]                          fill_end_i,
+  input  logic                                               clear_start_i,
+  output logic                                               clear_busy_o,
+  input  logic                                               rmw_valid_i,
+  output logic                                               rmw_ready_o,
+  input  entry_t                                             rmw_i,
+  output logic                                               rmw_busy_o,
+  input  logic                                               load_job_i,
+  input  logic     [           1:0]                          slot_job_i,
+  output logic                                               load_uncorrectable_o,
+  input  logic                                               ch_rd_en_i,
+  input  logic                                               ch_rd_slot_i,
+  input  logic     [  ColWidth-1:0]                          ch_rd_col_i,
+  output logic     [    ChBits-1:0]                          ch_rd_data_o,
+  output logic                                               ch_rd_err_o,
+  input  logic                                               wb_rd_valid_i,
+  output logic                                               wb_rd_ready_o,
+  input  logic                                               wb_rd_slot_i,
+  input  logic                                               wb_rd_job_i,
+  input  logic     [  ColWidth-1:0]                          wb_rd_col_i,
+  input  logic     [ BankWidth-1:0]                          wb_rd_bank_i,
+  output logic     [ChunkLanes-1:0][ChW-1:0]                 wb_rd_data_o,
+  output logic                                               wb_rd_uncorrectable_o,
+  output mnc_err_t                                           err_o,
+  output logic     [           1:0][    1:0][NumColsMax-1:0] ch_active_o
 );
 
   typedef logic [ChunkLanes-1:0][ChW-1:0] gran_t;
@@ -50,7 +58,7 @@ module mnc_ratrec_buf
   logic [   AddrW-1:0]                             wr_addr;
   logic [NumBanks-1:0][WordBits-1:0]               wr_word;
   logic [         1:0][NumBanks-1:0]               rd_en;
-  logic [         1:0][   AddrW-1:0]               rd_addr;
+  logic [         1:0][NumBanks-1:0][   AddrW-1:0] rd_addr;
   logic [         1:0][NumBanks-1:0][WordBits-1:0] rd_word;
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
@@ -66,7 +74,7 @@ module mnc_ratrec_buf
         .wr_data_i(wr_word[b]),
         .wr_mask_i(1'b1),
         .rd_en_i  (rd_en[s][b]),
-        .rd_addr_i(rd_addr[s]),
+        .rd_addr_i(rd_addr[s][b]),
         .rd_data_o(rd_word[s][b])
       );
     end
@@ -155,9 +163,16 @@ module mnc_ratrec_buf
   logic  [     AddrW-1:0]          g_addr;
   logic                            g_hits_write;
 
-  assign rmw_ready_o = !clr_busy_q && !(ch_rd_en_i && ch_rd_slot_i == slot_i);
-  assign grant       = rmw_valid_i && rmw_ready_o;
-  assign g_addr      = AddrW'(rmw_i.col - ColWidth'(2));
+  // write-back reads yield to the decoder, and a chunk write yields to a write-back read of its
+  // bank, which only happens when the two work on the same half of one slot
+  logic                            wb_grant;
+
+  assign wb_rd_ready_o = !(ch_rd_en_i && ch_rd_slot_i == wb_rd_slot_i);
+  assign wb_grant = wb_rd_valid_i && wb_rd_ready_o;
+  assign rmw_ready_o   = !clr_busy_q && !(ch_rd_en_i && ch_rd_slot_i == slot_i) &&
+                         !(wb_grant && wb_rd_slot_i == slot_i && wb_rd_bank_i == rmw_i.bank);
+  assign grant = rmw_valid_i && rmw_ready_o;
+  assign g_addr = AddrW'(rmw_i.col - ColWidth'(2));
 
   logic unused_key;
   assign unused_key   = ^rmw_i.key;
@@ -277,22 +292,64 @@ module mnc_ratrec_buf
     end
   end
 
-  // read ports, the decoder first
+  // read ports, the decoder first, then write-back, then chunk writes
   always_comb begin
     rd_en   = '0;
     rd_addr = '0;
     for (int unsigned s = 0; s < 2; s++) begin
-      if (ch_rd_en_i && ch_rd_slot_i == s[0]) begin
-        rd_en[s]   = '1;
-        rd_addr[s] = AddrW'(ch_rd_col_i - ColWidth'(2));
-      end else if (grant && slot_i == s[0]) begin
-        rd_addr[s] = g_addr;
-        for (int unsigned b = 0; b < NumBanks; b++) begin
-          rd_en[s][b] = rmw_i.bank == BankWidth'(b) && !g_hits_write;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (ch_rd_en_i && ch_rd_slot_i == s[0]) begin
+          rd_en[s][b]   = 1'b1;
+          rd_addr[s][b] = AddrW'(ch_rd_col_i - ColWidth'(2));
+        end else if (wb_grant && wb_rd_slot_i == s[0] && wb_rd_bank_i == BankWidth'(b)) begin
+          rd_en[s][b]   = 1'b1;
+          rd_addr[s][b] = AddrW'(wb_rd_col_i - ColWidth'(2));
+        end else if (grant && slot_i == s[0]) begin
+          rd_addr[s][b] = g_addr;
+          rd_en[s][b]   = rmw_i.bank == BankWidth'(b) && !g_hits_write;
         end
       end
     end
   end
+
+  // write-back read, corrected one cycle after the grant
+  logic                 wb_valid_q;
+  logic                 wb_slot_q;
+  logic                 wb_job_q;
+  logic [BankWidth-1:0] wb_bank_q;
+  logic [ WordBits-1:0] wb_word;
+  logic                 wb_corrected;
+  logic                 wb_uncorrectable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_slot_q  <= 1'b0;
+      wb_job_q   <= 1'b0;
+      wb_bank_q  <= '0;
+    end else begin
+      wb_valid_q <= wb_grant;
+      if (wb_grant) begin
+        wb_slot_q <= wb_rd_slot_i;
+        wb_job_q  <= wb_rd_job_i;
+        wb_bank_q <= wb_rd_bank_i;
+      end
+    end
+  end
+
+  assign wb_word = (wb_bank_q < BankWidth'(NumBanks)) ? rd_word[wb_slot_q][wb_bank_q] : '0;
+
+  mnc_secded_dec #(
+    .DataWidth(GranBits)
+  ) u_wb_dec (
+    .data_i         (wb_word[GranBits-1:0]),
+    .check_i        (wb_word[WordBits-1:GranBits]),
+    .data_o         (wb_rd_data_o),
+    .corrected_o    (wb_corrected),
+    .uncorrectable_o(wb_uncorrectable)
+  );
+
+  assign wb_rd_uncorrectable_o = wb_valid_q && wb_uncorrectable;
 
   // decoder read
   logic                 dec_valid_q;
@@ -361,7 +418,7 @@ module mnc_ratrec_buf
   // memory error events, the decoder's first
   mnc_err_t dec_err;
   mnc_err_t load_err;
-  mnc_err_t held_err_q;
+  mnc_err_t wb_err;
 
   always_comb begin
     dec_err                = '0;
@@ -376,9 +433,31 @@ module mnc_ratrec_buf
     load_err.corrected     = load_corrected;
     load_err.uncorrectable = load_uncorrectable_o;
     load_err.kind          = load_uncorrectable_o ? FaultEccUncorr : FaultNone;
+    wb_err                 = '0;
+    wb_err.valid           = wb_valid_q && (wb_corrected || wb_uncorrectable);
+    wb_err.job             = wb_job_q;
+    wb_err.corrected       = wb_corrected && !wb_uncorrectable;
+    wb_err.uncorrectable   = wb_uncorrectable;
+    wb_err.kind            = wb_uncorrectable ? FaultEccUncorr : FaultNone;
   end
 
-  // a chunk-write event waits one cycle behind a decoder event, a third one is lost
+  // chunk-write and write-back events wait in one register each behind the decoder's, and an
+  // event that finds its register still full is lost
+  mnc_err_t [1:0] fresh_err;
+  mnc_err_t [1:0] held_err_q;
+  mnc_err_t [1:0] next_err;
+  logic     [1:0] sent_err;
+
+  assign fresh_err = {wb_err, load_err};
+
+  always_comb begin
+    for (int unsigned e = 0; e < 2; e++) begin
+      next_err[e] = held_err_q[e].valid ? held_err_q[e] : fresh_err[e];
+    end
+    sent_err[0] = !dec_err.valid && next_err[0].valid;
+    sent_err[1] = !dec_err.valid && !next_err[0].valid && next_err[1].valid;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_err_q <= '0;
@@ -386,14 +465,17 @@ module mnc_ratrec_buf
     end else begin
       if (dec_err.valid) begin
         err_o <= dec_err;
-        if (load_err.valid) begin
-          held_err_q <= load_err;
-        end
-      end else if (held_err_q.valid) begin
-        err_o      <= held_err_q;
-        held_err_q <= load_err;
+      end else if (next_err[0].valid) begin
+        err_o <= next_err[0];
       end else begin
-        err_o <= load_err;
+        err_o <= next_err[1];
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (sent_err[e]) begin
+          held_err_q[e] <= held_err_q[e].valid ? fresh_err[e] : '0;
+        end else if (!held_err_q[e].valid) begin
+          held_err_q[e] <= fresh_err[e];
+        end
       end
     end
   end
@@ -445,6 +527,11 @@ module mnc_ratrec_buf
     clear_start_i |-> !clr_busy_q && !rmw_busy_o);
   a_write_slot_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
     |wr_en[slot_i] |-> !(ch_rd_en_i && ch_rd_slot_i == slot_i));
+  a_wb_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_grant |-> wb_rd_col_i >= ColWidth'(2) && wb_rd_col_i < ColWidth'(NumColsMax) &&
+                 wb_rd_bank_i < BankWidth'(NumBanks));
+  a_wb_not_written: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_grant && wb_rd_slot_i == slot_i |-> !wr_en[slot_i][wb_rd_bank_i]);
 `endif
 // verilog_format: on
 

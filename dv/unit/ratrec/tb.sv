@@ -8,7 +8,7 @@ module tb;
   localparam int unsigned MaxCases = 32;
   localparam int unsigned MaxBeats = 2048;
   localparam int unsigned MaxCols = NumColsMax - 2;
-  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam longint unsigned WatchdogCycles = 800_000;
   localparam string CaseDir = "dv/tests/cases/ratrec";
 
   localparam int unsigned ModeNormal = 0;
@@ -31,12 +31,16 @@ module tb;
   localparam int unsigned FAddr = 12;
   localparam int unsigned FHarq = 15;
   localparam mnc_addr_t HarqBase = mnc_addr_t'(40'h40_0000_0000);
+  localparam mnc_addr_t StoreBase = mnc_addr_t'(40'h80_0000_0000);
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
 
   always #5 clk = ~clk;
+
+  // reset falls after time zero so that it is an edge also from a random start state
+  initial #1 rst_n = 1'b0;
 
   // unit ports
   logic                                               load_cmd_valid;
@@ -45,8 +49,11 @@ module tb;
   logic                                               load_done_valid;
   logic                                               load_done_ready;
   mnc_load_done_t                                     load_done;
+  logic                                               wb_cmd_valid;
   logic                                               wb_cmd_ready;
+  mnc_blk_cmd_t                                       wb_cmd;
   logic                                               wb_done_valid;
+  logic                                               wb_done_ready;
   mnc_load_done_t                                     wb_done;
   logic                                               llr_req_valid;
   logic                                               llr_req_ready;
@@ -61,10 +68,14 @@ module tb;
   logic                                               harq_data_valid;
   mnc_dma_rdata_t                                     harq_data;
   logic                                               wb_req_valid;
+  logic                                               wb_req_ready;
   mnc_dma_req_t                                       wb_req;
   logic                                               wb_data_valid;
+  logic                                               wb_data_ready;
   mnc_dma_wdata_t                                     wb_data;
+  logic                                               wb_resp_valid;
   logic                                               wb_resp_ready;
+  mnc_dma_wresp_t                                     wb_resp;
   logic                                               ch_rd_en;
   logic                                               ch_rd_slot;
   logic           [ColWidth-1:0]                      ch_rd_col;
@@ -86,11 +97,11 @@ module tb;
     .load_done_valid_o(load_done_valid),
     .load_done_ready_i(load_done_ready),
     .load_done_o      (load_done),
-    .wb_cmd_valid_i   (1'b0),
+    .wb_cmd_valid_i   (wb_cmd_valid),
     .wb_cmd_ready_o   (wb_cmd_ready),
-    .wb_cmd_i         ('0),
+    .wb_cmd_i         (wb_cmd),
     .wb_done_valid_o  (wb_done_valid),
-    .wb_done_ready_i  (1'b1),
+    .wb_done_ready_i  (wb_done_ready),
     .wb_done_o        (wb_done),
     .llr_req_valid_o  (llr_req_valid),
     .llr_req_ready_i  (llr_req_ready),
@@ -105,14 +116,14 @@ module tb;
     .harq_data_ready_o(harq_data_ready),
     .harq_data_i      (harq_data),
     .wb_req_valid_o   (wb_req_valid),
-    .wb_req_ready_i   (1'b1),
+    .wb_req_ready_i   (wb_req_ready),
     .wb_req_o         (wb_req),
     .wb_data_valid_o  (wb_data_valid),
-    .wb_data_ready_i  (1'b1),
+    .wb_data_ready_i  (wb_data_ready),
     .wb_data_o        (wb_data),
-    .wb_resp_valid_i  (1'b0),
+    .wb_resp_valid_i  (wb_resp_valid),
     .wb_resp_ready_o  (wb_resp_ready),
-    .wb_resp_i        ('0),
+    .wb_resp_i        (wb_resp),
     .ch_rd_en_i       (ch_rd_en),
     .ch_rd_slot_i     (ch_rd_slot),
     .ch_rd_col_i      (ch_rd_col),
@@ -594,14 +605,221 @@ module tb;
     repeat (ChReadLatency + 2) @(negedge clk);
   endtask
 
+  // HARQ write client model, requests answered in order
+  typedef struct {
+    mnc_addr_t       addr;
+    int unsigned     len;
+    bit              job;
+    bit              err;
+    int unsigned     beats;
+    longint unsigned due;
+  } wreq_t;
+
+  wreq_t                 wreqs                 [         $];
+  wreq_t                 wresps                [         $];
+  logic            [7:0] wmem                  [mnc_addr_t];
+  int unsigned           wb_ready_percent = 60;
+  bit                    wb_err_next = 1'b0;
+  int unsigned           wb_beats = 0;
+  longint unsigned       wb_first_beat_cycle;
+  longint unsigned       wb_last_beat_cycle;
+  mnc_load_done_t        wb_dones              [         $];
+
+  always @(negedge clk) begin
+    wb_req_ready  = $urandom_range(99) < wb_ready_percent;
+    wb_data_ready = wreqs.size() != 0 && $urandom_range(99) < wb_ready_percent;
+    wb_done_ready = $urandom_range(99) < ready_percent;
+    wb_resp_valid = wresps.size() != 0 && cycle >= wresps[0].due;
+    wb_resp       = '0;
+    if (wresps.size() != 0) begin
+      wb_resp.job = wresps[0].job;
+      wb_resp.err = wresps[0].err;
+    end
+  end
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && wb_req_valid && wb_req_ready) begin
+      wreq_t w;
+      w.addr      = wb_req.addr;
+      w.len       = int'(wb_req.len);
+      w.job       = wb_req.job;
+      w.err       = wb_err_next;
+      w.beats     = 0;
+      w.due       = 0;
+      wb_err_next = 1'b0;
+      if (w.addr[3:0] != '0 || w.len == 0) begin
+        errors++;
+        $error("write-back request %h/%0d is not aligned or empty", w.addr, w.len);
+      end
+      wreqs.push_back(w);
+    end
+    if (rst_n && wb_data_valid && wb_data_ready) begin
+      if (wreqs.size() == 0) begin
+        errors++;
+        $error("write-back data beat with no request");
+      end else begin
+        int unsigned num_beats;
+        num_beats = (wreqs[0].len + 15) / 16;
+        for (int unsigned i = 0; i < 16; i++) begin
+          int unsigned offset;
+          offset = wreqs[0].beats * 16 + i;
+          if (offset < wreqs[0].len) begin
+            wmem[wreqs[0].addr+mnc_addr_t'(offset)] = wb_data.data[i*8+:8];
+          end
+        end
+        if (wb_data.last !== (wreqs[0].beats == num_beats - 1)) begin
+          errors++;
+          $error("write-back beat %0d of %0d: last %b", wreqs[0].beats, num_beats, wb_data.last);
+        end
+        if (wb_beats == 0) wb_first_beat_cycle = cycle;
+        wb_last_beat_cycle = cycle;
+        wb_beats++;
+        wreqs[0].beats++;
+        if (wreqs[0].beats == num_beats) begin
+          wreq_t w;
+          w     = wreqs.pop_front();
+          w.due = cycle + longint'($urandom_range(60, 2));
+          wresps.push_back(w);
+        end
+      end
+    end
+    if (rst_n && wb_resp_valid && wb_resp_ready) begin
+      void'(wresps.pop_front());
+    end
+    if (rst_n && wb_done_valid && wb_done_ready) begin
+      wb_dones.push_back(wb_done);
+    end
+  end
+
+  // decoder reads of random columns while a write-back runs
+  bit hammer_on = 1'b0;
+
+  task automatic hammer(bit slot, int unsigned cols);
+    while (hammer_on) begin
+      @(negedge clk);
+      ch_rd_en   = $urandom_range(99) < 70;
+      ch_rd_slot = slot;
+      ch_rd_col  = ColWidth'($urandom_range(cols + 1, 2));
+    end
+    ch_rd_en = 1'b0;
+    repeat (ChReadLatency + 1) @(negedge clk);
+  endtask
+
+  function automatic logic [7:0] want_byte(int unsigned index, int unsigned k);
+    int unsigned zc;
+    zc = field(index, FZc);
+    return exp_mem[index][k/zc][(k%zc)*8+:8];
+  endfunction
+
+  int unsigned wb_count = 0;
+  int unsigned wb_checked = 0;
+  int unsigned wb_bytes_checked = 0;
+
+  task automatic wb_start(int unsigned index, bit slot, bit job, output mnc_addr_t addr);
+    mnc_blk_cmd_t cmd;
+    addr = StoreBase + (mnc_addr_t'(wb_count) << 16);
+    wb_count++;
+    cmd            = '0;
+    cmd.job        = job;
+    cmd.cb         = CbWidth'(index);
+    cmd.bg         = field(index, FBg) == 2;
+    cmd.zc         = ZcWidth'(field(index, FZc));
+    cmd.kprime     = KWidth'(field(index, FKprime));
+    cmd.filler     = KWidth'(field(index, FFiller));
+    cmd.e          = EWidth'(field(index, FE));
+    cmd.ncb        = NcbWidth'(field(index, FNcb));
+    cmd.qm         = 4'(field(index, FQm));
+    cmd.slot       = slot;
+    cmd.half       = field(index, FHalf) != 0;
+    cmd.dual       = field(index, FDual) != 0;
+    cmd.harq_store = 1'b1;
+    cmd.harq_addr  = addr;
+    @(negedge clk);
+    wb_cmd       = cmd;
+    wb_cmd_valid = 1'b1;
+    #1;
+    while (!wb_cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    wb_cmd_valid = 1'b0;
+  endtask
+
+  task automatic wb_check(int unsigned index, bit slot, bit job, mnc_addr_t addr,
+                          mnc_stage_e status, mnc_fault_e kind);
+    mnc_load_done_t done;
+    int unsigned    ncb;
+    int unsigned    bad;
+    bit             half;
+    while (wb_dones.size() == 0) @(negedge clk);
+    done = wb_dones.pop_front();
+    half = field(index, FDual) != 0 && field(index, FHalf) != 0;
+    if (done.job != job || done.cb != CbWidth'(index) || done.slot != slot || done.half != half) begin
+      errors++;
+      $error("case %0d: wb_done names job %0d cb %0d slot %0d half %0d", index, done.job, done.cb,
+             done.slot, done.half);
+    end
+    if (done.status != status || done.kind != kind) begin
+      errors++;
+      $error("case %0d: wb_done %s/%s, expected %s/%s", index, done.status.name(),
+             done.kind.name(), status.name(), kind.name());
+    end
+    wb_checked++;
+    if (status != StageOk) return;
+    ncb = field(index, FNcb);
+    wb_bytes_checked += ncb;
+    bad = 0;
+    for (int unsigned k = 0; k < ncb; k++) begin
+      mnc_addr_t at;
+      logic [7:0] got;
+      at  = addr + mnc_addr_t'(k);
+      got = wmem.exists(at) ? wmem[at] : 8'hxx;
+      if (got !== want_byte(index, k)) begin
+        if (bad < 8) begin
+          $display("  case %0d byte %0d: got %h, expected %h", index, k, got, want_byte(index, k));
+        end
+        bad++;
+      end
+    end
+    for (int unsigned k = ncb; k < (ncb + 15) / 16 * 16; k++) begin
+      if (wmem.exists(addr + mnc_addr_t'(k))) bad++;
+    end
+    if (bad != 0) begin
+      errors++;
+      $error("case %0d: %0d write-back bytes differ", index, bad);
+    end
+  endtask
+
+  // every block of a group written back while the decoder reads the same slot
+  task automatic writeback_group(bit slot, int unsigned cases[$], bit job);
+    mnc_addr_t addrs[$];
+    hammer_on = 1'b1;
+    fork
+      hammer(slot, cols_of(cases[0]));
+      begin
+        foreach (cases[i]) begin
+          mnc_addr_t addr;
+          wb_start(cases[i], slot, job, addr);
+          addrs.push_back(addr);
+        end
+        foreach (cases[i]) wb_check(cases[i], slot, job, addrs[i], StageOk, FaultNone);
+        hammer_on = 1'b0;
+      end
+    join
+  endtask
+
   // groups in file order, slots alternate so a check overlaps the next load
-  int unsigned groups[$][$];
-  int unsigned group_ids[$];
+  int unsigned groups       [$] [$];
+  int unsigned group_ids    [$];
+  bit          wb_on = 1'b0;
 
   task automatic run_groups(int unsigned ids[$], int unsigned first_slot);
     int unsigned prev;
     bit          have_prev;
     bit          prev_slot;
+    bit          prev_job;
     have_prev = 1'b0;
     foreach (ids[n]) begin
       int unsigned g;
@@ -616,14 +834,21 @@ module tb;
           end
         end
         begin
-          if (have_prev) check_group(group_ids[prev], prev_slot, groups[prev]);
+          if (have_prev) begin
+            check_group(group_ids[prev], prev_slot, groups[prev]);
+            if (wb_on) writeback_group(prev_slot, groups[prev], prev_job);
+          end
         end
       join
       have_prev = field(groups[g][0], FMode) == ModeNormal;
       prev      = g;
       prev_slot = slot;
+      prev_job  = 1'(g % 2);
     end
-    if (have_prev) check_group(group_ids[prev], prev_slot, groups[prev]);
+    if (have_prev) begin
+      check_group(group_ids[prev], prev_slot, groups[prev]);
+      if (wb_on) writeback_group(prev_slot, groups[prev], prev_job);
+    end
   endtask
 
   initial begin
@@ -634,6 +859,8 @@ module tb;
 
     load_cmd_valid = 1'b0;
     load_cmd       = '0;
+    wb_cmd_valid   = 1'b0;
+    wb_cmd         = '0;
     abort_job      = '0;
     ch_rd_en       = 1'b0;
     ch_rd_slot     = 1'b0;
@@ -655,13 +882,23 @@ module tb;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // every group with random gaps and backpressure
+    // every group with random gaps and backpressure, each written back after its check
+    wb_on = 1'b1;
     foreach (groups[g]) ids.push_back(g);
     run_groups(ids, 0);
+    wb_on = 1'b0;
 
     // a load after the failed and aborted streams
-    ids = '{0, 4};
+    ids   = '{0, 4};
     run_groups(ids, 1);
+
+    // write response with err, group 4 is in slot 0
+    begin
+      mnc_addr_t addr;
+      wb_err_next = 1'b1;
+      wb_start(groups[4][0], 1'b0, 1'b0, addr);
+      wb_check(groups[4][0], 1'b0, 1'b0, addr, StageFatal, FaultSlvErr);
+    end
 
     // corrected and uncorrectable words through the decoder port, group 4 is in slot 0
     last_index           = groups[4][0];
@@ -677,6 +914,19 @@ module tb;
       errors++;
       $error("memory error events: %0d corrected, %0d uncorrectable, expected one each",
              corrected_events - corrected_before, uncorrectable_events - uncorrectable_before);
+    end
+
+    // the double error read by a write-back
+    begin
+      mnc_addr_t addr;
+      uncorrectable_before = uncorrectable_events;
+      wb_start(last_index, 1'b0, 1'b0, addr);
+      wb_check(last_index, 1'b0, 1'b0, addr, StageFatal, FaultEccUncorr);
+      if (uncorrectable_events != uncorrectable_before + 1) begin
+        errors++;
+        $error("write-back read: %0d uncorrectable events, expected one",
+               uncorrectable_events - uncorrectable_before);
+      end
     end
 
     // reset in the middle of a load, then a command in the first cycle after it
@@ -714,6 +964,79 @@ module tb;
       check_group(group_ids[4], 1'b0, groups[4]);
     end
 
+    // abort in the middle of a write-back, then a write-back of the same block
+    begin
+      mnc_addr_t   addr;
+      int unsigned index;
+      int unsigned beats_before;
+      index        = groups[4][0];
+      beats_before = wb_beats;
+      wb_start(index, 1'b0, 1'b1, addr);
+      while (wb_beats < beats_before + 40) @(negedge clk);
+      abort_job[1] = 1'b1;
+      #1;
+      while (!idle_job[1]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      abort_job[1] = 1'b0;
+      if (wb_beats != beats_before + (field(
+          index, FNcb
+        ) + 15) / 16 || wreqs.size() != 0 || wresps.size() != 0) begin
+        errors++;
+        $error("abort: %0d of %0d beats sent, %0d requests open", wb_beats - beats_before, (field(
+               index, FNcb) + 15) / 16, wreqs.size() + wresps.size());
+      end
+      repeat (5) @(negedge clk);
+      if (wb_dones.size() != 0) begin
+        errors++;
+        $error("wb_done after abort");
+      end
+      wb_start(index, 1'b0, 1'b0, addr);
+      wb_check(index, 1'b0, 1'b0, addr, StageOk, FaultNone);
+    end
+
+    // reset in the middle of a write-back, then the same block from the first cycle after it
+    begin
+      mnc_addr_t   addr;
+      int unsigned index;
+      int unsigned beats_before;
+      index        = groups[4][0];
+      beats_before = wb_beats;
+      wb_start(index, 1'b0, 1'b0, addr);
+      while (wb_beats < beats_before + 20) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) begin
+        @(negedge clk);
+        #1;
+        if (wb_cmd_ready || wb_done_valid || wb_req_valid || wb_data_valid || wb_resp_ready) begin
+          errors++;
+          $error("a write-back port is active in reset");
+        end
+      end
+      wreqs.delete();
+      wresps.delete();
+      wb_dones.delete();
+      rst_n = 1'b1;
+      wb_start(index, 1'b0, 1'b0, addr);
+      wb_check(index, 1'b0, 1'b0, addr, StageOk, FaultNone);
+    end
+
+    // write-back of the lower half while the upper half of the same slot loads
+    begin
+      mnc_addr_t addr;
+      load_case(groups[9][0], 1'b1, 1'b0);
+      fork
+        load_case(groups[9][1], 1'b1, 1'b0);
+        begin
+          wb_start(groups[9][0], 1'b1, 1'b0, addr);
+          wb_check(groups[9][0], 1'b1, 1'b0, addr, StageOk, FaultNone);
+        end
+      join
+      check_group(group_ids[9], 1'b1, groups[9]);
+    end
+
     // full rate, no gaps and no backpressure
     gap_percent   = 0;
     ready_percent = 100;
@@ -744,11 +1067,40 @@ module tb;
       end
     end
 
-    if (wb_cmd_ready || wb_done_valid || wb_req_valid || wb_data_valid) begin
+    // write-back rate, no decoder reads and no backpressure, on the last group loaded
+    begin
+      mnc_addr_t   addr;
+      int unsigned index;
+      int unsigned beats_before;
+      wb_ready_percent = 100;
+      foreach (groups[g]) begin
+        index = groups[g][0];
+        if (groups[g].size() == 1 && field(
+            index, FMode
+          ) == ModeNormal && field(
+            index, FZc
+          ) inside {2, 16, 52, 104, 384}) begin
+          int unsigned one[$];
+          one = '{g};
+          run_groups(one, 0);
+          beats_before = wb_beats;
+          wb_beats     = 0;
+          wb_start(index, 1'b0, 1'b0, addr);
+          wb_check(index, 1'b0, 1'b0, addr, StageOk, FaultNone);
+          $display("writeback: case %0d Zc %0d Ncb %0d: %0d beats in %0d cycles", index, field(
+                   index, FZc), field(index, FNcb), wb_beats,
+                   wb_last_beat_cycle - wb_first_beat_cycle + 1);
+          wb_beats += beats_before;
+        end
+      end
+    end
+
+    if (wb_req_valid || wb_data_valid || wb_done_valid || !idle_job[0] || !idle_job[1]) begin
       errors++;
-      $error("write-back port active");
+      $error("write-back still active at the end");
     end
     $display("%0d column reads checked, %0d differ", reads_checked, read_errors);
+    $display("%0d write-backs checked, %0d bytes compared", wb_checked, wb_bytes_checked);
     if (errors == 0) begin
       $display("PASS ratrec");
     end else begin

@@ -1,0 +1,501 @@
+module mnc_ratrec_wb
+  import mnc_pkg::*;
+#(
+  parameter mnc_cfg_t Cfg = MncCfgDefault,
+  parameter type req_t = mnc_dma_req_t,
+  parameter type wdata_t = mnc_dma_wdata_t,
+  parameter type wresp_t = mnc_dma_wresp_t,
+  localparam int unsigned ChW = Cfg.ChWidth,
+  localparam int unsigned ChunkLanes = 32,
+  localparam int unsigned HalfLanes = Cfg.ZMax / 2,
+  localparam int unsigned HalfBanks = (HalfLanes + ChunkLanes - 1) / ChunkLanes,
+  localparam int unsigned BankWidth = $clog2(2 * HalfBanks)
+) (
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  logic                                     cmd_valid_i,
+  output logic                                     cmd_ready_o,
+  input  mnc_blk_cmd_t                             cmd_i,
+  output logic                                     done_valid_o,
+  input  logic                                     done_ready_i,
+  output mnc_load_done_t                           done_o,
+  output logic                                     req_valid_o,
+  input  logic                                     req_ready_i,
+  output req_t                                     req_o,
+  output logic                                     data_valid_o,
+  input  logic                                     data_ready_i,
+  output wdata_t                                   data_o,
+  input  logic                                     resp_valid_i,
+  output logic                                     resp_ready_o,
+  input  wresp_t                                   resp_i,
+  output logic                                     rd_valid_o,
+  input  logic                                     rd_ready_i,
+  output logic                                     rd_slot_o,
+  output logic                                     rd_job_o,
+  output logic           [  ColWidth-1:0]          rd_col_o,
+  output logic           [ BankWidth-1:0]          rd_bank_o,
+  input  logic           [ChunkLanes-1:0][ChW-1:0] rd_data_i,
+  input  logic                                     rd_uncorrectable_i,
+  output logic                                     busy_o,
+  output logic                                     busy_slot_o,
+  output logic                                     busy_dual_o,
+  output logic                                     busy_half_o,
+  input  logic           [           1:0]          abort_job_i,
+  output logic           [           1:0]          idle_job_o
+);
+
+  localparam int unsigned BeatBytes = AxiDataWidth / 8;
+  localparam int unsigned BeatWidth = $clog2(BeatBytes + 1);
+  localparam int unsigned CurWidth = $clog2(ChunkLanes + 1);
+  localparam int unsigned LastLanes = HalfLanes - ChunkLanes * (HalfBanks - 1);
+  localparam int unsigned IndexWidth = $clog2(HalfBanks);
+  localparam int unsigned IndexBits = (IndexWidth > 0) ? IndexWidth : 1;
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned NumPending = 2;
+
+  typedef logic [ChunkLanes-1:0][ChW-1:0] gran_t;
+  typedef logic [BeatBytes-1:0][7:0] beat_t;
+
+  typedef struct packed {
+    gran_t               data;
+    logic [CurWidth-1:0] cnt;
+  } piece_t;
+
+  typedef struct packed {
+    logic               job;
+    logic [CbWidth-1:0] cb;
+    logic               slot;
+    logic               half;
+    logic               ecc;
+    logic               aborted;
+  } pending_t;
+
+  // no command is taken while the unit is in reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // block context
+  logic                     active_q;
+  logic                     job_q;
+  logic      [ CbWidth-1:0] cb_q;
+  logic                     slot_q;
+  logic                     half_q;
+  logic                     dual_q;
+  logic      [ ZcWidth-1:0] zc_q;
+  logic      [NcbWidth-1:0] ncb_q;
+  mnc_addr_t                addr_q;
+  logic                     req_pending_q;
+  logic                     aborted_q;
+  logic                     ecc_q;
+
+  logic                     cmd_take;
+  logic                     cmd_start;
+  logic                     last_beat;
+  logic      [         1:0] pend_count_q;
+  logic                     pend_push;
+
+  assign cmd_ready_o = alive_q && !active_q && pend_count_q != 2'(NumPending);
+  assign cmd_take    = cmd_valid_i && cmd_ready_o;
+  assign cmd_start   = cmd_take && !abort_job_i[cmd_i.job];
+  assign last_beat   = data_valid_o && data_ready_i && data_o.last;
+  assign pend_push   = active_q && last_beat;
+
+  // column walk
+  logic [ ColWidth-1:0] col_q;
+  logic [IndexBits-1:0] bank_q;
+  logic                 upper_q;
+  logic [  ZcWidth-1:0] lane_q;
+  logic [ NcbWidth-1:0] rd_left_q;
+  logic [ CurWidth-1:0] rd_cnt;
+  logic [  ZcWidth-1:0] col_left;
+  logic                 rd_take;
+  logic                 meta_valid_q;
+  logic [ CurWidth-1:0] meta_cnt_q;
+  logic [          2:0] fifo_count;
+
+  always_comb begin
+    col_left = zc_q - lane_q;
+    rd_cnt   = (IndexWidth > 0 && bank_q != IndexBits'(HalfBanks - 1)) ? CurWidth'(ChunkLanes) :
+                                                                 CurWidth'(LastLanes);
+    if (NcbWidth'(col_left) < NcbWidth'(rd_cnt)) begin
+      rd_cnt = CurWidth'(col_left);
+    end
+    if (rd_left_q < NcbWidth'(rd_cnt)) begin
+      rd_cnt = CurWidth'(rd_left_q);
+    end
+  end
+
+  // a read is issued only when its piece has a place in the queue
+  assign rd_valid_o = active_q && !aborted_q && rd_left_q != '0 &&
+                      32'(fifo_count) + 32'(meta_valid_q) < FifoDepth;
+  assign rd_take = rd_valid_o && rd_ready_i;
+  assign rd_slot_o = slot_q;
+  assign rd_job_o = job_q;
+  assign rd_col_o = col_q;
+  assign rd_bank_o = BankWidth'((dual_q ? half_q : upper_q) ? HalfBanks : 0) + BankWidth'(bank_q);
+
+  // pieces of bank words
+  piece_t piece_in;
+  piece_t piece;
+  logic   piece_valid;
+  logic   piece_pop;
+  logic   fifo_flush;
+  logic   unused_fifo_ready;
+
+  assign piece_in.data = rd_data_i;
+  assign piece_in.cnt  = meta_cnt_q;
+  assign fifo_flush    = aborted_q;
+
+  mnc_fifo #(
+    .T    (piece_t),
+    .Depth(FifoDepth)
+  ) u_pieces (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (fifo_flush),
+    .in_valid_i (meta_valid_q),
+    .in_ready_o (unused_fifo_ready),
+    .in_data_i  (piece_in),
+    .out_valid_o(piece_valid),
+    .out_ready_i(piece_pop),
+    .out_data_o (piece),
+    .count_o    (fifo_count)
+  );
+
+  // byte funnel into 16-byte beats
+  gran_t                 cur_q;
+  logic  [ CurWidth-1:0] cur_left_q;
+  beat_t                 acc_q;
+  logic  [BeatWidth-1:0] fill_q;
+  logic  [ NcbWidth-1:0] wr_left_q;
+  logic                  out_valid_q;
+  beat_t                 out_data_q;
+  logic                  out_last_q;
+
+  logic                  advance;
+  logic                  from_piece;
+  gran_t                 src;
+  logic  [ NcbWidth-1:0] src_left;
+  logic  [BeatWidth-1:0] space;
+  logic  [BeatWidth-1:0] take;
+  beat_t                 merged;
+  gran_t                 rest;
+  logic                  beat_full;
+  logic                  beat_end;
+
+  assign advance = active_q && !req_pending_q && (!out_valid_q || data_ready_i) && wr_left_q != '0;
+  assign from_piece = cur_left_q == '0;
+  assign space = BeatWidth'(BeatBytes) - fill_q;
+
+  // an aborted block still sends every beat of its request, with zero data
+  always_comb begin
+    src      = from_piece ? piece.data : cur_q;
+    src_left = from_piece ? (piece_valid ? NcbWidth'(piece.cnt) : '0) : NcbWidth'(cur_left_q);
+    if (aborted_q) begin
+      src      = '0;
+      src_left = wr_left_q;
+    end
+    take = (src_left < NcbWidth'(space)) ? BeatWidth'(src_left) : space;
+    if (wr_left_q < NcbWidth'(take)) begin
+      take = BeatWidth'(wr_left_q);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      merged[i] = acc_q[i];
+      for (int unsigned f = 0; f <= i; f++) begin
+        if (BeatWidth'(f) == fill_q && BeatWidth'(i - f) < take) begin
+          merged[i] = src[i-f];
+        end
+      end
+    end
+    rest = src >> (ChW * take);
+  end
+
+  assign beat_full = advance && fill_q + take == BeatWidth'(BeatBytes);
+  assign beat_end  = advance && wr_left_q == NcbWidth'(take);
+  assign piece_pop = advance && from_piece && piece_valid && !aborted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= 1'b0;
+      job_q         <= 1'b0;
+      cb_q          <= '0;
+      slot_q        <= 1'b0;
+      half_q        <= 1'b0;
+      dual_q        <= 1'b0;
+      zc_q          <= '0;
+      ncb_q         <= '0;
+      addr_q        <= '0;
+      req_pending_q <= 1'b0;
+      aborted_q     <= 1'b0;
+      ecc_q         <= 1'b0;
+      col_q         <= '0;
+      bank_q        <= '0;
+      upper_q       <= 1'b0;
+      lane_q        <= '0;
+      rd_left_q     <= '0;
+      meta_valid_q  <= 1'b0;
+      meta_cnt_q    <= '0;
+      cur_left_q    <= '0;
+      fill_q        <= '0;
+      wr_left_q     <= '0;
+      out_valid_q   <= 1'b0;
+      out_last_q    <= 1'b0;
+    end else begin
+      meta_valid_q <= rd_take;
+      if (rd_take) begin
+        meta_cnt_q <= rd_cnt;
+      end
+
+      if (cmd_start) begin
+        active_q      <= 1'b1;
+        job_q         <= cmd_i.job;
+        cb_q          <= cmd_i.cb;
+        slot_q        <= cmd_i.slot;
+        half_q        <= cmd_i.half && cmd_i.dual;
+        dual_q        <= cmd_i.dual;
+        zc_q          <= cmd_i.zc;
+        ncb_q         <= cmd_i.ncb;
+        addr_q        <= cmd_i.harq_addr;
+        req_pending_q <= 1'b1;
+        aborted_q     <= 1'b0;
+        ecc_q         <= 1'b0;
+        col_q         <= ColWidth'(2);
+        bank_q        <= '0;
+        upper_q       <= 1'b0;
+        lane_q        <= '0;
+        rd_left_q     <= cmd_i.ncb;
+        cur_left_q    <= '0;
+        fill_q        <= '0;
+        wr_left_q     <= cmd_i.ncb;
+      end
+
+      if (req_valid_o && req_ready_i) begin
+        req_pending_q <= 1'b0;
+      end
+      if (active_q && abort_job_i[job_q]) begin
+        aborted_q <= 1'b1;
+      end
+      if (meta_valid_q && rd_uncorrectable_i) begin
+        ecc_q <= 1'b1;
+      end
+
+      // walk banks of the half, then columns
+      if (rd_take) begin
+        rd_left_q <= rd_left_q - NcbWidth'(rd_cnt);
+        if (ZcWidth'(rd_cnt) == col_left) begin
+          col_q   <= col_q + 1'b1;
+          bank_q  <= '0;
+          upper_q <= 1'b0;
+          lane_q  <= '0;
+        end else begin
+          lane_q <= lane_q + ZcWidth'(rd_cnt);
+          if (IndexWidth == 0 || bank_q == IndexBits'(HalfBanks - 1)) begin
+            bank_q  <= '0;
+            upper_q <= 1'b1;
+          end else begin
+            bank_q <= bank_q + 1'b1;
+          end
+        end
+      end
+
+      if (advance) begin
+        wr_left_q <= wr_left_q - NcbWidth'(take);
+        if (!aborted_q) begin
+          cur_left_q <= CurWidth'(src_left - NcbWidth'(take));
+        end
+        fill_q <= (beat_full || beat_end) ? '0 : fill_q + take;
+      end
+      if (aborted_q) begin
+        cur_left_q <= '0;
+      end
+
+      if (advance && (beat_full || beat_end)) begin
+        out_valid_q <= 1'b1;
+        out_last_q  <= beat_end;
+      end else if (data_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+
+      if (pend_push) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  // data only, no reset needed
+  always_ff @(posedge clk_i) begin
+    if (cmd_start) begin
+      acc_q <= '0;
+    end else if (advance) begin
+      acc_q <= (beat_full || beat_end) ? '0 : merged;
+      cur_q <= rest;
+    end
+    if (advance && (beat_full || beat_end)) begin
+      out_data_q <= merged;
+    end
+  end
+
+  // request and data streams
+  always_comb begin
+    req_o       = '0;
+    req_o.addr  = addr_q;
+    req_o.len   = LenWidth'(ncb_q);
+    req_o.job   = job_q;
+    data_o      = '0;
+    data_o.data = out_data_q;
+    data_o.last = out_last_q;
+  end
+
+  assign req_valid_o  = active_q && req_pending_q;
+  assign data_valid_o = out_valid_q;
+
+  // blocks waiting for their write response
+  pending_t       [NumPending-1:0] pend_q;
+  logic                            pend_head_q;
+  pending_t                        pend_head;
+  pending_t                        pend_new;
+  logic                            resp_take;
+  logic                            done_valid_q;
+  mnc_load_done_t                  done_q;
+
+  assign pend_head    = pend_q[pend_head_q];
+  assign resp_ready_o = pend_count_q != '0 && !done_valid_q;
+  assign resp_take    = resp_valid_i && resp_ready_o;
+
+  always_comb begin
+    pend_new         = '0;
+    pend_new.job     = job_q;
+    pend_new.cb      = cb_q;
+    pend_new.slot    = slot_q;
+    pend_new.half    = half_q;
+    pend_new.ecc     = ecc_q || (meta_valid_q && rd_uncorrectable_i);
+    pend_new.aborted = aborted_q || abort_job_i[job_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q       <= '0;
+      pend_head_q  <= 1'b0;
+      pend_count_q <= '0;
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+    end else begin
+      if (pend_push) begin
+        pend_q[pend_head_q^pend_count_q[0]] <= pend_new;
+      end
+      if (resp_take) begin
+        pend_head_q <= !pend_head_q;
+      end
+      pend_count_q <= pend_count_q + 2'(pend_push) - 2'(resp_take);
+
+      // job control ignores the done record of an aborted job, so it is dropped
+      if (resp_take && !pend_head.aborted && !abort_job_i[pend_head.job]) begin
+        done_valid_q  <= 1'b1;
+        done_q        <= '0;
+        done_q.job    <= pend_head.job;
+        done_q.cb     <= pend_head.cb;
+        done_q.slot   <= pend_head.slot;
+        done_q.half   <= pend_head.half;
+        done_q.status <= StageOk;
+        done_q.kind   <= FaultNone;
+        if (resp_i.err) begin
+          done_q.status <= StageFatal;
+          done_q.kind   <= FaultSlvErr;
+        end else if (pend_head.ecc) begin
+          done_q.status <= StageFatal;
+          done_q.kind   <= FaultEccUncorr;
+        end
+      end else if (done_valid_q && (done_ready_i || abort_job_i[done_q.job])) begin
+        done_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < 2; j++) begin
+      idle_job_o[j] = !(active_q && job_q == j[0]) && !(done_valid_q && done_q.job == j[0]);
+      for (int unsigned e = 0; e < NumPending; e++) begin
+        if (2'(e) < pend_count_q && pend_q[pend_head_q^e[0]].job == j[0]) begin
+          idle_job_o[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign busy_o      = active_q;
+  assign busy_slot_o = slot_q;
+  assign busy_dual_o = dual_q;
+  assign busy_half_o = half_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{unused_fifo_ready, resp_i.job};
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic         cmd_wait_q;
+  mnc_blk_cmd_t cmd_prev_q;
+  logic         req_wait_q;
+  req_t         req_prev_q;
+  logic         data_wait_q;
+  wdata_t       data_prev_q;
+  logic         done_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_wait_q  <= 1'b0;
+      req_wait_q  <= 1'b0;
+      data_wait_q <= 1'b0;
+      done_wait_q <= 1'b0;
+    end else begin
+      cmd_wait_q  <= cmd_valid_i && !cmd_ready_o;
+      req_wait_q  <= req_valid_o && !req_ready_i;
+      data_wait_q <= data_valid_o && !data_ready_i;
+      done_wait_q <= done_valid_o && !done_ready_i && !abort_job_i[done_q.job];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cmd_prev_q  <= cmd_i;
+    req_prev_q  <= req_o;
+    data_prev_q <= data_o;
+  end
+
+  a_cmd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_wait_q |-> cmd_valid_i && cmd_i == cmd_prev_q);
+  a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_wait_q |-> req_valid_o && req_o == req_prev_q);
+  a_data_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_wait_q |-> data_valid_o && data_o == data_prev_q);
+  a_done_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_wait_q |-> done_valid_o);
+  a_addr_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_start |-> cmd_i.harq_addr[3:0] == '0 && cmd_i.ncb != '0);
+  a_piece_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    meta_valid_q |-> fifo_count != 3'(FifoDepth) || aborted_q);
+  a_resp_expected: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resp_valid_i |-> pend_count_q != '0);
+  a_resp_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resp_take |-> resp_i.job == pend_head.job);
+  a_reads_done_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_push && !aborted_q |-> rd_left_q == '0 && !meta_valid_q && fifo_count == '0);
+  a_data_after_req: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o |-> !req_pending_q || !active_q);
+  a_col_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_o |-> col_q >= ColWidth'(2) && col_q < ColWidth'(NumColsMax));
+`endif
+// verilog_format: on
+
+endmodule
