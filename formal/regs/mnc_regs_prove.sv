@@ -1,0 +1,86 @@
+module mnc_regs_prove
+  import mnc_pkg::*;
+(
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input mnc_apb_req_t                   apb_req_i,
+  input logic                           desc_ready_i,
+  input logic                           record_valid_i,
+  input mnc_record_t                    record_i,
+  input logic                           log_valid_i,
+  input mnc_log_entry_t                 log_i,
+  input logic                           halted_i,
+  input logic                           busy_i,
+  input logic                           sched_busy_i,
+  input logic                           sched_ready_i,
+  input logic                           sched_load_err_i,
+  input logic                           push_i,
+  input logic           [NumQueues-1:0] full_i
+);
+
+  localparam logic [11:0] AddrDescPush = 12'h0B0;
+
+  mnc_apb_resp_t   apb_resp;
+  mnc_ctrl_t       ctrl;
+  logic            desc_valid;
+  mnc_desc_entry_t desc;
+  logic            record_ready;
+  logic            halt_clear;
+  logic            sched_load;
+  logic            irq;
+
+  // start in reset
+  logic            initial_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    initial_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (initial_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  mnc_regs #(
+    .Cfg(MncCfgDefault)
+  ) u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .apb_req_i       (apb_req_i),
+    .apb_resp_o      (apb_resp),
+    .ctrl_o          (ctrl),
+    .desc_valid_o    (desc_valid),
+    .desc_ready_i    (desc_ready_i),
+    .desc_o          (desc),
+    .record_valid_i  (record_valid_i),
+    .record_ready_o  (record_ready),
+    .record_i        (record_i),
+    .log_valid_i     (log_valid_i),
+    .log_i           (log_i),
+    .halted_i        (halted_i),
+    .halt_clear_o    (halt_clear),
+    .busy_i          (busy_i),
+    .sched_load_o    (sched_load),
+    .sched_busy_i    (sched_busy_i),
+    .sched_ready_i   (sched_ready_i),
+    .sched_load_err_i(sched_load_err_i),
+    .irq_o           (irq)
+  );
+
+  // push_i and full_i are tied to the queue's push strobe and full flags by the proof script
+  logic push_to_full;
+  logic full_write;
+
+  assign push_to_full = full_i[apb_req_i.pwdata[QueueWidth-1:0]];
+  assign full_write   = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite
+                     && apb_req_i.paddr == AddrDescPush && push_to_full;
+
+  // verilog_format: off
+  a_full_no_push: assert property (@(posedge clk_i) !rst_ni || !(push_i && push_to_full));
+  a_full_slverr: assert property (@(posedge clk_i) !rst_ni || !full_write || apb_resp.pslverr);
+
+  c_full_write: cover property (@(posedge clk_i) rst_ni && full_write);
+  // verilog_format: on
+
+endmodule
