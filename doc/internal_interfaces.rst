@@ -34,6 +34,9 @@ dec_done          dec → fault    ``mnc_dec_done_t``       iterations, converge
 unload_cmd        fault → crc    ``mnc_blk_cmd_t``        check block ``cb`` in ``hd_buf``/``half``
 verdict           crc → fault    ``mnc_verdict_t``        CB check result (TB check for C = 1)
 commit            fault → crc    ``mnc_commit_t``         emit the block, or discard it for a retry
+wb_cmd            fault → ratrec ``mnc_blk_cmd_t``        write block ``cb`` of ``slot``/``half`` to
+                                                          ``harq_addr``
+wb_done           ratrec → fault ``mnc_load_done_t``      every write of the block has its response
 unload_done       crc → fault    ``mnc_unload_done_t``    block left its buffer; on the last block
                                                           of a job, every output write has its
                                                           BRESP and ``tb_crc_ok`` is final
