@@ -31,8 +31,16 @@ module mnc_tb_axi_mem #(
     int unsigned     len;
     int unsigned     beat;
     longint unsigned due;
+    longint unsigned start;
     logic [1:0]      resp;
   } burst_t;
+
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+    logic [1:0]      resp;
+  } write_t;
 
   typedef struct {
     longint unsigned lo;
@@ -56,6 +64,8 @@ module mnc_tb_axi_mem #(
   bit interleave = 1'b1;
   bit check_reset_idle = 1'b1;
   bit check_align = 1'b0;
+  bit write_hold = 1'b0;
+  int unsigned write_response_delay = 0;
 
   // statistics
   longint unsigned cycle = 0;
@@ -72,6 +82,8 @@ module mnc_tb_axi_mem #(
   int unsigned peak_writes = 0;
 
   longint unsigned ar_log[$];
+  longint unsigned ar_cycle_log[$];
+  write_t write_log[$];
   fault_t faults[$];
   burst_t rd_q[$];
   burst_t aw_q[$];
@@ -170,6 +182,15 @@ module mnc_tb_axi_mem #(
     valid_percent = valid_pct;
   endfunction
 
+  // AW and W ready held low, and extra cycles before every write response
+  function automatic void set_write_hold(bit hold);
+    write_hold = hold;
+  endfunction
+
+  function automatic void set_write_response_delay(int unsigned delay);
+    write_response_delay = delay;
+  endfunction
+
   function automatic void inject_error(longint unsigned lo, longint unsigned hi, int unsigned count,
                                        bit on_read, bit on_write, logic [1:0] resp);
     fault_t fault;
@@ -187,6 +208,22 @@ module mnc_tb_axi_mem #(
     int unsigned count = 0;
     foreach (ar_log[i]) if (ar_log[i] >= lo && ar_log[i] <= hi) count++;
     return count;
+  endfunction
+
+  // cycle of the first read burst that starts in [lo, hi], 0 when none
+  function automatic longint unsigned first_read_in(longint unsigned lo, longint unsigned hi);
+    foreach (ar_log[i]) if (ar_log[i] >= lo && ar_log[i] <= hi) return ar_cycle_log[i];
+    return 0;
+  endfunction
+
+  // cycle of the last write response for a burst that starts in [lo, hi], 0 when none
+  function automatic longint unsigned last_response_in(longint unsigned lo, longint unsigned hi);
+    longint unsigned last = 0;
+    foreach (write_log[i]) begin
+      if (write_log[i].addr >= lo && write_log[i].addr <= hi && write_log[i].b_cycle > last)
+        last = write_log[i].b_cycle;
+    end
+    return last;
   endfunction
 
   function automatic void clear_errors();
@@ -350,7 +387,7 @@ module mnc_tb_axi_mem #(
         end
         if (burst.resp == mnc_pkg::AxiRespOkay) write_beat(burst.addr, beat, data, strb);
       end
-      burst.due = pick_due();
+      burst.due = pick_due() + 64'(write_response_delay);
       b_q.push_back(burst);
     end
   endfunction
@@ -366,6 +403,7 @@ module mnc_tb_axi_mem #(
     reads_in_flight = 0;
     writes_in_flight = 0;
     ar_log.delete();
+    ar_cycle_log.delete();
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -429,6 +467,7 @@ module mnc_tb_axi_mem #(
         burst.resp = take_error(burst.addr, burst.len, 1'b1);
         rd_q.push_back(burst);
         ar_log.push_back(burst.addr);
+        ar_cycle_log.push_back(cycle);
         ar_count++;
         reads_in_flight++;
         if (reads_in_flight > peak_reads) peak_reads = reads_in_flight;
@@ -446,6 +485,7 @@ module mnc_tb_axi_mem #(
         burst.len  = int'(axi_req_i.aw.len);
         burst.beat = 0;
         burst.due  = 0;
+        burst.start = cycle;
         burst.resp = mnc_pkg::AxiRespOkay;
         aw_q.push_back(burst);
         aw_count++;
@@ -483,6 +523,7 @@ module mnc_tb_axi_mem #(
 
       // write response taken
       if (b_valid_q && axi_req_i.b_ready) begin
+        write_log.push_back('{b_q[b_pick_q].addr, b_q[b_pick_q].start, cycle, b_q[b_pick_q].resp});
         b_q.delete(b_pick_q);
         b_count++;
         writes_in_flight--;
@@ -533,8 +574,8 @@ module mnc_tb_axi_mem #(
       w_prev_q   <= axi_req_i.w;
 
       ar_ready_q <= percent(ready_percent);
-      aw_ready_q <= percent(ready_percent);
-      w_ready_q  <= percent(ready_percent);
+      aw_ready_q <= !write_hold && percent(ready_percent);
+      w_ready_q  <= !write_hold && percent(ready_percent);
     end
   end
 

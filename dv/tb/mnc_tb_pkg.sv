@@ -161,6 +161,8 @@ package mnc_tb_pkg;
     bit              check_fields;
     bit              retries_free;
     bit              no_traffic;
+    bit              tag_free;
+    bit              corrected_free;
     int unsigned     seen;
     longint unsigned push_cycle;
     longint unsigned record_cycle;
@@ -175,6 +177,8 @@ package mnc_tb_pkg;
       check_fields = 1'b1;
       retries_free = 1'b0;
       no_traffic   = 1'b0;
+      tag_free     = 1'b0;
+      corrected_free = 1'b0;
       seen         = 0;
     endfunction
   endclass
@@ -200,7 +204,7 @@ package mnc_tb_pkg;
       ctrl    = '0;
       errors  = 0;
       records = 0;
-      harq_writeback = 1'b0;
+      harq_writeback = 1'b1;
       wdog_limit = 32'h0010_0000;
       retry_limit = 2;
       last_record_cycle = 0;
@@ -252,7 +256,6 @@ package mnc_tb_pkg;
           exp_mem[out_base+64'(i)] = job.model.out_bytes[i];
           exp_written[out_base+64'(i)] = 1'b1;
         end
-        // the decode-only build has no HARQ write-back, so HARQ regions stay as they are
         if (harq_writeback) begin
           foreach (job.model.harq_out[addr]) begin
             exp_mem[addr] = job.model.harq_out[addr];
@@ -302,7 +305,7 @@ package mnc_tb_pkg;
       posted.push_back(job);
       check_bound(job);
       last_record_cycle = cycle;
-      if (rec.tag != job.desc.tag) fail($sformatf("tag %h, expected %h", rec.tag, job.desc.tag));
+      if (rec.tag != job.desc.tag && !job.tag_free) fail($sformatf("tag %h, expected %h", rec.tag, job.desc.tag));
       if (rec.op != job.desc.op) fail("op differs from the descriptor");
       if (rec.status != job.status) begin
         fail($sformatf(
@@ -330,7 +333,7 @@ package mnc_tb_pkg;
              ));
       if (rec.uncorrectable != 0)
         fail($sformatf("uncorrectable %0d without injected upsets", rec.uncorrectable));
-      if (rec.corrected != 0)
+      if (rec.corrected != 0 && !job.corrected_free)
         fail($sformatf("corrected %0d without injected upsets", rec.corrected));
       if (!job.retries_free && rec.retries != 0)
         fail($sformatf("retries %0d without injected errors", rec.retries));

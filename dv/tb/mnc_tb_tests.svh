@@ -579,15 +579,17 @@ task automatic test_irq_jobs();
   finish_test();
 endtask
 
-// HARQ combining from stored regions; this build writes no HARQ region back
+// HARQ combining from stored regions, and write-back of the regions of the store jobs
 task automatic test_harq();
   mnc_desc_t   desc;
   int unsigned zc;
   int unsigned ncb;
   int unsigned rv_order[4] = '{0, 2, 3, 1};
+  int unsigned commands;
   bring_up();
   zc  = 20;
   ncb = 50 * zc;
+  commands = wb_cmd_count;
   for (int unsigned step = 0; step < 4; step++) begin
     desc = make_desc(
         ModelBg2,
@@ -606,18 +608,15 @@ task automatic test_harq();
     desc = job_at(desc, step);
     desc.harq_combine = 1'b1;
     desc.harq_store = step[0];
-    for (int unsigned r = 0; r < 2; r++) begin
-      longint unsigned region;
-      region = harq_addr_of(desc) + 64'(r) * harq_stride(ncb);
-      // stored values near saturation make the saturating additions visible
-      for (int unsigned k = 0; k < ncb; k++) begin
-        poke(region + 64'(k), clip_llr(
-             k % 5 == 0 ? 120 - $urandom_range(8, 0) : $urandom_range(254, 0) - 127));
-      end
-    end
+    stage_harq_regions(desc);
     if (step == 3) stage_input(desc, 0);
     else stage_random_llrs(in_addr_of(desc), total_e(desc), 40);
     host.push(desc);
+    if (step == 1) begin
+      host.drain(1_000_000);
+      if (wb_cmd_count == commands)
+        sb.fail("a HARQ_STORE job made no write-back command, the build has no HARQ write-back");
+    end
   end
   host.drain(2_000_000);
   for (int unsigned step = 0; step < 4; step++) begin
@@ -629,8 +628,23 @@ task automatic test_harq();
       sb.fail($sformatf("HARQ combine job %0d read nothing from its HARQ regions", step));
     end
   end
+  $display("harq: %0d write-back commands", wb_cmd_count - commands);
   finish_test();
 endtask
+
+// stored values near saturation make the saturating additions visible
+function automatic void stage_harq_regions(input mnc_desc_t desc);
+  int unsigned ncb;
+  ncb = int'(desc.ncb);
+  for (int unsigned r = 0; r < int'(desc.num_cb); r++) begin
+    longint unsigned region;
+    region = harq_addr_of(desc) + 64'(r) * harq_stride(ncb);
+    for (int unsigned k = 0; k < ncb; k++) begin
+      poke(region + 64'(k), clip_llr(
+           k % 5 == 0 ? 120 - $urandom_range(8, 0) : $urandom_range(254, 0) - 127));
+    end
+  end
+endfunction
 
 // dual-block mode with two and three blocks at Zc <= ZMax / 2
 task automatic test_dual();
@@ -889,6 +903,197 @@ task automatic run_test(input string name);
     "watchdog":          test_watchdog();
     "throughput":        test_throughput();
     "iteration_cycles":  test_iteration_cycles();
+    "seu":               test_seu();
+    "harq_order":        test_harq_order();
+    "harq_fault":        test_harq_fault();
+    "upset_readout":     test_upset_readout();
+    "upset_tmr":         test_upset_tmr();
+    "upset_queue":       test_upset_queue();
+    "upset_ring":        test_upset_ring();
+    "upset_hold":        test_upset_hold();
     default:             $fatal(1, "unknown test %s", name);
   endcase
+endtask
+
+function automatic mnc_desc_t harq_desc(input int unsigned num_cb, input int unsigned rv,
+                                        input logic [15:0] tag);
+  return make_desc(ModelBg2, 20, 10 * 20 - 6, num_cb, e_for(10 * 20 + 100, 2), 2, rv, 0, 6, tag);
+endfunction
+
+function automatic longint unsigned store_end(input mnc_desc_t desc);
+  return harq_addr_of(desc) + 64'(desc.num_cb) * harq_stride(int'(desc.ncb)) - 1;
+endfunction
+
+// A stores, B combines onto the same region, queued together with slow write responses; then
+// combine jobs on distinct regions overlap and on the same region are ordered
+task automatic test_harq_order();
+  mnc_desc_t       desc[6];
+  bring_up();
+  u_mem.set_write_response_delay(400);
+
+  // A and B on one region, pushed while dispatch is off
+  host.set_ctrl(1'b0, 1'b1);
+  desc[0] = job_at(harq_desc(1, 0, 16'h1a00), 0);
+  desc[0].harq_store = 1'b1;
+  stage_harq(desc[0]);
+  stage_input(desc[0], 0);
+  desc[1] = job_at(harq_desc(1, 2, 16'h1a01), 1);
+  set_addresses(desc[1], in_addr_of(desc[1]), OutAddr + JobStride, harq_addr_of(desc[0]));
+  desc[1].harq_combine = 1'b1;
+  desc[1].harq_store = 1'b1;
+  stage_input(desc[1], 0);
+  host.push(desc[0]);
+  host.push(desc[1]);
+  host.set_ctrl(1'b1, 1'b1);
+  host.drain(1_000_000);
+  check_order(desc[0], desc[1], 1'b0);
+
+  // distinct regions, then one region, each pair combining and storing
+  for (int unsigned pair = 0; pair < 2; pair++) begin
+    host.set_ctrl(1'b0, 1'b1);
+    for (int unsigned j = 0; j < 2; j++) begin
+      int unsigned n;
+      n = 2 + 2 * pair + j;
+      desc[n] = job_at(harq_desc(1, 2 * j, 16'(16'h1a02 + n)), n);
+      if (pair == 1 && j == 1) begin
+        set_addresses(desc[n], in_addr_of(desc[n]), out_addr_of(desc[n]), harq_addr_of(desc[n-1]));
+      end else begin
+        stage_harq(desc[n]);
+      end
+      desc[n].harq_combine = 1'b1;
+      desc[n].harq_store = 1'b1;
+      stage_input(desc[n], 0);
+      host.push(desc[n]);
+    end
+    host.set_ctrl(1'b1, 1'b1);
+    host.drain(1_000_000);
+    check_order(desc[2+2*pair], desc[3+2*pair], pair == 0);
+  end
+  finish_test();
+endtask
+
+function automatic longint unsigned out_addr_of(input mnc_desc_t desc);
+  return mnc_model_job::addr_of(desc.out_addr_hi, desc.out_addr_lo);
+endfunction
+
+// the later job's first HARQ read against the earlier job's writes: on a shared region no
+// write issued before that read may still wait for its response, and on distinct regions the
+// read comes before the earlier job's last write response
+function automatic void check_order(input mnc_desc_t earlier, input mnc_desc_t later,
+                                    input bit distinct);
+  longint unsigned first_read;
+  longint unsigned last_response;
+  int unsigned     before_read;
+  int unsigned     pending;
+  // when both combine, the two preloads of the region take the same number of bursts, and the
+  // later job's are the second half
+  begin
+    longint unsigned reads[$];
+    foreach (u_mem.ar_log[i]) begin
+      if (u_mem.ar_log[i] >= harq_addr_of(later) && u_mem.ar_log[i] <= store_end(later))
+        reads.push_back(u_mem.ar_cycle_log[i]);
+    end
+    first_read = 0;
+    if (reads.size() != 0) begin
+      first_read = (earlier.harq_combine && !distinct) ? reads[reads.size()/2] : reads[0];
+    end
+  end
+  last_response = u_mem.last_response_in(harq_addr_of(earlier), store_end(earlier));
+  before_read = 0;
+  pending = 0;
+  foreach (u_mem.write_log[i]) begin
+    if (u_mem.write_log[i].addr >= harq_addr_of(later) && u_mem.write_log[i].addr <= store_end(later)
+        && u_mem.write_log[i].aw_cycle < first_read) begin
+      before_read++;
+      if (u_mem.write_log[i].b_cycle >= first_read) pending++;
+    end
+  end
+  $display(
+      "harq_order: tags %h then %h on %s region, first read at %0d, last write response in the earlier region at %0d, %0d writes in the region before the read, %0d of them unanswered",
+      earlier.tag, later.tag, distinct ? "a distinct" : "the same", first_read, last_response,
+      before_read, pending);
+  if (first_read == 0) sb.fail($sformatf("tag %h made no HARQ read", later.tag));
+  if (!distinct && before_read == 0)
+    sb.fail($sformatf("tag %h read its region before any write of tag %h", later.tag, earlier.tag));
+  if (!distinct && pending != 0) begin
+    sb.fail($sformatf("tag %h read the shared region with %0d writes still unanswered", later.tag,
+                      pending));
+  end
+  if (distinct && first_read > last_response) begin
+    sb.fail($sformatf(
+            "tag %h on a distinct region read at cycle %0d, after the earlier job's last write response at %0d",
+            later.tag, first_read, last_response));
+  end
+endfunction
+
+// two SLVERRs on one block's write-back fault the job, which names its first incomplete region;
+// a queued combine job is aborted, and one pushed before HALT_CLEAR too
+task automatic test_harq_fault();
+  mnc_desc_t       desc;
+  mnc_desc_t       later;
+  mnc_tb_job       faulted;
+  mnc_tb_job       job;
+  longint unsigned stride;
+  int unsigned     incomplete;
+  int unsigned     wrong;
+  bring_up();
+  u_mem.set_write_response_delay(100);
+  host.set_ctrl(1'b0, 1'b1);
+  desc = job_at(harq_desc(3, 0, 16'h1b00), 0);
+  desc.harq_store = 1'b1;
+  stride = harq_stride(int'(desc.ncb));
+  stage_harq(desc);
+  stage_input(desc, 0);
+  // one beat inside block 1's region, so both errors meet the same burst and its resend
+  u_mem.inject_error(harq_addr_of(desc) + stride + 512, harq_addr_of(desc) + stride + 527, 2, 1'b0,
+                     1'b1, AxiRespSlvErr);
+  host.push_job(desc, 0, 1'b1, faulted);
+  faulted.status = StatusFault;
+  faulted.check_fields = 1'b0;
+  sb.release_data(faulted);
+
+  later = job_at(harq_desc(1, 2, 16'h1b01), 1);
+  later.harq_combine = 1'b1;
+  stage_harq(later);
+  stage_input(later, 0);
+  host.push_job(later, 0, 1'b1, job);
+  job.status = StatusAborted;
+  job.check_fields = 1'b0;
+  sb.release_data(job);
+  host.set_ctrl(1'b1, 1'b1);
+  host.drain(1_000_000);
+
+  // the named region and every region below it
+  incomplete = int'(faulted.record.harq_incomplete);
+  $display("harq_fault: %s", record_text(faulted.record));
+  if (incomplete > 1) sb.fail($sformatf("HARQ_INCOMPLETE %0d, expected 1 or below", incomplete));
+  wrong = 0;
+  for (int unsigned r = 0; r < incomplete && r < 3; r++) begin
+    for (int unsigned k = 0; k < int'(desc.ncb); k++) begin
+      longint unsigned addr;
+      addr = harq_addr_of(desc) + 64'(r) * stride + 64'(k);
+      if (u_mem.read_byte(addr) != faulted.model.harq_out[addr]) wrong++;
+    end
+  end
+  if (wrong != 0) sb.fail($sformatf("%0d bytes wrong below the incomplete region", wrong));
+  if (u_mem.errors_pending() != 0) sb.fail("an injected SLVERR was never taken");
+
+  // still halted: a combine job is aborted at dispatch without memory access
+  later = job_at(harq_desc(1, 2, 16'h1b02), 2);
+  later.harq_combine = 1'b1;
+  stage_harq(later);
+  stage_input(later, 0);
+  host.push_job(later, 0, 1'b1, job);
+  job.status = StatusAborted;
+  job.check_fields = 1'b0;
+  job.no_traffic = 1'b1;
+  sb.release_data(job);
+  host.drain(200_000);
+
+  // after HALT_CLEAR the same job runs
+  host.apb_write(RegHaltClear, 32'h1);
+  later.tag = 16'h1b03;
+  host.push(later);
+  host.drain(500_000);
+  finish_test();
 endtask

@@ -124,8 +124,19 @@ module tb;
     end
   end
 
+  // HARQ write-back commands, counted to find out whether the build has write-back
+  int unsigned wb_cmd_count;
+
+  initial wb_cmd_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.wb_cmd_valid === 1'b1 && u_dut.wb_cmd_ready === 1'b1) wb_cmd_count++;
+  end
+
   `include "mnc_tb_host.svh"
+  `include "mnc_tb_upset.svh"
   `include "mnc_tb_tests.svh"
+  `include "mnc_tb_upset_tests.svh"
 
   initial begin
     cycle = 0;

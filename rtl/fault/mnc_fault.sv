@@ -81,14 +81,6 @@ module mnc_fault
     .valid_o(desc_ok)
   );
 
-  // harq write-back is not part of this build
-  assign wb_cmd_valid_o  = 1'b0;
-  assign wb_cmd_o        = '0;
-  assign wb_done_ready_o = 1'b1;
-
-  logic unused_wb;
-  assign unused_wb = wb_cmd_ready_i ^ wb_done_valid_i ^ (^wb_done_i);
-
   // normalization and schedule settings belong to the decoder, and the done records repeat
   // fields that job control already holds
   logic unused_fields;
@@ -96,6 +88,7 @@ module mnc_fault
                       ^ dec_done_i.dual ^ verdict_i.hd_buf ^ verdict_i.half;
 
   assign load_done_ready_o = 1'b1;
+  assign wb_done_ready_o = 1'b1;
   assign dec_done_ready_o = 1'b1;
   assign unload_done_ready_o = 1'b1;
   assign verdict_ready_o = !q.commit_valid;
@@ -107,6 +100,8 @@ module mnc_fault
     .state_i           (q),
     .load_cmd_valid_o  (load_cmd_valid_o),
     .load_cmd_o        (load_cmd_o),
+    .wb_cmd_valid_o    (wb_cmd_valid_o),
+    .wb_cmd_o          (wb_cmd_o),
     .dec_cmd_valid_o   (dec_cmd_valid_o),
     .dec_cmd_o         (dec_cmd_o),
     .unload_cmd_valid_o(unload_cmd_valid_o),
@@ -123,7 +118,11 @@ module mnc_fault
     .busy_o            (busy_o)
   );
 
-  // next state
+  // next state, from the stage events, then slot allocation and command issue, then the rest
+  state_t                     ev;
+  state_t                     issued;
+  logic      [   NumJobs-1:0] fault_ev;
+  log_pend_t [NumLogSrcs-1:0] log_ev;
   logic      [   NumJobs-1:0] fault_req;
   log_pend_t [NumLogSrcs-1:0] log_req;
   logic                       dispatch;
@@ -139,55 +138,49 @@ module mnc_fault
     logic                 j;
     logic                 sl;
     logic                 h;
-    logic                 found;
-    logic                 lj;
-    logic                 lj_ok;
-    logic                 fs;
-    logic                 fs_ok;
-    logic                 dual;
-    logic                 hb;
     logic [  CbWidth-1:0] cb;
-    logic [   EWidth-1:0] e_first;
-    logic [   EWidth-1:0] e_second;
     logic [SizeWidth-1:0] divisor;
     logic [ DivWidth-1:0] step_value;
-    logic                 pipeline_empty;
-    logic                 loads_pending;
-    logic [WdogWidth-1:0] wdog_limit;
 
-    d         = q;
-    fault_req = '0;
-    log_req   = '0;
-    progress  = '0;
+    ev       = q;
+    fault_ev = '0;
+    log_ev   = '0;
+    progress = '0;
+    j        = 1'b0;
+    sl       = 1'b0;
+    h        = 1'b0;
+    cb       = '0;
 
     // log drain
     if (log_valid_o) begin
-      d.log_pend[log_pick].valid = 1'b0;
+      ev.log_pend[log_pick].valid = 1'b0;
     end
 
     // record post
     if (record_valid_o && record_ready_i) begin
-      d.job[q.oldest_job] = '0;
-      d.oldest_job        = !q.oldest_job;
+      ev.job[q.oldest_job] = '0;
+      ev.oldest_job        = !q.oldest_job;
     end
 
     // dispatch
     if (dispatch) begin
-      j                     = q.next_job;
-      d.next_job            = !q.next_job;
-      d.job[j]              = job_from_desc(desc_i, ctrl_i);
-      d.job[j].phase        = JobPost;
-      d.job[j].status_fixed = 1'b1;
+      j                      = q.next_job;
+      ev.next_job            = !q.next_job;
+      ev.job[j]              = job_from_desc(desc_i, ctrl_i);
+      ev.job[j].phase        = JobPost;
+      ev.job[j].status_fixed = 1'b1;
+      ev.job[j].harq_store   = 1'b0;
       if (desc_i.lost) begin
-        d.job[j].status = StatusDescLost;
-        log_req[LogJob] = make_log(d.job[j].tag, CbNone, UnitRegs, FaultDescLost);
+        ev.job[j].status = StatusDescLost;
+        log_ev[LogJob]   = make_log(ev.job[j].tag, CbNone, UnitRegs, FaultDescLost);
       end else if (q.halted && (desc_i.desc.harq_combine || desc_i.desc.fence)) begin
-        d.job[j].status = StatusAborted;
+        ev.job[j].status = StatusAborted;
       end else if (!desc_ok) begin
-        d.job[j].status = StatusInvalid;
+        ev.job[j].status = StatusInvalid;
       end else begin
-        d.job[j].phase        = JobDivide;
-        d.job[j].status_fixed = 1'b0;
+        ev.job[j].phase        = JobDivide;
+        ev.job[j].status_fixed = 1'b0;
+        ev.job[j].harq_store   = desc_i.desc.harq_store;
       end
     end
 
@@ -198,12 +191,12 @@ module mnc_fault
                                              : SizeWidth'(q.job[jj].zc) * SizeWidth'(50);
         step_value = DivWidth'(divisor) << q.job[jj].div_step;
         if (q.job[jj].div_rem >= step_value) begin
-          d.job[jj].div_rem = q.job[jj].div_rem - step_value;
-          d.job[jj].k0      = q.job[jj].k0 + (NcbWidth'(q.job[jj].zc) << q.job[jj].div_step);
+          ev.job[jj].div_rem = q.job[jj].div_rem - step_value;
+          ev.job[jj].k0      = q.job[jj].k0 + (NcbWidth'(q.job[jj].zc) << q.job[jj].div_step);
         end
-        d.job[jj].div_step = q.job[jj].div_step - 1'b1;
+        ev.job[jj].div_step = q.job[jj].div_step - 1'b1;
         if (q.job[jj].div_step == '0) begin
-          d.job[jj].phase = JobRun;
+          ev.job[jj].phase = JobRun;
         end
       end
     end
@@ -211,9 +204,9 @@ module mnc_fault
     // load stream
     if (q.load_pres.valid && load_cmd_ready_i) begin
       progress[StageLoad] = 1'b1;
-      d.load_pres.valid   = 1'b0;
+      ev.load_pres.valid  = 1'b0;
       if (q.job[q.slot[q.load_pres.slot].block[q.load_pres.half].job].phase == JobRun) begin
-        d.slot[q.load_pres.slot].block[q.load_pres.half].load_issued = 1'b1;
+        ev.slot[q.load_pres.slot].block[q.load_pres.half].load_issued = 1'b1;
       end
     end
 
@@ -221,87 +214,136 @@ module mnc_fault
       progress[StageLoad] = 1'b1;
       sl = load_done_i.slot;
       h = load_done_i.half;
-      if (d.slot[sl].phase == SlotLoad && d.slot[sl].block[h].valid
-          && d.slot[sl].block[h].job == load_done_i.job
-          && d.slot[sl].block[h].cb == load_done_i.cb
-          && d.slot[sl].block[h].load_issued && !d.slot[sl].block[h].loaded
+      if (ev.slot[sl].phase == SlotLoad && ev.slot[sl].block[h].valid
+          && ev.slot[sl].block[h].job == load_done_i.job
+          && ev.slot[sl].block[h].cb == load_done_i.cb
+          && ev.slot[sl].block[h].load_issued && !ev.slot[sl].block[h].loaded
           && q.job[load_done_i.job].phase == JobRun) begin
         j  = load_done_i.job;
         cb = load_done_i.cb;
         case (load_done_i.status)
           StageOk: begin
-            d.slot[sl].block[h].loaded = 1'b1;
+            ev.slot[sl].block[h].loaded = 1'b1;
           end
           StageRetry: begin
-            d.slot[sl].block[h].load_issued = 1'b0;
-            d.slot[sl].block[h].retries = bump(d.slot[sl].block[h].retries);
-            d.job[j].retries = bump(d.job[j].retries);
-            log_req[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
-            if (d.slot[sl].block[h].retries > d.job[j].retry_limit) begin
-              fault_req[j]    = 1'b1;
-              log_req[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
+            ev.slot[sl].block[h].load_issued = 1'b0;
+            ev.slot[sl].block[h].retries = bump(ev.slot[sl].block[h].retries);
+            ev.job[j].retries = bump(ev.job[j].retries);
+            log_ev[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
+            if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
+              fault_ev[j]    = 1'b1;
+              log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
             end
           end
           default: begin
-            fault_req[j]     = 1'b1;
-            log_req[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
+            fault_ev[j]     = 1'b1;
+            log_ev[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
           end
         endcase
-        if ((d.slot[sl].block[0].loaded || !d.slot[sl].block[0].valid)
-            && (d.slot[sl].block[1].loaded || !d.slot[sl].block[1].valid)) begin
-          d.slot[sl].phase = SlotReady;
+        if ((ev.slot[sl].block[0].loaded || !ev.slot[sl].block[0].valid)
+            && (ev.slot[sl].block[1].loaded || !ev.slot[sl].block[1].valid)) begin
+          ev.slot[sl].phase = SlotReady;
         end
+      end
+    end
+
+    // write-back stream
+    if (q.wb_pres.valid && wb_cmd_ready_i) begin
+      progress[StageWb] = 1'b1;
+      ev.wb_pres.valid  = 1'b0;
+      if (q.job[q.slot[q.wb_pres.slot].block[q.wb_pres.half].job].phase == JobRun) begin
+        ev.slot[q.wb_pres.slot].block[q.wb_pres.half].wb_issued = 1'b1;
+      end
+    end
+
+    if (wb_done_valid_i) begin
+      progress[StageWb] = 1'b1;
+      sl = wb_done_i.slot;
+      h = wb_done_i.half;
+      j = wb_done_i.job;
+      if (ev.slot[sl].phase != SlotFree && ev.slot[sl].block[h].valid
+          && ev.slot[sl].block[h].job == j && ev.slot[sl].block[h].cb == wb_done_i.cb
+          && ev.slot[sl].block[h].wb_issued && !ev.slot[sl].block[h].wb_done
+          && q.job[j].phase == JobRun) begin
+        cb = wb_done_i.cb;
+        case (wb_done_i.status)
+          StageOk: begin
+            ev.slot[sl].block[h].wb_done = 1'b1;
+          end
+          StageRetry: begin
+            ev.slot[sl].block[h].wb_issued = 1'b0;
+            ev.slot[sl].block[h].retries = bump(ev.slot[sl].block[h].retries);
+            ev.job[j].retries = bump(ev.job[j].retries);
+            log_ev[LogWb] = make_log(q.job[j].tag, cb, UnitRatrec, wb_done_i.kind);
+            if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
+              fault_ev[j]    = 1'b1;
+              log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
+            end
+          end
+          default: begin
+            fault_ev[j]   = 1'b1;
+            log_ev[LogWb] = make_log(q.job[j].tag, cb, UnitRatrec, wb_done_i.kind);
+          end
+        endcase
       end
     end
 
     // decode stream
     if (q.dec_pres.valid && dec_cmd_ready_i) begin
       progress[StageDec] = 1'b1;
-      d.dec_pres.valid   = 1'b0;
+      ev.dec_pres.valid  = 1'b0;
     end
 
     if (dec_done_valid_i) begin
       progress[StageDec] = 1'b1;
       sl = dec_done_i.slot;
       j = dec_done_i.job;
-      if (d.slot[sl].phase == SlotDecode && d.slot[sl].block[0].job == j
-          && d.slot[sl].block[0].cb == dec_done_i.cb && q.job[j].phase == JobRun
+      if (ev.slot[sl].phase == SlotDecode && ev.slot[sl].block[0].job == j
+          && ev.slot[sl].block[0].cb == dec_done_i.cb && q.job[j].phase == JobRun
           && !(q.dec_pres.valid && q.dec_pres.slot == sl)) begin
         cb = dec_done_i.cb;
         case (dec_done_i.status)
           StageOk: begin
-            d.slot[sl].phase = SlotDecoded;
+            ev.slot[sl].phase = SlotDecoded;
             for (int hh = 0; hh < NumHalves; hh++) begin
-              if (d.slot[sl].block[hh].valid && !d.slot[sl].block[hh].committed) begin
-                d.slot[sl].block[hh].converged = dec_done_i.converged[hh];
-                d.slot[sl].block[hh].iters     = dec_done_i.iters[hh];
+              if (ev.slot[sl].block[hh].valid && !ev.slot[sl].block[hh].committed) begin
+                ev.slot[sl].block[hh].converged = dec_done_i.converged[hh];
+                ev.slot[sl].block[hh].iters     = dec_done_i.iters[hh];
               end
             end
           end
           StageRetry: begin
-            log_req[LogDec]  = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
-            d.job[j].retries = bump(d.job[j].retries);
+            log_ev[LogDec] = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
+            ev.job[j].retries = bump(ev.job[j].retries);
             // an uncorrectable channel word needs the slot loaded again
-            d.slot[sl].phase = (dec_done_i.kind == FaultEccUncorr) ? SlotLoad : SlotReady;
+            ev.slot[sl].phase = (dec_done_i.kind == FaultEccUncorr) ? SlotLoad : SlotReady;
             for (int hh = 0; hh < NumHalves; hh++) begin
-              if (d.slot[sl].block[hh].valid && !d.slot[sl].block[hh].committed) begin
-                d.hd_pending[d.slot[sl].hd_buf][hh] = 1'b0;
-                d.slot[sl].block[hh].retries        = bump(d.slot[sl].block[hh].retries);
+              if (ev.slot[sl].block[hh].valid && !ev.slot[sl].block[hh].committed) begin
+                ev.hd_pending[ev.slot[sl].hd_buf][hh] = 1'b0;
+                ev.slot[sl].block[hh].retries         = bump(ev.slot[sl].block[hh].retries);
                 if (dec_done_i.kind == FaultEccUncorr) begin
-                  d.slot[sl].block[hh].load_issued = 1'b0;
-                  d.slot[sl].block[hh].loaded      = 1'b0;
+                  ev.slot[sl].block[hh].load_issued = 1'b0;
+                  ev.slot[sl].block[hh].loaded      = 1'b0;
                 end
-                if (d.slot[sl].block[hh].retries > d.job[j].retry_limit) begin
-                  fault_req[j] = 1'b1;
-                  log_req[LogJob] =
-                    make_log(q.job[j].tag, d.slot[sl].block[hh].cb, UnitFault, FaultRetries);
+                if (ev.slot[sl].block[hh].retries > ev.job[j].retry_limit) begin
+                  fault_ev[j] = 1'b1;
+                  log_ev[LogJob] =
+                    make_log(q.job[j].tag, ev.slot[sl].block[hh].cb, UnitFault, FaultRetries);
                 end
+              end
+              // a reload would race a running write-back, or combine twice onto a written region
+              if (dec_done_i.kind == FaultEccUncorr && ev.slot[sl].block[hh].valid
+                  && q.job[j].harq_store
+                  && ((ev.slot[sl].block[hh].wb_issued && !ev.slot[sl].block[hh].wb_done)
+                      || (q.wb_pres.valid && q.wb_pres.slot == sl && q.wb_pres.half == 1'(hh))
+                      || (q.job[j].harq_combine && ev.slot[sl].block[hh].wb_done))) begin
+                fault_ev[j] = 1'b1;
               end
             end
           end
           default: begin
-            fault_req[j]    = 1'b1;
-            log_req[LogDec] = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
+            fault_ev[j]    = 1'b1;
+            log_ev[LogDec] = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
           end
         endcase
       end
@@ -310,10 +352,10 @@ module mnc_fault
     // unload stream and verdicts
     if (q.unload_pres.valid && unload_cmd_ready_i) begin
       progress[StageUnload] = 1'b1;
-      d.unload_pres.valid   = 1'b0;
-      d.unload_wait         = q.unload_pres;
+      ev.unload_pres.valid  = 1'b0;
+      ev.unload_wait        = q.unload_pres;
       if (q.job[q.slot[q.unload_pres.slot].block[q.unload_pres.half].job].phase != JobRun) begin
-        d.unload_wait.valid = 1'b0;
+        ev.unload_wait.valid = 1'b0;
       end
     end
 
@@ -325,60 +367,56 @@ module mnc_fault
       cb = q.slot[sl].block[h].cb;
       if (q.unload_wait.valid && verdict_i.job == j && verdict_i.cb == cb
           && q.job[j].phase == JobRun) begin
-        d.unload_wait.valid = 1'b0;
-        d.commit.job        = j;
-        d.commit.cb         = cb;
-        d.commit.discard    = 1'b0;
+        ev.unload_wait.valid = 1'b0;
+        ev.commit.job        = j;
+        ev.commit.cb         = cb;
+        ev.commit.discard    = 1'b0;
         if (verdict_i.status == StageFatal) begin
-          fault_req[j]       = 1'b1;
-          log_req[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
+          fault_ev[j]       = 1'b1;
+          log_ev[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
         end else if (verdict_i.status == StageRetry
                      || (!verdict_i.cb_crc_ok && q.slot[sl].block[h].converged
                          && !q.slot[sl].block[h].redecoded)) begin
           // a converged block that fails its crc points at the read-out path, so decode it again
-          d.commit_valid              = 1'b1;
-          d.commit.discard            = 1'b1;
-          d.slot[sl].phase            = SlotReady;
-          d.job[j].retries            = bump(d.job[j].retries);
-          d.slot[sl].block[h].retries = bump(q.slot[sl].block[h].retries);
+          ev.commit_valid              = 1'b1;
+          ev.commit.discard            = 1'b1;
+          ev.slot[sl].phase            = SlotReady;
+          ev.job[j].retries            = bump(ev.job[j].retries);
+          ev.slot[sl].block[h].retries = bump(q.slot[sl].block[h].retries);
           if (verdict_i.status == StageRetry) begin
-            log_req[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
+            log_ev[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
           end else begin
-            d.slot[sl].block[h].redecoded = 1'b1;
+            ev.slot[sl].block[h].redecoded = 1'b1;
           end
           for (int hh = 0; hh < NumHalves; hh++) begin
             if (q.slot[sl].block[hh].valid && !q.slot[sl].block[hh].committed) begin
-              d.hd_pending[q.slot[sl].hd_buf][hh] = 1'b0;
+              ev.hd_pending[q.slot[sl].hd_buf][hh] = 1'b0;
             end
           end
-          if (d.slot[sl].block[h].retries > d.job[j].retry_limit) begin
-            fault_req[j]    = 1'b1;
-            log_req[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
+          if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
+            fault_ev[j]    = 1'b1;
+            log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
           end
         end else begin
-          d.commit_valid = 1'b1;
-          d.slot[sl].block[h].committed = 1'b1;
-          d.job[j].final_count = q.job[j].final_count + 1'b1;
-          d.job[j].emit_pending = q.job[j].emit_pending + 1'b1;
-          d.job[j].total_iter           = (q.job[j].total_iter > TotalWidth'('1) - TotalWidth'(q.slot[sl].block[h].iters))
+          ev.commit_valid = 1'b1;
+          ev.slot[sl].block[h].committed = 1'b1;
+          ev.job[j].final_count = q.job[j].final_count + 1'b1;
+          ev.job[j].emit_pending = q.job[j].emit_pending + 1'b1;
+          ev.job[j].total_iter           = (q.job[j].total_iter > TotalWidth'('1) - TotalWidth'(q.slot[sl].block[h].iters))
                                         ? '1
                                         : q.job[j].total_iter + TotalWidth'(q.slot[sl].block[h].iters);
           if (StatWidth'(q.slot[sl].block[h].iters) > q.job[j].max_iter_used) begin
-            d.job[j].max_iter_used = StatWidth'(q.slot[sl].block[h].iters);
+            ev.job[j].max_iter_used = StatWidth'(q.slot[sl].block[h].iters);
           end
           if (!verdict_i.cb_crc_ok) begin
-            d.job[j].cb_crc_fail = bump(q.job[j].cb_crc_fail);
+            ev.job[j].cb_crc_fail = bump(q.job[j].cb_crc_fail);
           end
           if (!q.slot[sl].block[h].converged) begin
-            d.job[j].unconverged = bump(q.job[j].unconverged);
+            ev.job[j].unconverged = bump(q.job[j].unconverged);
           end
           if ((!verdict_i.cb_crc_ok || !q.slot[sl].block[h].converged)
               && q.job[j].first_fail_cb == CbNone) begin
-            d.job[j].first_fail_cb = cb;
-          end
-          if ((d.slot[sl].block[0].committed || !d.slot[sl].block[0].valid)
-              && (d.slot[sl].block[1].committed || !d.slot[sl].block[1].valid)) begin
-            d.slot[sl] = '0;
+            ev.job[j].first_fail_cb = cb;
           end
         end
       end
@@ -386,7 +424,7 @@ module mnc_fault
 
     if (q.commit_valid && commit_ready_i) begin
       progress[StageUnload] = 1'b1;
-      d.commit_valid        = 1'b0;
+      ev.commit_valid       = 1'b0;
     end
 
     if (unload_done_valid_i) begin
@@ -396,155 +434,61 @@ module mnc_fault
         case (unload_done_i.status)
           StageOk: begin
             if (q.hd_job[unload_done_i.hd_buf][unload_done_i.half] == j) begin
-              d.hd_pending[unload_done_i.hd_buf][unload_done_i.half] = 1'b0;
+              ev.hd_pending[unload_done_i.hd_buf][unload_done_i.half] = 1'b0;
             end
-            if (d.job[j].emit_pending != '0) begin
-              d.job[j].emit_pending = d.job[j].emit_pending - 1'b1;
+            if (ev.job[j].emit_pending != '0) begin
+              ev.job[j].emit_pending = ev.job[j].emit_pending - 1'b1;
             end
             if (unload_done_i.job_last) begin
-              d.job[j].out_done  = 1'b1;
-              d.job[j].tb_crc_ok = unload_done_i.tb_crc_ok;
+              ev.job[j].out_done  = 1'b1;
+              ev.job[j].tb_crc_ok = unload_done_i.tb_crc_ok;
             end
           end
           StageRetry: begin
             // the output stage repeats the block from its checkpoint and reports again
-            d.job[j].retries = bump(d.job[j].retries);
-            d.job[j].unload_trips = bump(q.job[j].unload_trips);
-            log_req[LogUnload] =
+            ev.job[j].retries = bump(ev.job[j].retries);
+            ev.job[j].unload_trips = bump(q.job[j].unload_trips);
+            log_ev[LogUnload] =
               make_log(q.job[j].tag, unload_done_i.cb, UnitCrc, unload_done_i.kind);
-            if (d.job[j].unload_trips > d.job[j].retry_limit) begin
-              fault_req[j]    = 1'b1;
-              log_req[LogJob] = make_log(q.job[j].tag, unload_done_i.cb, UnitFault, FaultRetries);
+            if (ev.job[j].unload_trips > ev.job[j].retry_limit) begin
+              fault_ev[j]    = 1'b1;
+              log_ev[LogJob] = make_log(q.job[j].tag, unload_done_i.cb, UnitFault, FaultRetries);
             end
           end
           default: begin
-            fault_req[j] = 1'b1;
-            log_req[LogUnload] =
+            fault_ev[j] = 1'b1;
+            log_ev[LogUnload] =
               make_log(q.job[j].tag, unload_done_i.cb, UnitCrc, unload_done_i.kind);
           end
         endcase
       end
     end
+  end
 
-    // slot allocation for the next block
-    pipeline_empty = d.slot[0].phase == SlotFree && d.slot[1].phase == SlotFree
-                  && d.hd_pending == '0 && !d.unload_wait.valid && !d.unload_pres.valid
-                  && !d.commit_valid;
-    loads_pending = 1'b0;
-    for (int ss = 0; ss < NumSlots; ss++) begin
-      for (int hh = 0; hh < NumHalves; hh++) begin
-        if (d.slot[ss].phase != SlotFree && d.slot[ss].block[hh].valid
-            && d.slot[ss].block[hh].job == d.oldest_job && !d.slot[ss].block[hh].loaded) begin
-          loads_pending = 1'b1;
-        end
-      end
-    end
-    lj    = d.oldest_job;
-    lj_ok = 1'b0;
-    if (d.job[lj].phase == JobRun && d.job[lj].next_cb != d.job[lj].num_cb) begin
-      lj_ok = 1'b1;
-    end else if (!(d.job[lj].phase == JobRun && loads_pending)
-                 && d.job[!lj].phase == JobRun && d.job[!lj].next_cb != d.job[!lj].num_cb
-                 && (!d.job[!lj].fence || d.job[lj].phase inside {JobIdle, JobPost})) begin
-      lj    = !lj;
-      lj_ok = 1'b1;
-    end
-    if (d.slot[d.older_slot].phase == SlotFree && d.slot[!d.older_slot].phase != SlotFree) begin
-      d.older_slot = !d.older_slot;
-    end
-    fs    = d.older_slot;
-    fs_ok = 1'b0;
-    if (d.slot[d.older_slot].phase == SlotFree) begin
-      fs_ok = 1'b1;
-    end else if (d.slot[!d.older_slot].phase == SlotFree) begin
-      fs    = !d.older_slot;
-      fs_ok = 1'b1;
-    end
-    if (!d.job[lj].overlap) begin
-      fs_ok = fs_ok && pipeline_empty;
-    end
-    if (lj_ok && fs_ok) begin
-      cb = d.job[lj].next_cb;
-      dual     = d.job[lj].dual_en && d.job[lj].dual_allowed
-              && d.job[lj].zc <= ZcWidth'(Cfg.ZMax / 2)
-              && (d.job[lj].num_cb - cb) >= CbWidth'(2);
-      e_first = block_e(d.job[lj], cb);
-      e_second = block_e(d.job[lj], cb + 1'b1);
-      d.slot[fs] = '0;
-      d.slot[fs].phase = SlotLoad;
-      d.slot[fs].dual = dual;
-      d.slot[fs].block[0].valid = 1'b1;
-      d.slot[fs].block[0].job = lj;
-      d.slot[fs].block[0].cb = cb;
-      d.slot[fs].block[0].e = e_first;
-      d.slot[fs].block[0].llr_addr = d.job[lj].next_llr;
-      d.slot[fs].block[0].harq_addr = d.job[lj].next_harq;
-      if (dual) begin
-        d.slot[fs].block[1].valid = 1'b1;
-        d.slot[fs].block[1].job = lj;
-        d.slot[fs].block[1].cb = cb + 1'b1;
-        d.slot[fs].block[1].e = e_second;
-        d.slot[fs].block[1].llr_addr = d.job[lj].next_llr + mnc_addr_t'(e_first);
-        d.slot[fs].block[1].harq_addr = d.job[lj].next_harq + ncb_stride(d.job[lj].ncb);
-        d.job[lj].next_cb = cb + CbWidth'(2);
-        d.job[lj].next_llr = d.job[lj].next_llr + mnc_addr_t'(e_first) + mnc_addr_t'(e_second);
-        d.job[lj].next_harq = d.job[lj].next_harq + (ncb_stride(d.job[lj].ncb) << 1);
-      end else begin
-        d.job[lj].next_cb   = cb + 1'b1;
-        d.job[lj].next_llr  = d.job[lj].next_llr + mnc_addr_t'(e_first);
-        d.job[lj].next_harq = d.job[lj].next_harq + ncb_stride(d.job[lj].ncb);
-      end
-    end
+  mnc_fault_issue #(
+    .Cfg(Cfg)
+  ) u_issue (
+    .state_i(ev),
+    .voted_i(q),
+    .state_o(issued)
+  );
 
-    // load commands, older slot and lower half first
-    if (!d.load_pres.valid) begin
-      found = 1'b0;
-      for (int k = 0; k < NumSlots * NumHalves; k++) begin
-        sl = (k / NumHalves == 0) ? d.older_slot : !d.older_slot;
-        h  = 1'((k % NumHalves) != 0);
-        if (!found && d.slot[sl].phase == SlotLoad && d.slot[sl].block[h].valid
-            && !d.slot[sl].block[h].load_issued && !d.slot[sl].block[h].loaded) begin
-          found       = 1'b1;
-          d.load_pres = '{valid: 1'b1, slot: sl, half: h};
-        end
-      end
-    end
+  always_comb begin
+    logic                 j;
+    logic                 sl;
+    logic                 h;
+    logic                 found;
+    logic                 slot_done;
+    logic [WdogWidth-1:0] wdog_limit;
 
-    // decode commands in block order into a free hard-decision buffer
-    if (!d.dec_pres.valid) begin
-      found = 1'b0;
-      sl    = d.older_slot;
-      if (d.slot[sl].phase == SlotReady) begin
-        found = 1'b1;
-      end else if (d.slot[sl].phase inside {SlotFree, SlotDecode, SlotDecoded}
-                   && d.slot[!sl].phase == SlotReady) begin
-        sl    = !sl;
-        found = 1'b1;
-      end
-      hb = (d.hd_pending[0] == '0) ? 1'b0 : 1'b1;
-      if (found && d.hd_pending[hb] == '0) begin
-        d.dec_pres        = '{valid: 1'b1, slot: sl, half: 1'b0};
-        d.slot[sl].phase  = SlotDecode;
-        d.slot[sl].hd_buf = hb;
-        for (int hh = 0; hh < NumHalves; hh++) begin
-          if (d.slot[sl].block[hh].valid && !d.slot[sl].block[hh].committed) begin
-            d.hd_pending[hb][hh] = 1'b1;
-            d.hd_job[hb][hh]     = d.slot[sl].block[hh].job;
-          end
-        end
-      end
-    end
-
-    // unload commands one block at a time, in block order
-    if (!d.unload_pres.valid && !d.unload_wait.valid && !d.commit_valid) begin
-      sl = (d.slot[d.older_slot].phase != SlotFree) ? d.older_slot : !d.older_slot;
-      if (d.slot[sl].phase == SlotDecoded && d.job[d.slot[sl].block[0].job].phase == JobRun) begin
-        h = d.slot[sl].block[0].committed ? 1'b1 : 1'b0;
-        if (d.slot[sl].block[h].valid && !d.slot[sl].block[h].committed) begin
-          d.unload_pres = '{valid: 1'b1, slot: sl, half: h};
-        end
-      end
-    end
+    d          = issued;
+    fault_req  = fault_ev;
+    log_req    = log_ev;
+    j          = 1'b0;
+    sl         = 1'b0;
+    h          = 1'b0;
+    found      = 1'b0;
+    slot_done  = 1'b0;
 
     // stage watchdogs, with the limit of the oldest running job
     wdog_limit = q.job[q.oldest_job].wdog_limit;
@@ -553,6 +497,7 @@ module mnc_fault
     end
     counting[StageLoad] = q.load_pres.valid;
     counting[StageDec] = q.dec_pres.valid;
+    counting[StageWb] = q.wb_pres.valid;
     counting[StageUnload] = q.unload_pres.valid || q.unload_wait.valid || q.commit_valid
                          || (q.job[0].phase == JobRun && q.job[0].emit_pending != '0)
                          || (q.job[1].phase == JobRun && q.job[1].emit_pending != '0);
@@ -565,6 +510,12 @@ module mnc_fault
       end
       if (q.slot[ss].phase == SlotDecode) begin
         counting[StageDec] = 1'b1;
+      end
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        if (q.slot[ss].phase != SlotFree && q.slot[ss].block[hh].wb_issued
+            && !q.slot[ss].block[hh].wb_done) begin
+          counting[StageWb] = 1'b1;
+        end
       end
     end
     for (int st = 0; st < NumStages; st++) begin
@@ -605,6 +556,30 @@ module mnc_fault
                   make_log(d.job[j].tag, d.slot[sl].block[h].cb, UnitFault, FaultRetries);
               end
             end
+          end
+        end
+      end
+    end
+
+    if (trip[StageWb]) begin
+      found = 1'b0;
+      for (int k = 0; k < NumSlots * NumHalves; k++) begin
+        sl = (k / NumHalves == 0) ? d.older_slot : !d.older_slot;
+        h  = 1'((k % NumHalves) != 0);
+        if (!found && d.slot[sl].phase != SlotFree && d.slot[sl].block[h].valid
+            && !d.slot[sl].block[h].wb_done
+            && (d.slot[sl].block[h].wb_issued
+                || (d.wb_pres.valid && d.wb_pres.slot == sl && d.wb_pres.half == h))) begin
+          found = 1'b1;
+          j = d.slot[sl].block[h].job;
+          d.slot[sl].block[h].retries = bump(d.slot[sl].block[h].retries);
+          d.job[j].retries = bump(d.job[j].retries);
+          log_req[LogWb] =
+            make_log(d.job[j].tag, d.slot[sl].block[h].cb, UnitRatrec, FaultWatchdog);
+          if (d.slot[sl].block[h].retries > d.job[j].retry_limit) begin
+            fault_req[j] = 1'b1;
+            log_req[LogJob] =
+              make_log(d.job[j].tag, d.slot[sl].block[h].cb, UnitFault, FaultRetries);
           end
         end
       end
@@ -669,6 +644,20 @@ module mnc_fault
       end
     end
 
+    // the halt also ends a later job in flight that combines or fences, because it may be
+    // waiting on the faulted job's incomplete regions
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      j = 1'(jj);
+      if (d.job[j].phase == JobAbort && q.job[j].phase == JobRun && q.oldest_job == j
+          && d.job[!j].phase inside {JobDivide, JobRun}
+          && (d.job[!j].harq_combine || d.job[!j].fence)) begin
+        d.job[!j].phase        = JobAbort;
+        d.job[!j].status_fixed = 1'b1;
+        d.job[!j].status       = StatusAborted;
+        d.job[!j].abort_age    = '0;
+      end
+    end
+
     // an aborted job withdraws its waiting commands and frees its slots and buffers, from the
     // first cycle in which the units see the abort, because a unit may check that a command
     // stays valid until then
@@ -679,6 +668,9 @@ module mnc_fault
         end
         if (d.load_pres.valid && d.slot[d.load_pres.slot].block[0].job == 1'(jj)) begin
           d.load_pres.valid = 1'b0;
+        end
+        if (d.wb_pres.valid && d.slot[d.wb_pres.slot].block[0].job == 1'(jj)) begin
+          d.wb_pres.valid = 1'b0;
         end
         if (d.dec_pres.valid && d.slot[d.dec_pres.slot].block[0].job == 1'(jj)) begin
           d.dec_pres.valid = 1'b0;
@@ -709,10 +701,16 @@ module mnc_fault
       end
     end
 
-    // finished jobs
+    // finished jobs, with every write-back answered
     for (int jj = 0; jj < NumJobs; jj++) begin
+      slot_done = 1'b1;
+      for (int ss = 0; ss < NumSlots; ss++) begin
+        if (d.slot[ss].phase != SlotFree && d.slot[ss].block[0].job == 1'(jj)) begin
+          slot_done = 1'b0;
+        end
+      end
       if (d.job[jj].phase == JobRun && d.job[jj].next_cb == d.job[jj].num_cb
-          && d.job[jj].final_count == d.job[jj].num_cb && d.job[jj].out_done) begin
+          && d.job[jj].final_count == d.job[jj].num_cb && d.job[jj].out_done && slot_done) begin
         d.job[jj].phase = JobPost;
       end
     end
@@ -720,6 +718,26 @@ module mnc_fault
     // the older slot pointer follows the oldest occupied slot
     if (d.slot[d.older_slot].phase == SlotFree && d.slot[!d.older_slot].phase != SlotFree) begin
       d.older_slot = !d.older_slot;
+    end
+
+    // the held store range starts at the first block not yet written back, and it stays put
+    // once the job is aborted
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      if (q.job[jj].phase == JobRun) begin
+        found = 1'b0;
+        d.job[jj].harq_held    = d.job[jj].next_harq;
+        d.job[jj].harq_open_cb = d.job[jj].next_cb;
+        for (int k = 0; k < NumSlots * NumHalves; k++) begin
+          sl = (k / NumHalves == 0) ? d.older_slot : !d.older_slot;
+          h  = 1'((k % NumHalves) != 0);
+          if (!found && d.slot[sl].phase != SlotFree && d.slot[sl].block[h].valid
+              && d.slot[sl].block[h].job == 1'(jj) && !d.slot[sl].block[h].wb_done) begin
+            found                  = 1'b1;
+            d.job[jj].harq_held    = d.slot[sl].block[h].harq_addr;
+            d.job[jj].harq_open_cb = d.slot[sl].block[h].cb;
+          end
+        end
+      end
     end
 
     // log requests wait in their own entry
@@ -758,8 +776,18 @@ module mnc_fault
     |=> (commit_valid_o && $stable(commit_o)) || abort_job_o != '0);
   a_record_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     record_valid_o && !record_ready_i |=> record_valid_o && $stable(record_o));
-  a_no_wb: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    !wb_cmd_valid_o);
+  a_wb_cmd_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    wb_cmd_valid_o && !wb_cmd_ready_i && abort_job_o == '0
+    |=> (wb_cmd_valid_o && $stable(wb_cmd_o)) || abort_job_o != '0);
+  a_wb_only_stored: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    wb_cmd_valid_o |-> wb_cmd_o.harq_store);
+  // a combining load of the later job never meets the earlier job's held store range
+  a_load_after_store: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    load_cmd_valid_o && load_cmd_o.harq_combine && q.job[load_cmd_o.job].phase == JobRun
+    |-> !harq_blocked(q, load_cmd_o.job, load_cmd_o.harq_addr, load_cmd_o.ncb, 1'b0));
+  a_wb_after_store: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    wb_cmd_valid_o && q.job[wb_cmd_o.job].phase == JobRun
+    |-> !harq_blocked(q, wb_cmd_o.job, wb_cmd_o.harq_addr, wb_cmd_o.ncb, 1'b1));
   a_hd_buffers_distinct: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     q.slot[0].phase inside {SlotDecode, SlotDecoded} && q.slot[1].phase inside {SlotDecode, SlotDecoded}
     |-> q.slot[0].hd_buf != q.slot[1].hd_buf);

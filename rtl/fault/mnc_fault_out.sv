@@ -5,6 +5,8 @@ module mnc_fault_out
   input  state_t                           state_i,
   output logic                             load_cmd_valid_o,
   output mnc_blk_cmd_t                     load_cmd_o,
+  output logic                             wb_cmd_valid_o,
+  output mnc_blk_cmd_t                     wb_cmd_o,
   output logic                             dec_cmd_valid_o,
   output mnc_blk_cmd_t                     dec_cmd_o,
   output logic                             unload_cmd_valid_o,
@@ -30,10 +32,12 @@ module mnc_fault_out
 
   // stage commands
   block_t load_block;
+  block_t wb_block;
   block_t dec_block;
   block_t unload_block;
 
   assign load_block = q.slot[q.load_pres.slot].block[q.load_pres.half];
+  assign wb_block = q.slot[q.wb_pres.slot].block[q.wb_pres.half];
   assign dec_block = q.slot[q.dec_pres.slot].block[0];
   assign unload_block = q.slot[q.unload_pres.slot].block[q.unload_pres.half];
 
@@ -45,6 +49,10 @@ module mnc_fault_out
     q.load_pres.half,
     q.slot[q.load_pres.slot].dual,
     1'b0
+  );
+  assign wb_cmd_valid_o = q.wb_pres.valid;
+  assign wb_cmd_o = build_cmd(
+    q.job[wb_block.job], wb_block, q.wb_pres.slot, q.wb_pres.half, q.slot[q.wb_pres.slot].dual, 1'b0
   );
   assign dec_cmd_valid_o = q.dec_pres.valid;
   assign dec_cmd_o = build_cmd(

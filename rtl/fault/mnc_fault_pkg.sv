@@ -6,17 +6,19 @@ package mnc_fault_pkg;
   localparam int unsigned LogLoad = 0;
   localparam int unsigned LogDec = 1;
   localparam int unsigned LogUnload = 2;
-  localparam int unsigned LogJob = 3;
-  localparam int unsigned LogErr = 4;
+  localparam int unsigned LogWb = 3;
+  localparam int unsigned LogJob = 4;
+  localparam int unsigned LogErr = 5;
   localparam int unsigned NumLogSrcs = LogErr + MaxErrSrcs;
   localparam int unsigned LogSrcWidth = $clog2(NumLogSrcs);
   localparam int unsigned NumJobs = 2;
   localparam int unsigned NumSlots = 2;
   localparam int unsigned NumHalves = 2;
-  localparam int unsigned NumStages = 3;
+  localparam int unsigned NumStages = 4;
   localparam int unsigned StageLoad = 0;
   localparam int unsigned StageDec = 1;
   localparam int unsigned StageUnload = 2;
+  localparam int unsigned StageWb = 3;
   localparam int unsigned WdogWidth = 24;
   localparam int unsigned StatWidth = 8;
   localparam int unsigned TotalWidth = 16;
@@ -25,6 +27,10 @@ package mnc_fault_pkg;
   localparam int unsigned DivWidth = NcbWidth + DivSteps;
   localparam int unsigned SizeWidth = ZcWidth + 7;
   localparam int unsigned AgeWidth = 3;
+  localparam int unsigned StrideWidth = NcbWidth + 1;
+
+  // end of a reserved range, one bit above the address
+  typedef logic [AddrWidthMax:0] range_end_t;
 
   typedef enum logic [2:0] {
     JobIdle,
@@ -75,6 +81,9 @@ package mnc_fault_pkg;
     logic [CbWidth-1:0]    next_cb;
     mnc_addr_t             next_llr;
     mnc_addr_t             next_harq;
+    mnc_addr_t             harq_held;
+    range_end_t            harq_end;
+    logic [CbWidth-1:0]    harq_open_cb;
     logic [CbWidth-1:0]    final_count;
     logic [2:0]            emit_pending;
     logic                  out_done;
@@ -105,6 +114,8 @@ package mnc_fault_pkg;
     logic                 load_issued;
     logic                 loaded;
     logic                 committed;
+    logic                 wb_issued;
+    logic                 wb_done;
     logic                 redecoded;
     logic                 converged;
     logic [IterWidth-1:0] iters;
@@ -136,6 +147,7 @@ package mnc_fault_pkg;
     logic [NumSlots-1:0][NumHalves-1:0]  hd_pending;
     logic [NumSlots-1:0][NumHalves-1:0]  hd_job;
     ref_t                                load_pres;
+    ref_t                                wb_pres;
     ref_t                                dec_pres;
     ref_t                                unload_pres;
     ref_t                                unload_wait;
@@ -160,9 +172,17 @@ package mnc_fault_pkg;
   endfunction
 
   function automatic mnc_addr_t ncb_stride(logic [NcbWidth-1:0] ncb);
-    logic [NcbWidth:0] rounded;
-    rounded = ({1'b0, ncb} + (NcbWidth + 1)'(15)) & ~(NcbWidth + 1)'(15);
+    logic [StrideWidth-1:0] rounded;
+    rounded = ({1'b0, ncb} + StrideWidth'(15)) & ~StrideWidth'(15);
     return mnc_addr_t'(rounded);
+  endfunction
+
+  // end of the store range of all blocks of a job
+  function automatic range_end_t store_end(mnc_addr_t base, logic [CbWidth-1:0] num_cb,
+                                           logic [NcbWidth-1:0] ncb);
+    logic [CbWidth+StrideWidth-1:0] length;
+    length = (CbWidth + StrideWidth)'(num_cb) * (CbWidth + StrideWidth)'(ncb_stride(ncb));
+    return range_end_t'(base) + range_end_t'(length);
   endfunction
 
   function automatic logic [DivWidth-1:0] k0_numerator(logic bg, logic [1:0] rv,
@@ -254,6 +274,8 @@ package mnc_fault_pkg;
     job.out_addr      = {entry.desc.out_addr_hi, entry.desc.out_addr_lo};
     job.next_llr      = {entry.desc.in_addr_hi, entry.desc.in_addr_lo};
     job.next_harq     = {entry.desc.harq_addr_hi, entry.desc.harq_addr_lo};
+    job.harq_held     = job.next_harq;
+    job.harq_end      = store_end(job.next_harq, entry.desc.num_cb, entry.desc.ncb);
     job.ils           = zc_lift_set(entry.desc.zc);
     job.div_step      = StepWidth'(DivSteps - 1);
     job.div_rem       = k0_numerator(entry.desc.bg, entry.desc.rv, entry.desc.ncb);
@@ -285,6 +307,9 @@ package mnc_fault_pkg;
     record.unconverged     = job.unconverged;
     record.first_fail_cb   = job.first_fail_cb;
     record.harq_incomplete = CbNone;
+    if (job.harq_store && job.harq_open_cb != job.num_cb) begin
+      record.harq_incomplete = job.harq_open_cb;
+    end
     if (job.status_fixed) begin
       record.status = job.status;
     end else if (job.cb_crc_fail == '0 && job.unconverged == '0 && job.tb_crc_ok) begin
@@ -292,11 +317,38 @@ package mnc_fault_pkg;
     end else begin
       record.status = StatusFail;
     end
-    // no write-back runs in this build, so a storing job leaves every region unwritten
-    if (job.harq_store && (!job.status_fixed || job.status == StatusFault)) begin
-      record.harq_incomplete = '0;
-    end
     return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a harq read or write of the later job waits while it meets the earlier job's held store
+  // range, and a write also while it meets a region that the earlier job may read again
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic harq_blocked(state_t state, logic job, mnc_addr_t addr,
+                                        logic [NcbWidth-1:0] ncb, logic write);
+    job_t       earlier;
+    range_end_t access_end;
+    range_end_t region_end;
+    logic       blocked;
+    earlier = state.job[!job];
+    access_end = range_end_t'(addr) + range_end_t'(ncb_stride(ncb));
+    blocked    = earlier.harq_store && earlier.phase inside {JobDivide, JobRun, JobAbort}
+              && range_end_t'(earlier.harq_held) < access_end
+              && range_end_t'(addr) < earlier.harq_end;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int h = 0; h < NumHalves; h++) begin
+        region_end = range_end_t'(state.slot[s].block[h].harq_addr) +
+          range_end_t'(ncb_stride(earlier.ncb));
+        if (write && earlier.harq_combine && earlier.phase == JobRun
+            && state.slot[s].phase != SlotFree && state.slot[s].block[h].valid
+            && state.slot[s].block[h].job == !job
+            && range_end_t'(state.slot[s].block[h].harq_addr) < access_end
+            && range_end_t'(addr) < region_end) begin
+          blocked = 1'b1;
+        end
+      end
+    end
+    return state.oldest_job == !job && blocked;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
