@@ -1,5 +1,4 @@
 include tools/flow.mk
--include $(wildcard tools/synth.mk mk/*.mk)
 
 BUILD      ?= build
 FILELIST   ?= rtl/mnc_decoder.f
@@ -10,6 +9,10 @@ JOBS       ?= $(shell nproc)
 PYTHON     ?= python3
 
 export SIM_TEMPLATE SIM_RANDOM SIM_LINT_TEMPLATE
+
+.DEFAULT_GOAL := all
+
+-include $(wildcard tools/synth.mk mk/*.mk)
 
 .PHONY: all lint lint-verilator lint-slang elab test vectors mutants mutants-equiv ci clean
 
