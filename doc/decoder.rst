@@ -42,9 +42,11 @@ port                   use
                        with ``bg``, ``zc`` and ``dual`` of the command
 ``sched_col_active``   the activity of both halves of the command's slot,
                        held for the whole decode
-``edge``               taken while decoding whenever the issue rules allow,
-                       and taken and dropped at any other time, so an edge
-                       presented before the ``sched_cmd`` handshake is lost
+``edge``               taken into a two-entry buffer while decoding
+                       whenever it has room, and taken and dropped at any
+                       other time, so an edge presented before the
+                       ``sched_cmd`` handshake is lost. ``edge_ready``
+                       depends on the buffer alone
 ``sched_stop``         high except while the ``sched_cmd`` handshake is
                        awaited and while the block is decoded, so it rises
                        once per decode and stays high while idle
@@ -87,7 +89,12 @@ checked, so the first iteration never depends on RAM contents.
 Read pipeline
 -------------
 
-Cycles are counted from the issue cycle ``I`` of an edge.
+Edges enter a two-entry buffer, and the edge at its head issues. The
+buffer keeps the hazard check of an edge out of the path from ``edge`` to
+``edge_ready``, and adds one cycle between an edge being taken and its
+earliest issue. It is emptied whenever the decoder is not decoding, which
+drops the edges of an iteration that is not run. Cycles are counted from
+the issue cycle ``I`` of an edge.
 
 ======= ===================================================================
 cycle   action
@@ -115,6 +122,8 @@ written in its landing cycle ``W = T + 4 + k``.
 =========== ===============================================================
 cycle       action
 =========== ===============================================================
+``T+3``     ``α`` of the layer registered, from its degree class and the
+            bin that holds at ``T+4``
 ``T+3+k``   Q FIFO read of edge ``k``
 ``T+4``     normalization of the layer's minima by ``α``, record RAM write,
             record valid bit set
@@ -126,9 +135,17 @@ cycle       action
 =========== ===============================================================
 
 Normalization and the first write use the check-node state of the last
-edge in the cycle of its update. This combinational path (shifter output
-register, check-node compare, multiplication by ``α``, new message, add,
-saturation, P parity, P RAM) is the longest of the decoder.
+edge in the cycle of its update. To keep the multiplication off this path,
+each lane scales ``|Q|`` of the last edge and both registered minima by
+``α`` beside the compare, which then only selects two of the three scaled
+values. Because ``(m * a + 8) >> 4`` is computed on the same operands, the
+record is the same as when the minima are selected first. The remaining
+path (old message register, ``Q``, compare, select, new message, add,
+saturation, P parity, P RAM) is one of the longest of the decoder. The
+paths that start at a RAM macro output are as long, because the macros'
+read access at the slow corner takes 5 to 7 ns of the cycle: the Q FIFO
+read through the new P value into the P RAM, and the sign and record
+parity checks through the fault flush into the scoreboard.
 
 Every write of a half that has stopped, or of a layer inactive for the
 half, is masked: P, sign and record RAM, offset table, written and record
@@ -138,7 +155,7 @@ the mask of both halves.
 Conflict rule
 -------------
 
-All conflicts are resolved by holding the edge at the head of the stream,
+All conflicts are resolved by holding the edge at the head of the buffer,
 so the results are exactly those of layered decoding in stream order. An
 edge issues in the first cycle, after the previous edge's issue, in which
 all of the following hold.
@@ -163,11 +180,11 @@ at most once per layer. The base graphs of TS 38.212, section 5.3.2, meet
 both.
 
 A cycle model reproduces the decoder's timing from these rules alone,
-given the cycles in which edges are presented. With an edge presented in
-every cycle, the generated schedule image and every layer active at
-``Zc = 384``, the decoder takes 382 cycles per iteration for BG1 and 243
-for BG2, measured in the unit testbench and reproduced by such a model.
-The limits are 395 and 246.
+given the cycles in which edges reach the head of the buffer. With an
+edge presented in every cycle, the generated schedule image and every
+layer active at ``Zc = 384``, the decoder takes 382 cycles per iteration
+for BG1 and 243 for BG2, measured in the unit testbench and reproduced by
+such a model. The limits are 395 and 246.
 
 The scoreboard keeps, for each column, a pending bit, the position ``k``
 of the pending write in its layer and one of four layer slots. The slot
@@ -183,27 +200,44 @@ Cycles per block
 With ``hd`` and ``done`` accepted at once and an edge presented in every
 cycle from the first, a block takes
 
-    ``L + T_end + d_end + K_b + 13``
+    ``L + T_end + d_end + K_b + 14``
 
-cycles from the command handshake to the done handshake. ``L`` is the
-number of cycles from the ``sched_cmd`` handshake to the first edge (1 in
-the unit testbench, about 22 behind ``mnc_sched``), ``T_end`` the issue
-cycle of the last edge of the last iteration counted from the first issue,
-``d_end`` the degree of that layer and ``K_b`` the number of information
-columns (22 for BG1, 10 for BG2). The next command is accepted in the
+cycles from the command handshake to the done handshake, one of them
+spent in the edge buffer. ``L`` is the number of cycles from the
+``sched_cmd`` handshake to the first edge (1 in the unit testbench, about
+22 behind ``mnc_sched``), ``T_end`` the issue cycle of the last edge of
+the last iteration counted from the first issue, ``d_end`` the degree of
+that layer and ``K_b`` the number of information columns (22 for BG1, 10
+for BG2). The next command is accepted in the
 cycle after the done handshake.
 
 Iterations and termination
 --------------------------
 
 The decoder counts the active layers of each half during the first
-iteration and multiplies the thresholds by ``N`` once. After the last write
-of an iteration each running half stops when it converged with early
+iteration and multiplies the thresholds by ``N`` once. During an iteration
+each half keeps three results, cleared at the decision:
+
+================ ==========================================================
+result           contents
+================ ==========================================================
+failed lanes     ``F_t``, the sum of the failed lanes of every layer the
+                 half writes, added the cycle after the layer's last write
+core failure     set when a layer of base-graph row 0 to 3 (a core layer)
+                 has a failed lane in the half, so it is clear when
+                 ``G_t = 0``
+flip             set when a write of the half flips a sign
+================ ==========================================================
+
+The half converged when its core failure and flip bits are both clear.
+The failed-lane sum only chooses the next bin. After the last write of an
+iteration each running half stops when it converged with early
 termination enabled or when its iteration count equals ``max_iter``.
 Otherwise it takes the next bin and counts on. A stopped half keeps its P
 and offsets for the read-out. When no half runs, ``sched_stop`` is raised,
-the edges already issued for the next iteration are dropped (they have
-written nothing yet) and the read-out starts in the next cycle.
+the edges already issued or buffered for the next iteration are dropped
+(they have written nothing yet) and the read-out starts in the next
+cycle.
 
 Read-out
 --------

@@ -114,8 +114,9 @@ def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
     converged = False
     for t in range(1, max_iter + 1):
         failed = 0
+        core_failed = 0
         flipped = False
-        for l, (_, deg_class, _, edges) in enumerate(layers):
+        for l, (_, deg_class, ext, edges) in enumerate(layers):
             if not active[l]:
                 continue
             d = len(edges)
@@ -148,12 +149,15 @@ def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
             result = np.clip(q + new, -127, 127)
             for e in range(d):
                 values[col[e], pos[e]] = result[e]
-            failed += int(np.logical_xor.reduce(result < 0, axis=0).sum())
+            layer_failed = int(np.logical_xor.reduce(result < 0, axis=0).sum())
+            failed += layer_failed
+            if ext == NO_EXT_COL:
+                core_failed += layer_failed
             flipped |= bool(np.any((result < 0) != (read < 0)))
             written[col] = True
             records[l] = (n1, n2, idx, g)
         fails.append(failed)
-        converged = failed == 0 and not flipped
+        converged = core_failed == 0 and not flipped
         if converged and early_term:
             break
         bin_index = sum(int(256 * failed >= ((thresh >> (8 * b)) & 0xFF) * total) for b in range(3))

@@ -18,6 +18,7 @@ class mnc_model_dec;
   bit            active     [           $];
   int unsigned   num_active;
   int unsigned   fails      [           $];
+  int unsigned   core_fails [           $];
   bit            flips      [           $];
   int unsigned   bin_used   [           $];
 
@@ -115,9 +116,11 @@ class mnc_model_dec;
 
   function void decode(mnc_model_sched sched, mnc_model_slot source, bit bg, int unsigned lifting,
                        mnc_ctrl_t ctrl, int unsigned max_iter, bit early_term);
-    bit             col_active[NumColsMax];
+    bit             col_active   [NumColsMax];
     int unsigned    bin;
     int unsigned    failed;
+    int unsigned    core_failed;
+    int unsigned    layer_failed;
     bit             flipped;
     bit             conv;
     longint         total;
@@ -128,6 +131,7 @@ class mnc_model_dec;
     hard.delete();
     active.delete();
     fails.delete();
+    core_fails.delete();
     flips.delete();
     bin_used.delete();
     iters     = 0;
@@ -152,16 +156,23 @@ class mnc_model_dec;
 
     bin   = 3;
     for (int unsigned t = 1; t <= max_iter; t++) begin
-      failed  = 0;
-      flipped = 1'b0;
+      failed      = 0;
+      core_failed = 0;
+      flipped     = 1'b0;
       bin_used.push_back(bin);
       for (int unsigned l = 0; l < sched.num_layers(bg); l++) begin
         if (!active[l]) continue;
-        layer = sched.layers[bg][l];
-        run_layer(layer, l, int'(ctrl.alpha[layer.deg_class][bin]), t == 1, failed, flipped);
+        layer        = sched.layers[bg][l];
+        layer_failed = 0;
+        run_layer(layer, l, int'(ctrl.alpha[layer.deg_class][bin]), t == 1, layer_failed, flipped);
+        failed += layer_failed;
+        if (layer.ext_col == NoExtCol) core_failed += layer_failed;
       end
-      conv = (failed == 0) && !flipped;
+
+      // convergence on the core layers, the bin on all active ones
+      conv = (core_failed == 0) && !flipped;
       fails.push_back(failed);
+      core_fails.push_back(core_failed);
       flips.push_back(flipped);
       iters     = t;
       converged = conv;

@@ -201,6 +201,34 @@ module mnc_dec_ctl
     assign idle_job_o[j] = state_q == StIdle || cmd_q.job != 1'(j);
   end
 
+  // edge buffer
+  // Edges wait in a two-entry buffer, so that edge_ready does not depend on
+  // the hazard check of the edge it takes. It is emptied outside StRun, which
+  // drops the edges of an iteration that is not run.
+  logic       head_valid;
+  mnc_edge_t  head;
+  logic       buf_ready;
+  logic [1:0] buf_count;
+  logic       issue;
+
+  mnc_fifo #(
+    .T    (mnc_edge_t),
+    .Depth(2)
+  ) u_edge_buf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (state_q != StRun),
+    .in_valid_i (edge_valid_i),
+    .in_ready_o (buf_ready),
+    .in_data_i  (edge_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(issue),
+    .out_data_o (head),
+    .count_o    (buf_count)
+  );
+
+  assign edge_ready_o = (state_q == StRun) ? buf_ready : 1'b1;
+
   // column lookup for the edge at the head of the stream or the read-out column
   logic [ColWidth-1:0]        ro_col_q;
   logic [ColWidth-1:0]        look_col;
@@ -212,8 +240,8 @@ module mnc_dec_ctl
   logic [1:0]                 look_src_p;
   logic [1:0]                 look_src_ch;
 
-  assign look_col   = (state_q == StReadout) ? ro_col_q : edge_i.col;
-  assign look_shift = (state_q == StReadout) ? '0 : edge_i.shift;
+  assign look_col   = (state_q == StReadout) ? ro_col_q : head.col;
+  assign look_shift = (state_q == StReadout) ? '0 : head.shift;
 
   // rotation still to apply is (s - r) mod Zc, both below Zc
   always_comb begin
@@ -235,7 +263,6 @@ module mnc_dec_ctl
   end
 
   // issue
-  logic                        issue;
   logic                        ro_issue;
   logic                        hazard;
   logic                        unbased;
@@ -254,12 +281,11 @@ module mnc_dec_ctl
   logic                        sched_err;
 
   assign last_wait    = now_q - last_earliest_q;
-  assign stall_last   = edge_i.layer_last && last_gate_q && last_wait[TimeWidth-1];
-  assign sched_err    = state_q == StRun && edge_valid_i && edge_i.err;
-  assign issue        = state_q == StRun && edge_valid_i && !edge_i.err && !hazard
+  assign stall_last   = head.layer_last && last_gate_q && last_wait[TimeWidth-1];
+  assign sched_err    = state_q == StRun && head_valid && head.err;
+  assign issue        = state_q == StRun && head_valid && !head.err && !hazard
                      && !stall_last && !stall_credit;
-  assign edge_ready_o = (state_q == StRun) ? issue : 1'b1;
-  assign issue_pos    = edge_i.layer_first ? '0 : pos_q + PosWidth'(1);
+  assign issue_pos    = head.layer_first ? '0 : pos_q + PosWidth'(1);
   assign issue_edge_index = iter_start_q ? '0 : edge_index_q + EdgeWidth'(1);
 
   assign ch_rd_en_o   = (issue || ro_issue) && look_src_ch != 2'b00;
@@ -289,14 +315,14 @@ module mnc_dec_ctl
       if (issue) begin
         pos_q        <= issue_pos;
         edge_index_q <= issue_edge_index;
-        iter_start_q <= edge_i.iter_last;
-        if (edge_i.iter_last) begin
+        iter_start_q <= head.iter_last;
+        if (head.iter_last) begin
           first_iter_q <= 1'b0;
         end
-        if (edge_i.layer_last) begin
+        if (head.layer_last) begin
           last_gate_q     <= 1'b1;
           last_earliest_q <= now_q + TimeWidth'(issue_pos) + TimeWidth'(1)
-                         + (edge_i.iter_last ? TimeWidth'(IterGap) : '0);
+                         + (head.iter_last ? TimeWidth'(IterGap) : '0);
           slot_q          <= slot_q + SlotWidth'(1);
         end
       end
@@ -315,18 +341,18 @@ module mnc_dec_ctl
     s0.valid       = issue || ro_issue;
     s0.readout     = ro_issue;
     s0.col         = look_col;
-    s0.shift       = edge_i.shift;
+    s0.shift       = head.shift;
     s0.rot         = look_rot;
     s0.src_p       = look_src_p;
     s0.src_ch      = look_src_ch;
-    s0.layer       = edge_i.layer;
+    s0.layer       = head.layer;
     s0.pos         = issue_pos;
     s0.edge_index  = issue_edge_index;
-    s0.first       = edge_i.layer_first;
-    s0.last        = edge_i.layer_last;
-    s0.iter_last   = edge_i.iter_last;
-    s0.deg_class   = edge_i.deg_class;
-    s0.half_active = edge_i.half_active;
+    s0.first       = head.layer_first;
+    s0.last        = head.layer_last;
+    s0.iter_last   = head.iter_last;
+    s0.deg_class   = head.deg_class;
+    s0.half_active = head.half_active;
     s0.slot        = slot_q;
     s0.old_valid   = '0;
   end
@@ -378,10 +404,8 @@ module mnc_dec_ctl
   // A layer's pops start when its last edge is one stage before the check-node
   // update, so that its first write meets the normalization.
   logic [1:0]            running;
-  logic [1:0][1:0]       bin;
   logic [1:0]            layer_we;
   logic [LayerWidth-1:0] wr_layer;
-  logic [1:0]            wr_deg_class;
   logic [SlotWidth-1:0]  wr_slot;
   logic                  wr_valid;
   logic [PosWidth-1:0]   wr_pos;
@@ -390,6 +414,7 @@ module mnc_dec_ctl
   logic                  norm;
   logic                  count;
   logic [1:0]            count_we;
+  logic                  count_core;
   logic                  decide;
 
   mnc_dec_wseq #(
@@ -411,7 +436,6 @@ module mnc_dec_ctl
     .push_addr_o       (q_push_addr_o),
     .last_i            (s3_edge && s3_q.last),
     .last_layer_i      (s3_q.layer),
-    .last_deg_class_i  (s3_q.deg_class),
     .last_half_active_i(s3_q.half_active),
     .last_slot_i       (s3_q.slot),
     .last_iter_last_i  (s3_q.iter_last),
@@ -419,7 +443,6 @@ module mnc_dec_ctl
     .pop_o             (q_pop_o),
     .pop_addr_o        (q_pop_addr_o),
     .layer_o           (wr_layer),
-    .deg_class_o       (wr_deg_class),
     .slot_o            (wr_slot),
     .we_o              (layer_we),
     .wr_valid_o        (wr_valid),
@@ -430,6 +453,7 @@ module mnc_dec_ctl
     .wr_edge_o         (wr_edge_o),
     .count_o           (count),
     .count_we_o        (count_we),
+    .count_core_o      (count_core),
     .decide_o          (decide)
   );
 
@@ -443,9 +467,23 @@ module mnc_dec_ctl
   assign wr_col_o       = wr_col;
   assign wr_we_o        = layer_we;
 
-  // full mode takes half 0's bin for every lane
-  assign alpha_o[0] = ctrl_i.alpha[wr_deg_class][bin[0]];
-  assign alpha_o[1] = ctrl_i.alpha[wr_deg_class][cmd_q.dual ? bin[1] : bin[0]];
+  // The alpha of a layer is registered when its last edge is one stage before
+  // the check-node update, from the bin that holds in the next cycle, because
+  // it fans out to every lane's normalization. Full mode takes half 0's bin
+  // for every lane.
+  logic [1:0][1:0]            bin_next;
+  logic [1:0][AlphaWidth-1:0] alpha_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alpha_q <= '0;
+    end else if (s3_edge && s3_q.last) begin
+      alpha_q[0] <= ctrl_i.alpha[s3_q.deg_class][bin_next[0]];
+      alpha_q[1] <= ctrl_i.alpha[s3_q.deg_class][cmd_q.dual ? bin_next[1] : bin_next[0]];
+    end
+  end
+
+  assign alpha_o = alpha_q;
 
   // offset tables and scoreboard
   mnc_dec_tables u_tables (
@@ -479,16 +517,16 @@ module mnc_dec_ctl
     .rst_ni      (rst_ni),
     .clear_i     (block_start || flush),
     .now_i       (now_q),
-    .look_col_i  (edge_i.col),
+    .look_col_i  (head.col),
     .pending_o   (sb_pending),
     .land_o      (sb_land),
     .hazard_o    (hazard),
     .unbased_o   (unbased),
     .issue_i     (issue),
-    .issue_col_i (edge_i.col),
+    .issue_col_i (head.col),
     .issue_slot_i(slot_q),
     .issue_pos_i (issue_pos),
-    .base_set_i  (issue && edge_i.layer_last),
+    .base_set_i  (issue && head.layer_last),
     .base_slot_i (slot_q),
     .base_time_i (now_q + TimeWidth'(LandOffset)),
     .land_i      (wr_valid),
@@ -525,16 +563,17 @@ module mnc_dec_ctl
     .max_iter_i    (cmd_q.max_iter),
     .early_term_i  (cmd_q.early_term),
     .thresh_i      (ctrl_i.thresh),
-    .layer_i       (issue && edge_i.layer_last && first_iter_q),
-    .layer_active_i(cmd_q.dual ? edge_i.half_active : {1'b0, edge_i.half_active[0]}),
-    .layers_done_i (issue && edge_i.iter_last && first_iter_q),
+    .layer_i       (issue && head.layer_last && first_iter_q),
+    .layer_active_i(cmd_q.dual ? head.half_active : {1'b0, head.half_active[0]}),
+    .layers_done_i (issue && head.iter_last && first_iter_q),
     .flip_i        (flip_seen),
     .fail_i        (count),
     .fail_count_i  (fail_count),
+    .fail_core_i   (count_core),
     .decide_i      (decide),
     .running_o     (running),
     .finish_o      (finish),
-    .bin_o         (bin),
+    .bin_next_o    (bin_next),
     .iters_o       (iters),
     .converged_o   (converged)
   );
@@ -679,8 +718,10 @@ module mnc_dec_ctl
   // fields carried for forwarding and left unread by the last stage
   logic unused_stage;
   logic unused_cmd;
+  logic unused_count;
 
   assign unused_stage = ^s4_q;
+  assign unused_count = ^buf_count;
   assign unused_cmd   = ^{cmd_i, ctrl_i.enable, ctrl_i.overlap, ctrl_i.dual_en, ctrl_i.cfg_ok,
                           ctrl_i.retry_limit, ctrl_i.wdog_limit, ctrl_i.sched_base};
 
@@ -737,18 +778,18 @@ module mnc_dec_ctl
     done_valid_o && done_ready_i |=> !done_valid_o);
   a_edge_col :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StRun && edge_valid_i |-> edge_i.col < ColWidth'(NumColsMax)
-      && edge_i.layer < LayerWidth'(NumLayersMax));
+    state_q == StRun && head_valid |-> head.col < ColWidth'(NumColsMax)
+      && head.layer < LayerWidth'(NumLayersMax));
   a_no_repeated_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StRun && edge_valid_i |-> !unbased);
+    state_q == StRun && head_valid |-> !unbased);
   a_degree_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue && !edge_i.layer_first |-> pos_q != '1);
+    issue && !head.layer_first |-> pos_q != '1);
   // the Q FIFO pops a layer's first entry two cycles after its last issue
   a_layer_degree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue && edge_i.layer_last |-> issue_pos >= PosWidth'(2));
+    issue && head.layer_last |-> issue_pos >= PosWidth'(2));
   a_land_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && sb_pending |-> sb_land == now_q

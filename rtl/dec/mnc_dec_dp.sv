@@ -312,8 +312,13 @@ module mnc_dec_dp
   pos_t [ZMax-1:0] idx_next;
   logic [ZMax-1:0] prod_next;
 
+  logic [ZMax-1:0] below1;
+  logic [ZMax-1:0] below2;
+
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
+      below1[j] = q_mag[j] < min1_q[j];
+      below2[j] = q_mag[j] < min2_q[j];
       if (cnu_first_i) begin
         min1_next[j] = q_mag[j];
         min2_next[j] = MagMax;
@@ -323,11 +328,11 @@ module mnc_dec_dp
         min1_next[j] = min1_q[j];
         min2_next[j] = min2_q[j];
         idx_next[j]  = idx_q[j];
-        if (q_mag[j] < min1_q[j]) begin
+        if (below1[j]) begin
           min1_next[j] = q_mag[j];
           min2_next[j] = min1_q[j];
           idx_next[j]  = cnu_pos_i;
-        end else if (q_mag[j] < min2_q[j]) begin
+        end else if (below2[j]) begin
           min2_next[j] = q_mag[j];
         end
         prod_next[j] = prod_q[j] ^ q_value[j][ValueWidth-1];
@@ -383,12 +388,30 @@ module mnc_dec_dp
 
   typedef logic [MagWidth+AlphaWidth:0] scaled_t;
 
+  function automatic mag_t normalize(mag_t mag, logic [AlphaWidth-1:0] alpha);
+    return mag_t'((scaled_t'(mag) * scaled_t'(alpha) + scaled_t'(8)) >> 4);
+  endfunction
+
+  // Every candidate minimum is scaled beside the compare, which then only
+  // selects, to keep the multiplier off the path into the first write.
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      scaled_t alpha;
-      alpha    = scaled_t'(alpha_i[j/Half]);
-      norm1[j] = mag_t'((scaled_t'(min1_next[j]) * alpha + scaled_t'(8)) >> 4);
-      norm2[j] = mag_t'((scaled_t'(min2_next[j]) * alpha + scaled_t'(8)) >> 4);
+      mag_t norm_q;
+      mag_t norm_min1;
+      mag_t norm_min2;
+      norm_q    = normalize(q_mag[j], alpha_i[j/Half]);
+      norm_min1 = normalize(min1_q[j], alpha_i[j/Half]);
+      norm_min2 = normalize(min2_q[j], alpha_i[j/Half]);
+      if (cnu_first_i) begin
+        norm1[j] = norm_q;
+        norm2[j] = normalize(MagMax, alpha_i[j/Half]);
+      end else if (below1[j]) begin
+        norm1[j] = norm_q;
+        norm2[j] = norm_min1;
+      end else begin
+        norm1[j] = norm_min1;
+        norm2[j] = below2[j] ? norm_q : norm_min2;
+      end
       rec_new[(j/Half)*RecHalfData+(j%Half)*RecWidth+:RecWidth] = {idx_next[j], norm2[j], norm1[j]};
     end
   end

@@ -23,11 +23,12 @@ module mnc_dec_iter
   input  logic [1:0]                          flip_i,
   input  logic                                fail_i,
   input  logic [1:0][CountWidth-1:0]          fail_count_i,
+  input  logic                                fail_core_i,
   // end of an iteration
   input  logic                                decide_i,
   output logic [1:0]                          running_o,
   output logic                                finish_o,
-  output logic [1:0][1:0]                     bin_o,
+  output logic [1:0][1:0]                     bin_next_o,
   output logic [1:0][IterWidth-1:0]           iters_o,
   output logic [1:0]                          converged_o
 );
@@ -38,6 +39,7 @@ module mnc_dec_iter
   logic                             layers_done_q;
   logic [1:0][2:0][ScaledWidth-1:0] scaled_q;
   logic [1:0][FailWidth-1:0]        fails_q;
+  logic [1:0]                       core_failed_q;
   logic [1:0]                       flip_q;
   logic [1:0]                       running_q;
   logic [1:0][1:0]                  bin_q;
@@ -71,7 +73,8 @@ module mnc_dec_iter
     end
   end
 
-  // failed checks and sign flips of the current iteration
+  // failed checks of all layers for the bin, of core layers and sign flips
+  // for convergence
   logic [1:0][FailWidth-1:0] fail_add;
 
   always_comb begin
@@ -87,15 +90,20 @@ module mnc_dec_iter
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fails_q <= '0;
-      flip_q  <= '0;
+      fails_q       <= '0;
+      core_failed_q <= '0;
+      flip_q        <= '0;
     end else if (start_i || decide_i) begin
-      fails_q <= '0;
-      flip_q  <= '0;
+      fails_q       <= '0;
+      core_failed_q <= '0;
+      flip_q        <= '0;
     end else begin
       if (fail_i) begin
         for (int unsigned h = 0; h < 2; h++) begin
           fails_q[h] <= fails_q[h] + fail_add[h];
+          if (fail_core_i && fail_add[h] != '0) begin
+            core_failed_q[h] <= 1'b1;
+          end
         end
       end
       flip_q <= flip_q | flip_i;
@@ -109,7 +117,7 @@ module mnc_dec_iter
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      converged[h] = fails_q[h] == '0 && !flip_q[h];
+      converged[h] = !core_failed_q[h] && !flip_q[h];
       stop[h]      = (converged[h] && early_term_i) || iter_q[h] == max_iter_i;
       next_bin[h]  = '0;
       for (int unsigned i = 0; i < 3; i++) begin
@@ -146,9 +154,22 @@ module mnc_dec_iter
     end
   end
 
+  // bin of the next cycle, so that the caller can register its alpha
+  always_comb begin
+    bin_next_o = bin_q;
+    if (start_i) begin
+      bin_next_o = {2'd3, 2'd3};
+    end else if (decide_i) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (running_q[h] && !stop[h]) begin
+          bin_next_o[h] = next_bin[h];
+        end
+      end
+    end
+  end
+
   assign running_o   = running_q;
   assign finish_o    = decide_i && (~running_q | stop) == 2'b11;
-  assign bin_o       = bin_q;
   assign converged_o = converged_q;
 
   always_comb begin

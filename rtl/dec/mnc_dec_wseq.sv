@@ -23,7 +23,6 @@ module mnc_dec_wseq
   // last edge of a layer, one stage before the check-node update
   input  logic                   last_i,
   input  logic [LayerWidth-1:0]  last_layer_i,
-  input  logic [1:0]             last_deg_class_i,
   input  logic [1:0]             last_half_active_i,
   input  logic [SlotWidth-1:0]   last_slot_i,
   input  logic                   last_iter_last_i,
@@ -33,7 +32,6 @@ module mnc_dec_wseq
   output logic [QAddrWidth-1:0]  pop_addr_o,
   // layer being written
   output logic [LayerWidth-1:0]  layer_o,
-  output logic [1:0]             deg_class_o,
   output logic [SlotWidth-1:0]   slot_o,
   output logic [1:0]             we_o,
   // write of one edge
@@ -46,10 +44,12 @@ module mnc_dec_wseq
   // layer and iteration ends
   output logic                   count_o,
   output logic [1:0]             count_we_o,
+  output logic                   count_core_o,
   output logic                   decide_o
 );
 
   localparam int unsigned OutstandingWidth = $clog2(QFifoDepth + 1);
+  localparam int unsigned NumCoreLayers = 4;
 
   typedef struct packed {
     logic [ColWidth-1:0]   col;
@@ -59,7 +59,6 @@ module mnc_dec_wseq
 
   typedef struct packed {
     logic [LayerWidth-1:0] layer;
-    logic [1:0]            deg_class;
     logic [1:0]            half_active;
     logic [SlotWidth-1:0]  slot;
     logic                  iter_last;
@@ -136,7 +135,6 @@ module mnc_dec_wseq
       if (last_i) begin
         wl_q <= '{
           layer: last_layer_i,
-          deg_class: last_deg_class_i,
           half_active: last_half_active_i,
           slot: last_slot_i,
           iter_last: last_iter_last_i,
@@ -161,7 +159,6 @@ module mnc_dec_wseq
   end
 
   assign layer_o     = wl_q.layer;
-  assign deg_class_o = wl_q.deg_class;
   assign slot_o      = wl_q.slot;
   assign wr_valid_o  = wr_valid_q;
   assign wr_first_o  = wr_first_q;
@@ -171,9 +168,11 @@ module mnc_dec_wseq
   assign wr_edge_o   = wr_side_q.edge_index;
 
   // the layer's failed lanes are counted the cycle after its last write and
-  // the iteration is decided one cycle later
+  // the iteration is decided one cycle later, core layers being base-graph
+  // rows 0 to 3
   logic       count_q;
   logic [1:0] count_we_q;
+  logic       count_core_q;
   logic       count_iter_last_q;
   logic       decide_q;
 
@@ -181,6 +180,7 @@ module mnc_dec_wseq
     if (!rst_ni) begin
       count_q           <= 1'b0;
       count_we_q        <= '0;
+      count_core_q      <= 1'b0;
       count_iter_last_q <= 1'b0;
       decide_q          <= 1'b0;
     end else if (flush_i) begin
@@ -189,14 +189,16 @@ module mnc_dec_wseq
     end else begin
       count_q           <= wr_valid_q && wr_last_q;
       count_we_q        <= we_o;
+      count_core_q      <= wl_q.layer < LayerWidth'(NumCoreLayers);
       count_iter_last_q <= wl_q.iter_last;
       decide_q          <= count_q && count_iter_last_q;
     end
   end
 
-  assign count_o    = count_q;
-  assign count_we_o = count_we_q;
-  assign decide_o   = decide_q;
+  assign count_o      = count_q;
+  assign count_we_o   = count_we_q;
+  assign count_core_o = count_core_q;
+  assign decide_o     = decide_q;
 
 `ifndef SYNTHESIS
   a_pop_in_order :

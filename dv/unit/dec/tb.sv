@@ -625,6 +625,40 @@ module tb;
     end
   endtask
 
+  // strong wrong-sign channel value on a degree-1 extension-parity column
+  task automatic run_strong_parity(bit bg, int unsigned zc, int unsigned col);
+    mnc_model_slot slot;
+    dec_item       item;
+    slot = zero_codeword(bg, zc, 0, (bg_n(bg, zc) / 2) * 2, 0, 0, 2, 20, 6);
+    slot.ch[col][zc/2] = -8'sd120;
+    item = make_item(
+        $sformatf(
+            "BG%0d Zc %0d column %0d lane %0d at -120", bg + 1, zc, col, zc / 2
+        ),
+        bg,
+        zc,
+        8,
+        1'b1,
+        slot
+    );
+
+    // the extension check never passes, so only the core checks can end the block
+    if (!item.converged[0] || item.iters[0] > 3 || model.fails[$] == 0 || model.core_fails[$] != 0
+        ) begin
+      $error("%s: model %0d iterations converged %0d, last failed checks %0d core %0d", item.label,
+             item.iters[0], item.converged[0], model.fails[$], model.core_fails[$]);
+      errors++;
+    end
+    foreach (item.hard[0][k]) begin
+      if (item.hard[0][k]) begin
+        $error("%s: model information bit %0d is 1", item.label, k);
+        errors++;
+        break;
+      end
+    end
+    issue(item);
+  endtask
+
   task automatic run_sweep(bit bg, int unsigned zc);
     int unsigned n;
     int unsigned e;
@@ -840,6 +874,9 @@ module tb;
           zero_codeword(
               ModelBg1, 384, 40, 25344, 0, 0, 2, 8, 4)
           ));
+
+    run_strong_parity(ModelBg2, 52, 40);
+    run_strong_parity(ModelBg1, 384, 60);
 
     // generated transport blocks, back to back
     run_cases(cases, (quick != 0) ? 3 : 64);
