@@ -20,7 +20,8 @@ export COV_BUILD COV_RUN COV_RANDOM COV_MERGE COV_ANNOTATE
 
 coverage: vectors
 	$(PYTHON) scripts/coverage.py --list $(TESTS) --workdir $(COV_DIR) --jobs $(JOBS) \
-	  --only "$(ONLY)" --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL)
+	  --only "$(ONLY)" --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL); code=$$?; \
+	  if [ $$code -eq 3 ]; then echo "coverage goal missed"; fi; exit $$code
 
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --workdir $(COV_DIR) \

@@ -291,7 +291,10 @@ def report(arguments):
     verdict = verdict and all(point.count > 0 for point in user)
     print(f"\n{'pass' if verdict else 'FAIL'} coverage: lines {line_percent:.1f} %, branches "
           f"{branch_percent:.1f} %, required {arguments.goal:.0f} % of each")
-    return 0 if verdict else 1
+    if verdict:
+        return 0
+    # exit 3 tells a missed goal apart from a run that broke
+    return 1 if stale else 3
 
 
 def main():
@@ -339,7 +342,7 @@ def main():
     code = report(arguments)
     if failures:
         print(f"FAIL {failures} test(s) failed in the coverage build")
-    return 1 if failures or code else 0
+    return 1 if failures else code
 
 
 if __name__ == "__main__":
