@@ -25,7 +25,7 @@ so.
      - A written bit per column and half, cleared at block start. Every
        read of an unwritten column takes the channel buffer (zero for
        columns 0 and 1) with offset 0.
-     - not yet covered
+     - ``first_block`` and ``first_block_random`` at the top, ``dec@2`` (decoder from a random start state), bit-exact against the model
    * - R2
      - Decoder, encoder and scrubber share one schedule read port, so an
        encode job either stalls the decoder (changing its timing) or
@@ -34,14 +34,14 @@ so.
      - Two edges a schedule word. The decoder reads through a prefetch
        FIFO with first priority and uses at most half of the slots. The
        scrubber is guaranteed a slot in every 64 cycles.
-     - not yet covered
+     - the schedule unit's assertion that the scrubber reads a word at least every 64 cycles, in every top-level test; the decode and encode overlap is not covered yet because the encoder is not built
    * - R3
      - A dual-block pair across the E0/E1 switch has one more active layer
        in the second block, which changes the first block's conflicts.
      - medium
      - The edge stream covers the union of both halves' active layers, and
        each half masks its writes and counts on its inactive layers.
-     - not yet covered
+     - ``dual`` and ``dual_random`` (a pair across the E0/E1 switch), and the dual pairs of ``dec@1``, bit-exact against the model
    * - R4
      - rv2 combining at Zc 384 fills all read slots with LLR bursts, so the
        HARQ burst is never issued and the job hangs. With repetition the
@@ -50,7 +50,7 @@ so.
      - The HARQ region is preloaded before the LLRs are read, and values
        are added in transmission order with saturation after every
        addition.
-     - not yet covered
+     - ``harq`` (combining with rv0, 2, 3 and 1 near saturation), ``repetition`` and the ratrec testbench (``ratrec@1`` to ``ratrec@3``); rv2 and rv3 combining at Zc 384 with Qm 8 under random latency is not covered yet
    * - R5
      - A block passes the syndrome check but fails its CRC after its slot
        was reloaded and its bits entered the TB CRC, so it cannot be
@@ -59,7 +59,7 @@ so.
      - The slot and the hard-decision buffer are held until the CRC
        verdict, the TB CRC and output take a block only after it, and the
        block is decoded again from its slot before later blocks unload.
-     - not yet covered
+     - ``upset_readout`` (a converged block whose hard decisions are corrupted before the check is decoded again, one retry in the record)
    * - R6
      - A job faults during HARQ write-back, and the next job combines onto
        the half-written region.
@@ -67,14 +67,14 @@ so.
      - After a fault, later jobs with HARQ combine or fence complete as
        ABORTED until software clears the halt bit. The faulted record names
        the first incomplete HARQ region.
-     - not yet covered
+     - ``harq_fault`` (two SLVERRs in write-back, then a queued combine job completes ABORTED until HALT_CLEAR)
    * - R7
      - A Zc 384 descriptor on the ZMax 96 build, an encode descriptor on the
        decode-only build, and E = 0 or Ncb = 0 pass validation.
      - medium
      - Validation checks Zc <= ZMax, the operation against the build,
        E >= Qm and K - 2 Zc <= Ncb <= N.
-     - not yet covered
+     - ``invalid`` (one descriptor per validation rule, each INVALID with no AXI traffic); the ZMax 96 build is not tested yet
    * - R8
      - An upset in a parity-protected codeword buffer leaves a valid
        codeword of wrong data that the H·c check passes.
@@ -89,14 +89,14 @@ so.
      - Every record carries the queue and a per-queue sequence number from
        TMR counters. A ring or log read with an uncorrectable error returns
        PSLVERR and sets record lost.
-     - not yet covered
+     - ``upset_queue`` and ``upset_ring`` (double-bit upsets in the queue and ring RAMs)
    * - R10
      - Every combining job waited for all earlier writes, which removed the
        overlap between jobs.
      - medium
      - A HARQ read waits only for an overlapping store range of an earlier
        job. The fence flag still waits for all.
-     - not yet covered
+     - ``harq_order`` (combine jobs on distinct buffers overlap, on one buffer they are ordered)
    * - R11
      - The residue write had no old message, because the check-node RAM is
        updated before the layer's writes.
@@ -111,14 +111,14 @@ so.
      - None at the interface, because four writes are required. The
        throughput figure without HARQ is the target, and the figure with
        HARQ store is reported beside it.
-     - not yet covered
+     - ``throughput`` reports the figure without HARQ; the figure with HARQ store is not measured yet
    * - R13
      - P (68 words) and the channel slots (66 words) do not fit 64-word
        macros.
      - low
      - The RAM wrapper puts the first 64 words in 64-deep macros and the
        rest in a flop bank.
-     - not yet run (synthesis)
+     - ``make synth`` (macro count and area per RAM in the implementation chapter)
    * - S1
      - Jobs A and B use one HARQ region. B starts loading when A's last
        load ends, before A's write-back has issued anything, so B's preload
@@ -127,7 +127,7 @@ so.
      - A job's whole HARQ store range is reserved at dispatch and each
        block's part is released after its last write response. Overlapping
        HARQ reads of later jobs wait on the reservation.
-     - not built yet (HARQ)
+     - ``harq_order`` (A stores and B combines on one region with write responses 400 cycles late, B's region equals the model's sum)
    * - S2
      - A register that only moves data between protected buffers (TB word
        before CRC attach, interleaver, HARQ adder) takes an upset, which is
@@ -143,7 +143,7 @@ so.
      - high
      - The buffer is released only after the block's last bit has left it
        for the packer or the DMA.
-     - not yet covered
+     - ``upset_hold`` (A's output is exactly A's data while the write path is held); the held path stopped B after one block, so buffer reuse under the hold was not reached
    * - S4
      - A per-stream limit of half the read slots gives 0.55 beats a cycle
        at 100 cycles of latency, so a combining load takes about 5,740
@@ -152,4 +152,4 @@ so.
      - No per-stream limit. A client must consume every stream it
        requested without waiting for another DMA stream, so every slot
        drains, and one stream may use all eight slots.
-     - not yet covered
+     - ``dma@1`` to ``dma@3`` (one read stream reaches 0.994 to 0.997 beats a cycle at 100 cycles of latency, which a half-share limit would cap at 0.55)
