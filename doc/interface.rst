@@ -189,9 +189,10 @@ earlier job's HARQ store               reserved, not yet acknowledged store rang
                                        earlier job
 job with fence                         waits until every write of every earlier job has its
                                        response
-register write while jobs run          configuration is sampled per block at decode start
-                                       (α table, thresholds) or per job at dispatch (all
-                                       other fields); the order is otherwise free
+register write while jobs run          the α table and thresholds are read while blocks
+                                       decode, so a write takes effect at a layer boundary
+                                       that is free; other fields are read per job at
+                                       dispatch. Software changes them while no job runs
 schedule load while a decode runs      the load waits until the decoder is idle
 ====================================== =====================================================
 

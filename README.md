@@ -3,7 +3,7 @@
 Minicoy-LDPC is a 3GPP NR LDPC codec subsystem for a regenerative satellite
 payload, written in SystemVerilog for IHP SG13G2 at 64 MHz. This repository
 holds the decode-only build: base graphs 1 and 2 at every lifting size from
-2 to 384, rate recovery with HARQ preload and combining, a 384-lane
+2 to 384, rate recovery with HARQ combining and write-back, a 384-lane
 block-parallel layered min-sum decoder, CRC checks, and EDAC on the state
 that decoding cannot rebuild. Software posts one descriptor per transport
 block through APB, and the block reads and writes memory as an AXI4
@@ -44,27 +44,35 @@ manager.
   interleaved read data, parity on buffered bytes, SECDED write buffer held
   until BRESP, one retry on SLVERR.
 - Rate recovery for Qm 1 to 8 and rv 0 to 3 with fillers, limited Ncb,
-  repetition with saturation in transmission order, and HARQ preload, into
-  two SECDED channel-buffer slots.
+  repetition with saturation in transmission order, HARQ preload and HARQ
+  write-back, into two SECDED channel-buffer slots. A job's HARQ store range
+  is reserved at dispatch, so a later job never reads a region before the
+  earlier job's write of it has its response.
 - Schedule memory loaded at run time from an image made by
   `scripts/gen_schedule.py`, with SECDED, a scrubber and automatic reload.
 - Layered min-sum decoder with rotated P storage, a ZMax-wide shifter that
   splits into two halves, adaptive normalization by degree class and
-  failed-check proportion, early termination and inert-layer skipping.
+  failed-check proportion, early termination on the core checks and
+  inert-layer skipping.
 - CRC24A, CRC24B and CRC16 checks at 128 bits a cycle and the packed TB
   output stream.
 
-HARQ write-back, the codec variant (encoder and rate matcher), forwarding
-and residue replay in the decoder, and the upset-injection campaign are not
-built yet. See `doc/known_issues.rst`.
+The codec variant (encoder and rate matcher), forwarding and residue
+replay in the decoder, and timing closure at 64 MHz are not done yet. Every
+open point is listed in `doc/known_issues.rst`.
 
 ## Use
 
 ```
-make ci        # lint, elab, test and mutants, as CI runs them
+make ci        # lint, elab, formal, coverage, test and mutants, as CI runs them
 make lint      # Verilator -Wall and slang on rtl/mnc_decoder.f
 make elab      # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
 make test      # every test of dv/tests.list, ONLY=name selects some
+make formal    # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
+make coverage  # line and branch coverage of rtl/ in Verilator
+make mutants   # the thirty mutants of dv/mutants.tsv against their tests
+make synth     # synthesis and timing of the whole build at ZMax 384 (outside CI)
+make perf      # fixed-point against floating-point decoding loss (outside CI)
 ```
 
 `.ci/run` installs the Python packages of `dv/requirements.txt` and runs
@@ -77,6 +85,17 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 |---|---|---|---|
 | cycles per iteration, BG1, Zc 384 | at most 395 | 382 | `make test ONLY=dec` |
 | cycles per iteration, BG2, Zc 384 | at most 246 | 243 | `make test ONLY=dec` |
+| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 172.7 Mb/s from one job's record to the next; 159.0 Mb/s over a run of 8 blocks from the first push, pipeline fill included | `make test ONLY=throughput` |
+| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (run by hand with `+upsets=2000`; the list runs 100) | `make test ONLY=seu` |
+| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.70 dB | `make perf` |
+| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.82 dB | `make perf` |
+| worst setup slack at 64 MHz, ZMax 384 | 0 ns or more | -12.32 ns | `make synth` |
+| DMA read rate at latency 100 | 1 beat a cycle | 0.994 to 0.997 | `make test ONLY=dma` |
+
+The reference review of decoder architectures used for the decoder's shape
+is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
+Access, 2021), sections III.B (scheduling) and IV.B to IV.D
+(parallelization, message passing network, pipelining).
 
 ## Layout
 
