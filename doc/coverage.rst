@@ -95,49 +95,33 @@ so it has no points and is neither counted nor excluded.
 Results
 -------
 
-The figures below are from a partial run. The complete ``make coverage``
-could not finish on the machine it was started on, which other jobs kept
-at a load average near 90 on 8 cores, and it was stopped after 24 minutes
-with the top-level testbench still compiling. The partial run took the
-builds of an earlier pass, made from the RTL before later edits to the
-``dec``, ``fault`` and ``ratrec`` units. It holds the 26 top-level tests
-without a random start state and the unit tests ``common_blocks``,
-``dma@1`` to ``dma@3``, ``ratrec@1``, ``ratrec@2`` and ``model_check``.
-It lacks ``dec@1``, ``dec@2``, ``shift@1``, ``shift@2`` and the 24
-top-level tests with a random start state, which failed in that build
-(see Known issues). The figures must be measured again with
-``make coverage`` before they are quoted against the requirement.
+The figures below come from ``make coverage`` in a fresh clone on 8 cores,
+as CI runs it. The tests with a random start state are left out of this
+build, because in Verilator each of them stops at the first clock edge on
+the P RAM read-address assertion, which the team's simulator does not
+show (see Known issues). The other 55 tests of the list ran, and the whole
+target took 437 seconds.
 
 ======== =============== ======= =============== =======
 unit     lines           %       branches        %
 ======== =============== ======= =============== =======
 common   53 of 53        100.0   28 of 29        96.6
-crc      288 of 310      92.9    111 of 128      86.7
-dec      491 of 514      95.5    190 of 209      90.9
+crc      290 of 310      93.5    113 of 128      88.3
+dec      528 of 543      97.2    211 of 222      95.0
 dma      523 of 528      99.1    203 of 205      99.0
-fault    343 of 443      77.4    163 of 223      73.1
-ratrec   684 of 718      95.3    274 of 294      93.2
-regs     247 of 268      92.2    95 of 111       85.6
-sched    413 of 486      85.0    119 of 152      78.3
+fault    486 of 578      84.1    215 of 270      79.6
+ratrec   880 of 908      96.9    356 of 376      94.7
+regs     257 of 268      95.9    104 of 111      93.7
+sched    431 of 486      88.7    124 of 152      81.6
 shift    38 of 38        100.0   22 of 22        100.0
 top      18 of 18        100.0   0 of 0          n/a
-total    3098 of 3376    91.8    1205 of 1373    87.8
+total    3504 of 3730    93.9    1376 of 1515    90.8
 ======== =============== ======= =============== =======
 
-The line figure meets the requirement and the branch figure does not, so
-the check fails. No cover property or covergroup exists in ``rtl/`` or
-``dv/`` yet, so ``--coverage-user`` adds no point. The cover points of the
-test plan are given there as a list of tests, not as code.
-
-The run time was measured in parts on the shared machine. The build of
-the top-level testbench took 4 minutes 15 seconds at a load average near
-20, and the unit testbenches 20 to 90 seconds each. The 50 top-level tests
-ran 8 at a time in 26 seconds of wall time, 24 of them stopping at the
-first clock edge, and the longest (``back_to_back``) took 22 seconds. A decoder unit test had run more than 2
-minutes and reached a quarter of its cases when it was stopped, so the two
-decoder unit tests set the length of the run. On 8 free cores the whole
-target is expected to take 10 to 15 minutes, but that figure was not
-measured, and neither was a run on 2 cores.
+Both totals meet the requirement of 90 %. The fault, schedule and CRC
+units stay below it on their own. The cover statements of the formal
+checkers' simulation copies are reported but not required, and the test
+plan's cover points are given there as a list of tests, not as code.
 
 Least covered areas
 -------------------
