@@ -50,10 +50,6 @@ Missed targets
   ``mnc_sched`` -4.75 ns (V mod Zc pipeline), ``mnc_regs`` -2.99 ns, the
   APB read path -2.88 ns. The decoder was -8.93 ns in that run and meets
   15.625 ns in a synthesis of the decoder alone after its changes.
-* Line and branch coverage is below 90 %. A partial run gave 91.8 % of
-  lines and 87.8 % of branches (``make coverage``). The least covered
-  areas are retry, abort and upset handling in ``mnc_fault``,
-  ``mnc_sched``, ``mnc_crc`` and ``mnc_dec_ctl``.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
   (target one beat a cycle, ``make test ONLY=dma``). A burst that returns
   early waits in its slot until the earlier bursts of its stream have been
@@ -65,6 +61,15 @@ Missed targets
   at Zc of 16 and more, all at block start where the slot clear ends a few
   cycles after the stream starts (``make test ONLY=ratrec``). Below Zc 16
   the rate is about Zc LLRs a cycle.
+
+Failing checks
+--------------
+
+* In the Verilator coverage build, every top-level test from a random
+  start state stops at the first clock edge on the read-address assertion
+  of the decoder's P RAM (``mnc_ram_1r1w``), although the same tests pass
+  from a random start state in the team's simulator. The cause is not yet
+  found, so ``make coverage`` leaves these tests out and says so.
 
 Weaknesses
 ----------
