@@ -99,23 +99,23 @@ The figures below come from ``make coverage`` in a fresh clone on 8 cores,
 as CI runs it. The tests with a random start state are left out of this
 build, because in Verilator each of them stops at the first clock edge on
 the P RAM read-address assertion, which the team's simulator does not
-show (see Known issues). The other 55 tests of the list ran, and the whole
-target took 437 seconds.
+show (see Known issues). The other 52 tests of the list ran, and the whole
+target took 564 seconds.
 
 ======== =============== ======= =============== =======
 unit     lines           %       branches        %
 ======== =============== ======= =============== =======
 common   53 of 53        100.0   28 of 29        96.6
 crc      290 of 310      93.5    113 of 128      88.3
-dec      528 of 543      97.2    211 of 222      95.0
+dec      528 of 543      97.2    210 of 222      94.6
 dma      523 of 528      99.1    203 of 205      99.0
 fault    486 of 578      84.1    215 of 270      79.6
-ratrec   880 of 908      96.9    356 of 376      94.7
+ratrec   880 of 908      96.9    355 of 376      94.4
 regs     257 of 268      95.9    104 of 111      93.7
 sched    431 of 486      88.7    124 of 152      81.6
 shift    38 of 38        100.0   22 of 22        100.0
 top      18 of 18        100.0   0 of 0          n/a
-total    3504 of 3730    93.9    1376 of 1515    90.8
+total    3504 of 3730    93.9    1374 of 1515    90.7
 ======== =============== ======= =============== =======
 
 Both totals meet the requirement of 90 %. The fault, schedule and CRC

@@ -91,7 +91,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.82 dB | `make perf` |
 | worst setup slack at 64 MHz, ZMax 384 | 0 ns or more | -12.32 ns | `make synth` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.994 to 0.997 | `make test ONLY=dma` |
-| line and branch coverage of rtl/ | at least 90 % each | 93.9 % of lines, 90.8 % of branches | `make coverage` |
+| line and branch coverage of rtl/ | at least 90 % each | 93.9 % of lines, 90.7 % of branches | `make coverage` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
