@@ -32,6 +32,9 @@ Features not built
   The descriptor data through the queues is checked to a depth of 8
   cycles only (``make formal``).
 * The throughput with HARQ store is not measured.
+* The equivalence proof of mutant row 29 (``make mutants-equiv``) did not
+  finish on the whole rate-recovery unit, so that survivor rests on the
+  reasoning in its note until the proof completes.
 
 Missed targets
 --------------

@@ -21,8 +21,10 @@ Results
 
 In the last full run of ``make mutants`` every row of the units listed was
 killed by its test, except four. Row 16 (a wider slice on a port that
-keeps the same low bits) and row 29 (a loop turn that writes past the end
-of an array) are settled by the equivalence proofs of
-``make mutants-equiv``. Rows 17 and 32 are the two waivers, each with its
+keeps the same low bits) is proved equivalent by ``make mutants-equiv``.
+Row 29 (a loop turn that writes past the end of an array) is equivalent by
+the reasoning in its note, but its proof on the whole rate-recovery unit
+was still partitioning after 17 minutes and did not finish, so it is
+listed as a known issue. Rows 17 and 32 are the two waivers, each with its
 reason in the table. Rows that did not build or whose line was gone left
 the table, and rows of the same kind were drawn in their place.
