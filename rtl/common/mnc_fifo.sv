@@ -64,8 +64,8 @@ module mnc_fifo #(
 
 `ifndef SYNTHESIS
   a_count_range: assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
-  a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+  a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o));
 `endif
 
 endmodule

@@ -49,6 +49,23 @@ package mnc_pkg;
     SchedWords:    512
   };
 
+  // decode-only build with 96 lanes, the size the layout flow runs
+  localparam mnc_cfg_t MncCfgZMax96 = '{
+    ZMax:          96,
+    HasEncoder:    1'b0,
+    AddrWidth:     40,
+    AxiIdWidth:    4,
+    LlrWidth:      6,
+    ChWidth:       8,
+    PWidth:        8,
+    MsgMagWidth:   5,
+    QueueDepth:    16,
+    RingDepth:     16,
+    FaultLogDepth: 16,
+    QFifoDepth:    32,
+    SchedWords:    512
+  };
+
   // base graph geometry
   localparam int unsigned NumColsMax    = 68;
   localparam int unsigned NumLayersMax  = 46;
@@ -296,13 +313,18 @@ package mnc_pkg;
     mnc_fault_e          kind;
   } mnc_log_entry_t;
 
-  // error event reported by a unit, counted and logged by job control
+  // error event reported by a unit, counted and logged by job control; a unit that sees more
+  // than one error of a kind in a cycle reports the rest in the more_ counts
+  localparam int unsigned ErrCountWidth = 2;
+
   typedef struct packed {
-    logic       valid;
-    logic       job;
-    logic       corrected;
-    logic       uncorrectable;
-    mnc_fault_e kind;
+    logic                     valid;
+    logic                     job;
+    logic                     corrected;
+    logic                     uncorrectable;
+    mnc_fault_e               kind;
+    logic [ErrCountWidth-1:0] more_corrected;
+    logic [ErrCountWidth-1:0] more_uncorrectable;
   } mnc_err_t;
 
   // register state seen by the units
@@ -425,6 +447,7 @@ package mnc_pkg;
 
   // decoder and schedule
   typedef struct packed {
+    logic               job;
     logic               bg;
     logic [ZcWidth-1:0] zc;
     logic               dual;
@@ -447,6 +470,15 @@ package mnc_pkg;
     logic [ColWidth-1:0] col;
     logic                last;
   } mnc_hd_ctl_t;
+
+  // encode path, a column of ZMax bits travels beside the header
+  typedef struct packed {
+    logic                job;
+    logic [CbWidth-1:0]  cb;
+    logic [ColWidth-1:0] col;
+    logic                last;
+    logic                err;
+  } mnc_col_t;
 
   // lifting sizes
   function automatic logic zc_valid(logic [ZcWidth-1:0] zc);
