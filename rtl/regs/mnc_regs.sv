@@ -1,5 +1,6 @@
 module mnc_regs
   import mnc_pkg::*;
+  import mnc_regs_pkg::*;
 #(
   parameter mnc_cfg_t Cfg = MncCfgDefault,
   parameter type apb_req_t = mnc_apb_req_t,
@@ -10,8 +11,9 @@ module mnc_regs
   input  apb_req_t        apb_req_i,
   output apb_resp_t       apb_resp_o,
   output mnc_ctrl_t       ctrl_o,
+  output logic            desc_pending_o,
+  input  logic            desc_req_i,
   output logic            desc_valid_o,
-  input  logic            desc_ready_i,
   output mnc_desc_entry_t desc_o,
   input  logic            record_valid_i,
   output logic            record_ready_o,
@@ -33,103 +35,19 @@ module mnc_regs
   localparam int unsigned LogIndexWidth = $clog2(Cfg.FaultLogDepth);
   localparam int unsigned LevelWidth = $clog2(Cfg.QueueDepth + 1);
   localparam int unsigned CounterWidth = 16;
-  localparam int unsigned NumCfgRegs = 10;
   localparam int unsigned NumIrqs = 6;
-  localparam int unsigned AgeUnitWidth = 6;
   localparam int unsigned AgeWidth = 16;
   localparam int unsigned CountLimitWidth = 5;
 
-  // register offsets
-  localparam logic [11:0] AddrId = 12'h000;
-  localparam logic [11:0] AddrVersion = 12'h004;
-  localparam logic [11:0] AddrCtrl = 12'h008;
-  localparam logic [11:0] AddrStatus = 12'h00C;
-  localparam logic [11:0] AddrIrqStatus = 12'h010;
-  localparam logic [11:0] AddrIrqEnable = 12'h014;
-  localparam logic [11:0] AddrIrqCoalesce = 12'h018;
-  localparam logic [11:0] AddrHaltClear = 12'h01C;
-  localparam logic [11:0] AddrRetryLimit = 12'h020;
-  localparam logic [11:0] AddrWdogLimit = 12'h024;
-  localparam logic [11:0] AddrSchedBaseLo = 12'h028;
-  localparam logic [11:0] AddrSchedBaseHi = 12'h02C;
-  localparam logic [11:0] AddrSchedLoad = 12'h030;
-  localparam logic [11:0] AddrCfgErr = 12'h034;
-  localparam logic [11:0] AddrAlpha0 = 12'h040;
-  localparam logic [11:0] AddrAlpha1 = 12'h044;
-  localparam logic [11:0] AddrThresh = 12'h050;
-  localparam logic [11:0] AddrEccQueue = 12'h060;
-  localparam logic [11:0] AddrEccRing = 12'h064;
-  localparam logic [11:0] AddrEccLog = 12'h068;
-  localparam logic [11:0] AddrTmrMismatch = 12'h06C;
-  localparam logic [11:0] AddrDescPush = 12'h0B0;
-  localparam logic [11:0] AddrQueueStatus = 12'h0B4;
-  localparam logic [11:0] AddrQueueSeq = 12'h0B8;
-  localparam logic [11:0] AddrRingHead = 12'h0C0;
-  localparam logic [11:0] AddrRingTail = 12'h0C4;
-  localparam logic [11:0] AddrLogCount = 12'h0C8;
-
-  localparam logic [31:0] IdValue = 32'h4D4E434C;
-  localparam logic [7:0] VersionMajor = 8'd1;
-  localparam logic [7:0] VersionMinor = 8'd0;
-
-  // configuration registers
-  localparam int unsigned CfgCtrl = 0;
-  localparam int unsigned CfgIrqEnable = 1;
-  localparam int unsigned CfgIrqCoalesce = 2;
-  localparam int unsigned CfgRetryLimit = 3;
-  localparam int unsigned CfgWdogLimit = 4;
-  localparam int unsigned CfgSchedBaseLo = 5;
-  localparam int unsigned CfgSchedBaseHi = 6;
-  localparam int unsigned CfgAlpha0 = 7;
-  localparam int unsigned CfgAlpha1 = 8;
-  localparam int unsigned CfgThresh = 9;
-
-  localparam logic [NumCfgRegs-1:0][11:0] CfgAddr = {
-    AddrThresh,
-    AddrAlpha1,
-    AddrAlpha0,
-    AddrSchedBaseHi,
-    AddrSchedBaseLo,
-    AddrWdogLimit,
-    AddrRetryLimit,
-    AddrIrqCoalesce,
-    AddrIrqEnable,
-    AddrCtrl
-  };
-
-  localparam logic [NumCfgRegs-1:0][31:0] CfgMask = {
-    32'h00FF_FFFF,
-    32'hFFFF_FFFF,
-    32'hFFFF_FFFF,
-    32'h0000_00FF,
-    32'hFFFF_FFFF,
-    32'h00FF_FFFF,
-    32'h0000_00FF,
-    32'hFFFF_001F,
-    32'h0000_003F,
-    32'h0000_0007
-  };
-
-  localparam logic [NumCfgRegs-1:0][31:0] CfgReset = {
-    32'h0060_2008,
-    32'hCCCC_CCCC,
-    32'hCCCC_CCCC,
-    32'h0000_0000,
-    32'h0000_0000,
-    32'h0010_0000,
-    32'h0000_0002,
-    32'h0000_0001,
-    32'h0000_0000,
-    32'h0000_0000
-  };
-
-  // interrupt causes
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqFault = 1;
-  localparam int unsigned IrqQueueOverflow = 2;
-  localparam int unsigned IrqRecordLost = 3;
-  localparam int unsigned IrqSchedLoaded = 4;
-  localparam int unsigned IrqSchedError = 5;
+  // error counters
+  localparam int unsigned NumCounters = 7;
+  localparam int unsigned CountQueueCorrected = 0;
+  localparam int unsigned CountQueueUncorrectable = 1;
+  localparam int unsigned CountRingCorrected = 2;
+  localparam int unsigned CountRingUncorrectable = 3;
+  localparam int unsigned CountLogCorrected = 4;
+  localparam int unsigned CountLogUncorrectable = 5;
+  localparam int unsigned CountTmrMismatch = 6;
 
   // apb phases
   logic [11:0] addr;
@@ -162,51 +80,42 @@ module mnc_regs
   assign stage_index  = addr[5:2];
   assign stage_region = addr[11:6] == 6'b0000_10 && stage_index < 4'(DescWords);
 
-  // configuration registers with parity
+  // configuration registers and staging words with parity
   logic [NumCfgRegs-1:0][31:0] cfg_q;
-  logic [NumCfgRegs-1:0]       cfg_parity_q;
   logic [NumCfgRegs-1:0]       cfg_err;
   logic [NumCfgRegs-1:0]       cfg_write;
+  logic [ DescWords-1:0][31:0] stage_q;
+  logic [ DescWords-1:0]       stage_word_err;
+  logic [ DescWords-1:0]       stage_write;
+  logic                        stage_err;
+  logic                        log_write;
+  logic                        own_entry;
+  logic [   CbWidth-1:0]       own_index;
+  logic                        cfg_mismatch;
 
-  for (genvar i = 0; i < NumCfgRegs; i++) begin : gen_cfg
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cfg_q[i]        <= CfgReset[i];
-        cfg_parity_q[i] <= ^CfgReset[i];
-      end else if (cfg_write[i]) begin
-        cfg_q[i]        <= apb_req_i.pwdata & CfgMask[i];
-        cfg_parity_q[i] <= ^(apb_req_i.pwdata & CfgMask[i]);
-      end
-    end
-    assign cfg_err[i] = (^cfg_q[i]) != cfg_parity_q[i];
-  end
+  mnc_regs_cfg #(
+    .NumRegs   (NumCfgRegs),
+    .NumStage  (DescWords),
+    .Mask      (CfgMask),
+    .ResetValue(CfgReset),
+    .IndexWidth(CbWidth)
+  ) u_cfg (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .wdata_i       (apb_req_i.pwdata),
+    .write_i       (cfg_write),
+    .cfg_o         (cfg_q),
+    .err_o         (cfg_err),
+    .stage_write_i (stage_write),
+    .stage_o       (stage_q),
+    .stage_err_o   (stage_word_err),
+    .log_busy_i    (log_valid_i),
+    .report_o      (own_entry),
+    .report_index_o(own_index),
+    .tmr_mismatch_o(cfg_mismatch)
+  );
 
-  // descriptor staging with parity
-  logic [DescWords-1:0][31:0] stage_q;
-  logic [DescWords-1:0]       stage_parity_q;
-  logic [DescWords-1:0]       stage_write;
-  logic                       stage_err;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_q        <= '0;
-      stage_parity_q <= '0;
-    end else begin
-      for (int w = 0; w < DescWords; w++) begin
-        if (stage_write[w]) begin
-          stage_q[w]        <= apb_req_i.pwdata;
-          stage_parity_q[w] <= ^apb_req_i.pwdata;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    stage_err = 1'b0;
-    for (int w = 0; w < DescWords; w++) begin
-      stage_err |= (^stage_q[w]) != stage_parity_q[w];
-    end
-  end
+  assign stage_err = |stage_word_err;
 
   // register state seen by the units
   always_comb begin
@@ -243,13 +152,15 @@ module mnc_regs
     .level_o        (queue_level),
     .next_seq_o     (queue_seq),
     .pending_o      (queue_pending),
+    .desc_req_i     (desc_req_i),
     .desc_valid_o   (desc_valid_o),
-    .desc_ready_i   (desc_ready_i),
     .desc_o         (desc_o),
     .corrected_o    (queue_corrected),
     .uncorrectable_o(queue_uncorrectable),
     .tmr_mismatch_o (queue_mismatch)
   );
+
+  assign desc_pending_o = queue_pending;
 
   // completion ring
   logic                                 posted;
@@ -291,7 +202,6 @@ module mnc_regs
   assign ring_words = ring_data;
 
   // fault log, own entries wait for a free cycle
-  logic                               log_write;
   mnc_log_entry_t                     log_entry;
   logic                               log_clear;
   logic           [ CounterWidth-1:0] log_count;
@@ -301,39 +211,12 @@ module mnc_regs
   logic                               log_corrected;
   logic                               log_uncorrectable;
   logic                               log_mismatch;
-  logic           [   NumCfgRegs-1:0] cfg_reported_q;
-  logic           [   NumCfgRegs-1:0] cfg_unreported;
-  logic                               own_entry;
-  logic           [      CbWidth-1:0] own_index;
-
-  assign cfg_unreported = cfg_err & ~cfg_reported_q;
-  assign own_entry      = |cfg_unreported;
-
-  always_comb begin
-    own_index = '0;
-    for (int i = NumCfgRegs - 1; i >= 0; i--) begin
-      if (cfg_unreported[i]) begin
-        own_index = CbWidth'(i);
-      end
-    end
-  end
 
   always_comb begin
     log_write = log_valid_i || own_entry;
     log_entry = log_i;
     if (!log_valid_i) begin
       log_entry = '{tag: '0, cb: own_index, unit: UnitRegs, kind: FaultCfgParity};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_reported_q <= '0;
-    end else begin
-      cfg_reported_q <= cfg_reported_q & cfg_err;
-      if (!log_valid_i && own_entry) begin
-        cfg_reported_q[own_index[$clog2(NumCfgRegs)-1:0]] <= 1'b1;
-      end
     end
   end
 
@@ -366,24 +249,17 @@ module mnc_regs
   logic                    slverr;
   logic                    write_ok;
 
-  logic [     NumIrqs-1:0] irq_status_q;
-  logic                    record_lost_q;
-  logic                    sched_load_q;
-  logic                    halt_clear_q;
-  logic [   NumQueues-1:0] overflow_q;
-  logic [CounterWidth-1:0] ecc_queue_corrected_q;
-  logic [CounterWidth-1:0] ecc_queue_uncorrectable_q;
-  logic [CounterWidth-1:0] ecc_ring_corrected_q;
-  logic [CounterWidth-1:0] ecc_ring_uncorrectable_q;
-  logic [CounterWidth-1:0] ecc_log_corrected_q;
-  logic [CounterWidth-1:0] ecc_log_uncorrectable_q;
-  logic [CounterWidth-1:0] tmr_mismatch_q;
+  logic [     NumIrqs-1:0]                   irq_status;
+  logic                                      record_lost;
+  logic                                      sched_load;
+  logic [   NumQueues-1:0]                   overflow;
+  logic [ NumCounters-1:0][CounterWidth-1:0] counters;
   logic                    sched_busy;
   logic [ ThreshWidth-1:0] new_t0;
   logic [ ThreshWidth-1:0] new_t1;
   logic [ ThreshWidth-1:0] new_t2;
 
-  assign sched_busy = sched_busy_i || sched_load_q;
+  assign sched_busy = sched_busy_i || sched_load;
   assign new_t0     = apb_req_i.pwdata[7:0];
   assign new_t1     = apb_req_i.pwdata[15:8];
   assign new_t2     = apb_req_i.pwdata[23:16];
@@ -420,9 +296,9 @@ module mnc_regs
         end
         AddrCtrl:        read_data = cfg_q[CfgCtrl];
         AddrStatus: begin
-          read_data = {28'd0, |cfg_err, record_lost_q, halted_i, busy_i || queue_pending};
+          read_data = {28'd0, |cfg_err, record_lost, halted_i, busy_i || queue_pending};
         end
-        AddrIrqStatus:   read_data = 32'(irq_status_q);
+        AddrIrqStatus:   read_data = 32'(irq_status);
         AddrIrqEnable:   read_data = cfg_q[CfgIrqEnable];
         AddrIrqCoalesce: read_data = cfg_q[CfgIrqCoalesce];
         AddrHaltClear:   read_data = '0;
@@ -444,17 +320,23 @@ module mnc_regs
           read_data = cfg_q[CfgThresh];
           refused   = new_t0 > new_t1 || new_t1 > new_t2;
         end
-        AddrEccQueue:    read_data = {ecc_queue_uncorrectable_q, ecc_queue_corrected_q};
-        AddrEccRing:     read_data = {ecc_ring_uncorrectable_q, ecc_ring_corrected_q};
-        AddrEccLog:      read_data = {ecc_log_uncorrectable_q, ecc_log_corrected_q};
-        AddrTmrMismatch: read_data = 32'(tmr_mismatch_q);
+        AddrEccQueue: begin
+          read_data = {counters[CountQueueUncorrectable], counters[CountQueueCorrected]};
+        end
+        AddrEccRing: begin
+          read_data = {counters[CountRingUncorrectable], counters[CountRingCorrected]};
+        end
+        AddrEccLog: begin
+          read_data = {counters[CountLogUncorrectable], counters[CountLogCorrected]};
+        end
+        AddrTmrMismatch: read_data = 32'(counters[CountTmrMismatch]);
         AddrDescPush: begin
           read_data = '0;
           refused   = queue_full[apb_req_i.pwdata[QueueWidth-1:0]] || stage_err;
         end
         AddrQueueStatus: begin
           for (int q = 0; q < NumQueues; q++) begin
-            read_data[8*q+:8] = {overflow_q[q], 2'd0, 5'(queue_level[q])};
+            read_data[8*q+:8] = {overflow[q], 2'd0, 5'(queue_level[q])};
           end
         end
         AddrQueueSeq: begin
@@ -491,11 +373,56 @@ module mnc_regs
 
   assign write_ok = is_write && !slverr;
 
+  // The read response is triplicated, because an upset between the two access cycles would
+  // otherwise return a wrong value without any error.
+  typedef struct packed {
+    logic        wait_state;
+    logic [31:0] data;
+    logic        slverr;
+    logic        ring_corrected;
+    logic        ring_uncorrectable;
+    logic        log_corrected;
+    logic        log_uncorrectable;
+  } read_state_t;
+
+  read_state_t read_state;
+  read_state_t read_state_next;
+  logic        read_first;
+  logic        read_wait_q;
+  logic        read_mismatch;
+
+  assign read_wait_q = read_state.wait_state;
+  assign read_first  = is_read && !read_wait_q;
+
+  always_comb begin
+    read_state_next            = read_state;
+    read_state_next.wait_state = read_first;
+    if (read_first) begin
+      read_state_next.data               = slverr ? '0 : read_data;
+      read_state_next.slverr             = slverr;
+      read_state_next.ring_corrected     = ring_region && ring_corrected;
+      read_state_next.ring_uncorrectable = ring_region && ring_uncorrectable;
+      read_state_next.log_corrected      = log_region && log_corrected;
+      read_state_next.log_uncorrectable  = log_region && log_uncorrectable;
+    end
+  end
+
+  mnc_tmr_reg #(
+    .T(read_state_t)
+  ) u_read_state (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (read_state_next),
+    .q_o       (read_state),
+    .mismatch_o(read_mismatch)
+  );
+
   always_comb begin
     apb_resp_o         = '0;
-    apb_resp_o.pready  = 1'b1;
-    apb_resp_o.pslverr = access && slverr;
-    apb_resp_o.prdata  = (is_read && !slverr) ? read_data : '0;
+    apb_resp_o.pready  = !is_read || read_wait_q;
+    apb_resp_o.pslverr = is_write ? slverr : (is_read && read_wait_q && read_state.slverr);
+    apb_resp_o.prdata  = (is_read && read_wait_q) ? read_state.data : '0;
   end
 
   // write strobes
@@ -508,159 +435,98 @@ module mnc_regs
     end
   end
 
-  assign push       = write_ok && addr == AddrDescPush;
-  assign tail_write = write_ok && addr == AddrRingTail;
-  assign log_clear  = write_ok && addr == AddrLogCount;
+  // LOG_COUNT and the counters refuse no write, so a full aligned write is enough and the
+  // decode of refused writes stays off the path into the log RAM
+  logic counter_write;
+
+  assign counter_write = is_write && aligned && full_strobe;
+  assign push          = write_ok && addr == AddrDescPush;
+  assign tail_write    = write_ok && addr == AddrRingTail;
+  assign log_clear     = counter_write && addr == AddrLogCount;
 
   // status, pulses and counters
-  logic [NumIrqs-1:0] irq_set;
-  logic [NumIrqs-1:0] irq_clear;
-  logic               sched_ready_q;
-  logic               sched_err_q;
-  logic               lost_read;
-  logic               overflow_push;
-  logic               coalesce_fire;
+  logic [    NumIrqs-1:0] irq_clear;
+  logic [  NumQueues-1:0] overflow_clear;
+  logic                   lost_read;
+  logic                   overflow_push;
+  logic [NumCounters-1:0] count;
+  logic [NumCounters-1:0] count_clear;
+  logic                   status_mismatch;
 
-  assign lost_read     = is_read && ((ring_region && ring_uncorrectable)
-                                  || (log_region && log_uncorrectable));
+  assign lost_read     = read_wait_q && (read_state.ring_uncorrectable || read_state.log_uncorrectable);
   assign overflow_push = is_write && addr == AddrDescPush && aligned && full_strobe
                       && queue_full[apb_req_i.pwdata[QueueWidth-1:0]];
 
   always_comb begin
-    irq_set                   = '0;
-    irq_set[IrqDone]          = coalesce_fire;
-    irq_set[IrqFault]         = log_write;
-    irq_set[IrqQueueOverflow] = overflow_push;
-    irq_set[IrqRecordLost]    = lost_read;
-    irq_set[IrqSchedLoaded]   = sched_ready_i && !sched_ready_q;
-    irq_set[IrqSchedError]    = sched_load_err_i && !sched_err_q;
-    irq_clear                 = '0;
+    irq_clear      = '0;
+    overflow_clear = '0;
     if (write_ok && addr == AddrIrqStatus) begin
       irq_clear = apb_req_i.pwdata[NumIrqs-1:0];
     end
-  end
-
-  function automatic logic [CounterWidth-1:0] count_event(logic [CounterWidth-1:0] value,
-                                                          logic clear, logic inc);
-    logic [CounterWidth-1:0] base;
-    base = clear ? '0 : value;
-    if (inc && base != '1) begin
-      base = base + 1'b1;
-    end
-    return base;
-  endfunction
-
-  logic ecc_queue_clear;
-  logic ecc_ring_clear;
-  logic ecc_log_clear;
-  logic tmr_clear;
-
-  assign ecc_queue_clear = write_ok && addr == AddrEccQueue;
-  assign ecc_ring_clear  = write_ok && addr == AddrEccRing;
-  assign ecc_log_clear   = write_ok && addr == AddrEccLog;
-  assign tmr_clear       = write_ok && addr == AddrTmrMismatch;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q              <= '0;
-      record_lost_q             <= 1'b0;
-      sched_load_q              <= 1'b0;
-      halt_clear_q              <= 1'b0;
-      overflow_q                <= '0;
-      sched_ready_q             <= 1'b0;
-      sched_err_q               <= 1'b0;
-      ecc_queue_corrected_q     <= '0;
-      ecc_queue_uncorrectable_q <= '0;
-      ecc_ring_corrected_q      <= '0;
-      ecc_ring_uncorrectable_q  <= '0;
-      ecc_log_corrected_q       <= '0;
-      ecc_log_uncorrectable_q   <= '0;
-      tmr_mismatch_q            <= '0;
-    end else begin
-      irq_status_q  <= (irq_status_q & ~irq_clear) | irq_set;
-      sched_ready_q <= sched_ready_i;
-      sched_err_q   <= sched_load_err_i;
-      sched_load_q  <= write_ok && addr == AddrSchedLoad && apb_req_i.pwdata[0];
-      halt_clear_q  <= write_ok && addr == AddrHaltClear && apb_req_i.pwdata[0];
-
-      if (write_ok && addr == AddrStatus && apb_req_i.pwdata[2]) begin
-        record_lost_q <= 1'b0;
-      end
-      if (lost_read) begin
-        record_lost_q <= 1'b1;
-      end
-
-      if (write_ok && addr == AddrQueueStatus) begin
-        for (int q = 0; q < NumQueues; q++) begin
-          if (apb_req_i.pwdata[8*q+7]) begin
-            overflow_q[q] <= 1'b0;
-          end
-        end
-      end
-      if (overflow_push) begin
-        overflow_q[apb_req_i.pwdata[QueueWidth-1:0]] <= 1'b1;
-      end
-
-      ecc_queue_corrected_q <= count_event(ecc_queue_corrected_q, ecc_queue_clear, queue_corrected);
-      ecc_queue_uncorrectable_q <= count_event(
-        ecc_queue_uncorrectable_q, ecc_queue_clear, queue_uncorrectable
-      );
-      ecc_ring_corrected_q <= count_event(
-        ecc_ring_corrected_q, ecc_ring_clear, is_read && ring_region && ring_corrected
-      );
-      ecc_ring_uncorrectable_q <= count_event(
-        ecc_ring_uncorrectable_q, ecc_ring_clear, is_read && ring_region && ring_uncorrectable
-      );
-      ecc_log_corrected_q <= count_event(
-        ecc_log_corrected_q, ecc_log_clear, is_read && log_region && log_corrected
-      );
-      ecc_log_uncorrectable_q <= count_event(
-        ecc_log_uncorrectable_q, ecc_log_clear, is_read && log_region && log_uncorrectable
-      );
-      tmr_mismatch_q <= count_event(
-        tmr_mismatch_q, tmr_clear, queue_mismatch || ring_mismatch || log_mismatch
-      );
-    end
-  end
-
-  assign sched_load_o = sched_load_q;
-  assign halt_clear_o = halt_clear_q;
-
-  // completion interrupt coalescing
-  logic [CountLimitWidth-1:0] unsignalled_q;
-  logic [   AgeUnitWidth-1:0] age_unit_q;
-  logic [       AgeWidth-1:0] age_q;
-  logic [CountLimitWidth-1:0] unsignalled_next;
-  logic [CountLimitWidth-1:0] count_limit;
-  logic [       AgeWidth-1:0] age_limit;
-
-  assign count_limit = cfg_q[CfgIrqCoalesce][CountLimitWidth-1:0];
-  assign age_limit = cfg_q[CfgIrqCoalesce][16+:AgeWidth];
-  assign unsignalled_next = unsignalled_q + CountLimitWidth'(posted);
-  assign coalesce_fire    = unsignalled_next != '0
-                         && (unsignalled_next >= count_limit
-                             || unsignalled_next >= CountLimitWidth'(Cfg.RingDepth)
-                             || (age_limit != '0 && age_q >= age_limit));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unsignalled_q <= '0;
-      age_unit_q    <= '0;
-      age_q         <= '0;
-    end else if (coalesce_fire || unsignalled_next == '0) begin
-      unsignalled_q <= '0;
-      age_unit_q    <= '0;
-      age_q         <= '0;
-    end else begin
-      unsignalled_q <= unsignalled_next;
-      age_unit_q    <= age_unit_q + 1'b1;
-      if (age_unit_q == '1 && age_q != '1) begin
-        age_q <= age_q + 1'b1;
+    if (write_ok && addr == AddrQueueStatus) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        overflow_clear[q] = apb_req_i.pwdata[8*q+7];
       end
     end
   end
 
-  assign irq_o = |(irq_status_q & cfg_q[CfgIrqEnable][NumIrqs-1:0]);
+  always_comb begin
+    count                          = '0;
+    count[CountQueueCorrected]     = queue_corrected;
+    count[CountQueueUncorrectable] = queue_uncorrectable;
+    count[CountRingCorrected]      = read_wait_q && read_state.ring_corrected;
+    count[CountRingUncorrectable]  = read_wait_q && read_state.ring_uncorrectable;
+    count[CountLogCorrected]       = read_wait_q && read_state.log_corrected;
+    count[CountLogUncorrectable]   = read_wait_q && read_state.log_uncorrectable;
+    count[CountTmrMismatch]        = queue_mismatch || ring_mismatch || log_mismatch
+                                  || cfg_mismatch || read_mismatch || status_mismatch;
+    count_clear                          = '0;
+    count_clear[CountQueueCorrected]     = counter_write && addr == AddrEccQueue;
+    count_clear[CountQueueUncorrectable] = counter_write && addr == AddrEccQueue;
+    count_clear[CountRingCorrected]      = counter_write && addr == AddrEccRing;
+    count_clear[CountRingUncorrectable]  = counter_write && addr == AddrEccRing;
+    count_clear[CountLogCorrected]       = counter_write && addr == AddrEccLog;
+    count_clear[CountLogUncorrectable]   = counter_write && addr == AddrEccLog;
+    count_clear[CountTmrMismatch]        = counter_write && addr == AddrTmrMismatch;
+  end
+
+  mnc_regs_status #(
+    .Cfg            (Cfg),
+    .NumIrqs        (NumIrqs),
+    .NumCounters    (NumCounters),
+    .CounterWidth   (CounterWidth),
+    .CountLimitWidth(CountLimitWidth),
+    .AgeWidth       (AgeWidth)
+  ) u_status (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .posted_i           (posted),
+    .count_limit_i      (cfg_q[CfgIrqCoalesce][CountLimitWidth-1:0]),
+    .age_limit_i        (cfg_q[CfgIrqCoalesce][16+:AgeWidth]),
+    .fault_i            (log_write),
+    .overflow_i         (overflow_push),
+    .overflow_queue_i   (apb_req_i.pwdata[QueueWidth-1:0]),
+    .lost_read_i        (lost_read),
+    .sched_ready_i      (sched_ready_i),
+    .sched_err_i        (sched_load_err_i),
+    .irq_clear_i        (irq_clear),
+    .record_lost_clear_i(write_ok && addr == AddrStatus && apb_req_i.pwdata[2]),
+    .overflow_clear_i   (overflow_clear),
+    .sched_load_i       (write_ok && addr == AddrSchedLoad && apb_req_i.pwdata[0]),
+    .halt_clear_i       (write_ok && addr == AddrHaltClear && apb_req_i.pwdata[0]),
+    .count_i            (count),
+    .count_clear_i      (count_clear),
+    .irq_status_o       (irq_status),
+    .record_lost_o      (record_lost),
+    .overflow_o         (overflow),
+    .sched_load_o       (sched_load),
+    .halt_clear_o       (halt_clear_o),
+    .counters_o         (counters),
+    .tmr_mismatch_o     (status_mismatch)
+  );
+
+  assign sched_load_o = sched_load;
+  assign irq_o        = |(irq_status & cfg_q[CfgIrqEnable][NumIrqs-1:0]);
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -675,16 +541,18 @@ module mnc_regs
     end
   end
 
-  a_pready_high: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    access |-> apb_resp_o.pready);
+  a_write_no_wait: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    is_write |-> apb_resp_o.pready);
+  a_read_one_wait: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    is_read |-> apb_resp_o.pready == read_wait_q);
+  a_read_completes: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    read_first |=> is_read && $stable(apb_req_i.paddr));
   a_paddr_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     setup |=> access && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
   a_no_refused_push: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     push |-> !queue_full[apb_req_i.pwdata[QueueWidth-1:0]]);
-  a_halt_clear_pulse: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    halt_clear_o |=> !halt_clear_o);
-  a_unsignalled_range: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    unsignalled_q <= CountLimitWidth'(Cfg.RingDepth));
+  a_counter_clear_accepted: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    |count_clear |-> write_ok);
   a_slverr_only_in_access: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     apb_resp_o.pslverr |-> access);
 

@@ -30,6 +30,7 @@ module mnc_regs_log
 
   pointers_t                  pointers;
   pointers_t                  pointers_next;
+  logic                       pointers_mismatch;
   logic      [IndexWidth-1:0] write_index;
 
   assign write_index = clear_i ? '0 : pointers.next;
@@ -57,7 +58,7 @@ module mnc_regs_log
     .en_i      (write_i || clear_i),
     .d_i       (pointers_next),
     .q_o       (pointers),
-    .mismatch_o(tmr_mismatch_o)
+    .mismatch_o(pointers_mismatch)
   );
 
   assign count_o = pointers.count;
@@ -68,8 +69,10 @@ module mnc_regs_log
   logic           [EntryBits+CheckBits-1:0] read_word;
   logic           [          EntryBits-1:0] read_entry;
   logic                                     read_collides;
-  logic                                     forward_q;
-  mnc_log_entry_t                           forward_entry_q;
+  logic                                     forward;
+  logic                                     forward_mismatch;
+  logic           [EntryBits+CheckBits-1:0] forward_word_q;
+  logic           [EntryBits+CheckBits-1:0] decode_word;
   logic                                     read_corrected;
   logic                                     read_uncorrectable;
 
@@ -97,33 +100,40 @@ module mnc_regs_log
     .rd_data_o(read_word)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      forward_q <= 1'b0;
-    end else if (read_setup_i) begin
-      forward_q <= read_collides;
+  mnc_tmr_reg #(
+    .T(logic)
+  ) u_forward (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (read_setup_i),
+    .d_i       (read_collides),
+    .q_o       (forward),
+    .mismatch_o(forward_mismatch)
+  );
+
+  // the forwarded entry keeps its check bits and passes the same decoder as a RAM word
+  always_ff @(posedge clk_i) begin
+    if (read_collides) begin
+      forward_word_q <= {entry_check, entry_i};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_collides) begin
-      forward_entry_q <= entry_i;
-    end
-  end
+  assign decode_word    = forward ? forward_word_q : read_word;
+  assign tmr_mismatch_o = pointers_mismatch || forward_mismatch;
 
   mnc_secded_dec #(
     .DataWidth(EntryBits)
   ) u_dec (
-    .data_i         (read_word[EntryBits-1:0]),
-    .check_i        (read_word[EntryBits+:CheckBits]),
+    .data_i         (decode_word[EntryBits-1:0]),
+    .check_i        (decode_word[EntryBits+:CheckBits]),
     .data_o         (read_entry),
     .corrected_o    (read_corrected),
     .uncorrectable_o(read_uncorrectable)
   );
 
-  assign read_data_o          = forward_q ? forward_entry_q : mnc_log_entry_t'(read_entry);
-  assign read_corrected_o     = !forward_q && read_corrected;
-  assign read_uncorrectable_o = !forward_q && read_uncorrectable;
+  assign read_data_o          = mnc_log_entry_t'(read_entry);
+  assign read_corrected_o     = read_corrected;
+  assign read_uncorrectable_o = read_uncorrectable;
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -141,7 +151,7 @@ module mnc_regs_log
   a_count_moves: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     write_i && !clear_i && pointers.count != '1 |=> pointers.count == $past(pointers.count) + 1'b1);
   a_forward_on_collision: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    read_collides |=> forward_q);
+    read_collides |=> forward);
 
   initial begin
     assert (Cfg.FaultLogDepth == (1 << IndexWidth))

@@ -13,8 +13,8 @@ module mnc_regs_queue
   output logic            [ NumQueues-1:0][LevelWidth-1:0] level_o,
   output logic            [ NumQueues-1:0][  SeqWidth-1:0] next_seq_o,
   output logic                                             pending_o,
+  input  logic                                             desc_req_i,
   output logic                                             desc_valid_o,
-  input  logic                                             desc_ready_i,
   output mnc_desc_entry_t                                  desc_o,
   output logic                                             corrected_o,
   output logic                                             uncorrectable_o,
@@ -29,12 +29,13 @@ module mnc_regs_queue
 
   typedef logic [NumQueues-1:0][SeqWidth-1:0] counters_t;
 
-  // the presented entry stays counted in its queue until job control takes it
+  // an entry leaves its queue in the cycle of the request that reads it
   typedef struct packed {
     counters_t             pop_count;
     logic                  read_pending;
     logic                  out_valid;
     logic [QueueWidth-1:0] queue_index;
+    logic [SeqWidth-1:0]   seq;
   } pop_state_t;
 
   counters_t                                push_count;
@@ -44,7 +45,6 @@ module mnc_regs_queue
   logic                                     push_mismatch;
   logic                                     pop_mismatch;
   logic                                     read;
-  logic                                     take;
 
   logic       [NumQueues-1:0][SeqWidth-1:0] level_full;
   logic       [NumQueues-1:0]               nonempty;
@@ -72,8 +72,7 @@ module mnc_regs_queue
     end
   end
 
-  assign read = nonempty[read_queue] && !pop_state.read_pending && !pop_state.out_valid;
-  assign take = pop_state.out_valid && desc_ready_i;
+  assign read = desc_req_i && nonempty[read_queue];
 
   always_comb begin
     push_count_next = push_count;
@@ -85,15 +84,11 @@ module mnc_regs_queue
   always_comb begin
     pop_state_next              = pop_state;
     pop_state_next.read_pending = read;
+    pop_state_next.out_valid    = pop_state.read_pending;
     if (read) begin
-      pop_state_next.queue_index = read_queue;
-    end
-    if (pop_state.read_pending) begin
-      pop_state_next.out_valid = 1'b1;
-    end
-    if (take) begin
-      pop_state_next.out_valid = 1'b0;
-      pop_state_next.pop_count[pop_state.queue_index] = pop_state.pop_count[pop_state.queue_index] + 1'b1;
+      pop_state_next.queue_index           = read_queue;
+      pop_state_next.seq                   = pop_state.pop_count[read_queue];
+      pop_state_next.pop_count[read_queue] = pop_state.pop_count[read_queue] + 1'b1;
     end
   end
 
@@ -151,12 +146,21 @@ module mnc_regs_queue
     .rd_data_o(rd_word)
   );
 
-  // presented entry
-  logic      [DescBits-1:0] rd_desc;
-  logic                     rd_corrected;
-  logic                     rd_uncorrectable;
-  mnc_desc_t                out_desc_q;
-  logic                     out_lost_q;
+  // answer, one cycle after the read
+  localparam int unsigned DescWords32 = (DescBits + 31) / 32;
+
+  typedef logic [DescWords32*32-1:0] desc_words_t;
+
+  logic        [   DescBits-1:0] rd_desc;
+  logic                          rd_corrected;
+  logic                          rd_uncorrectable;
+  mnc_desc_t                     out_desc_q;
+  logic                          out_lost_q;
+  logic        [DescWords32-1:0] out_parity_q;
+  desc_words_t                   rd_words;
+  desc_words_t                   out_words;
+  logic        [DescWords32-1:0] out_parity_err;
+  logic                          out_bad;
 
   mnc_secded_dec #(
     .DataWidth(DescBits)
@@ -168,22 +172,38 @@ module mnc_regs_queue
     .uncorrectable_o(rd_uncorrectable)
   );
 
-  // a lost entry carries no trustworthy field but its queue and sequence number
+  // A lost entry carries no trustworthy field but its queue and sequence number. The answer
+  // register keeps a parity bit per word, and a mismatch reports the entry lost too.
+  assign rd_words = desc_words_t'(rd_uncorrectable ? '0 : rd_desc);
+
   always_ff @(posedge clk_i) begin
     if (pop_state.read_pending) begin
-      out_desc_q <= rd_uncorrectable ? '0 : mnc_desc_t'(rd_desc);
+      out_desc_q <= mnc_desc_t'(rd_words[DescBits-1:0]);
       out_lost_q <= rd_uncorrectable;
+      for (int w = 0; w < DescWords32; w++) begin
+        out_parity_q[w] <= ^rd_words[32*w+:32] ^ (w == 0 && rd_uncorrectable);
+      end
     end
   end
 
+  assign out_words = desc_words_t'(out_desc_q);
+
+  always_comb begin
+    for (int w = 0; w < DescWords32; w++) begin
+      out_parity_err[w] = (^out_words[32*w+:32] ^ (w == 0 && out_lost_q)) != out_parity_q[w];
+    end
+  end
+
+  assign out_bad         = |out_parity_err;
   assign desc_valid_o    = pop_state.out_valid;
   assign desc_o.desc     = out_desc_q;
   assign desc_o.queue    = pop_state.queue_index;
-  assign desc_o.seq      = pop_state.pop_count[pop_state.queue_index];
-  assign desc_o.lost     = out_lost_q;
+  assign desc_o.seq      = pop_state.seq;
+  assign desc_o.lost     = out_lost_q || out_bad;
   assign pending_o       = |nonempty;
   assign corrected_o     = pop_state.read_pending && rd_corrected;
-  assign uncorrectable_o = pop_state.read_pending && rd_uncorrectable;
+  assign uncorrectable_o = (pop_state.read_pending && rd_uncorrectable)
+                        || (pop_state.out_valid && out_bad && !out_lost_q);
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -203,14 +223,14 @@ module mnc_regs_queue
   a_level_range: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     level_full[0] <= SeqWidth'(Cfg.QueueDepth) && level_full[1] <= SeqWidth'(Cfg.QueueDepth)
     && level_full[2] <= SeqWidth'(Cfg.QueueDepth) && level_full[3] <= SeqWidth'(Cfg.QueueDepth));
-  a_desc_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(desc_o));
+  a_answer_pulse: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    desc_valid_o |=> !desc_valid_o);
   a_read_strict_priority: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     read |-> (read_queue == '0) || !(|(nonempty & ((NumQueues'(1) << read_queue) - 1'b1))));
   a_push_read_apart: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     push_i && read |-> wr_addr != rd_addr);
-  a_presented_counted: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    desc_valid_o |-> nonempty[desc_o.queue]);
+  a_one_request: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    desc_req_i |-> !pop_state.read_pending && !pop_state.out_valid);
 
   initial begin
     assert (Cfg.QueueDepth == (1 << IndexWidth))
