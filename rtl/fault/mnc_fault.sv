@@ -8,8 +8,9 @@ module mnc_fault
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  mnc_ctrl_t                         ctrl_i,
+  input  logic                              desc_pending_i,
+  output logic                              desc_req_o,
   input  logic                              desc_valid_i,
-  output logic                              desc_ready_o,
   input  mnc_desc_entry_t                   desc_i,
   output logic                              record_valid_o,
   input  logic                              record_ready_i,
@@ -50,14 +51,43 @@ module mnc_fault
   input  logic                              unload_done_valid_i,
   output logic                              unload_done_ready_o,
   input  mnc_unload_done_t                  unload_done_i,
+  output logic                              tbin_cmd_valid_o,
+  input  logic                              tbin_cmd_ready_i,
+  output mnc_blk_cmd_t                      tbin_cmd_o,
+  input  logic                              tbin_done_valid_i,
+  output logic                              tbin_done_ready_o,
+  input  mnc_load_done_t                    tbin_done_i,
+  output logic                              enc_cmd_valid_o,
+  input  logic                              enc_cmd_ready_i,
+  output mnc_blk_cmd_t                      enc_cmd_o,
+  input  logic                              enc_done_valid_i,
+  output logic                              enc_done_ready_o,
+  input  mnc_load_done_t                    enc_done_i,
+  output logic                              rm_cmd_valid_o,
+  input  logic                              rm_cmd_ready_i,
+  output mnc_blk_cmd_t                      rm_cmd_o,
+  input  logic                              rm_done_valid_i,
+  output logic                              rm_done_ready_o,
+  input  mnc_unload_done_t                  rm_done_i,
   output logic             [           1:0] abort_job_o,
   input  logic             [           1:0] idle_job_i,
   input  mnc_err_t         [NumErrSrcs-1:0] err_i
 );
 
+  localparam int unsigned LogEnc = LogErr + NumErrSrcs;
+  localparam int unsigned NumLogs = LogEnc + (Cfg.HasEncoder ? NumEncStages : 0);
+
   state_t q;
   state_t d;
   logic   tmr_mismatch;
+  logic   wdog_mismatch;
+  logic   log_mismatch;
+  logic   stats_mismatch;
+  logic   upset;
+  logic   upset_job;
+  logic   record_post;
+
+  job_stats_t [NumJobs-1:0] stats;
 
   // all control state, voted every cycle
   mnc_tmr_reg #(
@@ -71,21 +101,43 @@ module mnc_fault
     .mismatch_o(tmr_mismatch)
   );
 
-  // descriptor checks
-  logic desc_ok;
+  // descriptor fetch and checks
+  logic dispatch;
+  job_t disp_job;
+  logic disp_lost;
+  logic disp_ok;
+  logic disp_ordered;
+  logic disp_busy;
+  logic disp_mismatch;
+  logic jobs_busy;
 
-  mnc_fault_check #(
+  mnc_fault_dispatch #(
     .Cfg(Cfg)
-  ) u_check (
-    .desc_i (desc_i.desc),
-    .valid_o(desc_ok)
+  ) u_dispatch (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctrl_i        (ctrl_i),
+    .sched_ready_i (sched_ready_i),
+    .job_free_i    (q.job[q.next_job].phase == JobIdle),
+    .desc_pending_i(desc_pending_i),
+    .desc_req_o    (desc_req_o),
+    .desc_valid_i  (desc_valid_i),
+    .desc_i        (desc_i),
+    .dispatch_o    (dispatch),
+    .job_o         (disp_job),
+    .lost_o        (disp_lost),
+    .desc_ok_o     (disp_ok),
+    .ordered_o     (disp_ordered),
+    .busy_o        (disp_busy),
+    .tmr_mismatch_o(disp_mismatch)
   );
+
+  assign busy_o = jobs_busy || disp_busy;
 
   // normalization and schedule settings belong to the decoder, and the done records repeat
   // fields that job control already holds
   logic unused_fields;
-  assign unused_fields = (^ctrl_i.alpha) ^ (^ctrl_i.thresh) ^ (^ctrl_i.sched_base)
-                      ^ dec_done_i.dual ^ verdict_i.hd_buf ^ verdict_i.half;
+  assign unused_fields = (^ctrl_i.alpha) ^ (^ctrl_i.thresh) ^ (^ctrl_i.sched_base);
 
   assign load_done_ready_o = 1'b1;
   assign wb_done_ready_o = 1'b1;
@@ -94,10 +146,9 @@ module mnc_fault
   assign verdict_ready_o = !q.commit_valid;
 
   // outputs of the voted state
-  logic [LogSrcWidth-1:0] log_pick;
-
   mnc_fault_out u_out (
     .state_i           (q),
+    .stats_i           (stats),
     .load_cmd_valid_o  (load_cmd_valid_o),
     .load_cmd_o        (load_cmd_o),
     .wb_cmd_valid_o    (wb_cmd_valid_o),
@@ -110,360 +161,85 @@ module mnc_fault
     .commit_o          (commit_o),
     .record_valid_o    (record_valid_o),
     .record_o          (record_o),
-    .log_valid_o       (log_valid_o),
-    .log_o             (log_o),
-    .log_pick_o        (log_pick),
     .abort_job_o       (abort_job_o),
     .halted_o          (halted_o),
-    .busy_o            (busy_o)
+    .busy_o            (jobs_busy)
   );
+
+  // a block waiting in a stage, as the watchdog of that stage sees it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic trip_waiting(state_t state, int unsigned stage, logic slot, logic half);
+    block_t block;
+    block = state.slot[slot].block[half];
+    case (stage)
+      StageLoad: return block.valid && state.slot[slot].phase == SlotLoad && !block.loaded;
+      StageDec:  return block.valid && state.slot[slot].phase == SlotDecode && !block.committed;
+      StageWb:
+      return block.valid && state.slot[slot].phase != SlotFree && !block.wb_done
+          && (block.wb_issued || (state.wb_pres.valid && state.wb_pres.slot == slot
+                                  && state.wb_pres.half == half));
+      default:   return 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned trip_log(int unsigned stage);
+    case (stage)
+      StageLoad: return LogLoad;
+      StageDec:  return LogDec;
+      default:   return LogWb;
+    endcase
+  endfunction
 
   // next state, from the stage events, then slot allocation and command issue, then the rest
   state_t                     ev;
   state_t                     issued;
   logic      [   NumJobs-1:0] fault_ev;
-  log_pend_t [NumLogSrcs-1:0] log_ev;
+  log_pend_t [    LogErr-1:0] log_ev;
   logic      [   NumJobs-1:0] fault_req;
-  log_pend_t [NumLogSrcs-1:0] log_req;
-  logic                       dispatch;
+  // the decode-only build leaves the encode entries empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  log_pend_t [LogEnc+NumEncStages-1:0] log_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [   NumJobs-1:0][2:0] retry_ev;
+  logic      [   NumJobs-1:0][2:0] retry_trip;
+  block_end_t                 block_end;
+  logic                       tb_valid;
   logic      [ NumStages-1:0] progress;
   logic      [ NumStages-1:0] counting;
   logic      [ NumStages-1:0] trip;
 
-  assign desc_ready_o = q.job[q.next_job].phase == JobIdle && ctrl_i.enable && ctrl_i.cfg_ok
-                     && sched_ready_i;
-  assign dispatch = desc_valid_i && desc_ready_o;
-
-  always_comb begin
-    logic                 j;
-    logic                 sl;
-    logic                 h;
-    logic [  CbWidth-1:0] cb;
-    logic [SizeWidth-1:0] divisor;
-    logic [ DivWidth-1:0] step_value;
-
-    ev       = q;
-    fault_ev = '0;
-    log_ev   = '0;
-    progress = '0;
-    j        = 1'b0;
-    sl       = 1'b0;
-    h        = 1'b0;
-    cb       = '0;
-
-    // log drain
-    if (log_valid_o) begin
-      ev.log_pend[log_pick].valid = 1'b0;
-    end
-
-    // record post
-    if (record_valid_o && record_ready_i) begin
-      ev.job[q.oldest_job] = '0;
-      ev.oldest_job        = !q.oldest_job;
-    end
-
-    // dispatch
-    if (dispatch) begin
-      j                      = q.next_job;
-      ev.next_job            = !q.next_job;
-      ev.job[j]              = job_from_desc(desc_i, ctrl_i);
-      ev.job[j].phase        = JobPost;
-      ev.job[j].status_fixed = 1'b1;
-      ev.job[j].harq_store   = 1'b0;
-      if (desc_i.lost) begin
-        ev.job[j].status = StatusDescLost;
-        log_ev[LogJob]   = make_log(ev.job[j].tag, CbNone, UnitRegs, FaultDescLost);
-      end else if (q.halted && (desc_i.desc.harq_combine || desc_i.desc.fence)) begin
-        ev.job[j].status = StatusAborted;
-      end else if (!desc_ok) begin
-        ev.job[j].status = StatusInvalid;
-      end else begin
-        ev.job[j].phase        = JobDivide;
-        ev.job[j].status_fixed = 1'b0;
-        ev.job[j].harq_store   = desc_i.desc.harq_store;
-      end
-    end
-
-    // k0 by restoring division, one quotient bit a cycle
-    for (int jj = 0; jj < NumJobs; jj++) begin
-      if (q.job[jj].phase == JobDivide) begin
-        divisor    = (q.job[jj].bg == 1'b0) ? SizeWidth'(q.job[jj].zc) * SizeWidth'(66)
-                                             : SizeWidth'(q.job[jj].zc) * SizeWidth'(50);
-        step_value = DivWidth'(divisor) << q.job[jj].div_step;
-        if (q.job[jj].div_rem >= step_value) begin
-          ev.job[jj].div_rem = q.job[jj].div_rem - step_value;
-          ev.job[jj].k0      = q.job[jj].k0 + (NcbWidth'(q.job[jj].zc) << q.job[jj].div_step);
-        end
-        ev.job[jj].div_step = q.job[jj].div_step - 1'b1;
-        if (q.job[jj].div_step == '0) begin
-          ev.job[jj].phase = JobRun;
-        end
-      end
-    end
-
-    // load stream
-    if (q.load_pres.valid && load_cmd_ready_i) begin
-      progress[StageLoad] = 1'b1;
-      ev.load_pres.valid  = 1'b0;
-      if (q.job[q.slot[q.load_pres.slot].block[q.load_pres.half].job].phase == JobRun) begin
-        ev.slot[q.load_pres.slot].block[q.load_pres.half].load_issued = 1'b1;
-      end
-    end
-
-    if (load_done_valid_i) begin
-      progress[StageLoad] = 1'b1;
-      sl = load_done_i.slot;
-      h = load_done_i.half;
-      if (ev.slot[sl].phase == SlotLoad && ev.slot[sl].block[h].valid
-          && ev.slot[sl].block[h].job == load_done_i.job
-          && ev.slot[sl].block[h].cb == load_done_i.cb
-          && ev.slot[sl].block[h].load_issued && !ev.slot[sl].block[h].loaded
-          && q.job[load_done_i.job].phase == JobRun) begin
-        j  = load_done_i.job;
-        cb = load_done_i.cb;
-        case (load_done_i.status)
-          StageOk: begin
-            ev.slot[sl].block[h].loaded = 1'b1;
-          end
-          StageRetry: begin
-            ev.slot[sl].block[h].load_issued = 1'b0;
-            ev.slot[sl].block[h].retries = bump(ev.slot[sl].block[h].retries);
-            ev.job[j].retries = bump(ev.job[j].retries);
-            log_ev[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
-            if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
-              fault_ev[j]    = 1'b1;
-              log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
-            end
-          end
-          default: begin
-            fault_ev[j]     = 1'b1;
-            log_ev[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
-          end
-        endcase
-        if ((ev.slot[sl].block[0].loaded || !ev.slot[sl].block[0].valid)
-            && (ev.slot[sl].block[1].loaded || !ev.slot[sl].block[1].valid)) begin
-          ev.slot[sl].phase = SlotReady;
-        end
-      end
-    end
-
-    // write-back stream
-    if (q.wb_pres.valid && wb_cmd_ready_i) begin
-      progress[StageWb] = 1'b1;
-      ev.wb_pres.valid  = 1'b0;
-      if (q.job[q.slot[q.wb_pres.slot].block[q.wb_pres.half].job].phase == JobRun) begin
-        ev.slot[q.wb_pres.slot].block[q.wb_pres.half].wb_issued = 1'b1;
-      end
-    end
-
-    if (wb_done_valid_i) begin
-      progress[StageWb] = 1'b1;
-      sl = wb_done_i.slot;
-      h = wb_done_i.half;
-      j = wb_done_i.job;
-      if (ev.slot[sl].phase != SlotFree && ev.slot[sl].block[h].valid
-          && ev.slot[sl].block[h].job == j && ev.slot[sl].block[h].cb == wb_done_i.cb
-          && ev.slot[sl].block[h].wb_issued && !ev.slot[sl].block[h].wb_done
-          && q.job[j].phase == JobRun) begin
-        cb = wb_done_i.cb;
-        case (wb_done_i.status)
-          StageOk: begin
-            ev.slot[sl].block[h].wb_done = 1'b1;
-          end
-          StageRetry: begin
-            ev.slot[sl].block[h].wb_issued = 1'b0;
-            ev.slot[sl].block[h].retries = bump(ev.slot[sl].block[h].retries);
-            ev.job[j].retries = bump(ev.job[j].retries);
-            log_ev[LogWb] = make_log(q.job[j].tag, cb, UnitRatrec, wb_done_i.kind);
-            if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
-              fault_ev[j]    = 1'b1;
-              log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
-            end
-          end
-          default: begin
-            fault_ev[j]   = 1'b1;
-            log_ev[LogWb] = make_log(q.job[j].tag, cb, UnitRatrec, wb_done_i.kind);
-          end
-        endcase
-      end
-    end
-
-    // decode stream
-    if (q.dec_pres.valid && dec_cmd_ready_i) begin
-      progress[StageDec] = 1'b1;
-      ev.dec_pres.valid  = 1'b0;
-    end
-
-    if (dec_done_valid_i) begin
-      progress[StageDec] = 1'b1;
-      sl = dec_done_i.slot;
-      j = dec_done_i.job;
-      if (ev.slot[sl].phase == SlotDecode && ev.slot[sl].block[0].job == j
-          && ev.slot[sl].block[0].cb == dec_done_i.cb && q.job[j].phase == JobRun
-          && !(q.dec_pres.valid && q.dec_pres.slot == sl)) begin
-        cb = dec_done_i.cb;
-        case (dec_done_i.status)
-          StageOk: begin
-            ev.slot[sl].phase = SlotDecoded;
-            for (int hh = 0; hh < NumHalves; hh++) begin
-              if (ev.slot[sl].block[hh].valid && !ev.slot[sl].block[hh].committed) begin
-                ev.slot[sl].block[hh].converged = dec_done_i.converged[hh];
-                ev.slot[sl].block[hh].iters     = dec_done_i.iters[hh];
-              end
-            end
-          end
-          StageRetry: begin
-            log_ev[LogDec] = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
-            ev.job[j].retries = bump(ev.job[j].retries);
-            // an uncorrectable channel word needs the slot loaded again
-            ev.slot[sl].phase = (dec_done_i.kind == FaultEccUncorr) ? SlotLoad : SlotReady;
-            for (int hh = 0; hh < NumHalves; hh++) begin
-              if (ev.slot[sl].block[hh].valid && !ev.slot[sl].block[hh].committed) begin
-                ev.hd_pending[ev.slot[sl].hd_buf][hh] = 1'b0;
-                ev.slot[sl].block[hh].retries         = bump(ev.slot[sl].block[hh].retries);
-                if (dec_done_i.kind == FaultEccUncorr) begin
-                  ev.slot[sl].block[hh].load_issued = 1'b0;
-                  ev.slot[sl].block[hh].loaded      = 1'b0;
-                end
-                if (ev.slot[sl].block[hh].retries > ev.job[j].retry_limit) begin
-                  fault_ev[j] = 1'b1;
-                  log_ev[LogJob] =
-                    make_log(q.job[j].tag, ev.slot[sl].block[hh].cb, UnitFault, FaultRetries);
-                end
-              end
-              // a reload would race a running write-back, or combine twice onto a written region
-              if (dec_done_i.kind == FaultEccUncorr && ev.slot[sl].block[hh].valid
-                  && q.job[j].harq_store
-                  && ((ev.slot[sl].block[hh].wb_issued && !ev.slot[sl].block[hh].wb_done)
-                      || (q.wb_pres.valid && q.wb_pres.slot == sl && q.wb_pres.half == 1'(hh))
-                      || (q.job[j].harq_combine && ev.slot[sl].block[hh].wb_done))) begin
-                fault_ev[j] = 1'b1;
-              end
-            end
-          end
-          default: begin
-            fault_ev[j]    = 1'b1;
-            log_ev[LogDec] = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
-          end
-        endcase
-      end
-    end
-
-    // unload stream and verdicts
-    if (q.unload_pres.valid && unload_cmd_ready_i) begin
-      progress[StageUnload] = 1'b1;
-      ev.unload_pres.valid  = 1'b0;
-      ev.unload_wait        = q.unload_pres;
-      if (q.job[q.slot[q.unload_pres.slot].block[q.unload_pres.half].job].phase != JobRun) begin
-        ev.unload_wait.valid = 1'b0;
-      end
-    end
-
-    if (verdict_valid_i && verdict_ready_o) begin
-      progress[StageUnload] = 1'b1;
-      sl = q.unload_wait.slot;
-      h = q.unload_wait.half;
-      j = q.slot[sl].block[h].job;
-      cb = q.slot[sl].block[h].cb;
-      if (q.unload_wait.valid && verdict_i.job == j && verdict_i.cb == cb
-          && q.job[j].phase == JobRun) begin
-        ev.unload_wait.valid = 1'b0;
-        ev.commit.job        = j;
-        ev.commit.cb         = cb;
-        ev.commit.discard    = 1'b0;
-        if (verdict_i.status == StageFatal) begin
-          fault_ev[j]       = 1'b1;
-          log_ev[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
-        end else if (verdict_i.status == StageRetry
-                     || (!verdict_i.cb_crc_ok && q.slot[sl].block[h].converged
-                         && !q.slot[sl].block[h].redecoded)) begin
-          // a converged block that fails its crc points at the read-out path, so decode it again
-          ev.commit_valid              = 1'b1;
-          ev.commit.discard            = 1'b1;
-          ev.slot[sl].phase            = SlotReady;
-          ev.job[j].retries            = bump(ev.job[j].retries);
-          ev.slot[sl].block[h].retries = bump(q.slot[sl].block[h].retries);
-          if (verdict_i.status == StageRetry) begin
-            log_ev[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
-          end else begin
-            ev.slot[sl].block[h].redecoded = 1'b1;
-          end
-          for (int hh = 0; hh < NumHalves; hh++) begin
-            if (q.slot[sl].block[hh].valid && !q.slot[sl].block[hh].committed) begin
-              ev.hd_pending[q.slot[sl].hd_buf][hh] = 1'b0;
-            end
-          end
-          if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
-            fault_ev[j]    = 1'b1;
-            log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
-          end
-        end else begin
-          ev.commit_valid = 1'b1;
-          ev.slot[sl].block[h].committed = 1'b1;
-          ev.job[j].final_count = q.job[j].final_count + 1'b1;
-          ev.job[j].emit_pending = q.job[j].emit_pending + 1'b1;
-          ev.job[j].total_iter           = (q.job[j].total_iter > TotalWidth'('1) - TotalWidth'(q.slot[sl].block[h].iters))
-                                        ? '1
-                                        : q.job[j].total_iter + TotalWidth'(q.slot[sl].block[h].iters);
-          if (StatWidth'(q.slot[sl].block[h].iters) > q.job[j].max_iter_used) begin
-            ev.job[j].max_iter_used = StatWidth'(q.slot[sl].block[h].iters);
-          end
-          if (!verdict_i.cb_crc_ok) begin
-            ev.job[j].cb_crc_fail = bump(q.job[j].cb_crc_fail);
-          end
-          if (!q.slot[sl].block[h].converged) begin
-            ev.job[j].unconverged = bump(q.job[j].unconverged);
-          end
-          if ((!verdict_i.cb_crc_ok || !q.slot[sl].block[h].converged)
-              && q.job[j].first_fail_cb == CbNone) begin
-            ev.job[j].first_fail_cb = cb;
-          end
-        end
-      end
-    end
-
-    if (q.commit_valid && commit_ready_i) begin
-      progress[StageUnload] = 1'b1;
-      ev.commit_valid       = 1'b0;
-    end
-
-    if (unload_done_valid_i) begin
-      progress[StageUnload] = 1'b1;
-      j = unload_done_i.job;
-      if (q.job[j].phase == JobRun) begin
-        case (unload_done_i.status)
-          StageOk: begin
-            if (q.hd_job[unload_done_i.hd_buf][unload_done_i.half] == j) begin
-              ev.hd_pending[unload_done_i.hd_buf][unload_done_i.half] = 1'b0;
-            end
-            if (ev.job[j].emit_pending != '0) begin
-              ev.job[j].emit_pending = ev.job[j].emit_pending - 1'b1;
-            end
-            if (unload_done_i.job_last) begin
-              ev.job[j].out_done  = 1'b1;
-              ev.job[j].tb_crc_ok = unload_done_i.tb_crc_ok;
-            end
-          end
-          StageRetry: begin
-            // the output stage repeats the block from its checkpoint and reports again
-            ev.job[j].retries = bump(ev.job[j].retries);
-            ev.job[j].unload_trips = bump(q.job[j].unload_trips);
-            log_ev[LogUnload] =
-              make_log(q.job[j].tag, unload_done_i.cb, UnitCrc, unload_done_i.kind);
-            if (ev.job[j].unload_trips > ev.job[j].retry_limit) begin
-              fault_ev[j]    = 1'b1;
-              log_ev[LogJob] = make_log(q.job[j].tag, unload_done_i.cb, UnitFault, FaultRetries);
-            end
-          end
-          default: begin
-            fault_ev[j] = 1'b1;
-            log_ev[LogUnload] =
-              make_log(q.job[j].tag, unload_done_i.cb, UnitCrc, unload_done_i.kind);
-          end
-        endcase
-      end
-    end
-  end
+  mnc_fault_events u_events (
+    .state_i            (q),
+    .dispatch_i         (dispatch),
+    .disp_job_i         (disp_job),
+    .disp_lost_i        (disp_lost),
+    .disp_ok_i          (disp_ok),
+    .disp_ordered_i     (disp_ordered),
+    .record_post_i      (record_post),
+    .load_cmd_ready_i   (load_cmd_ready_i),
+    .load_done_valid_i  (load_done_valid_i),
+    .load_done_i        (load_done_i),
+    .wb_cmd_ready_i     (wb_cmd_ready_i),
+    .wb_done_valid_i    (wb_done_valid_i),
+    .wb_done_i          (wb_done_i),
+    .dec_cmd_ready_i    (dec_cmd_ready_i),
+    .dec_done_valid_i   (dec_done_valid_i),
+    .dec_done_i         (dec_done_i),
+    .unload_cmd_ready_i (unload_cmd_ready_i),
+    .verdict_valid_i    (verdict_valid_i),
+    .verdict_i          (verdict_i),
+    .commit_ready_i     (commit_ready_i),
+    .unload_done_valid_i(unload_done_valid_i),
+    .unload_done_i      (unload_done_i),
+    .state_o            (ev),
+    .fault_o            (fault_ev),
+    .log_o              (log_ev),
+    .progress_o         (progress),
+    .retry_o            (retry_ev),
+    .block_end_o        (block_end),
+    .tb_valid_o         (tb_valid)
+  );
 
   mnc_fault_issue #(
     .Cfg(Cfg)
@@ -473,24 +249,84 @@ module mnc_fault
     .state_o(issued)
   );
 
+  // encode jobs, sequenced apart from the decode slots
+  logic      [     NumJobs-1:0]      enc_finish;
+  logic      [     NumJobs-1:0]      enc_fault;
+  logic      [     NumJobs-1:0]      enc_fail;
+  logic      [     CbWidth-1:0]      enc_fail_cb;
+  logic      [     NumJobs-1:0][2:0] enc_retry;
+  log_pend_t [NumEncStages-1:0]      enc_log;
+  log_pend_t                         enc_job_log;
+  logic                              enc_mismatch;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic enc_job(job_t job);
+    return Cfg.HasEncoder && job.op;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (Cfg.HasEncoder) begin : g_enc
+    mnc_fault_enc u_enc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_i            (q.job),
+      .oldest_job_i     (q.oldest_job),
+      .tbin_cmd_valid_o (tbin_cmd_valid_o),
+      .tbin_cmd_ready_i (tbin_cmd_ready_i),
+      .tbin_cmd_o       (tbin_cmd_o),
+      .tbin_done_valid_i(tbin_done_valid_i),
+      .tbin_done_ready_o(tbin_done_ready_o),
+      .tbin_done_i      (tbin_done_i),
+      .enc_cmd_valid_o  (enc_cmd_valid_o),
+      .enc_cmd_ready_i  (enc_cmd_ready_i),
+      .enc_cmd_o        (enc_cmd_o),
+      .enc_done_valid_i (enc_done_valid_i),
+      .enc_done_ready_o (enc_done_ready_o),
+      .enc_done_i       (enc_done_i),
+      .rm_cmd_valid_o   (rm_cmd_valid_o),
+      .rm_cmd_ready_i   (rm_cmd_ready_i),
+      .rm_cmd_o         (rm_cmd_o),
+      .rm_done_valid_i  (rm_done_valid_i),
+      .rm_done_ready_o  (rm_done_ready_o),
+      .rm_done_i        (rm_done_i),
+      .finish_o         (enc_finish),
+      .fault_o          (enc_fault),
+      .fail_valid_o     (enc_fail),
+      .fail_cb_o        (enc_fail_cb),
+      .retry_o          (enc_retry),
+      .log_o            (enc_log),
+      .job_log_o        (enc_job_log),
+      .tmr_mismatch_o   (enc_mismatch)
+    );
+  end else begin : g_no_enc
+    assign tbin_cmd_valid_o  = 1'b0;
+    assign tbin_cmd_o        = '0;
+    assign tbin_done_ready_o = 1'b1;
+    assign enc_cmd_valid_o   = 1'b0;
+    assign enc_cmd_o         = '0;
+    assign enc_done_ready_o  = 1'b1;
+    assign rm_cmd_valid_o    = 1'b0;
+    assign rm_cmd_o          = '0;
+    assign rm_done_ready_o   = 1'b1;
+    assign enc_finish        = '0;
+    assign enc_fault         = '0;
+    assign enc_fail          = '0;
+    assign enc_fail_cb       = '0;
+    assign enc_retry         = '0;
+    assign enc_log           = '0;
+    assign enc_job_log       = '0;
+    assign enc_mismatch      = 1'b0;
+
+    logic unused_enc;
+    assign unused_enc = ^{tbin_cmd_ready_i, tbin_done_valid_i, tbin_done_i, enc_cmd_ready_i,
+                          enc_done_valid_i, enc_done_i, rm_cmd_ready_i, rm_done_valid_i,
+                          rm_done_i};
+  end
+
+  // stage watchdogs, with the limit of the oldest running job
+  logic [WdogWidth-1:0] wdog_limit;
+
   always_comb begin
-    logic                 j;
-    logic                 sl;
-    logic                 h;
-    logic                 found;
-    logic                 slot_done;
-    logic [WdogWidth-1:0] wdog_limit;
-
-    d          = issued;
-    fault_req  = fault_ev;
-    log_req    = log_ev;
-    j          = 1'b0;
-    sl         = 1'b0;
-    h          = 1'b0;
-    found      = 1'b0;
-    slot_done  = 1'b0;
-
-    // stage watchdogs, with the limit of the oldest running job
     wdog_limit = q.job[q.oldest_job].wdog_limit;
     if (q.job[q.oldest_job].phase != JobRun) begin
       wdog_limit = q.job[!q.oldest_job].wdog_limit;
@@ -518,64 +354,52 @@ module mnc_fault
         end
       end
     end
-    for (int st = 0; st < NumStages; st++) begin
-      trip[st] = counting[st] && !progress[st] && wdog_limit != '0
-              && q.wdog[st] + 1'b1 >= wdog_limit;
-      if (!counting[st] || progress[st] || trip[st]) begin
-        d.wdog[st] = '0;
-      end else begin
-        d.wdog[st] = q.wdog[st] + 1'b1;
-      end
-    end
 
-    // a trip counts as a retry of the oldest block waiting in that stage
-    if (trip[StageLoad] || trip[StageDec]) begin
-      for (int st = StageLoad; st <= StageDec; st++) begin
-        if (trip[st]) begin
-          found = 1'b0;
-          for (int k = 0; k < NumSlots * NumHalves; k++) begin
-            sl = (k / NumHalves == 0) ? d.older_slot : !d.older_slot;
-            h  = 1'((k % NumHalves) != 0);
-            if (!found && d.slot[sl].block[h].valid
-                && ((st == StageLoad && d.slot[sl].phase == SlotLoad && !d.slot[sl].block[h].loaded)
-                    || (st == StageDec && d.slot[sl].phase == SlotDecode
-                        && !d.slot[sl].block[h].committed))) begin
-              found = 1'b1;
-              j = d.slot[sl].block[h].job;
-              d.slot[sl].block[h].retries = bump(d.slot[sl].block[h].retries);
-              d.job[j].retries = bump(d.job[j].retries);
-              log_req[(st==StageLoad)?LogLoad : LogDec] = make_log(
-                d.job[j].tag,
-                d.slot[sl].block[h].cb,
-                (st == StageLoad) ? UnitRatrec : UnitDec,
-                FaultWatchdog
-              );
-              if (d.slot[sl].block[h].retries > d.job[j].retry_limit) begin
-                fault_req[j] = 1'b1;
-                log_req[LogJob] =
-                  make_log(d.job[j].tag, d.slot[sl].block[h].cb, UnitFault, FaultRetries);
-              end
-            end
+  end
+
+  always_comb begin
+    logic j;
+    logic sl;
+    logic h;
+    logic found;
+    logic slot_done;
+
+    d          = issued;
+    fault_req  = fault_ev | enc_fault;
+    log_req    = '0;
+    log_req[LogErr-1:0] = log_ev;
+    retry_trip = '0;
+    upset      = 1'b0;
+    j          = 1'b0;
+    sl         = 1'b0;
+    h          = 1'b0;
+    found      = 1'b0;
+    slot_done  = 1'b0;
+
+    // a trip counts as a retry of the oldest block waiting in that stage. The block is chosen
+    // in the voted state, which keeps the search off the event path, and is charged only if the
+    // events of this cycle leave it waiting.
+    for (int st = StageLoad; st <= StageWb; st++) begin
+      if (trip[st]) begin
+        found = 1'b0;
+        for (int k = 0; k < NumSlots * NumHalves; k++) begin
+          if (!found && trip_waiting(q, st, (k / NumHalves == 0) ? q.older_slot : !q.older_slot,
+                                     1'((k % NumHalves) != 0))) begin
+            found = 1'b1;
+            sl    = (k / NumHalves == 0) ? q.older_slot : !q.older_slot;
+            h     = 1'((k % NumHalves) != 0);
           end
         end
-      end
-    end
-
-    if (trip[StageWb]) begin
-      found = 1'b0;
-      for (int k = 0; k < NumSlots * NumHalves; k++) begin
-        sl = (k / NumHalves == 0) ? d.older_slot : !d.older_slot;
-        h  = 1'((k % NumHalves) != 0);
-        if (!found && d.slot[sl].phase != SlotFree && d.slot[sl].block[h].valid
-            && !d.slot[sl].block[h].wb_done
-            && (d.slot[sl].block[h].wb_issued
-                || (d.wb_pres.valid && d.wb_pres.slot == sl && d.wb_pres.half == h))) begin
-          found = 1'b1;
+        if (found && trip_waiting(d, st, sl, h)) begin
           j = d.slot[sl].block[h].job;
           d.slot[sl].block[h].retries = bump(d.slot[sl].block[h].retries);
-          d.job[j].retries = bump(d.job[j].retries);
-          log_req[LogWb] =
-            make_log(d.job[j].tag, d.slot[sl].block[h].cb, UnitRatrec, FaultWatchdog);
+          retry_trip[j] = retry_trip[j] + 1'b1;
+          log_req[trip_log(st)] = make_log(
+            d.job[j].tag,
+            d.slot[sl].block[h].cb,
+            (st == StageDec) ? UnitDec : UnitRatrec,
+            FaultWatchdog
+          );
           if (d.slot[sl].block[h].retries > d.job[j].retry_limit) begin
             fault_req[j] = 1'b1;
             log_req[LogJob] =
@@ -587,11 +411,11 @@ module mnc_fault
 
     if (trip[StageUnload]) begin
       j = d.oldest_job;
-      if (d.job[j].phase != JobRun) begin
+      if (d.job[j].phase != JobRun || enc_job(d.job[j])) begin
         j = !j;
       end
-      if (d.job[j].phase == JobRun) begin
-        d.job[j].retries      = bump(d.job[j].retries);
+      if (d.job[j].phase == JobRun && !enc_job(d.job[j])) begin
+        retry_trip[j]         = retry_trip[j] + 1'b1;
         d.job[j].unload_trips = bump(d.job[j].unload_trips);
         log_req[LogUnload]    = make_log(d.job[j].tag, CbNone, UnitCrc, FaultWatchdog);
         if (d.job[j].unload_trips > d.job[j].retry_limit) begin
@@ -601,30 +425,26 @@ module mnc_fault
       end
     end
 
-    // error events of the units
+    // logged error events of the units, counted by the statistics
     for (int k = 0; k < NumErrSrcs; k++) begin
-      if (err_i[k].valid && d.job[err_i[k].job].phase != JobIdle) begin
+      if (err_i[k].valid && d.job[err_i[k].job].phase != JobIdle && err_i[k].uncorrectable) begin
         j = err_i[k].job;
-        if (err_i[k].corrected) begin
-          d.job[j].corrected = bump(d.job[j].corrected);
-        end
-        if (err_i[k].uncorrectable) begin
-          d.job[j].uncorrectable = bump(d.job[j].uncorrectable);
-          log_req[LogErr+k] =
-            make_log(d.job[j].tag, CbNone, mnc_unit_e'(4'(UnitDma) + 4'(k)), err_i[k].kind);
-        end
+        log_req[LogErr+k] = make_log(d.job[j].tag, CbNone, err_unit(k), err_i[k].kind);
       end
     end
 
+    // encode stage events, and a retry limit only where the decode stages left the entry free
+    log_req[LogEnc+:NumEncStages] = enc_log;
+    if (!log_req[LogJob].valid) begin
+      log_req[LogJob] = enc_job_log;
+    end
+
     // masked upsets of this state
-    if (tmr_mismatch) begin
-      j = d.oldest_job;
-      if (d.job[j].phase != JobIdle) begin
-        d.job[j].corrected = bump(d.job[j].corrected);
-      end
+    if (tmr_mismatch || disp_mismatch || wdog_mismatch || log_mismatch || stats_mismatch
+        || enc_mismatch) begin
+      upset = 1'b1;
       if (!log_req[LogJob].valid) begin
-        log_req[LogJob] = make_log(d.job[j].tag, CbNone, UnitFault, FaultTmr);
-        log_req[LogJob].entry.tag = '0;
+        log_req[LogJob] = make_log('0, CbNone, UnitFault, FaultTmr);
       end
     end
 
@@ -694,9 +514,19 @@ module mnc_fault
             end
           end
         end
-        // the units need a cycle to see the abort before their idle flag counts
-        if (q.job[jj].phase == JobAbort && q.job[jj].abort_age == '1 && idle_job_i[jj]) begin
-          d.job[jj].phase = JobPost;
+        // the units need a cycle to see the abort before their idle flag counts, and a unit
+        // that stays busy past the job's watchdog limit is logged and left behind, so the
+        // record still goes out
+        if (q.job[jj].abort_age >= AgeWidth'(AbortMinAge)) begin
+          if (idle_job_i[jj]) begin
+            d.job[jj].phase = JobPost;
+          end else if (q.job[jj].wdog_limit != '0 && q.job[jj].abort_age
+                       >= AgeWidth'(AbortMinAge) + AgeWidth'(q.job[jj].wdog_limit)) begin
+            d.job[jj].phase = JobPost;
+            if (!log_req[LogJob].valid) begin
+              log_req[LogJob] = make_log(q.job[jj].tag, CbNone, UnitFault, FaultWatchdog);
+            end
+          end
         end
       end
     end
@@ -709,8 +539,14 @@ module mnc_fault
           slot_done = 1'b0;
         end
       end
+      if (enc_finish[jj] && d.job[jj].phase == JobRun) begin
+        d.job[jj].out_done = 1'b1;
+      end
       if (d.job[jj].phase == JobRun && d.job[jj].next_cb == d.job[jj].num_cb
           && d.job[jj].final_count == d.job[jj].num_cb && d.job[jj].out_done && slot_done) begin
+        d.job[jj].phase = JobPost;
+      end
+      if (d.job[jj].phase == JobRun && enc_job(d.job[jj]) && d.job[jj].out_done) begin
         d.job[jj].phase = JobPost;
       end
     end
@@ -720,33 +556,91 @@ module mnc_fault
       d.older_slot = !d.older_slot;
     end
 
-    // the held store range starts at the first block not yet written back, and it stays put
-    // once the job is aborted
+    // the held store range starts at the first block not yet written back. It is found in the
+    // voted state, a cycle after the wb_done, to keep the search off the event path, and it
+    // stays put from the first cycle after an abort.
     for (int jj = 0; jj < NumJobs; jj++) begin
-      if (q.job[jj].phase == JobRun) begin
+      if (q.job[jj].phase == JobRun || (q.job[jj].phase == JobAbort && q.job[jj].abort_age == '0)) begin
         found = 1'b0;
-        d.job[jj].harq_held    = d.job[jj].next_harq;
-        d.job[jj].harq_open_cb = d.job[jj].next_cb;
+        d.job[jj].harq_held    = q.job[jj].next_harq;
+        d.job[jj].harq_open_cb = q.job[jj].next_cb;
         for (int k = 0; k < NumSlots * NumHalves; k++) begin
-          sl = (k / NumHalves == 0) ? d.older_slot : !d.older_slot;
+          sl = (k / NumHalves == 0) ? q.older_slot : !q.older_slot;
           h  = 1'((k % NumHalves) != 0);
-          if (!found && d.slot[sl].phase != SlotFree && d.slot[sl].block[h].valid
-              && d.slot[sl].block[h].job == 1'(jj) && !d.slot[sl].block[h].wb_done) begin
+          if (!found && q.slot[sl].phase != SlotFree && q.slot[sl].block[h].valid
+              && q.slot[sl].block[h].job == 1'(jj) && !q.slot[sl].block[h].wb_done) begin
             found                  = 1'b1;
-            d.job[jj].harq_held    = d.slot[sl].block[h].harq_addr;
-            d.job[jj].harq_open_cb = d.slot[sl].block[h].cb;
+            d.job[jj].harq_held    = q.slot[sl].block[h].harq_addr;
+            d.job[jj].harq_open_cb = q.slot[sl].block[h].cb;
           end
         end
       end
     end
 
-    // log requests wait in their own entry
-    for (int i = 0; i < NumLogSrcs; i++) begin
-      if (log_req[i].valid && !d.log_pend[i].valid) begin
-        d.log_pend[i] = log_req[i];
-      end
+  end
+
+  // stage watchdogs
+  mnc_fault_wdog u_wdog (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .limit_i       (wdog_limit),
+    .counting_i    (counting),
+    .progress_i    (progress),
+    .trip_o        (trip),
+    .tmr_mismatch_o(wdog_mismatch)
+  );
+
+  // fault log entries, one waiting per source
+  // results of the jobs
+  logic       [NumJobs-1:0]      stats_clear;
+  logic       [NumJobs-1:0]      stats_counting;
+  logic       [NumJobs-1:0][3:0] retry_add;
+
+  // a job counts from its dispatch until its record is taken, which the voted state gives
+  // without waiting for the next state
+  assign record_post = record_valid_o && record_ready_i;
+  assign upset_job   = record_post ? !q.oldest_job : q.oldest_job;
+
+  always_comb begin
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      stats_clear[jj]    = dispatch && q.next_job == 1'(jj);
+      stats_counting[jj] = stats_clear[jj]
+                        || (q.job[jj].phase != JobIdle && !(record_post && q.oldest_job == 1'(jj)));
+      retry_add[jj]      = 4'(retry_ev[jj]) + 4'(retry_trip[jj]) + 4'(enc_retry[jj]);
     end
   end
+
+  mnc_fault_stats #(
+    .NumErrSrcs(NumErrSrcs)
+  ) u_stats (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (stats_clear),
+    .counting_i    (stats_counting),
+    .retry_add_i   (retry_add),
+    .block_end_i   (block_end),
+    .tb_valid_i    (tb_valid),
+    .tb_job_i      (unload_done_i.job),
+    .tb_crc_ok_i   (unload_done_i.tb_crc_ok),
+    .fail_valid_i  (enc_fail),
+    .fail_cb_i     (enc_fail_cb),
+    .upset_i       (upset),
+    .upset_job_i   (upset_job),
+    .err_i         (err_i),
+    .stats_o       (stats),
+    .tmr_mismatch_o(stats_mismatch)
+  );
+
+  mnc_fault_log #(
+    .NumSrcs(NumLogs)
+  ) u_log (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .log_req_i     (log_req[NumLogs-1:0]),
+    .log_valid_o   (log_valid_o),
+    .log_o         (log_o),
+    .tmr_mismatch_o(log_mismatch)
+  );
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -788,15 +682,28 @@ module mnc_fault
   a_wb_after_store: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     wb_cmd_valid_o && q.job[wb_cmd_o.job].phase == JobRun
     |-> !harq_blocked(q, wb_cmd_o.job, wb_cmd_o.harq_addr, wb_cmd_o.ncb, 1'b1));
+  // a decoded slot whose blocks are all committed only waits for its write-back, and its
+  // hard-decision buffer may already hold the next slot's decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic hd_in_use(slot_t slot);
+    return slot.phase == SlotDecode || (slot.phase == SlotDecoded
+      && ((slot.block[0].valid && !slot.block[0].committed)
+          || (slot.block[1].valid && !slot.block[1].committed)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   a_hd_buffers_distinct: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    q.slot[0].phase inside {SlotDecode, SlotDecoded} && q.slot[1].phase inside {SlotDecode, SlotDecoded}
-    |-> q.slot[0].hd_buf != q.slot[1].hd_buf);
-  a_dispatch_gated: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    dispatch |-> ctrl_i.enable && ctrl_i.cfg_ok && sched_ready_i);
+    hd_in_use(q.slot[0]) && hd_in_use(q.slot[1]) |-> q.slot[0].hd_buf != q.slot[1].hd_buf);
+  a_dispatch_to_free_job: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    dispatch |-> q.job[q.next_job].phase == JobIdle);
   a_abort_held_0: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    abort_job_o[0] && !idle_job_i[0] |=> abort_job_o[0]);
+    abort_job_o[0] && !idle_job_i[0] && (q.job[0].wdog_limit == '0
+      || q.job[0].abort_age < AgeWidth'(AbortMinAge) + AgeWidth'(q.job[0].wdog_limit))
+    |=> abort_job_o[0]);
   a_abort_held_1: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    abort_job_o[1] && !idle_job_i[1] |=> abort_job_o[1]);
+    abort_job_o[1] && !idle_job_i[1] && (q.job[1].wdog_limit == '0
+      || q.job[1].abort_age < AgeWidth'(AbortMinAge) + AgeWidth'(q.job[1].wdog_limit))
+    |=> abort_job_o[1]);
   a_halt_after_fault: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     $rose(abort_job_o[0]) || $rose(abort_job_o[1]) |-> halted_o);
   a_unload_in_order: assert property (@(posedge clk_i) disable iff (!checks_on_q)

@@ -56,6 +56,9 @@ module mnc_fault_check
   logic                      count_ok;
   logic                      align_ok;
   logic                      range_ok;
+  logic                      encode;
+  logic                      harq_ok;
+  logic                      tb_ok;
 
   assign zc = SizeWidth'(desc_i.zc);
   assign k_size = (desc_i.bg == 1'b0) ? zc * SizeWidth'(InfoColsBg1) : zc * SizeWidth'(InfoColsBg2);
@@ -66,6 +69,7 @@ module mnc_fault_check
   assign harq_addr = {desc_i.harq_addr_hi, desc_i.harq_addr_lo};
   assign in_addr = {desc_i.in_addr_hi, desc_i.in_addr_lo};
 
+  assign encode = Cfg.HasEncoder && desc_i.op != OpDecode;
   assign zc_ok = zc_valid(desc_i.zc) && desc_i.zc <= ZcWidth'(Cfg.ZMax);
   assign op_ok = desc_i.op == OpDecode || Cfg.HasEncoder;
   assign k_ok = k_total == k_size;
@@ -73,12 +77,31 @@ module mnc_fault_check
   assign qm_ok = desc_i.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
   assign e0_ok = length_ok(desc_i.e0, desc_i.qm);
   assign e1_ok = desc_i.e1_first >= desc_i.num_cb || length_ok(desc_i.e1, desc_i.qm);
-  assign count_ok = desc_i.num_cb != '0 && desc_i.num_cb != CbNone && desc_i.max_iter != '0;
-  assign align_ok = out_addr[3:0] == 4'd0 && harq_addr[3:0] == 4'd0;
-  assign range_ok = (out_addr & ~AddrMask) == '0 && (harq_addr & ~AddrMask) == '0
+  assign count_ok = desc_i.num_cb != '0 && desc_i.num_cb != CbNone
+                 && (desc_i.max_iter != '0 || encode);
+  assign align_ok = out_addr[3:0] == 4'd0 && (harq_addr[3:0] == 4'd0 || encode);
+  assign range_ok = (out_addr & ~AddrMask) == '0 && ((harq_addr & ~AddrMask) == '0 || encode)
                  && (in_addr & ~AddrMask) == '0;
 
+  // transport block of an encode job, A = C (K' - L_CB) - L_TB bits
+  localparam int unsigned TbWidth = CbWidth + KWidth;
+
+  logic               multi;
+  logic [ KWidth-1:0] crc_cb;
+  logic [ KWidth-1:0] crc_tb;
+  logic [ KWidth-1:0] payload;
+  logic [TbWidth-1:0] tb_total;
+
+  assign multi    = desc_i.num_cb > CbWidth'(1);
+  assign crc_cb   = multi ? KWidth'(24) : '0;
+  assign crc_tb   = desc_i.crc16 ? KWidth'(16) : KWidth'(24);
+  assign payload  = desc_i.kprime - crc_cb;
+  assign tb_total = TbWidth'(desc_i.num_cb) * TbWidth'(payload);
+  assign harq_ok  = !desc_i.harq_combine && !desc_i.harq_store;
+  assign tb_ok    = desc_i.kprime > crc_cb && tb_total > TbWidth'(crc_tb)
+                 && tb_total[2:0] == 3'd0 && !(desc_i.crc16 && multi);
+
   assign valid_o = zc_ok && op_ok && k_ok && ncb_ok && qm_ok && e0_ok && e1_ok && count_ok
-                && align_ok && range_ok;
+                && align_ok && range_ok && (!encode || (harq_ok && tb_ok));
 
 endmodule

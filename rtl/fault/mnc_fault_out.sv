@@ -3,6 +3,7 @@ module mnc_fault_out
   import mnc_fault_pkg::*;
 (
   input  state_t                           state_i,
+  input  job_stats_t     [    NumJobs-1:0] stats_i,
   output logic                             load_cmd_valid_o,
   output mnc_blk_cmd_t                     load_cmd_o,
   output logic                             wb_cmd_valid_o,
@@ -15,9 +16,6 @@ module mnc_fault_out
   output mnc_commit_t                      commit_o,
   output logic                             record_valid_o,
   output mnc_record_t                      record_o,
-  output logic                             log_valid_o,
-  output mnc_log_entry_t                   log_o,
-  output logic           [LogSrcWidth-1:0] log_pick_o,
   output logic           [    NumJobs-1:0] abort_job_o,
   output logic                             halted_o,
   output logic                             busy_o
@@ -92,19 +90,6 @@ module mnc_fault_out
 
   assign oldest         = q.job[q.oldest_job];
   assign record_valid_o = oldest.phase == JobPost;
-  assign record_o       = job_record(oldest);
-
-  // fault log drain, one entry a cycle
-  always_comb begin
-    log_valid_o = 1'b0;
-    log_pick_o  = '0;
-    for (int i = NumLogSrcs - 1; i >= 0; i--) begin
-      if (q.log_pend[i].valid) begin
-        log_valid_o = 1'b1;
-        log_pick_o  = LogSrcWidth'(i);
-      end
-    end
-    log_o = q.log_pend[log_pick_o].entry;
-  end
+  assign record_o       = job_record(oldest, stats_i[q.oldest_job]);
 
 endmodule

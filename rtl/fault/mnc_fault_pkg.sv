@@ -2,7 +2,7 @@ package mnc_fault_pkg;
 
   import mnc_pkg::*;
 
-  localparam int unsigned MaxErrSrcs = 5;
+  localparam int unsigned MaxErrSrcs = 8;
   localparam int unsigned LogLoad = 0;
   localparam int unsigned LogDec = 1;
   localparam int unsigned LogUnload = 2;
@@ -10,7 +10,6 @@ package mnc_fault_pkg;
   localparam int unsigned LogJob = 4;
   localparam int unsigned LogErr = 5;
   localparam int unsigned NumLogSrcs = LogErr + MaxErrSrcs;
-  localparam int unsigned LogSrcWidth = $clog2(NumLogSrcs);
   localparam int unsigned NumJobs = 2;
   localparam int unsigned NumSlots = 2;
   localparam int unsigned NumHalves = 2;
@@ -26,8 +25,15 @@ package mnc_fault_pkg;
   localparam int unsigned StepWidth = 3;
   localparam int unsigned DivWidth = NcbWidth + DivSteps;
   localparam int unsigned SizeWidth = ZcWidth + 7;
-  localparam int unsigned AgeWidth = 3;
+  localparam int unsigned AgeWidth = WdogWidth + 1;
+  localparam int unsigned AbortMinAge = 7;
   localparam int unsigned StrideWidth = NcbWidth + 1;
+
+  // encode stages, each with its own log entry after the error sources
+  localparam int unsigned NumEncStages = 3;
+  localparam int unsigned EncTbin = 0;
+  localparam int unsigned EncEnc = 1;
+  localparam int unsigned EncRm = 2;
 
   // end of a reserved range, one bit above the address
   typedef logic [AddrWidthMax:0] range_end_t;
@@ -87,6 +93,16 @@ package mnc_fault_pkg;
     logic [CbWidth-1:0]    final_count;
     logic [2:0]            emit_pending;
     logic                  out_done;
+    logic [StatWidth-1:0]  unload_trips;
+    logic [AgeWidth-1:0]   abort_age;
+    logic                  overlap;
+    logic                  dual_en;
+    logic [StatWidth-1:0]  retry_limit;
+    logic [WdogWidth-1:0]  wdog_limit;
+  } job_t;
+
+  // results of a job, kept apart from its sequencing
+  typedef struct packed {
     logic                  tb_crc_ok;
     logic [StatWidth-1:0]  max_iter_used;
     logic [TotalWidth-1:0] total_iter;
@@ -95,14 +111,18 @@ package mnc_fault_pkg;
     logic [StatWidth-1:0]  uncorrectable;
     logic [StatWidth-1:0]  retries;
     logic [StatWidth-1:0]  unconverged;
-    logic [StatWidth-1:0]  unload_trips;
     logic [CbWidth-1:0]    first_fail_cb;
-    logic [AgeWidth-1:0]   abort_age;
-    logic                  overlap;
-    logic                  dual_en;
-    logic [StatWidth-1:0]  retry_limit;
-    logic [WdogWidth-1:0]  wdog_limit;
-  } job_t;
+  } job_stats_t;
+
+  // final commit of a block
+  typedef struct packed {
+    logic                 valid;
+    logic                 job;
+    logic [CbWidth-1:0]   cb;
+    logic [IterWidth-1:0] iters;
+    logic                 converged;
+    logic                 crc_ok;
+  } block_end_t;
 
   typedef struct packed {
     logic                 valid;
@@ -156,8 +176,6 @@ package mnc_fault_pkg;
     logic                                next_job;
     logic                                oldest_job;
     logic                                halted;
-    logic [NumStages-1:0][WdogWidth-1:0] wdog;
-    log_pend_t [NumLogSrcs-1:0]          log_pend;
   } state_t;
 
   // helpers
@@ -234,6 +252,11 @@ package mnc_fault_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // error sources in the order of the top, the crc attach stage last
+  function automatic mnc_unit_e err_unit(int unsigned source);
+    return (source < 7) ? mnc_unit_e'(4'(UnitDma) + 4'(source)) : UnitCrc;
+  endfunction
+
   function automatic log_pend_t make_log(logic [TagWidth-1:0] tag, logic [CbWidth-1:0] cb,
                                          mnc_unit_e unit, mnc_fault_e kind);
     log_pend_t entry;
@@ -279,7 +302,6 @@ package mnc_fault_pkg;
     job.ils           = zc_lift_set(entry.desc.zc);
     job.div_step      = StepWidth'(DivSteps - 1);
     job.div_rem       = k0_numerator(entry.desc.bg, entry.desc.rv, entry.desc.ncb);
-    job.first_fail_cb = CbNone;
     job.overlap       = ctrl.overlap;
     job.dual_en       = ctrl.dual_en;
     job.retry_limit   = ctrl.retry_limit;
@@ -290,29 +312,33 @@ package mnc_fault_pkg;
 
   // the record takes only part of the context
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic mnc_record_t job_record(job_t job);
+  function automatic mnc_record_t job_record(job_t job, job_stats_t stats);
     mnc_record_t record;
     record                 = '0;
     record.tag             = job.tag;
     record.seq             = job.seq;
     record.queue           = job.queue_index;
     record.op              = job.op;
-    record.tb_crc_ok       = job.tb_crc_ok;
-    record.max_iter_used   = job.max_iter_used;
-    record.total_iter      = job.total_iter;
-    record.cb_crc_fail     = job.cb_crc_fail;
-    record.corrected       = job.corrected;
-    record.uncorrectable   = job.uncorrectable;
-    record.retries         = job.retries;
-    record.unconverged     = job.unconverged;
-    record.first_fail_cb   = job.first_fail_cb;
+    record.tb_crc_ok       = stats.tb_crc_ok;
+    record.max_iter_used   = stats.max_iter_used;
+    record.total_iter      = stats.total_iter;
+    record.cb_crc_fail     = stats.cb_crc_fail;
+    record.corrected       = stats.corrected;
+    record.uncorrectable   = stats.uncorrectable;
+    record.retries         = stats.retries;
+    record.unconverged     = stats.unconverged;
+    record.first_fail_cb   = stats.first_fail_cb;
     record.harq_incomplete = CbNone;
     if (job.harq_store && job.harq_open_cb != job.num_cb) begin
       record.harq_incomplete = job.harq_open_cb;
     end
+    if (job.op) begin
+      record.tb_crc_ok = !job.status_fixed;
+    end
     if (job.status_fixed) begin
       record.status = job.status;
-    end else if (job.cb_crc_fail == '0 && job.unconverged == '0 && job.tb_crc_ok) begin
+    end else if (stats.cb_crc_fail == '0 && stats.unconverged == '0
+                 && (stats.tb_crc_ok || job.op)) begin
       record.status = StatusOk;
     end else begin
       record.status = StatusFail;

@@ -1,0 +1,376 @@
+module mnc_fault_enc
+  import mnc_pkg::*;
+  import mnc_fault_pkg::*;
+(
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  // the sequencer reads the code parameters and phase of the job contexts
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  job_t             [     NumJobs-1:0]      job_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                                     oldest_job_i,
+  output logic                                     tbin_cmd_valid_o,
+  input  logic                                     tbin_cmd_ready_i,
+  output mnc_blk_cmd_t                             tbin_cmd_o,
+  input  logic                                     tbin_done_valid_i,
+  output logic                                     tbin_done_ready_o,
+  input  mnc_load_done_t                           tbin_done_i,
+  output logic                                     enc_cmd_valid_o,
+  input  logic                                     enc_cmd_ready_i,
+  output mnc_blk_cmd_t                             enc_cmd_o,
+  input  logic                                     enc_done_valid_i,
+  output logic                                     enc_done_ready_o,
+  input  mnc_load_done_t                           enc_done_i,
+  output logic                                     rm_cmd_valid_o,
+  input  logic                                     rm_cmd_ready_i,
+  output mnc_blk_cmd_t                             rm_cmd_o,
+  input  logic                                     rm_done_valid_i,
+  output logic                                     rm_done_ready_o,
+  input  mnc_unload_done_t                         rm_done_i,
+  output logic             [     NumJobs-1:0]      finish_o,
+  output logic             [     NumJobs-1:0]      fault_o,
+  output logic             [     NumJobs-1:0]      fail_valid_o,
+  output logic             [     CbWidth-1:0]      fail_cb_o,
+  output logic             [     NumJobs-1:0][2:0] retry_o,
+  output log_pend_t        [NumEncStages-1:0]      log_o,
+  output log_pend_t                                job_log_o,
+  output logic                                     tmr_mismatch_o
+);
+
+  typedef struct packed {
+    logic                    active;
+    logic                    job;
+    logic [CbWidth-1:0]      tbin_cb;
+    logic                    tbin_pres;
+    logic                    tbin_out;
+    logic [CbWidth-1:0]      enc_cb;
+    logic                    enc_pres;
+    logic                    enc_out;
+    logic [CbWidth-1:0]      rm_cb;
+    logic                    rm_pres;
+    logic                    rm_out;
+    logic [StatWidth-1:0]    retries;
+    logic [NumEncStages-1:0] tripped;
+  } enc_state_t;
+
+  enc_state_t q;
+  enc_state_t d;
+  logic       state_mismatch;
+  logic       wdog_mismatch;
+
+  mnc_tmr_reg #(
+    .T(enc_state_t)
+  ) u_state (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (d),
+    .q_o       (q),
+    .mismatch_o(state_mismatch)
+  );
+
+  assign tmr_mismatch_o = state_mismatch || wdog_mismatch;
+
+  // the done records repeat fields that the sequencer already holds
+  logic unused_fields;
+  assign unused_fields = ^{tbin_done_i.slot, tbin_done_i.half, enc_done_i.slot, enc_done_i.half,
+                           rm_done_i.hd_buf, rm_done_i.half, rm_done_i.job_last,
+                           rm_done_i.tb_crc_ok};
+
+  assign tbin_done_ready_o = 1'b1;
+  assign enc_done_ready_o = 1'b1;
+  assign rm_done_ready_o = 1'b1;
+
+  // commands of the voted state
+  job_t job;
+
+  assign job = job_i[q.job];
+
+  function automatic mnc_blk_cmd_t stage_cmd(job_t job_context, logic job_index,
+                                             logic [CbWidth-1:0] cb);
+    block_t block;
+    block          = '0;
+    block.valid    = 1'b1;
+    block.job      = job_index;
+    block.cb       = cb;
+    block.e        = block_e(job_context, cb);
+    block.llr_addr = job_context.next_llr;
+    return build_cmd(job_context, block, 1'b0, 1'b0, 1'b0, 1'b0);
+  endfunction
+
+  assign tbin_cmd_valid_o = q.tbin_pres;
+  assign tbin_cmd_o       = stage_cmd(job, q.job, q.tbin_cb);
+  assign enc_cmd_valid_o  = q.enc_pres;
+  assign enc_cmd_o        = stage_cmd(job, q.job, q.enc_cb);
+  assign rm_cmd_valid_o   = q.rm_pres;
+  assign rm_cmd_o         = stage_cmd(job, q.job, q.rm_cb);
+
+  // stage watchdogs, one per stage, under the running job's limit
+  logic [NumEncStages-1:0] counting;
+  logic [NumEncStages-1:0] progress;
+  logic [NumEncStages-1:0] restart;
+  logic [NumEncStages-1:0] trip;
+
+  assign counting[EncTbin] = q.active && (q.tbin_pres || q.tbin_out);
+  assign counting[EncEnc]  = q.active && (q.enc_pres || q.enc_out);
+  assign counting[EncRm]   = q.active && (q.rm_pres || q.rm_out);
+  assign progress[EncTbin] = (q.tbin_pres && tbin_cmd_ready_i) || tbin_done_valid_i;
+  assign progress[EncEnc]  = (q.enc_pres && enc_cmd_ready_i) || enc_done_valid_i;
+  assign progress[EncRm]   = (q.rm_pres && rm_cmd_ready_i) || rm_done_valid_i;
+
+  // a trip restarts every encode timer, because the three stages of a block wait on one
+  // another and one stall would otherwise be counted by each of them
+  assign restart = progress | {NumEncStages{q.tripped != '0}};
+
+  mnc_fault_wdog #(
+    .NumTimers(NumEncStages)
+  ) u_wdog (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .limit_i       (job.wdog_limit),
+    .counting_i    (counting),
+    .progress_i    (restart),
+    .trip_o        (trip),
+    .tmr_mismatch_o(wdog_mismatch)
+  );
+
+  function automatic logic [StatWidth-1:0] add_retries(logic [StatWidth-1:0] value,
+                                                       logic [2:0] amount);
+    logic [StatWidth:0] sum;
+    sum = {1'b0, value} + (StatWidth + 1)'(amount);
+    return sum[StatWidth] ? '1 : sum[StatWidth-1:0];
+  endfunction
+
+  // a stage report that does not match the waiting command belongs to an aborted job
+  logic tbin_match;
+  logic enc_match;
+  logic rm_match;
+  logic running;
+
+  assign running = q.active && job.phase == JobRun;
+  assign tbin_match = running && tbin_done_valid_i && q.tbin_out && tbin_done_i.job == q.job
+                   && tbin_done_i.cb == q.tbin_cb;
+  assign enc_match  = running && enc_done_valid_i && q.enc_out && enc_done_i.job == q.job
+                   && enc_done_i.cb == q.enc_cb;
+  assign rm_match   = running && rm_done_valid_i && q.rm_out && rm_done_i.job == q.job
+                   && rm_done_i.cb == q.rm_cb;
+
+  always_comb begin
+    logic                    faulted;
+    logic      [        2:0] retry_count;
+    logic      [CbWidth-1:0] retry_cb;
+    logic                    start_ok;
+    int unsigned             trip_stage;
+    logic                    trip_found;
+    logic                    start_job;
+    logic      [CbWidth-1:0] stage_cb    [NumEncStages];
+    mnc_unit_e               stage_unit  [NumEncStages];
+
+    d                   = q;
+    finish_o            = '0;
+    fault_o             = '0;
+    fail_valid_o        = '0;
+    fail_cb_o           = '0;
+    retry_o             = '0;
+    log_o               = '0;
+    job_log_o           = '0;
+    faulted             = 1'b0;
+    retry_count         = '0;
+    retry_cb            = q.rm_cb;
+    start_ok            = 1'b0;
+    trip_stage          = 0;
+    trip_found          = 1'b0;
+    start_job           = oldest_job_i;
+
+    stage_cb[EncTbin]   = q.tbin_cb;
+    stage_cb[EncEnc]    = q.enc_cb;
+    stage_cb[EncRm]     = q.rm_cb;
+    stage_unit[EncTbin] = UnitCrc;
+    stage_unit[EncEnc]  = UnitEnc;
+    stage_unit[EncRm]   = UnitRatmatch;
+
+    // accepted commands
+    if (q.tbin_pres && tbin_cmd_ready_i) begin
+      d.tbin_pres = 1'b0;
+      d.tbin_out  = 1'b1;
+    end
+    if (q.enc_pres && enc_cmd_ready_i) begin
+      d.enc_pres = 1'b0;
+      d.enc_out  = 1'b1;
+    end
+    if (q.rm_pres && rm_cmd_ready_i) begin
+      d.rm_pres = 1'b0;
+      d.rm_out  = 1'b1;
+    end
+
+    // stage reports. A bus error that the dma has already retried faults the job instead of
+    // being written again, as for decode jobs.
+    if (tbin_match) begin
+      d.tbin_out = 1'b0;
+      case (tbin_done_i.status)
+        StageOk: d.tbin_cb = q.tbin_cb + 1'b1;
+        StageRetry: begin
+          if (tbin_done_i.kind != FaultSlvErr) begin
+            retry_count = retry_count + 1'b1;
+            retry_cb    = q.tbin_cb;
+          end else begin
+            faulted   = 1'b1;
+            fail_cb_o = q.tbin_cb;
+          end
+          log_o[EncTbin] = make_log(job.tag, q.tbin_cb, UnitCrc, tbin_done_i.kind);
+        end
+        default: begin
+          faulted        = 1'b1;
+          fail_cb_o      = q.tbin_cb;
+          log_o[EncTbin] = make_log(job.tag, q.tbin_cb, UnitCrc, tbin_done_i.kind);
+        end
+      endcase
+    end
+
+    if (enc_match) begin
+      d.enc_out = 1'b0;
+      case (enc_done_i.status)
+        StageOk: d.enc_cb = q.enc_cb + 1'b1;
+        StageRetry: begin
+          retry_count   = retry_count + 1'b1;
+          retry_cb      = q.enc_cb;
+          log_o[EncEnc] = make_log(job.tag, q.enc_cb, UnitEnc, enc_done_i.kind);
+        end
+        default: begin
+          faulted       = 1'b1;
+          fail_cb_o     = q.enc_cb;
+          log_o[EncEnc] = make_log(job.tag, q.enc_cb, UnitEnc, enc_done_i.kind);
+        end
+      endcase
+    end
+
+    if (rm_match) begin
+      d.rm_out = 1'b0;
+      case (rm_done_i.status)
+        StageOk: d.rm_cb = q.rm_cb + 1'b1;
+        StageRetry: begin
+          if (rm_done_i.kind != FaultSlvErr) begin
+            retry_count = retry_count + 1'b1;
+            retry_cb    = q.rm_cb;
+          end else begin
+            faulted   = 1'b1;
+            fail_cb_o = q.rm_cb;
+          end
+          log_o[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
+        end
+        default: begin
+          faulted      = 1'b1;
+          fail_cb_o    = q.rm_cb;
+          log_o[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
+        end
+      endcase
+    end
+
+    // a trip counts a retry of the job a cycle later, if the stage still waits, which keeps
+    // the timer compare off the path to the fault. The stage keeps its command, and only the
+    // first stage of the trips of one cycle is counted.
+    d.tripped = running ? trip : '0;
+    for (int st = NumEncStages - 1; st >= 0; st--) begin
+      if (running && q.tripped[st] && counting[st]) begin
+        trip_stage = st;
+        trip_found = 1'b1;
+      end
+    end
+    if (trip_found) begin
+      retry_count       = retry_count + 1'b1;
+      retry_cb          = stage_cb[trip_stage];
+      log_o[trip_stage] = make_log(job.tag, stage_cb[trip_stage], stage_unit[trip_stage],
+                                   FaultWatchdog);
+    end
+
+    d.retries = add_retries(q.retries, retry_count);
+    if (running) begin
+      retry_o[q.job] = retry_count;
+    end
+    if (running && retry_count != '0 && d.retries > job.retry_limit && !faulted) begin
+      faulted   = 1'b1;
+      fail_cb_o = retry_cb;
+      job_log_o = make_log(job.tag, retry_cb, UnitFault, FaultRetries);
+    end
+
+    // issue in block order, the rate matcher's command never after the encoder's
+    if (running && !faulted) begin
+      if (!d.tbin_pres && !d.tbin_out && d.tbin_cb != job.num_cb) begin
+        d.tbin_pres = 1'b1;
+      end
+      if (!d.rm_pres && !d.rm_out && d.rm_cb != job.num_cb
+          && (d.rm_cb < d.tbin_cb || (d.rm_cb == d.tbin_cb && d.tbin_out))) begin
+        d.rm_pres = 1'b1;
+      end
+      if (!d.enc_pres && !d.enc_out && d.enc_cb != job.num_cb
+          && (d.enc_cb < d.rm_cb || (d.enc_cb == d.rm_cb && d.rm_out))) begin
+        d.enc_pres = 1'b1;
+      end
+    end
+
+    if (running && faulted) begin
+      fault_o[q.job]      = 1'b1;
+      fail_valid_o[q.job] = 1'b1;
+    end
+
+    // every block rate-matched, with its writes answered
+    if (running && d.tbin_cb == job.num_cb && d.enc_cb == job.num_cb && d.rm_cb == job.num_cb) begin
+      finish_o[q.job] = 1'b1;
+      d               = '0;
+    end
+
+    // an aborted job is dropped a cycle after the abort rises, as the decode stages do
+    if (q.active && job.phase != JobRun) begin
+      d = '0;
+    end
+
+    // the next encode job, the oldest first, and a fenced one after the earlier job's record
+    if (!q.active) begin
+      for (int k = 0; k < NumJobs; k++) begin
+        if (!start_ok && job_i[start_job].phase == JobRun && job_i[start_job].op
+            && !job_i[start_job].out_done
+            && (start_job == oldest_job_i || !job_i[start_job].fence
+                || job_i[!start_job].phase inside {JobIdle, JobPost})) begin
+          start_ok = 1'b1;
+        end else if (!start_ok) begin
+          start_job = !start_job;
+        end
+      end
+      if (start_ok) begin
+        d        = '0;
+        d.active = 1'b1;
+        d.job    = start_job;
+      end
+    end
+  end
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic checks_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  // a command is withdrawn only when its job is no longer running
+  a_tbin_cmd_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    tbin_cmd_valid_o && !tbin_cmd_ready_i && running
+    |=> (tbin_cmd_valid_o && $stable(tbin_cmd_o)) || !running);
+  a_enc_cmd_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    enc_cmd_valid_o && !enc_cmd_ready_i && running
+    |=> (enc_cmd_valid_o && $stable(enc_cmd_o)) || !running);
+  a_rm_cmd_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    rm_cmd_valid_o && !rm_cmd_ready_i && running
+    |=> (rm_cmd_valid_o && $stable(rm_cmd_o)) || !running);
+  a_rm_before_enc: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    enc_cmd_valid_o |-> q.rm_cb > q.enc_cb || (q.rm_cb == q.enc_cb && q.rm_out));
+  a_one_encode_job: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    q.active |-> job_i[q.job].op);
+`endif
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,135 @@
+module mnc_fault_stats
+  import mnc_pkg::*;
+  import mnc_fault_pkg::*;
+#(
+  parameter int unsigned NumErrSrcs = 5
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic       [   NumJobs-1:0]          clear_i,
+  input  logic       [   NumJobs-1:0]          counting_i,
+  input  logic       [   NumJobs-1:0][3:0]     retry_add_i,
+  input  block_end_t                           block_end_i,
+  input  logic                                 tb_valid_i,
+  input  logic                                 tb_job_i,
+  input  logic                                 tb_crc_ok_i,
+  input  logic       [   NumJobs-1:0]          fail_valid_i,
+  input  logic       [   CbWidth-1:0]          fail_cb_i,
+  input  logic                                 upset_i,
+  input  logic                                 upset_job_i,
+  input  mnc_err_t   [NumErrSrcs-1:0]          err_i,
+  output job_stats_t [   NumJobs-1:0]          stats_o,
+  output logic                                 tmr_mismatch_o
+);
+
+  localparam int unsigned AddWidth = ErrCountWidth + 4;
+
+  typedef job_stats_t [NumJobs-1:0] stats_state_t;
+
+  stats_state_t q;
+  stats_state_t d;
+
+  mnc_tmr_reg #(
+    .T(stats_state_t)
+  ) u_state (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (d),
+    .q_o       (q),
+    .mismatch_o(tmr_mismatch_o)
+  );
+
+  assign stats_o = q;
+
+  function automatic logic [StatWidth-1:0] add_sat(logic [StatWidth-1:0] value,
+                                                   logic [AddWidth-1:0] amount);
+    logic [StatWidth:0] sum;
+    sum = {1'b0, value} + (StatWidth + 1)'(amount);
+    return sum[StatWidth] ? '1 : sum[StatWidth-1:0];
+  endfunction
+
+  // memory-error events of the units, every event of a cycle counted
+  logic [NumJobs-1:0][AddWidth-1:0] corrected_add;
+  logic [NumJobs-1:0][AddWidth-1:0] uncorrectable_add;
+
+  always_comb begin
+    corrected_add     = '0;
+    uncorrectable_add = '0;
+    for (int k = 0; k < NumErrSrcs; k++) begin
+      for (int j = 0; j < NumJobs; j++) begin
+        if (err_i[k].valid && err_i[k].job == 1'(j) && counting_i[j]) begin
+          corrected_add[j] = corrected_add[j] + AddWidth'(err_i[k].corrected)
+                           + AddWidth'(err_i[k].more_corrected);
+          uncorrectable_add[j] = uncorrectable_add[j] + AddWidth'(err_i[k].uncorrectable)
+                               + AddWidth'(err_i[k].more_uncorrectable);
+        end
+      end
+    end
+    for (int j = 0; j < NumJobs; j++) begin
+      if (upset_i && upset_job_i == 1'(j) && counting_i[j]) begin
+        corrected_add[j] = corrected_add[j] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    d = q;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (clear_i[j]) begin
+        d[j]               = '0;
+        d[j].first_fail_cb = CbNone;
+      end
+
+      d[j].retries       = add_sat(d[j].retries, AddWidth'(retry_add_i[j]));
+      d[j].corrected     = add_sat(d[j].corrected, corrected_add[j]);
+      d[j].uncorrectable = add_sat(d[j].uncorrectable, uncorrectable_add[j]);
+
+      // a block's final commit
+      if (block_end_i.valid && block_end_i.job == 1'(j)) begin
+        d[j].total_iter = (q[j].total_iter > TotalWidth'('1) - TotalWidth'(block_end_i.iters))
+                        ? '1
+                        : q[j].total_iter + TotalWidth'(block_end_i.iters);
+        if (StatWidth'(block_end_i.iters) > q[j].max_iter_used) begin
+          d[j].max_iter_used = StatWidth'(block_end_i.iters);
+        end
+        if (!block_end_i.crc_ok) begin
+          d[j].cb_crc_fail = bump(q[j].cb_crc_fail);
+        end
+        if (!block_end_i.converged) begin
+          d[j].unconverged = bump(q[j].unconverged);
+        end
+        if ((!block_end_i.crc_ok || !block_end_i.converged) && q[j].first_fail_cb == CbNone) begin
+          d[j].first_fail_cb = block_end_i.cb;
+        end
+      end
+
+      // the block that ended an encode job
+      if (fail_valid_i[j] && d[j].first_fail_cb == CbNone) begin
+        d[j].first_fail_cb = fail_cb_i;
+      end
+
+      if (tb_valid_i && tb_job_i == 1'(j)) begin
+        d[j].tb_crc_ok = tb_crc_ok_i;
+      end
+    end
+  end
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic checks_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on_q <= 1'b0;
+    end else begin
+      checks_on_q <= 1'b1;
+    end
+  end
+
+  a_no_end_at_clear: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    block_end_i.valid |-> !clear_i[block_end_i.job]);
+`endif
+  // verilog_format: on
+
+endmodule

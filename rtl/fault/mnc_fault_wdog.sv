@@ -1,0 +1,45 @@
+module mnc_fault_wdog
+  import mnc_pkg::*;
+  import mnc_fault_pkg::*;
+#(
+  parameter int unsigned NumTimers = NumStages
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic [WdogWidth-1:0] limit_i,
+  input  logic [NumTimers-1:0] counting_i,
+  input  logic [NumTimers-1:0] progress_i,
+  output logic [NumTimers-1:0] trip_o,
+  output logic                 tmr_mismatch_o
+);
+
+  typedef logic [NumTimers-1:0][WdogWidth-1:0] wdog_state_t;
+
+  wdog_state_t q;
+  wdog_state_t d;
+
+  mnc_tmr_reg #(
+    .T(wdog_state_t)
+  ) u_state (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (d),
+    .q_o       (q),
+    .mismatch_o(tmr_mismatch_o)
+  );
+
+  // one timer per stage, restarted on every handshake of the stage
+  always_comb begin
+    for (int st = 0; st < NumTimers; st++) begin
+      trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0
+                && q[st] + 1'b1 >= limit_i;
+      if (!counting_i[st] || progress_i[st] || trip_o[st]) begin
+        d[st] = '0;
+      end else begin
+        d[st] = q[st] + 1'b1;
+      end
+    end
+  end
+
+endmodule
