@@ -53,6 +53,14 @@ module mnc_dma
   logic               [NumRdClients-1:0] rd_req_ready;
   logic               [NumWrClients-1:0] wr_req_ready;
   logic                                  live_q;
+  // The port list has no place for masked upsets, so the triplicated state of the engines
+  // corrects them without a count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  rd_mismatch;
+  logic                                  wr_mismatch;
+  logic                                  rd_err_mismatch;
+  logic                                  wr_err_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // no request is taken in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,7 +96,8 @@ module mnc_dma
     .data_valid_o  (rd_data_valid_o),
     .data_ready_i  (rd_data_ready_i),
     .data_o        (rd_data_o),
-    .err_o         (rd_err)
+    .err_o         (rd_err),
+    .tmr_mismatch_o(rd_mismatch)
   );
 
   mnc_dma_wr u_wr (
@@ -117,7 +126,8 @@ module mnc_dma
     .resp_valid_o  (wr_resp_valid_o),
     .resp_ready_i  (wr_resp_ready_i),
     .resp_o        (wr_resp_o),
-    .err_o         (wr_err)
+    .err_o         (wr_err),
+    .tmr_mismatch_o(wr_mismatch)
   );
 
   // manager channels
@@ -154,6 +164,7 @@ module mnc_dma
   mnc_err_t       wr_err_head;
   logic           err_pick_valid;
   logic           err_pick;
+  mnc_err_t       err_d;
   logic           rd_err_room;
   logic           wr_err_room;
   // fill levels of these queues are not needed
@@ -162,13 +173,13 @@ module mnc_dma
   logic     [2:0] wr_err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mnc_fifo #(
+  mnc_dma_fifo #(
     .T    (mnc_err_t),
     .Depth(4)
   ) u_rd_err (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tmr_mismatch_o(rd_err_mismatch),
     .in_valid_i (rd_err.valid),
     .in_ready_o (rd_err_room),
     .in_data_i  (rd_err),
@@ -178,13 +189,13 @@ module mnc_dma
     .count_o    (rd_err_count)
   );
 
-  mnc_fifo #(
+  mnc_dma_fifo #(
     .T    (mnc_err_t),
     .Depth(4)
   ) u_wr_err (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tmr_mismatch_o(wr_err_mismatch),
     .in_valid_i (wr_err.valid),
     .in_ready_o (wr_err_room),
     .in_data_i  (wr_err),
@@ -205,14 +216,17 @@ module mnc_dma
     .index_o  (err_pick)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o       <= err_pick ? wr_err_head : rd_err_head;
-      err_o.valid <= err_pick_valid;
-    end
+  always_comb begin
+    err_d       = err_pick ? wr_err_head : rd_err_head;
+    err_d.valid = err_pick_valid;
   end
+
+  mnc_err_reg u_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (err_d),
+    .q_o   (err_o)
+  );
 
   // verilog_format: off
 `ifndef SYNTHESIS

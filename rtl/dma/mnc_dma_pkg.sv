@@ -58,10 +58,36 @@ package mnc_dma_pkg;
     logic                   job;
   } mnc_dma_rd_entry_t;
 
+  // flags of a stream beat, held three times in the output queues
   typedef struct packed {
-    mnc_dma_rdata_t rdata;
-    logic           job;
+    logic last;
+    logic err;
+    logic job;
+  } mnc_dma_flags_t;
+
+  // check bits over the data and its byte parity, in the realign residue and the output queues
+  localparam int unsigned RdOutCheckWidth = secded_check_width(AxiDataWidth + Lanes);
+
+  typedef struct packed {
+    mnc_dma_rdata_t             rdata;
+    logic                       job;
+    logic [Lanes-1:0]           par;
+    logic [RdOutCheckWidth-1:0] check;
+    mnc_dma_flags_t [1:0]       copy;
   } mnc_dma_rd_out_t;
+
+  function automatic mnc_dma_flags_t vote_flags(mnc_dma_flags_t a, mnc_dma_flags_t b,
+                                                mnc_dma_flags_t c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
+
+  function automatic logic [Lanes-1:0] lane_parity(logic [AxiDataWidth-1:0] data);
+    logic [Lanes-1:0] par;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      par[lane] = ^data[lane*8+:8];
+    end
+    return par;
+  endfunction
 
   typedef struct packed {
     logic [AxiDataWidth-1:0] data;

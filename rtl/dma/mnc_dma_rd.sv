@@ -26,7 +26,8 @@ module mnc_dma_rd
   input  logic               [NumRdClients-1:0] data_ready_i,
   output mnc_dma_rdata_t     [NumRdClients-1:0] data_o,
   // buffer errors
-  output mnc_err_t                              err_o
+  output mnc_err_t                              err_o,
+  output logic                                  tmr_mismatch_o
 );
 
   localparam int unsigned ClientWidth = $clog2(NumRdClients);
@@ -40,7 +41,30 @@ module mnc_dma_rd
   logic [NumRdClients-1:0] queue_space;
   logic [NumRdClients-1:0] cut;
 
-  // slot table
+  // slot table, triplicated
+  typedef struct packed {
+    logic                      busy;
+    logic                      job;
+    logic [BeatWidth-1:0]      last_beat;
+    logic                      inflight;
+    logic                      queued;
+    logic                      reissue;
+    logic [BeatCountWidth-1:0] count;
+    logic [BeatCountWidth-1:0] valid;
+    logic                      bad;
+    logic                      decerr;
+    logic                      slverr_retry;
+    logic [TryWidth-1:0]       parity_tries;
+    logic                      redo;
+    logic                      failed;
+    logic                      orphan;
+    mnc_dma_beat_addr_t        beat_addr;
+  } slot_t;
+
+  typedef slot_t [RdSlots-1:0] slots_t;
+
+  slots_t slots;
+  slots_t slots_next;
   logic [RdSlots-1:0] busy_q;
   logic [RdSlots-1:0] job_q;
   mnc_dma_beat_addr_t beat_addr_q[RdSlots];
@@ -57,6 +81,10 @@ module mnc_dma_rd
   logic [RdSlots-1:0] redo_q;
   logic [RdSlots-1:0] failed_q;
   logic [RdSlots-1:0] orphan_q;
+  logic slots_mismatch;
+  logic [NumRdClients-1:0] split_mismatch;
+  logic new_mismatch;
+  logic deliver_mismatch;
 
   // allocation
   logic [NumRdClients-1:0] alloc_request;
@@ -95,6 +123,8 @@ module mnc_dma_rd
   logic [RdSlotWidth+BeatWidth-1:0] ram_rd_addr;
   logic [AxiDataWidth+Lanes-1:0] ram_rd_data;
   logic perr_valid;
+  logic [1:0][$clog2(NumRdClients+1)-1:0] out_perr_count;
+  logic [1:0][$clog2(NumRdClients+2)-1:0] out_corr_count;
   logic [RdSlotWidth-1:0] perr_slot;
   logic [BeatWidth-1:0] perr_beat;
   logic release_valid;
@@ -116,7 +146,8 @@ module mnc_dma_rd
       .burst_valid_o(burst_valid[c]),
       .burst_ready_i(burst_ready[c]),
       .burst_o      (burst[c]),
-      .busy_job_o   (split_busy[c])
+      .busy_job_o   (split_busy[c]),
+      .tmr_mismatch_o(split_mismatch[c])
     );
   end
 
@@ -165,13 +196,13 @@ module mnc_dma_rd
   assign alloc_entry.job    = alloc_burst.job;
 
   // new bursts wait for the address channel in allocation order
-  mnc_fifo #(
+  mnc_dma_fifo #(
     .T    (logic [RdSlotWidth-1:0]),
     .Depth(RdSlots)
   ) u_new (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .tmr_mismatch_o(new_mismatch),
     .in_valid_i (alloc_valid),
     .in_ready_o (new_room),
     .in_data_i  (free_slot),
@@ -199,17 +230,42 @@ module mnc_dma_rd
   assign ar_drop       = orphan_q[ar_pick] || abort_job_i[job_q[ar_pick]];
   assign new_pop       = ar_take && !reissue_found;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_slot_q  <= '0;
-    end else if (ar_take && !ar_drop) begin
-      ar_valid_q <= 1'b1;
-      ar_slot_q  <= ar_pick;
+  // address stage and read ready, triplicated
+  typedef struct packed {
+    logic                   ar_valid;
+    logic [RdSlotWidth-1:0] ar_slot;
+    logic                   r_ready;
+  } channel_t;
+
+  channel_t channel;
+  channel_t channel_next;
+  logic     channel_mismatch;
+
+  always_comb begin
+    channel_next         = channel;
+    channel_next.r_ready = 1'b1;
+    if (ar_take && !ar_drop) begin
+      channel_next.ar_valid = 1'b1;
+      channel_next.ar_slot  = ar_pick;
     end else if (ar_ready_i) begin
-      ar_valid_q <= 1'b0;
+      channel_next.ar_valid = 1'b0;
     end
   end
+
+  mnc_tmr_reg #(
+    .T(channel_t)
+  ) u_channel (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (channel_next),
+    .q_o       (channel),
+    .mismatch_o(channel_mismatch)
+  );
+
+  assign ar_valid_q = channel.ar_valid;
+  assign ar_slot_q  = channel.ar_slot;
+  assign r_ready_q  = channel.r_ready;
 
   assign ar_valid_o     = ar_valid_q;
   assign ar_slot_o      = ar_slot_q;
@@ -217,143 +273,143 @@ module mnc_dma_rd
   assign ar_last_beat_o = last_beat_q[ar_slot_q];
 
   // every burst has its slot, so read data is always taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_ready_q <= 1'b0;
-    end else begin
-      r_ready_q <= 1'b1;
-    end
-  end
-
   assign r_ready_o = r_ready_q;
   assign r_fire    = r_valid_i && r_ready_q;
   assign r_ok      = r_resp_i == AxiRespOkay || r_resp_i == AxiRespExOkay;
 
   // slot table
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q         <= '0;
-      job_q          <= '0;
-      last_beat_q    <= '0;
-      inflight_q     <= '0;
-      queued_q       <= '0;
-      reissue_q      <= '0;
-      count_q        <= '0;
-      valid_q        <= '0;
-      bad_q          <= '0;
-      decerr_q       <= '0;
-      slverr_retry_q <= '0;
-      parity_tries_q <= '0;
-      redo_q         <= '0;
-      failed_q       <= '0;
-      orphan_q       <= '0;
-    end else begin
-      for (int s = 0; s < RdSlots; s++) begin
-        if (alloc_valid && free_slot == RdSlotWidth'(s)) begin
-          busy_q[s]         <= 1'b1;
-          job_q[s]          <= alloc_burst.job;
-          last_beat_q[s]    <= alloc_burst.last_beat;
-          inflight_q[s]     <= 1'b0;
-          queued_q[s]       <= 1'b1;
-          reissue_q[s]      <= 1'b0;
-          count_q[s]        <= '0;
-          valid_q[s]        <= '0;
-          bad_q[s]          <= 1'b0;
-          decerr_q[s]       <= 1'b0;
-          slverr_retry_q[s] <= 1'b0;
-          parity_tries_q[s] <= '0;
-          redo_q[s]         <= 1'b0;
-          failed_q[s]       <= 1'b0;
-          orphan_q[s]       <= 1'b0;
-        end else begin
-          logic beat_bad;
-          logic beat_decerr;
-          beat_bad    = bad_q[s] || !r_ok;
-          beat_decerr = decerr_q[s] || r_resp_i == AxiRespDecErr;
+  logic [RdSlots-1:0] beat_bad;
+  logic [RdSlots-1:0] beat_decerr;
 
-          // address sent, or dropped for an aborted job
-          if (ar_take && ar_pick == RdSlotWidth'(s)) begin
-            queued_q[s]  <= 1'b0;
-            reissue_q[s] <= 1'b0;
-            if (ar_drop) begin
-              failed_q[s] <= 1'b1;
-              valid_q[s]  <= '0;
-            end else begin
-              inflight_q[s] <= 1'b1;
+  assign beat_bad    = bad_q | {RdSlots{!r_ok}};
+  assign beat_decerr = decerr_q | {RdSlots{r_resp_i == AxiRespDecErr}};
+
+  always_comb begin
+    slots_next = slots;
+    for (int s = 0; s < RdSlots; s++) begin
+      if (alloc_valid && free_slot == RdSlotWidth'(s)) begin
+        slots_next[s].busy         = 1'b1;
+        slots_next[s].job          = alloc_burst.job;
+        slots_next[s].last_beat    = alloc_burst.last_beat;
+        slots_next[s].inflight     = 1'b0;
+        slots_next[s].queued       = 1'b1;
+        slots_next[s].reissue      = 1'b0;
+        slots_next[s].count        = '0;
+        slots_next[s].valid        = '0;
+        slots_next[s].bad          = 1'b0;
+        slots_next[s].decerr       = 1'b0;
+        slots_next[s].slverr_retry = 1'b0;
+        slots_next[s].parity_tries = '0;
+        slots_next[s].redo         = 1'b0;
+        slots_next[s].failed       = 1'b0;
+        slots_next[s].orphan       = 1'b0;
+        slots_next[s].beat_addr    = alloc_burst.beat_addr;
+      end else begin
+        // address sent, or dropped for an aborted job
+        if (ar_take && ar_pick == RdSlotWidth'(s)) begin
+          slots_next[s].queued  = 1'b0;
+          slots_next[s].reissue = 1'b0;
+          if (ar_drop) begin
+            slots_next[s].failed = 1'b1;
+            slots_next[s].valid  = '0;
+          end else begin
+            slots_next[s].inflight = 1'b1;
+          end
+        end
+
+        // read data
+        if (r_fire && r_slot_i == RdSlotWidth'(s)) begin
+          slots_next[s].count = count_q[s] + 1'b1;
+          if (!failed_q[s]) begin
+            slots_next[s].bad    = beat_bad[s];
+            slots_next[s].decerr = beat_decerr[s];
+            if (!beat_bad[s]) begin
+              slots_next[s].valid = valid_q[s] + 1'b1;
             end
           end
-
-          // read data
-          if (r_fire && r_slot_i == RdSlotWidth'(s)) begin
-            count_q[s] <= count_q[s] + 1'b1;
-            if (!failed_q[s]) begin
-              bad_q[s]    <= beat_bad;
-              decerr_q[s] <= beat_decerr;
-              if (!beat_bad) begin
-                valid_q[s] <= valid_q[s] + 1'b1;
-              end
-            end
-            if (r_last_i) begin
-              inflight_q[s] <= 1'b0;
-              if (beat_bad && !failed_q[s] && !redo_q[s]) begin
-                if (beat_decerr || slverr_retry_q[s] || abort_job_i[job_q[s]]) begin
-                  failed_q[s] <= 1'b1;
-                end else begin
-                  slverr_retry_q[s] <= 1'b1;
-                  redo_q[s]         <= 1'b1;
-                end
+          if (r_last_i) begin
+            slots_next[s].inflight = 1'b0;
+            if (beat_bad[s] && !failed_q[s] && !redo_q[s]) begin
+              if (beat_decerr[s] || slverr_retry_q[s] || abort_job_i[job_q[s]]) begin
+                slots_next[s].failed = 1'b1;
+              end else begin
+                slots_next[s].slverr_retry = 1'b1;
+                slots_next[s].redo         = 1'b1;
               end
             end
           end
+        end
 
-          // parity error on delivery
-          if (perr_valid && perr_slot == RdSlotWidth'(s)) begin
-            if (parity_tries_q[s] == TryWidth'(ParityRetries) || failed_q[s]) begin
-              failed_q[s] <= 1'b1;
-              valid_q[s]  <= {1'b0, perr_beat};
-              redo_q[s]   <= 1'b0;
-            end else begin
-              parity_tries_q[s] <= parity_tries_q[s] + 1'b1;
-              redo_q[s]         <= 1'b1;
-            end
+        // parity error on delivery
+        if (perr_valid && perr_slot == RdSlotWidth'(s)) begin
+          if (parity_tries_q[s] == TryWidth'(ParityRetries) || failed_q[s]) begin
+            slots_next[s].failed = 1'b1;
+            slots_next[s].valid  = {1'b0, perr_beat};
+            slots_next[s].redo   = 1'b0;
+          end else begin
+            slots_next[s].parity_tries = parity_tries_q[s] + 1'b1;
+            slots_next[s].redo         = 1'b1;
           end
+        end
 
-          // re-issue once the earlier attempt is complete, a cycle later when a
-          // parity error on the same slot has just updated its state
-          if (redo_q[s] && !inflight_q[s] && !queued_q[s] &&
-              !(perr_valid && perr_slot == RdSlotWidth'(s))) begin
-            redo_q[s] <= 1'b0;
-            if (orphan_q[s] || abort_job_i[job_q[s]]) begin
-              failed_q[s] <= 1'b1;
-            end else begin
-              reissue_q[s] <= 1'b1;
-              queued_q[s]  <= 1'b1;
-              count_q[s]   <= '0;
-              valid_q[s]   <= '0;
-              bad_q[s]     <= 1'b0;
-              decerr_q[s]  <= 1'b0;
-            end
+        // re-issue once the earlier attempt is complete, a cycle later when a
+        // parity error on the same slot has just updated its state
+        if (redo_q[s] && !inflight_q[s] && !queued_q[s] &&
+            !(perr_valid && perr_slot == RdSlotWidth'(s))) begin
+          slots_next[s].redo = 1'b0;
+          if (orphan_q[s] || abort_job_i[job_q[s]]) begin
+            slots_next[s].failed = 1'b1;
+          end else begin
+            slots_next[s].reissue = 1'b1;
+            slots_next[s].queued  = 1'b1;
+            slots_next[s].count   = '0;
+            slots_next[s].valid   = '0;
+            slots_next[s].bad     = 1'b0;
+            slots_next[s].decerr  = 1'b0;
           end
+        end
 
-          if (orphan_valid && orphan_slot == RdSlotWidth'(s)) begin
-            orphan_q[s] <= 1'b1;
-          end
+        if (orphan_valid && orphan_slot == RdSlotWidth'(s)) begin
+          slots_next[s].orphan = 1'b1;
+        end
 
-          // release after delivery, or once an orphan has no traffic left
-          if ((release_valid && release_slot == RdSlotWidth'(s)) ||
-              (busy_q[s] && orphan_q[s] && !inflight_q[s] && !queued_q[s] && !redo_q[s])) begin
-            busy_q[s] <= 1'b0;
-          end
+        // release after delivery, or once an orphan has no traffic left
+        if ((release_valid && release_slot == RdSlotWidth'(s)) ||
+            (busy_q[s] && orphan_q[s] && !inflight_q[s] && !queued_q[s] && !redo_q[s])) begin
+          slots_next[s].busy = 1'b0;
         end
       end
     end
   end
 
-  // burst address needs no reset
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid) begin
-      beat_addr_q[free_slot] <= alloc_burst.beat_addr;
-    end
+  mnc_tmr_reg #(
+    .T(slots_t)
+  ) u_slots (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (slots_next),
+    .q_o       (slots),
+    .mismatch_o(slots_mismatch)
+  );
+
+  for (genvar s = 0; s < RdSlots; s++) begin : g_slot
+    assign busy_q[s]         = slots[s].busy;
+    assign job_q[s]          = slots[s].job;
+    assign last_beat_q[s]    = slots[s].last_beat;
+    assign inflight_q[s]     = slots[s].inflight;
+    assign queued_q[s]       = slots[s].queued;
+    assign reissue_q[s]      = slots[s].reissue;
+    assign count_q[s]        = slots[s].count;
+    assign valid_q[s]        = slots[s].valid;
+    assign bad_q[s]          = slots[s].bad;
+    assign decerr_q[s]       = slots[s].decerr;
+    assign slverr_retry_q[s] = slots[s].slverr_retry;
+    assign parity_tries_q[s] = slots[s].parity_tries;
+    assign redo_q[s]         = slots[s].redo;
+    assign failed_q[s]       = slots[s].failed;
+    assign orphan_q[s]       = slots[s].orphan;
+    assign beat_addr_q[s]    = slots[s].beat_addr;
   end
 
   // reassembly buffer with parity on every byte
@@ -403,28 +459,43 @@ module mnc_dma_rd
     .orphan_slot_o   (orphan_slot),
     .data_valid_o    (data_valid_o),
     .data_ready_i    (data_ready_i),
-    .data_o          (out)
+    .data_o          (out),
+    .out_perr_count_o(out_perr_count),
+    .out_corr_count_o(out_corr_count),
+    .tmr_mismatch_o  (deliver_mismatch)
   );
 
   for (genvar c = 0; c < NumRdClients; c++) begin : g_data
     assign data_o[c] = out[c].rdata;
   end
 
-  // open streams per client and job
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      streams_q <= '0;
-    end else begin
-      for (int c = 0; c < NumRdClients; c++) begin
-        for (int j = 0; j < 2; j++) begin
-          streams_q[c][j] <= streams_q[c][j] +
-              RdStreamCount'(req_valid_i[c] && req_ready_o[c] && req_i[c].job == 1'(j)) -
-              RdStreamCount'(data_valid_o[c] && data_ready_i[c] && out[c].rdata.last &&
-                             out[c].job == 1'(j));
-        end
+  // open streams per client and job, triplicated
+  typedef logic [NumRdClients-1:0][1:0][RdStreamCount-1:0] streams_t;
+
+  streams_t streams_next;
+  logic     streams_mismatch;
+
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      for (int j = 0; j < 2; j++) begin
+        streams_next[c][j] = streams_q[c][j] +
+            RdStreamCount'(req_valid_i[c] && req_ready_o[c] && req_i[c].job == 1'(j)) -
+            RdStreamCount'(data_valid_o[c] && data_ready_i[c] && out[c].rdata.last &&
+                           out[c].job == 1'(j));
       end
     end
   end
+
+  mnc_tmr_reg #(
+    .T(streams_t)
+  ) u_streams (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (streams_next),
+    .q_o       (streams_q),
+    .mismatch_o(streams_mismatch)
+  );
 
   always_comb begin
     busy_job_o = '0;
@@ -438,20 +509,83 @@ module mnc_dma_rd
     end
   end
 
-  // parity events, one a cycle at most
+  // Parity events. Output-queue errors wait per job and join the next event of their job, so
+  // several errors in one cycle leave one event with a further count.
+  localparam int unsigned PendWidth = 2;
+
+  logic                               perr_final;
+  logic                               perr_job;
+  logic [1:0][PendWidth-1:0]          pend_q;
+  logic [1:0][PendWidth:0]            pend_now;
+  logic                               emit_job;
+  logic [PendWidth+1:0]               emit_count;
+  logic [1:0][PendWidth-1:0]          pend_corr_q;
+  logic [1:0][PendWidth+1:0]          corr_now;
+  logic [PendWidth+2:0]               emit_corr;
+  mnc_err_t                           err_d;
+
+  assign perr_final = perr_valid && (parity_tries_q[perr_slot] == TryWidth'(ParityRetries) ||
+                                     failed_q[perr_slot]);
+  assign perr_job   = job_q[perr_slot];
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      pend_now[j] = (PendWidth + 1)'(pend_q[j]) + (PendWidth + 1)'(out_perr_count[j]);
+    end
+    for (int j = 0; j < 2; j++) begin
+      corr_now[j] = (PendWidth + 2)'(pend_corr_q[j]) + (PendWidth + 2)'(out_corr_count[j]);
+    end
+    emit_job   = perr_valid ? perr_job : (pend_now[0] == '0 && corr_now[0] == '0);
+    emit_count = (PendWidth + 2)'(pend_now[emit_job]) + (PendWidth + 2)'(perr_final);
+    emit_corr  = (PendWidth + 3)'(corr_now[emit_job]) + (PendWidth + 3)'(perr_valid && !perr_final);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o <= '0;
+      pend_q      <= '0;
+      pend_corr_q <= '0;
     end else begin
-      err_o.valid <= perr_valid;
-      err_o.job <= job_q[perr_slot];
-      err_o.uncorrectable <= perr_valid && (parity_tries_q[perr_slot] == TryWidth'(ParityRetries) ||
-                                            failed_q[perr_slot]);
-      err_o.corrected     <= perr_valid && !(parity_tries_q[perr_slot] == TryWidth'(ParityRetries) ||
-                                             failed_q[perr_slot]);
-      err_o.kind <= perr_valid ? FaultParity : FaultNone;
+      for (int j = 0; j < 2; j++) begin
+        if (1'(j) == emit_job) begin
+          pend_q[j]      <= '0;
+          pend_corr_q[j] <= '0;
+        end else begin
+          pend_q[j] <= (pend_now[j] > (PendWidth + 1)'({PendWidth{1'b1}})) ? '1 : PendWidth'(pend_now[j]);
+          pend_corr_q[j] <= (corr_now[j] > (PendWidth + 2)'({PendWidth{1'b1}})) ? '1 :
+                            PendWidth'(corr_now[j]);
+        end
+      end
     end
   end
+
+  always_comb begin
+    err_d               = '0;
+    err_d.valid         = emit_corr != '0 || emit_count != '0;
+    err_d.job           = emit_job;
+    err_d.corrected     = emit_corr != '0;
+    err_d.uncorrectable = emit_count != '0;
+    if (emit_corr > (PendWidth + 3)'(1 << ErrCountWidth)) begin
+      err_d.more_corrected = '1;
+    end else if (emit_corr > (PendWidth + 3)'(1)) begin
+      err_d.more_corrected = ErrCountWidth'(emit_corr - 1'b1);
+    end
+    if (emit_count > (PendWidth + 2)'(1 << ErrCountWidth)) begin
+      err_d.more_uncorrectable = '1;
+    end else if (emit_count > (PendWidth + 2)'(1)) begin
+      err_d.more_uncorrectable = ErrCountWidth'(emit_count - 1'b1);
+    end
+    err_d.kind = err_d.valid ? FaultParity : FaultNone;
+  end
+
+  mnc_err_reg u_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (err_d),
+    .q_o   (err_o)
+  );
+
+  assign tmr_mismatch_o = slots_mismatch || channel_mismatch || streams_mismatch || new_mismatch
+                       || (|split_mismatch) || deliver_mismatch;
 
   // verilog_format: off
 `ifndef SYNTHESIS

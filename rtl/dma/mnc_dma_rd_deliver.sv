@@ -26,7 +26,10 @@ module mnc_dma_rd_deliver
   output logic              [          RdSlotWidth-1:0]                     orphan_slot_o,
   output logic              [         NumRdClients-1:0]                     data_valid_o,
   input  logic              [         NumRdClients-1:0]                     data_ready_i,
-  output mnc_dma_rd_out_t   [         NumRdClients-1:0]                     data_o
+  output mnc_dma_rd_out_t   [         NumRdClients-1:0]                     data_o,
+  output logic              [                      1:0][$clog2(NumRdClients+1)-1:0] out_perr_count_o,
+  output logic              [                      1:0][$clog2(NumRdClients+2)-1:0] out_corr_count_o,
+  output logic                                                              tmr_mismatch_o
 );
 
   localparam int unsigned ClientWidth = $clog2(NumRdClients);
@@ -43,8 +46,51 @@ module mnc_dma_rd_deliver
 
   typedef logic [RdQueuePtrWidth-1:0] ptr_t;
 
-  // per client order queue and delivery state
-  mnc_dma_rd_entry_t                      queue_q          [NumRdClients] [RdQueueDepth];
+  // per client order queue and delivery state, triplicated
+  typedef mnc_dma_rd_entry_t [NumRdClients-1:0][RdQueueDepth-1:0] order_t;
+
+  typedef struct packed {
+    ptr_t                 wr_ptr;
+    ptr_t                 rd_ptr;
+    ptr_t                 commit_ptr;
+    logic [BeatWidth-1:0] beat;
+    logic                 flush;
+    logic [LaneWidth-1:0] flush_offset;
+    logic                 flush_job;
+    logic                 discard;
+    ptr_t                 done;
+    ptr_t                 pushed_last;
+  } client_t;
+
+  typedef client_t [NumRdClients-1:0] clients_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ClientWidth-1:0] client;
+    op_e                    op;
+    logic [RdSlotWidth-1:0] slot;
+    logic [BeatWidth-1:0]   beat;
+    logic [LaneWidth-1:0]   offset;
+    logic                   prime;
+    logic                   last;
+    logic                   job;
+    logic                   pop;
+    logic                   marker;
+    ptr_t                   rd_ptr;
+    logic [BeatWidth-1:0]   snap_beat;
+    ptr_t                   done;
+  } check_t;
+
+  order_t                                 queue_q;
+  order_t                                 queue_next;
+  clients_t                               clients;
+  clients_t                               clients_next;
+  check_t                                 check;
+  check_t                                 check_next;
+  logic                                   queue_mismatch;
+  logic                                   clients_mismatch;
+  logic                                   check_mismatch;
+  logic              [  NumRdClients-1:0] out_mismatch;
   ptr_t                                   wr_ptr_q         [NumRdClients];
   ptr_t                                   rd_ptr_q         [NumRdClients];
   ptr_t                                   commit_ptr_q     [NumRdClients];
@@ -56,6 +102,8 @@ module mnc_dma_rd_deliver
   ptr_t                                   done_q           [NumRdClients];
   ptr_t                                   pushed_last_q    [NumRdClients];
   logic              [  AxiDataWidth-1:0] residue_q        [NumRdClients];
+  logic              [         Lanes-1:0] residue_par_q    [NumRdClients];
+  logic              [RdOutCheckWidth-1:0] residue_check_q [NumRdClients];
 
   // issue stage
   mnc_dma_rd_entry_t                      head             [NumRdClients];
@@ -91,10 +139,30 @@ module mnc_dma_rd_deliver
   logic                                   s1_perr;
   logic                                   s1_push;
   logic              [2*AxiDataWidth-1:0] s1_joined;
+  logic              [       2*Lanes-1:0] s1_joined_par;
+  logic              [         Lanes-1:0] s1_mem_par;
+  logic              [RdOutCheckWidth-1:0] s1_mem_check;
+  logic              [AxiDataWidth+Lanes-1:0] s1_residue;
+  logic              [AxiDataWidth+Lanes-1:0] s1_residue_fixed;
   logic              [       LaneWidth:0] s1_shift;
   mnc_dma_rd_out_t                        s1_out;
+  logic              [RdOutCheckWidth-1:0] s1_out_check;
+  mnc_dma_rd_out_t                        s1_out_checked;
   logic              [  NumRdClients-1:0] out_push;
   logic              [  NumRdClients-1:0] out_ready;
+  mnc_dma_rd_out_t   [  NumRdClients-1:0] out_head;
+  logic              [  NumRdClients-1:0] out_bad;
+  logic                                   s1_residue_corrected;
+  logic                                   residue_fixed_q;
+  logic                                   residue_job_q;
+  logic              [  NumRdClients-1:0] out_fixed_q;
+  logic              [  NumRdClients-1:0] out_job_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // two errors in the residue are past the single-upset protection and go unseen
+  logic                                   s1_residue_uncorrectable;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              [  NumRdClients-1:0] out_corrected;
+  logic              [  NumRdClients-1:0] out_uncorrectable;
 
   // next operation of each client
   always_comb begin
@@ -148,89 +216,108 @@ module mnc_dma_rd_deliver
   assign ram_rd_addr_o    = {grant_head.slot, grant_beat};
 
   // order queues and delivery state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumRdClients; c++) begin
-        wr_ptr_q[c]       <= '0;
-        rd_ptr_q[c]       <= '0;
-        commit_ptr_q[c]   <= '0;
-        beat_q[c]         <= '0;
-        flush_q[c]        <= 1'b0;
-        flush_offset_q[c] <= '0;
-        flush_job_q[c]    <= 1'b0;
-        discard_q[c]      <= 1'b0;
-        done_q[c]         <= '0;
-        pushed_last_q[c]  <= '0;
-      end
-    end else begin
-      if (push_valid_i) begin
-        wr_ptr_q[push_client_i] <= wr_ptr_q[push_client_i] + 1'b1;
-        if (push_entry_i.last) begin
-          pushed_last_q[push_client_i] <= pushed_last_q[push_client_i] + 1'b1;
-        end
-      end
-
-      if (s1_valid_q && !s1_perr && s1_pop_q) begin
-        commit_ptr_q[s1_client_q] <= commit_ptr_q[s1_client_q] + 1'b1;
-      end
-
-      // rewind to the state before the failed read
-      if (s1_perr) begin
-        rd_ptr_q[s1_client_q] <= s1_rd_ptr_q;
-        beat_q[s1_client_q]   <= s1_snap_beat_q;
-        flush_q[s1_client_q]  <= 1'b0;
-        done_q[s1_client_q]   <= s1_done_q;
-      end
-
-      unique case (grant_op)
-        OpRead: begin
-          beat_q[grant] <= grant_beat + 1'b1;
-          if (grant_burst_end) begin
-            rd_ptr_q[grant] <= rd_ptr_q[grant] + 1'b1;
-            beat_q[grant]   <= '0;
-          end
-          if (grant_stream_end) begin
-            if (grant_head.flush) begin
-              flush_q[grant]        <= 1'b1;
-              flush_offset_q[grant] <= grant_head.offset;
-              flush_job_q[grant]    <= grant_head.job;
-            end else begin
-              done_q[grant] <= done_q[grant] + 1'b1;
-            end
-          end
-        end
-        OpFlush: begin
-          flush_q[grant] <= 1'b0;
-          done_q[grant]  <= done_q[grant] + 1'b1;
-        end
-        OpErrEnd: begin
-          rd_ptr_q[grant] <= rd_ptr_q[grant] + 1'b1;
-          beat_q[grant]   <= '0;
-          if (grant_head.last) begin
-            done_q[grant] <= done_q[grant] + 1'b1;
-          end else begin
-            discard_q[grant] <= 1'b1;
-          end
-        end
-        OpDrop: begin
-          rd_ptr_q[grant] <= rd_ptr_q[grant] + 1'b1;
-          beat_q[grant]   <= '0;
-          if (grant_head.last) begin
-            discard_q[grant] <= 1'b0;
-            done_q[grant]    <= done_q[grant] + 1'b1;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // queue storage needs no reset
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    clients_next = clients;
     if (push_valid_i) begin
-      queue_q[push_client_i][wr_ptr_q[push_client_i][QueueIndexWidth-1:0]] <= push_entry_i;
+      clients_next[push_client_i].wr_ptr = wr_ptr_q[push_client_i] + 1'b1;
+      if (push_entry_i.last) begin
+        clients_next[push_client_i].pushed_last = pushed_last_q[push_client_i] + 1'b1;
+      end
     end
+
+    if (s1_valid_q && !s1_perr && s1_pop_q) begin
+      clients_next[s1_client_q].commit_ptr = commit_ptr_q[s1_client_q] + 1'b1;
+    end
+
+    // rewind to the state before the failed read
+    if (s1_perr) begin
+      clients_next[s1_client_q].rd_ptr = s1_rd_ptr_q;
+      clients_next[s1_client_q].beat   = s1_snap_beat_q;
+      clients_next[s1_client_q].flush  = 1'b0;
+      clients_next[s1_client_q].done   = s1_done_q;
+    end
+
+    unique case (grant_op)
+      OpRead: begin
+        clients_next[grant].beat = grant_beat + 1'b1;
+        if (grant_burst_end) begin
+          clients_next[grant].rd_ptr = rd_ptr_q[grant] + 1'b1;
+          clients_next[grant].beat   = '0;
+        end
+        if (grant_stream_end) begin
+          if (grant_head.flush) begin
+            clients_next[grant].flush        = 1'b1;
+            clients_next[grant].flush_offset = grant_head.offset;
+            clients_next[grant].flush_job    = grant_head.job;
+          end else begin
+            clients_next[grant].done = done_q[grant] + 1'b1;
+          end
+        end
+      end
+      OpFlush: begin
+        clients_next[grant].flush = 1'b0;
+        clients_next[grant].done  = done_q[grant] + 1'b1;
+      end
+      OpErrEnd: begin
+        clients_next[grant].rd_ptr = rd_ptr_q[grant] + 1'b1;
+        clients_next[grant].beat   = '0;
+        if (grant_head.last) begin
+          clients_next[grant].done = done_q[grant] + 1'b1;
+        end else begin
+          clients_next[grant].discard = 1'b1;
+        end
+      end
+      OpDrop: begin
+        clients_next[grant].rd_ptr = rd_ptr_q[grant] + 1'b1;
+        clients_next[grant].beat   = '0;
+        if (grant_head.last) begin
+          clients_next[grant].discard = 1'b0;
+          clients_next[grant].done    = done_q[grant] + 1'b1;
+        end
+      end
+      default: ;
+    endcase
   end
+
+  mnc_tmr_reg #(
+    .T(clients_t)
+  ) u_clients (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (clients_next),
+    .q_o       (clients),
+    .mismatch_o(clients_mismatch)
+  );
+
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_client
+    assign wr_ptr_q[c]       = clients[c].wr_ptr;
+    assign rd_ptr_q[c]       = clients[c].rd_ptr;
+    assign commit_ptr_q[c]   = clients[c].commit_ptr;
+    assign beat_q[c]         = clients[c].beat;
+    assign flush_q[c]        = clients[c].flush;
+    assign flush_offset_q[c] = clients[c].flush_offset;
+    assign flush_job_q[c]    = clients[c].flush_job;
+    assign discard_q[c]      = clients[c].discard;
+    assign done_q[c]         = clients[c].done;
+    assign pushed_last_q[c]  = clients[c].pushed_last;
+  end
+
+  always_comb begin
+    queue_next = queue_q;
+    queue_next[push_client_i][wr_ptr_q[push_client_i][QueueIndexWidth-1:0]] = push_entry_i;
+  end
+
+  mnc_tmr_reg #(
+    .T(order_t)
+  ) u_queue (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (push_valid_i),
+    .d_i       (queue_next),
+    .q_o       (queue_q),
+    .mismatch_o(queue_mismatch)
+  );
 
   for (genvar c = 0; c < NumRdClients; c++) begin : g_client_status
     assign queue_space_o[c] = ptr_t'(wr_ptr_q[c] - commit_ptr_q[c]) < ptr_t'(RdQueueDepth);
@@ -238,45 +325,56 @@ module mnc_dma_rd_deliver
   end
 
   // check stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q     <= 1'b0;
-      s1_client_q    <= '0;
-      s1_op_q        <= OpNone;
-      s1_slot_q      <= '0;
-      s1_beat_q      <= '0;
-      s1_offset_q    <= '0;
-      s1_prime_q     <= 1'b0;
-      s1_last_q      <= 1'b0;
-      s1_job_q       <= 1'b0;
-      s1_pop_q       <= 1'b0;
-      s1_marker_q    <= 1'b0;
-      s1_rd_ptr_q    <= '0;
-      s1_snap_beat_q <= '0;
-      s1_done_q      <= '0;
-    end else begin
-      s1_valid_q <= grant_op != OpNone;
-      if (grant_op != OpNone) begin
-        s1_client_q <= grant;
-        s1_op_q <= grant_op;
-        s1_slot_q <= grant_head.slot;
-        s1_beat_q <= grant_beat;
-        // the flushed stream's entry has left the queue already
-        s1_offset_q <= (grant_op == OpFlush) ? flush_offset_q[grant] : grant_head.offset;
-        s1_prime_q <= grant_head.first && grant_beat == '0 && grant_head.offset != '0;
-        s1_last_q <= grant_stream_end && !grant_head.flush;
-        s1_job_q <= (grant_op == OpFlush) ? flush_job_q[grant] : grant_head.job;
-        s1_pop_q       <= grant_op == OpErrEnd || grant_op == OpDrop ||
-                          (grant_op == OpRead && grant_burst_end);
-        s1_marker_q <= grant_head.marker;
-        s1_rd_ptr_q <= rd_ptr_q[grant];
-        s1_snap_beat_q <= grant_beat;
-        s1_done_q <= done_q[grant];
-      end
+  always_comb begin
+    check_next = check;
+    check_next.valid = grant_op != OpNone;
+    if (grant_op != OpNone) begin
+      check_next.client = grant;
+      check_next.op = grant_op;
+      check_next.slot = grant_head.slot;
+      check_next.beat = grant_beat;
+      // the flushed stream's entry has left the queue already
+      check_next.offset = (grant_op == OpFlush) ? flush_offset_q[grant] : grant_head.offset;
+      check_next.prime = grant_head.first && grant_beat == '0 && grant_head.offset != '0;
+      check_next.last = grant_stream_end && !grant_head.flush;
+      check_next.job = (grant_op == OpFlush) ? flush_job_q[grant] : grant_head.job;
+      check_next.pop       = grant_op == OpErrEnd || grant_op == OpDrop ||
+                        (grant_op == OpRead && grant_burst_end);
+      check_next.marker = grant_head.marker;
+      check_next.rd_ptr = rd_ptr_q[grant];
+      check_next.snap_beat = grant_beat;
+      check_next.done = done_q[grant];
     end
   end
 
-  assign s1_mem = ram_rd_data_i[AxiDataWidth-1:0];
+  mnc_tmr_reg #(
+    .T(check_t)
+  ) u_check (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (check_next),
+    .q_o       (check),
+    .mismatch_o(check_mismatch)
+  );
+
+  assign s1_valid_q     = check.valid;
+  assign s1_client_q    = check.client;
+  assign s1_op_q        = check.op;
+  assign s1_slot_q      = check.slot;
+  assign s1_beat_q      = check.beat;
+  assign s1_offset_q    = check.offset;
+  assign s1_prime_q     = check.prime;
+  assign s1_last_q      = check.last;
+  assign s1_job_q       = check.job;
+  assign s1_pop_q       = check.pop;
+  assign s1_marker_q    = check.marker;
+  assign s1_rd_ptr_q    = check.rd_ptr;
+  assign s1_snap_beat_q = check.snap_beat;
+  assign s1_done_q      = check.done;
+
+  assign s1_mem     = ram_rd_data_i[AxiDataWidth-1:0];
+  assign s1_mem_par = ram_rd_data_i[AxiDataWidth+:Lanes];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_parity
     assign s1_parity[lane] = ^{ram_rd_data_i[AxiDataWidth+lane], s1_mem[lane*8+:8]};
@@ -287,26 +385,71 @@ module mnc_dma_rd_deliver
                    ((s1_op_q == OpRead && !s1_prime_q) || s1_op_q == OpFlush ||
                     s1_op_q == OpErrEnd);
 
+  // The residue is corrected on its way into the realign, so a single upset while it
+  // waits for the next beat of its stream is masked. Its parity bits are part of the
+  // corrected word, because they still travel to the client port.
+  mnc_secded_enc #(
+    .DataWidth(AxiDataWidth + Lanes)
+  ) u_residue_enc (
+    .data_i (ram_rd_data_i),
+    .check_o(s1_mem_check)
+  );
+
+  assign s1_residue = {residue_par_q[s1_client_q], residue_q[s1_client_q]};
+
+  mnc_secded_dec #(
+    .DataWidth(AxiDataWidth + Lanes)
+  ) u_residue_dec (
+    .data_i         (s1_residue),
+    .check_i        (residue_check_q[s1_client_q]),
+    .data_o         (s1_residue_fixed),
+    .corrected_o    (s1_residue_corrected),
+    .uncorrectable_o(s1_residue_uncorrectable)
+  );
+
   // realign: stream byte i leaves in lane i mod 16
-  assign s1_joined = {(s1_op_q == OpFlush) ? '0 : s1_mem, residue_q[s1_client_q]};
+  assign s1_joined = {(s1_op_q == OpFlush) ? '0 : s1_mem, s1_residue_fixed[AxiDataWidth-1:0]};
+
+  // the parity bits of the buffer travel with their bytes to the client port
+  assign s1_joined_par = {(s1_op_q == OpFlush) ? '0 : s1_mem_par,
+                          s1_residue_fixed[AxiDataWidth+:Lanes]};
   assign s1_shift = (s1_offset_q == '0) ? (LaneWidth + 1)'(Lanes) : {1'b0, s1_offset_q};
 
   always_comb begin
     s1_out = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       s1_out.rdata.data[lane*8+:8] = s1_joined[(lane+int'(s1_shift))*8+:8];
+      s1_out.par[lane]             = s1_joined_par[lane+int'(s1_shift)];
     end
     if (s1_op_q == OpErrEnd) begin
       s1_out.rdata.data = '0;
+      s1_out.par        = '0;
     end
     s1_out.rdata.last = s1_op_q == OpRead ? s1_last_q : 1'b1;
     s1_out.rdata.err  = s1_op_q == OpErrEnd;
     s1_out.job        = s1_job_q;
+    s1_out.copy[0]    = '{s1_out.rdata.last, s1_out.rdata.err, s1_job_q};
+    s1_out.copy[1]    = s1_out.copy[0];
+    s1_out.check      = '0;
+  end
+
+  mnc_secded_enc #(
+    .DataWidth(AxiDataWidth + Lanes)
+  ) u_out_enc (
+    .data_i ({s1_out.par, s1_out.rdata.data}),
+    .check_o(s1_out_check)
+  );
+
+  always_comb begin
+    s1_out_checked       = s1_out;
+    s1_out_checked.check = s1_out_check;
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q && !s1_perr && s1_op_q == OpRead) begin
-      residue_q[s1_client_q] <= s1_mem;
+      residue_q[s1_client_q]       <= s1_mem;
+      residue_par_q[s1_client_q]   <= s1_mem_par;
+      residue_check_q[s1_client_q] <= s1_mem_check;
     end
   end
 
@@ -322,22 +465,101 @@ module mnc_dma_rd_deliver
   for (genvar c = 0; c < NumRdClients; c++) begin : g_out
     assign out_push[c] = s1_push && s1_client_q == ClientWidth'(c);
 
-    mnc_fifo #(
-      .T    (mnc_dma_rd_out_t),
-      .Depth(RdOutDepth)
+    mnc_dma_fifo #(
+      .T      (mnc_dma_rd_out_t),
+      .Depth  (RdOutDepth),
+      .TmrData(1'b0)
     ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tmr_mismatch_o(out_mismatch[c]),
       .in_valid_i (out_push[c]),
       .in_ready_o (out_ready[c]),
-      .in_data_i  (s1_out),
+      .in_data_i  (s1_out_checked),
       .out_valid_o(data_valid_o[c]),
       .out_ready_i(data_ready_i[c]),
-      .out_data_o (data_o[c]),
+      .out_data_o (out_head[c]),
       .count_o    (out_count[c])
     );
+
+    // A queued word is corrected before its parity check, so only an upset ahead of the
+    // queue or two in one word make an error beat. The flags are voted.
+    mnc_dma_flags_t                    flags;
+    logic [AxiDataWidth+Lanes-1:0] head_fixed;
+
+    assign flags = vote_flags('{out_head[c].rdata.last, out_head[c].rdata.err, out_head[c].job},
+                              out_head[c].copy[0], out_head[c].copy[1]);
+
+    mnc_secded_dec #(
+      .DataWidth(AxiDataWidth + Lanes)
+    ) u_out_dec (
+      .data_i         ({out_head[c].par, out_head[c].rdata.data}),
+      .check_i        (out_head[c].check),
+      .data_o         (head_fixed),
+      .corrected_o    (out_corrected[c]),
+      .uncorrectable_o(out_uncorrectable[c])
+    );
+
+    assign out_bad[c] = data_valid_o[c] && (out_uncorrectable[c] ||
+                        lane_parity(head_fixed[AxiDataWidth-1:0]) != head_fixed[AxiDataWidth+:Lanes]);
+
+    always_comb begin
+      data_o[c]            = out_head[c];
+      data_o[c].rdata.data = head_fixed[AxiDataWidth-1:0];
+      data_o[c].par        = head_fixed[AxiDataWidth+:Lanes];
+      data_o[c].rdata.last = flags.last;
+      data_o[c].rdata.err  = flags.err || out_bad[c];
+      data_o[c].job        = flags.job;
+      if (out_bad[c]) begin
+        data_o[c].rdata.data = '0;
+      end
+    end
   end
+
+  // output-queue parity errors per job, several clients can meet one in a cycle
+  always_comb begin
+    out_perr_count_o = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (out_bad[c] && data_ready_i[c]) begin
+        out_perr_count_o[data_o[c].job] += 1'b1;
+      end
+    end
+  end
+
+  // Corrected queue words count at their handshake, and a corrected residue when its bytes
+  // are used, which needs a start offset. The residue of a stream at offset zero is never
+  // written, so its check is not looked at. Both are counted a cycle late, which keeps the
+  // decoders off the paths into the delivery state and the event register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      residue_fixed_q <= 1'b0;
+      residue_job_q   <= 1'b0;
+      out_fixed_q     <= '0;
+      out_job_q       <= '0;
+    end else begin
+      residue_fixed_q <= s1_push && s1_op_q != OpErrEnd && s1_offset_q != '0 &&
+                         s1_residue_corrected;
+      residue_job_q   <= s1_job_q;
+      for (int c = 0; c < NumRdClients; c++) begin
+        out_fixed_q[c] <= data_valid_o[c] && data_ready_i[c] && out_corrected[c] && !out_bad[c];
+        out_job_q[c]   <= data_o[c].job;
+      end
+    end
+  end
+
+  always_comb begin
+    out_corr_count_o = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (out_fixed_q[c]) begin
+        out_corr_count_o[out_job_q[c]] += 1'b1;
+      end
+    end
+    if (residue_fixed_q) begin
+      out_corr_count_o[residue_job_q] += 1'b1;
+    end
+  end
+
+  assign tmr_mismatch_o = queue_mismatch || clients_mismatch || check_mismatch || (|out_mismatch);
 
   // verilog_format: off
 `ifndef SYNTHESIS

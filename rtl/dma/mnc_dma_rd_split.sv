@@ -12,9 +12,24 @@ module mnc_dma_rd_split
   output logic                    burst_valid_o,
   input  logic                    burst_ready_i,
   output mnc_dma_rd_burst_t       burst_o,
-  output logic              [1:0] busy_job_o
+  output logic              [1:0] busy_job_o,
+  output logic                    tmr_mismatch_o
 );
 
+  typedef struct packed {
+    logic                  active;
+    mnc_dma_beat_addr_t    beat_addr;
+    mnc_dma_stream_beats_t remaining;
+    logic                  first;
+    logic [LaneWidth-1:0]  offset;
+    logic                  flush;
+    logic                  job;
+  } state_t;
+
+  state_t                                     state;
+  state_t                                     state_next;
+  logic                                       state_mismatch;
+  logic                                       queue_mismatch;
   logic                                       active_q;
   mnc_dma_beat_addr_t                         beat_addr_q;
   mnc_dma_stream_beats_t                      remaining_q;
@@ -39,13 +54,13 @@ module mnc_dma_rd_split
   logic                  [BeatCountWidth-1:0] burst_beats;
   logic                                       burst_last;
 
-  mnc_fifo #(
+  mnc_dma_fifo #(
     .T    (mnc_dma_req_t),
     .Depth(2)
   ) u_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tmr_mismatch_o(queue_mismatch),
     .in_valid_i (req_valid_i),
     .in_ready_o (req_ready_o),
     .in_data_i  (req_i),
@@ -85,32 +100,47 @@ module mnc_dma_rd_split
   assign burst_o.flush = flush_q;
   assign burst_o.job = job_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q    <= 1'b0;
-      beat_addr_q <= '0;
-      remaining_q <= '0;
-      first_q     <= 1'b0;
-      offset_q    <= '0;
-      flush_q     <= 1'b0;
-      job_q       <= 1'b0;
-    end else if (load) begin
-      active_q    <= 1'b1;
-      beat_addr_q <= queue_req.addr[AddrWidthMax-1:LaneWidth];
-      remaining_q <= load_beats;
-      first_q     <= 1'b1;
-      offset_q    <= load_offset;
-      flush_q     <= load_flush;
-      job_q       <= queue_req.job;
+  always_comb begin
+    state_next = state;
+    if (load) begin
+      state_next.active    = 1'b1;
+      state_next.beat_addr = queue_req.addr[AddrWidthMax-1:LaneWidth];
+      state_next.remaining = load_beats;
+      state_next.first     = 1'b1;
+      state_next.offset    = load_offset;
+      state_next.flush     = load_flush;
+      state_next.job       = queue_req.job;
     end else if (burst_valid_o && burst_ready_i) begin
+      // Only a burst that is not the last one moves on, so the next burst starts on the next
+      // 16-beat boundary. This keeps the length compare out of the address adder.
       if (burst_o.last) begin
-        active_q <= 1'b0;
+        state_next.active = 1'b0;
       end
-      beat_addr_q <= beat_addr_q + BeatAddrWidth'(burst_beats);
-      remaining_q <= remaining_q - StreamBeatWidth'(burst_beats);
-      first_q     <= 1'b0;
+      state_next.beat_addr = {state.beat_addr[BeatAddrWidth-1:BeatWidth] + 1'b1, BeatWidth'(0)};
+      state_next.remaining = state.remaining - StreamBeatWidth'(room);
+      state_next.first     = 1'b0;
     end
   end
+
+  mnc_tmr_reg #(
+    .T(state_t)
+  ) u_state (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (state_next),
+    .q_o       (state),
+    .mismatch_o(state_mismatch)
+  );
+
+  assign active_q       = state.active;
+  assign beat_addr_q    = state.beat_addr;
+  assign remaining_q    = state.remaining;
+  assign first_q        = state.first;
+  assign offset_q       = state.offset;
+  assign flush_q        = state.flush;
+  assign job_q          = state.job;
+  assign tmr_mismatch_o = state_mismatch || queue_mismatch;
 
   assign busy_job_o[0] = active_q && !job_q;
   assign busy_job_o[1] = active_q && job_q;

@@ -30,7 +30,8 @@ module mnc_dma_wr
   input  logic               [NumWrClients-1:0] resp_ready_i,
   output mnc_dma_wresp_t     [NumWrClients-1:0] resp_o,
   // buffer errors
-  output mnc_err_t                              err_o
+  output mnc_err_t                              err_o,
+  output logic                                  tmr_mismatch_o
 );
 
   localparam int unsigned ClientWidth = $clog2(NumWrClients);
@@ -41,6 +42,71 @@ module mnc_dma_wr
   localparam int unsigned WordWidth = AxiDataWidth + WrCheckWidth;
 
   typedef logic [WrReqPtrWidth-1:0] ptr_t;
+
+  // request tables, splitters, fill pointers, slot table and channel state, all triplicated
+  typedef mnc_dma_req_t [NumWrClients-1:0][WrReqDepth-1:0] requests_t;
+
+  typedef struct packed {
+    ptr_t                                    tail;
+    ptr_t                                    split;
+    ptr_t                                    head;
+    logic                                    split_active;
+    mnc_dma_beat_addr_t                      split_addr;
+    mnc_dma_stream_beats_t                   split_remaining;
+    logic                                    fill_active;
+    logic [WrSlotWidth-1:0]                  fill_slot;
+    logic [BeatWidth-1:0]                    fill_beat;
+    logic [WrReqDepth-1:0]                   split_done;
+    logic [WrReqDepth-1:0]                   req_err;
+    logic [WrReqDepth-1:0][PendingWidth-1:0] pending;
+  } client_t;
+
+  typedef client_t [NumWrClients-1:0] clients_t;
+
+  typedef struct packed {
+    logic                     busy;
+    logic [ClientWidth-1:0]   client;
+    logic [ReqIndexWidth-1:0] req_index;
+    logic                     job;
+    mnc_dma_beat_addr_t       beat_addr;
+    logic [BeatWidth-1:0]     last_beat;
+    logic                     req_last;
+    logic [AxiStrbWidth-1:0]  strb_last;
+    logic                     retried;
+    logic                     data_err;
+    logic                     queue_err;
+    logic                     retry;
+  } slot_t;
+
+  typedef slot_t [WrSlots-1:0] slots_t;
+
+  typedef struct packed {
+    logic                     aw_valid;
+    logic [WrSlotWidth-1:0]   aw_slot;
+    logic [OutstandWidth-1:0] outstanding;
+    logic [BeatWidth-1:0]     w_beat;
+    logic                     s1_valid;
+    logic [WrSlotWidth-1:0]   s1_slot;
+    logic                     s1_last;
+    logic                     s1_strb_last;
+    logic                     b_ready;
+  } channel_t;
+
+  requests_t                                     requests;
+  requests_t                                     requests_next;
+  clients_t                                      clients;
+  clients_t                                      clients_next;
+  slots_t                                        slots;
+  slots_t                                        slots_next;
+  channel_t                                      channel;
+  channel_t                                      channel_next;
+  logic                                          requests_mismatch;
+  logic                                          clients_mismatch;
+  logic                                          slots_mismatch;
+  logic                                          channel_mismatch;
+  logic                                          full_mismatch;
+  logic                                          wq_mismatch;
+  logic                                          wout_mismatch;
 
   // requests in order, answered at the head
   mnc_dma_req_t                                  req_q            [NumWrClients] [WrReqDepth];
@@ -71,6 +137,8 @@ module mnc_dma_wr
   logic                  [          WrSlots-1:0] retried_q;
   logic                  [          WrSlots-1:0] data_err_q;
   logic                  [          WrSlots-1:0] retry_q;
+  logic                  [          WrSlots-1:0] queue_err_q;
+  mnc_err_t                                      err_d;
 
   // allocation
   logic                                          free_found;
@@ -221,102 +289,128 @@ module mnc_dma_wr
   );
 
   // request tables, splitters and fill pointers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int c = 0; c < NumWrClients; c++) begin
-        tail_q[c]            <= '0;
-        split_q[c]           <= '0;
-        head_q[c]            <= '0;
-        split_active_q[c]    <= 1'b0;
-        split_addr_q[c]      <= '0;
-        split_remaining_q[c] <= '0;
-        fill_active_q[c]     <= 1'b0;
-        fill_slot_q[c]       <= '0;
-        fill_beat_q[c]       <= '0;
-        for (int r = 0; r < WrReqDepth; r++) begin
-          split_done_q[c][r] <= 1'b0;
-          req_err_q[c][r]    <= 1'b0;
-          pending_q[c][r]    <= '0;
+  always_comb begin
+    clients_next = clients;
+    for (int c = 0; c < NumWrClients; c++) begin
+      logic [ReqIndexWidth-1:0] tail_index;
+      logic [ReqIndexWidth-1:0] split_index;
+      tail_index  = tail_q[c][ReqIndexWidth-1:0];
+      split_index = split_q[c][ReqIndexWidth-1:0];
+
+      if (req_valid_i[c] && req_ready_o[c]) begin
+        clients_next[c].tail                   = tail_q[c] + 1'b1;
+        clients_next[c].split_done[tail_index] = 1'b0;
+        clients_next[c].req_err[tail_index]    = 1'b0;
+        clients_next[c].pending[tail_index]    = '0;
+      end
+
+      if (resp_valid_o[c] && resp_ready_i[c]) begin
+        clients_next[c].head = head_q[c] + 1'b1;
+      end
+
+      // next request into the splitter
+      if (!split_active_q[c] && split_q[c] != tail_q[c]) begin
+        clients_next[c].split_active = 1'b1;
+        clients_next[c].split_addr = req_q[c][split_index].addr[AddrWidthMax-1:LaneWidth];
+        clients_next[c].split_remaining = StreamBeatWidth'(({1'b0, req_q[c][split_index].len} +
+                                                  (LenWidth + 1)'(Lanes - 1)) >> LaneWidth);
+      end
+
+      if (alloc_valid && alloc_client == ClientWidth'(c)) begin
+        clients_next[c].fill_active = 1'b1;
+        clients_next[c].fill_slot   = free_slot;
+        clients_next[c].fill_beat   = '0;
+        if (alloc_last) begin
+          clients_next[c].split_active            = 1'b0;
+          clients_next[c].split_done[split_index] = 1'b1;
+          clients_next[c].split                   = split_q[c] + 1'b1;
+        end else begin
+          // a burst that is not the last one ends on the next 256-byte boundary, which each
+          // client finds from its own registers
+          clients_next[c].split_addr      = {split_addr_q[c][BeatAddrWidth-1:BeatWidth] + 1'b1,
+                                   BeatWidth'(0)};
+          clients_next[c].split_remaining = split_remaining_q[c] - StreamBeatWidth'(
+              BeatCountWidth'(BurstBeats) - BeatCountWidth'(split_addr_q[c][BeatWidth-1:0]));
         end
       end
-    end else begin
-      for (int c = 0; c < NumWrClients; c++) begin
-        logic [ReqIndexWidth-1:0] tail_index;
-        logic [ReqIndexWidth-1:0] split_index;
-        tail_index  = tail_q[c][ReqIndexWidth-1:0];
-        split_index = split_q[c][ReqIndexWidth-1:0];
 
-        if (req_valid_i[c] && req_ready_o[c]) begin
-          tail_q[c]                   <= tail_q[c] + 1'b1;
-          split_done_q[c][tail_index] <= 1'b0;
-          req_err_q[c][tail_index]    <= 1'b0;
-          pending_q[c][tail_index]    <= '0;
+      if (fill_valid && fill_client == ClientWidth'(c)) begin
+        clients_next[c].fill_beat = fill_beat_q[c] + 1'b1;
+        if (fill_end) begin
+          clients_next[c].fill_active = 1'b0;
         end
+      end
 
-        if (resp_valid_o[c] && resp_ready_i[c]) begin
-          head_q[c] <= head_q[c] + 1'b1;
+      // bursts finished or dropped, and the errors they carry
+      for (int r = 0; r < WrReqDepth; r++) begin
+        logic inc;
+        logic dec_b;
+        logic dec_drop;
+        inc      = alloc_valid && alloc_client == ClientWidth'(c) &&
+                   alloc_req_index == ReqIndexWidth'(r);
+        dec_b    = b_complete && client_q[b_slot_i] == ClientWidth'(c) &&
+                   req_index_q[b_slot_i] == ReqIndexWidth'(r);
+        dec_drop = aw_take && aw_drop && client_q[aw_pick] == ClientWidth'(c) &&
+                   req_index_q[aw_pick] == ReqIndexWidth'(r);
+        if (inc || dec_b || dec_drop) begin
+          clients_next[c].pending[r] = pending_q[c][r] + PendingWidth'(inc) - PendingWidth'(dec_b) -
+                             PendingWidth'(dec_drop);
         end
-
-        // next request into the splitter
-        if (!split_active_q[c] && split_q[c] != tail_q[c]) begin
-          split_active_q[c] <= 1'b1;
-          split_addr_q[c] <= req_q[c][split_index].addr[AddrWidthMax-1:LaneWidth];
-          split_remaining_q[c] <= StreamBeatWidth'(({1'b0, req_q[c][split_index].len} +
-                                                    (LenWidth + 1)'(Lanes - 1)) >> LaneWidth);
-        end
-
-        if (alloc_valid && alloc_client == ClientWidth'(c)) begin
-          fill_active_q[c] <= 1'b1;
-          fill_slot_q[c]   <= free_slot;
-          fill_beat_q[c]   <= '0;
-          if (alloc_last) begin
-            split_active_q[c]            <= 1'b0;
-            split_done_q[c][split_index] <= 1'b1;
-            split_q[c]                   <= split_q[c] + 1'b1;
-          end else begin
-            split_addr_q[c]      <= split_addr_q[c] + BeatAddrWidth'(alloc_beats);
-            split_remaining_q[c] <= split_remaining_q[c] - StreamBeatWidth'(alloc_beats);
-          end
-        end
-
-        if (fill_valid && fill_client == ClientWidth'(c)) begin
-          fill_beat_q[c] <= fill_beat_q[c] + 1'b1;
-          if (fill_end) begin
-            fill_active_q[c] <= 1'b0;
-          end
-        end
-
-        // bursts finished or dropped, and the errors they carry
-        for (int r = 0; r < WrReqDepth; r++) begin
-          logic inc;
-          logic dec_b;
-          logic dec_drop;
-          inc      = alloc_valid && alloc_client == ClientWidth'(c) &&
-                     alloc_req_index == ReqIndexWidth'(r);
-          dec_b    = b_complete && client_q[b_slot_i] == ClientWidth'(c) &&
-                     req_index_q[b_slot_i] == ReqIndexWidth'(r);
-          dec_drop = aw_take && aw_drop && client_q[aw_pick] == ClientWidth'(c) &&
-                     req_index_q[aw_pick] == ReqIndexWidth'(r);
-          if (inc || dec_b || dec_drop) begin
-            pending_q[c][r] <= pending_q[c][r] + PendingWidth'(inc) - PendingWidth'(dec_b) -
-                               PendingWidth'(dec_drop);
-          end
-          if ((dec_b && b_err) || dec_drop) begin
-            req_err_q[c][r] <= 1'b1;
-          end
+        if ((dec_b && b_err) || dec_drop) begin
+          clients_next[c].req_err[r] = 1'b1;
         end
       end
     end
   end
 
-  // request storage needs no reset
-  always_ff @(posedge clk_i) begin
+  mnc_tmr_reg #(
+    .T(clients_t)
+  ) u_clients (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (clients_next),
+    .q_o       (clients),
+    .mismatch_o(clients_mismatch)
+  );
+
+  for (genvar c = 0; c < NumWrClients; c++) begin : g_client
+    assign tail_q[c]            = clients[c].tail;
+    assign split_q[c]           = clients[c].split;
+    assign head_q[c]            = clients[c].head;
+    assign split_active_q[c]    = clients[c].split_active;
+    assign split_addr_q[c]      = clients[c].split_addr;
+    assign split_remaining_q[c] = clients[c].split_remaining;
+    assign fill_active_q[c]     = clients[c].fill_active;
+    assign fill_slot_q[c]       = clients[c].fill_slot;
+    assign fill_beat_q[c]       = clients[c].fill_beat;
+    for (genvar r = 0; r < WrReqDepth; r++) begin : g_request
+      assign split_done_q[c][r] = clients[c].split_done[r];
+      assign req_err_q[c][r]    = clients[c].req_err[r];
+      assign pending_q[c][r]    = clients[c].pending[r];
+      assign req_q[c][r]        = requests[c][r];
+    end
+  end
+
+  always_comb begin
+    requests_next = requests;
     for (int c = 0; c < NumWrClients; c++) begin
       if (req_valid_i[c] && req_ready_o[c]) begin
-        req_q[c][tail_q[c][ReqIndexWidth-1:0]] <= req_i[c];
+        requests_next[c][tail_q[c][ReqIndexWidth-1:0]] = req_i[c];
       end
     end
   end
+
+  mnc_tmr_reg #(
+    .T(requests_t)
+  ) u_requests (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (|(req_valid_i & req_ready_o)),
+    .d_i       (requests_next),
+    .q_o       (requests),
+    .mismatch_o(requests_mismatch)
+  );
 
   // responses in request order
   for (genvar c = 0; c < NumWrClients; c++) begin : g_resp
@@ -329,13 +423,13 @@ module mnc_dma_wr
   end
 
   // filled bursts wait for the address channel in order
-  mnc_fifo #(
+  mnc_dma_fifo #(
     .T    (logic [WrSlotWidth-1:0]),
     .Depth(WrSlots)
   ) u_full (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tmr_mismatch_o(full_mismatch),
     .in_valid_i (fill_end),
     .in_ready_o (full_room),
     .in_data_i  (fill_slot),
@@ -364,21 +458,48 @@ module mnc_dma_wr
                         (aw_drop || outstanding_q < OutstandWidth'(WrOutstanding));
   assign full_pop = aw_take && !retry_found;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q    <= 1'b0;
-      aw_slot_q     <= '0;
-      outstanding_q <= '0;
-    end else begin
-      if (aw_take && !aw_drop) begin
-        aw_valid_q <= 1'b1;
-        aw_slot_q  <= aw_pick;
-      end else if (aw_ready_i) begin
-        aw_valid_q <= 1'b0;
-      end
-      outstanding_q <= outstanding_q + OutstandWidth'(aw_take && !aw_drop) - OutstandWidth'(b_fire);
+  always_comb begin
+    channel_next         = channel;
+    channel_next.b_ready = 1'b1;
+    if (aw_take && !aw_drop) begin
+      channel_next.aw_valid = 1'b1;
+      channel_next.aw_slot  = aw_pick;
+    end else if (aw_ready_i) begin
+      channel_next.aw_valid = 1'b0;
+    end
+    channel_next.outstanding = outstanding_q + OutstandWidth'(aw_take && !aw_drop) -
+                               OutstandWidth'(b_fire);
+    if (w_issue) begin
+      channel_next.w_beat = wq_pop ? '0 : w_beat_q + 1'b1;
+    end
+    channel_next.s1_valid = w_issue;
+    if (w_issue) begin
+      channel_next.s1_slot      = wq_slot;
+      channel_next.s1_last      = wq_pop;
+      channel_next.s1_strb_last = wq_pop && req_last_q[wq_slot];
     end
   end
+
+  mnc_tmr_reg #(
+    .T(channel_t)
+  ) u_channel (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (channel_next),
+    .q_o       (channel),
+    .mismatch_o(channel_mismatch)
+  );
+
+  assign aw_valid_q     = channel.aw_valid;
+  assign aw_slot_q      = channel.aw_slot;
+  assign outstanding_q  = channel.outstanding;
+  assign w_beat_q       = channel.w_beat;
+  assign s1_valid_q     = channel.s1_valid;
+  assign s1_slot_q      = channel.s1_slot;
+  assign s1_last_q      = channel.s1_last;
+  assign s1_strb_last_q = channel.s1_strb_last;
+  assign b_ready_q      = channel.b_ready;
 
   assign aw_valid_o     = aw_valid_q;
   assign aw_slot_o      = aw_slot_q;
@@ -386,13 +507,13 @@ module mnc_dma_wr
   assign aw_last_beat_o = last_beat_q[aw_slot_q];
 
   // data leaves only after its address was taken
-  mnc_fifo #(
+  mnc_dma_fifo #(
     .T    (logic [WrSlotWidth-1:0]),
     .Depth(WrOutstanding)
   ) u_wq (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tmr_mismatch_o(wq_mismatch),
     .in_valid_i (aw_valid_q && aw_ready_i),
     .in_ready_o (wq_room),
     .in_data_i  (aw_slot_q),
@@ -420,26 +541,6 @@ module mnc_dma_wr
     .rd_data_o(ram_rd_data)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q       <= '0;
-      s1_valid_q     <= 1'b0;
-      s1_slot_q      <= '0;
-      s1_last_q      <= 1'b0;
-      s1_strb_last_q <= 1'b0;
-    end else begin
-      if (w_issue) begin
-        w_beat_q <= wq_pop ? '0 : w_beat_q + 1'b1;
-      end
-      s1_valid_q <= w_issue;
-      if (w_issue) begin
-        s1_slot_q      <= wq_slot;
-        s1_last_q      <= wq_pop;
-        s1_strb_last_q <= wq_pop && req_last_q[wq_slot];
-      end
-    end
-  end
-
   mnc_secded_dec #(
     .DataWidth(AxiDataWidth)
   ) u_dec (
@@ -460,87 +561,145 @@ module mnc_dma_wr
     end
   end
 
-  mnc_fifo #(
-    .T    (mnc_dma_wbeat_t),
-    .Depth(WrOutDepth)
+  // The W queue keeps a parity bit per byte lane and strobe and three copies of WLAST and
+  // the slot. A beat that an upset changed goes out without strobes, and its burst is sent
+  // again from the slot, which must therefore be known for certain.
+  typedef struct packed {
+    mnc_dma_wbeat_t              beat;
+    logic [Lanes-1:0]            par;
+    logic                        strb_par;
+    logic [1:0]                  last_copy;
+    logic [2:0][WrSlotWidth-1:0] slot;
+  } wout_t;
+
+  wout_t wout_in;
+  wout_t wout_head;
+  logic  wout_bad;
+  logic  w_last;
+  logic [WrSlotWidth-1:0] wout_slot;
+
+  always_comb begin
+    wout_in           = '0;
+    wout_in.beat      = s1_beat;
+    wout_in.par       = lane_parity(s1_beat.data);
+    wout_in.strb_par  = ^s1_beat.strb;
+    wout_in.last_copy = {2{s1_beat.last}};
+    wout_in.slot      = {3{s1_slot_q}};
+  end
+
+  mnc_dma_fifo #(
+    .T      (wout_t),
+    .Depth  (WrOutDepth),
+    .TmrData(1'b0)
   ) u_wout (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .tmr_mismatch_o(wout_mismatch),
     .in_valid_i (s1_valid_q),
     .in_ready_o (wout_ready),
-    .in_data_i  (s1_beat),
+    .in_data_i  (wout_in),
     .out_valid_o(w_valid_o),
     .out_ready_i(w_ready_i),
-    .out_data_o (w_o),
+    .out_data_o (wout_head),
     .count_o    (wout_count)
   );
 
-  // responses are always taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_ready_q <= 1'b0;
-    end else begin
-      b_ready_q <= 1'b1;
+  assign w_last   = (wout_head.beat.last & wout_head.last_copy[0]) |
+                    (wout_head.beat.last & wout_head.last_copy[1]) |
+                    (wout_head.last_copy[0] & wout_head.last_copy[1]);
+  assign wout_slot = (wout_head.slot[0] & wout_head.slot[1]) | (wout_head.slot[0] & wout_head.slot[2]) |
+                     (wout_head.slot[1] & wout_head.slot[2]);
+  assign wout_bad  = w_valid_o && (lane_parity(wout_head.beat.data) != wout_head.par ||
+                                  ^wout_head.beat.strb != wout_head.strb_par);
+
+  always_comb begin
+    w_o      = wout_head.beat;
+    w_o.last = w_last;
+    if (wout_bad) begin
+      w_o.strb = '0;
     end
   end
 
+  // responses are always taken
   assign b_ready_o  = b_ready_q;
   assign b_fire     = b_valid_i && b_ready_q;
   assign b_ok       = b_resp_i == AxiRespOkay || b_resp_i == AxiRespExOkay;
-  assign b_complete = b_fire && (b_ok || retried_q[b_slot_i] || b_resp_i == AxiRespDecErr);
-  assign b_err      = !b_ok || data_err_q[b_slot_i];
+  // A beat spoilt in the W queue leaves the slot's data intact, so the burst is sent
+  // again once, as after a first SLVERR.
+  assign b_complete = b_fire && ((b_ok && !queue_err_q[b_slot_i]) || retried_q[b_slot_i] ||
+                                 b_resp_i == AxiRespDecErr);
+  assign b_err      = !b_ok || data_err_q[b_slot_i] || queue_err_q[b_slot_i];
 
   // slot table
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q     <= '0;
-      job_q      <= '0;
-      req_last_q <= '0;
-      retried_q  <= '0;
-      data_err_q <= '0;
-      retry_q    <= '0;
-    end else begin
-      for (int s = 0; s < WrSlots; s++) begin
-        if (alloc_valid && free_slot == WrSlotWidth'(s)) begin
-          busy_q[s]     <= 1'b1;
-          job_q[s]      <= alloc_job;
-          req_last_q[s] <= alloc_last;
-          retried_q[s]  <= 1'b0;
-          data_err_q[s] <= 1'b0;
-          retry_q[s]    <= 1'b0;
+  always_comb begin
+    slots_next = slots;
+    for (int s = 0; s < WrSlots; s++) begin
+      if (alloc_valid && free_slot == WrSlotWidth'(s)) begin
+        slots_next[s].busy     = 1'b1;
+        slots_next[s].job      = alloc_job;
+        slots_next[s].req_last = alloc_last;
+        slots_next[s].retried  = 1'b0;
+        slots_next[s].data_err  = 1'b0;
+        slots_next[s].queue_err = 1'b0;
+        slots_next[s].retry     = 1'b0;
+        slots_next[s].client    = alloc_client;
+        slots_next[s].req_index = alloc_req_index;
+        slots_next[s].beat_addr = split_addr_q[alloc_client];
+        slots_next[s].last_beat = BeatWidth'(alloc_beats - 1'b1);
+        slots_next[s].strb_last = alloc_strb_last;
+      end
+      if (aw_take && aw_pick == WrSlotWidth'(s)) begin
+        slots_next[s].retry     = 1'b0;
+        slots_next[s].queue_err = 1'b0;
+        if (aw_drop) begin
+          slots_next[s].busy = 1'b0;
         end
-        if (aw_take && aw_pick == WrSlotWidth'(s)) begin
-          retry_q[s] <= 1'b0;
-          if (aw_drop) begin
-            busy_q[s] <= 1'b0;
-          end
-        end
-        if (s1_valid_q && s1_uncorrectable && s1_slot_q == WrSlotWidth'(s)) begin
-          data_err_q[s] <= 1'b1;
-        end
-        if (b_fire && b_slot_i == WrSlotWidth'(s)) begin
-          if (b_complete) begin
-            busy_q[s] <= 1'b0;
-          end else begin
-            retried_q[s] <= 1'b1;
-            retry_q[s]   <= 1'b1;
-          end
+      end
+      if (s1_valid_q && s1_uncorrectable && s1_slot_q == WrSlotWidth'(s)) begin
+        slots_next[s].data_err = 1'b1;
+      end
+      if (wout_bad && w_ready_i && wout_slot == WrSlotWidth'(s)) begin
+        slots_next[s].queue_err = 1'b1;
+      end
+      if (b_fire && b_slot_i == WrSlotWidth'(s)) begin
+        if (b_complete) begin
+          slots_next[s].busy = 1'b0;
+        end else begin
+          slots_next[s].retried = 1'b1;
+          slots_next[s].retry   = 1'b1;
         end
       end
     end
   end
 
-  // burst details need no reset
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid) begin
-      client_q[free_slot]    <= alloc_client;
-      req_index_q[free_slot] <= alloc_req_index;
-      beat_addr_q[free_slot] <= split_addr_q[alloc_client];
-      last_beat_q[free_slot] <= BeatWidth'(alloc_beats - 1'b1);
-      strb_last_q[free_slot] <= alloc_strb_last;
-    end
+  mnc_tmr_reg #(
+    .T(slots_t)
+  ) u_slots (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (slots_next),
+    .q_o       (slots),
+    .mismatch_o(slots_mismatch)
+  );
+
+  for (genvar s = 0; s < WrSlots; s++) begin : g_slot
+    assign busy_q[s]      = slots[s].busy;
+    assign client_q[s]    = slots[s].client;
+    assign req_index_q[s] = slots[s].req_index;
+    assign job_q[s]       = slots[s].job;
+    assign beat_addr_q[s] = slots[s].beat_addr;
+    assign last_beat_q[s] = slots[s].last_beat;
+    assign req_last_q[s]  = slots[s].req_last;
+    assign strb_last_q[s] = slots[s].strb_last;
+    assign retried_q[s]   = slots[s].retried;
+    assign data_err_q[s]  = slots[s].data_err;
+    assign queue_err_q[s] = slots[s].queue_err;
+    assign retry_q[s]     = slots[s].retry;
   end
+
+  assign tmr_mismatch_o = requests_mismatch || clients_mismatch || slots_mismatch
+                       || channel_mismatch || full_mismatch || wq_mismatch || wout_mismatch;
 
   always_comb begin
     busy_job_o = '0;
@@ -555,17 +714,37 @@ module mnc_dma_wr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o.valid         <= s1_valid_q && (s1_corrected || s1_uncorrectable);
-      err_o.job           <= job_q[s1_slot_q];
-      err_o.corrected     <= s1_valid_q && s1_corrected;
-      err_o.uncorrectable <= s1_valid_q && s1_uncorrectable;
-      err_o.kind          <= (s1_valid_q && s1_uncorrectable) ? FaultEccUncorr : FaultNone;
+  // A spoilt W beat counts as corrected, because its burst is sent again. When a buffer event
+  // of the other job comes in the same cycle, the W event is not counted.
+  always_comb begin
+    err_d               = '0;
+    err_d.valid         = s1_valid_q && (s1_corrected || s1_uncorrectable);
+    err_d.job           = job_q[s1_slot_q];
+    err_d.corrected     = s1_valid_q && s1_corrected;
+    err_d.uncorrectable = s1_valid_q && s1_uncorrectable;
+    err_d.kind          = (s1_valid_q && s1_uncorrectable) ? FaultEccUncorr : FaultNone;
+    if (wout_bad && w_ready_i) begin
+      if (!err_d.valid) begin
+        err_d.valid     = 1'b1;
+        err_d.job       = job_q[wout_slot];
+        err_d.corrected = 1'b1;
+        err_d.kind      = FaultParity;
+      end else if (job_q[wout_slot] == err_d.job) begin
+        if (err_d.corrected) begin
+          err_d.more_corrected = ErrCountWidth'(1);
+        end else begin
+          err_d.corrected = 1'b1;
+        end
+      end
     end
   end
+
+  mnc_err_reg u_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (err_d),
+    .q_o   (err_o)
+  );
 
   // verilog_format: off
 `ifndef SYNTHESIS
