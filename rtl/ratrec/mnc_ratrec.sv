@@ -1,5 +1,6 @@
 module mnc_ratrec
   import mnc_pkg::*;
+  import mnc_ratrec_pkg::*;
 #(
   parameter mnc_cfg_t Cfg = MncCfgDefault,
   localparam int unsigned ChBits = Cfg.ZMax * Cfg.ChWidth
@@ -56,43 +57,20 @@ module mnc_ratrec
   localparam int unsigned HalfBanks = (HalfLanes + ChunkLanes - 1) / ChunkLanes;
   localparam int unsigned BankWidth = $clog2(2 * HalfBanks);
   localparam int unsigned KeyWidth = EWidth + 4;
-  localparam int unsigned NumStreams = 8;
-  localparam int unsigned BeatBytes = AxiDataWidth / 8;
   localparam int unsigned MaxVals = BeatBytes;
-  localparam int unsigned ByteCntWidth = $clog2(BeatBytes + 1);
 
   typedef struct packed {
     logic [KeyWidth-1:0]            key;
     logic [ColWidth-1:0]            col;
     logic [BankWidth-1:0]           bank;
     logic [ChunkLanes-1:0]          mask;
-    logic [ChunkLanes-1:0][ChW-1:0] data;
+    logic [ChunkLanes-1:0][ChW:0]   data;
   } entry_t;
 
-  // most values a stream can take from one beat, over the Qm that have it
-  function automatic int unsigned stream_vals(int unsigned s);
-    if (s == 0) return 16;
-    if (s == 1) return 8;
-    if (s < 4) return 4;
-    if (s < 6) return 3;
-    return 2;
-  endfunction
-
-  typedef enum logic [3:0] {
-    StIdle,
-    StDivE,
-    StDivL,
-    StPreInit,
-    StPreRun,
-    StStreams,
-    StRun,
-    StDrain,
-    StDone
-  } state_e;
-
+  // block control fields
+  ctl_t                     ctl_q;
   state_e                   state_q;
   logic                     job_q;
-  logic      [ CbWidth-1:0] cb_q;
   logic                     slot_q;
   logic                     half_q;
   logic                     dual_q;
@@ -104,190 +82,192 @@ module mnc_ratrec
   logic      [NcbWidth-1:0] len_q;
   logic      [NcbWidth-1:0] filler_q;
   logic      [NcbWidth-1:0] v_cur_q;
-  logic      [NcbWidth-1:0] step_q;
   logic      [  EWidth-1:0] eq_q;
   logic      [         2:0] sidx_q;
-  logic                     fatal_q;
-  logic                     retry_q;
-  logic                     aborted_q;
   logic                     req_pending_q;
   logic                     stream_open_q;
-  logic      [  EWidth-1:0] bytes_left_q;
   logic      [         2:0] phase_q;
   logic      [         1:0] slot_job_q;
-  logic                     combine_q;
   logic                     harq_pending_q;
   logic                     harq_open_q;
-  logic      [NcbWidth-1:0] harq_left_q;
-  logic      [NcbWidth-1:0] kbase_q;
-  logic      [  EWidth-1:0] e_q;
-  logic      [NcbWidth-1:0] ncb_q;
-  mnc_addr_t                llr_addr_q;
-  mnc_addr_t                harq_addr_q;
+  logic      [ByteCntWidth-1:0] llr_bytes_q;
+  logic      [ByteCntWidth-1:0] harq_bytes_q;
+  logic      [ByteCntWidth-1:0] cut_lo_q;
+  logic      [ByteCntWidth-1:0] cut_hi_q;
 
-  // command
-  logic                     cmd_take;
-  logic                     cmd_drop;
-  logic                     cmd_start;
+  assign state_q = ctl_q.state;
+  assign job_q = ctl_q.job;
+  assign slot_q = ctl_q.slot;
+  assign half_q = ctl_q.half;
+  assign dual_q = ctl_q.dual;
+  assign bg_q = ctl_q.bg;
+  assign zc_q = ctl_q.zc;
+  assign qm_q = ctl_q.qm;
+  assign kf_q = ctl_q.kf;
+  assign kfe_q = ctl_q.kfe;
+  assign len_q = ctl_q.len;
+  assign filler_q = ctl_q.filler;
+  assign v_cur_q = ctl_q.v_cur;
+  assign eq_q = ctl_q.eq;
+  assign sidx_q = ctl_q.sidx;
+  assign req_pending_q = ctl_q.req_pending;
+  assign stream_open_q = ctl_q.stream_open;
+  assign phase_q = ctl_q.phase;
+  assign slot_job_q = ctl_q.slot_job;
+  assign harq_pending_q = ctl_q.harq_pending;
+  assign harq_open_q = ctl_q.harq_open;
+  assign llr_bytes_q = ctl_q.llr_bytes;
+  assign harq_bytes_q = ctl_q.harq_bytes;
+  assign cut_lo_q = ctl_q.cut_lo;
+  assign cut_hi_q = ctl_q.cut_hi;
 
-  // no command is taken while the unit is in reset
-  logic                     alive_q;
+  // the other fields serve the load control alone
+  logic unused_ctl;
+  assign unused_ctl = ^ctl_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
+  // block control
+  logic cmd_start;
+  logic clear_start_q;
+  logic preload_done;
+  logic split_valid;
 
-  assign load_cmd_ready_o = state_q == StIdle && alive_q;
-  assign cmd_take         = load_cmd_valid_i && load_cmd_ready_o;
-  assign cmd_drop         = cmd_take && abort_job_i[load_cmd_i.job];
-  assign cmd_start        = cmd_take && !cmd_drop;
 
-  logic [NcbWidth-1:0] cmd_kf;
-  logic [NcbWidth-1:0] cmd_kfe;
-  logic [NcbWidth-1:0] cmd_v0;
+  // beats from the dma, behind registered handshakes
+  logic           llr_valid;
+  logic           llr_ready;
+  mnc_dma_rdata_t llr_beat;
+  logic           llr_perr;
+  logic           harq_valid;
+  logic           harq_ready;
+  mnc_dma_rdata_t harq_beat;
+  logic           harq_perr;
 
-  always_comb begin
-    cmd_kf  = NcbWidth'(load_cmd_i.kprime) - (NcbWidth'(load_cmd_i.zc) << 1);
-    cmd_kfe = cmd_kf + NcbWidth'(load_cmd_i.filler);
-    if (load_cmd_i.k0 < cmd_kf) begin
-      cmd_v0 = load_cmd_i.k0;
-    end else if (load_cmd_i.k0 < cmd_kfe) begin
-      cmd_v0 = cmd_kf;
-    end else begin
-      cmd_v0 = load_cmd_i.k0 - NcbWidth'(load_cmd_i.filler);
-    end
-  end
-
-  // E / Qm, then (E / Qm) mod (Ncb - F)
-  logic              clear_start_q;
-  logic              div_e_start;
-  logic              div_e_busy;
-  logic [EWidth-1:0] div_e_quo;
-  logic              div_l_start;
-  logic              div_l_busy;
-  logic [EWidth-1:0] div_l_rem;
-  logic              div_e_done;
-  logic [EWidth-1:0] div_e_rem;
-  logic              div_l_done;
-  logic [EWidth-1:0] div_l_quo;
-
-  assign div_e_start = cmd_start;
-
-  // the clear starts once the block's parameters are registered
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_start_q <= 1'b0;
-    end else begin
-      clear_start_q <= cmd_start;
-    end
-  end
-  assign div_l_start = state_q == StDivE && !div_e_busy && !aborted_q;
-
-  mnc_ratrec_div #(
-    .NumWidth(EWidth),
-    .DenWidth(4),
-    .QuoWidth(EWidth)
-  ) u_div_e (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .start_i(div_e_start),
-    .num_i  (load_cmd_i.e),
-    .den_i  (load_cmd_i.qm),
-    .busy_o (div_e_busy),
-    .done_o (div_e_done),
-    .quo_o  (div_e_quo),
-    .rem_o  (div_e_rem)
+  mnc_ratrec_skid #(
+    .T       (mnc_dma_rdata_t),
+    .VoteBits(2)
+  ) u_llr_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (llr_data_valid_i),
+    .in_ready_o (llr_data_ready_o),
+    .in_data_i  (llr_data_i),
+    .out_valid_o(llr_valid),
+    .out_ready_i(llr_ready),
+    .out_data_o (llr_beat),
+    .out_perr_o (llr_perr)
   );
 
-  mnc_ratrec_div #(
-    .NumWidth(EWidth),
-    .DenWidth(NcbWidth),
-    .QuoWidth(EWidth)
-  ) u_div_l (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .start_i(div_l_start),
-    .num_i  (div_e_quo),
-    .den_i  (len_q),
-    .busy_o (div_l_busy),
-    .done_o (div_l_done),
-    .quo_o  (div_l_quo),
-    .rem_o  (div_l_rem)
+  mnc_ratrec_skid #(
+    .T       (mnc_dma_rdata_t),
+    .VoteBits(2)
+  ) u_harq_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (harq_data_valid_i),
+    .in_ready_o (harq_data_ready_o),
+    .in_data_i  (harq_data_i),
+    .out_valid_o(harq_valid),
+    .out_ready_i(harq_ready),
+    .out_data_o (harq_beat),
+    .out_perr_o (harq_perr)
   );
+
+  // split stage registers
+  typedef struct packed {
+    logic [NumStreams-1:0][MaxVals-1:0][ChW:0]   vals;
+    logic [NumStreams-1:0][ByteCntWidth-1:0]     cnt;
+    logic [1:0][NumStreams-1:0][ByteCntWidth-1:0] cnt_copy;
+  } split_t;
+
+  split_t                                  split_q;
+  logic                                    split_valid_d;
+  logic                                    split_ready;
+  logic                                    split_take;
+  logic                                    split_load;
+  logic                                    unused_split_mismatch;
+  logic   [NumStreams-1:0][ByteCntWidth-1:0] split_cnt;
 
   // stream engines
   logic   [NumStreams-1:0]                            init;
-  logic   [NumStreams-1:0]                            ready;
-  logic   [NumStreams-1:0]                            empty;
-  logic   [NumStreams-1:0]                            head_valid;
-  entry_t [NumStreams-1:0]                            head;
-  logic   [NumStreams-1:0]                            pop;
-  logic   [NumStreams-1:0][    KeyWidth-1:0]          frontier;
-  logic   [NumStreams-1:0]                            done;
+  logic   [NumStreams-1:0]                            active;
+  logic                                               engines_ready;
+  logic                                               engines_done;
+  logic                                               engines_err;
   logic                                               engines_flush;
   logic                                               beat_take;
   logic                                               beat_load;
   logic   [  NcbWidth-1:0]                            init_k;
-  logic   [NumStreams-1:0][     MaxVals-1:0][ChW-1:0] gather_vals;
+  logic   [NumStreams-1:0][     MaxVals-1:0][  ChW:0] gather_vals;
   logic   [NumStreams-1:0][ByteCntWidth-1:0]          gather_cnt;
+  entry_t                                             grant_entry;
+  logic                                               grant_par;
+  logic                                               load_perr;
+  logic                                               llr_perr_q;
+  logic                                               harq_perr_q;
+  logic                                               grant_valid;
+  logic                                               grant_ready;
+  logic                                               grant_en;
 
   logic                                               in_preload;
   logic                                               harq_take;
-  logic                                               preload_done;
+  logic                                               upset;
 
   assign in_preload = state_q == StPreInit || state_q == StPreRun;
+  // a beat with a parity error may still be loaded, because the block is flushed a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      llr_perr_q  <= 1'b0;
+      harq_perr_q <= 1'b0;
+    end else begin
+      llr_perr_q  <= beat_take && llr_perr && state_q != StDrain;
+      harq_perr_q <= harq_take && harq_perr && state_q != StDrain;
+    end
+  end
+
+  assign upset = engines_err || llr_perr_q || harq_perr_q || load_perr;
   assign engines_flush = cmd_start || preload_done ||
                          (state_q != StIdle && state_q != StDrain && state_q != StDone &&
-                          (abort_job_i[job_q] || (beat_take && llr_data_i.err) ||
-                           (harq_take && harq_data_i.err)));
+                          (abort_job_i[job_q] || (beat_take && llr_beat.err) ||
+                           (harq_take && harq_beat.err) || upset));
   assign init_k = (v_cur_q < kf_q) ? v_cur_q : v_cur_q + filler_q;
+  assign grant_en = state_q == StRun || state_q == StPreRun;
 
-  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
-    localparam int unsigned NumVals = stream_vals(s);
-    localparam int unsigned CntWidth = $clog2(NumVals + 1);
-
-    logic [NumVals-1:0][ChW-1:0] vals;
-
-    assign init[s] = state_q == StPreInit || (state_q == StStreams && sidx_q == 3'(s));
-    assign vals    = gather_vals[s][NumVals-1:0];
-
-    mnc_ratrec_stream #(
-      .Cfg     (Cfg),
-      .StreamId(s),
-      .NumVals (NumVals),
-      .entry_t (entry_t)
-    ) u_stream (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (engines_flush),
-      .zc_i        (zc_q),
-      .dual_i      (dual_q),
-      .half_i      (half_q),
-      .skip_en_i   (filler_q != '0),
-      .kf_i        (kf_q),
-      .len_i       (len_q),
-      .kb_col_i    (bg_q ? ColWidth'(InfoColsBg2) : ColWidth'(InfoColsBg1)),
-      .eq_i        (in_preload ? EWidth'(len_q) : eq_q),
-      .init_i      (init[s]),
-      .active_i    (in_preload ? s == 0 : s < qm_q),
-      .v_i         (in_preload ? '0 : v_cur_q),
-      .k_i         (in_preload ? '0 : init_k),
-      .ready_o     (ready[s]),
-      .load_i      (beat_load),
-      .vals_i      (vals),
-      .cnt_i       (CntWidth'(gather_cnt[s])),
-      .empty_o     (empty[s]),
-      .head_valid_o(head_valid[s]),
-      .head_o      (head[s]),
-      .pop_i       (pop[s]),
-      .frontier_o  (frontier[s]),
-      .done_o      (done[s])
-    );
+  for (genvar s = 0; s < NumStreams; s++) begin : g_init
+    assign init[s]   = state_q == StPreInit || (state_q == StStreams && sidx_q == 3'(s));
+    assign active[s] = in_preload ? s == 0 : 4'(s) < qm_q;
   end
+
+  mnc_ratrec_engines #(
+    .Cfg    (Cfg),
+    .entry_t(entry_t)
+  ) u_engines (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (engines_flush),
+    .zc_i         (zc_q),
+    .dual_i       (dual_q),
+    .half_i       (half_q),
+    .skip_en_i    (filler_q != '0),
+    .kf_i         (kf_q),
+    .len_i        (len_q),
+    .kb_col_i     (bg_q ? ColWidth'(InfoColsBg2) : ColWidth'(InfoColsBg1)),
+    .eq_i         (in_preload ? EWidth'(len_q) : eq_q),
+    .init_i       (init),
+    .active_i     (active),
+    .v_i          (in_preload ? '0 : v_cur_q),
+    .k_i          (in_preload ? '0 : init_k),
+    .ready_o      (engines_ready),
+    .load_i       (beat_load),
+    .vals_i       (split_q.vals),
+    .cnt_i        (split_cnt),
+    .grant_en_i   (grant_en),
+    .grant_valid_o(grant_valid),
+    .grant_ready_i(grant_ready),
+    .grant_o      (grant_entry),
+    .grant_par_o  (grant_par),
+    .done_o       (engines_done),
+    .err_o        (engines_err)
+  );
 
   // byte p of the block goes to stream p mod Qm
   logic [ByteCntWidth-1:0] beat_bytes;
@@ -295,33 +275,9 @@ module mnc_ratrec
   logic [ByteCntWidth-1:0] cut_hi;
   logic [             2:0] phase_next;
 
-  always_comb begin
-    if (in_preload) begin
-      beat_bytes = (harq_left_q >= NcbWidth'(BeatBytes)) ? ByteCntWidth'(BeatBytes) :
-                                                           ByteCntWidth'(harq_left_q);
-    end else begin
-      beat_bytes = (bytes_left_q >= EWidth'(BeatBytes)) ? ByteCntWidth'(BeatBytes) :
-                                                          ByteCntWidth'(bytes_left_q);
-    end
-  end
-
-  // filler bytes of the stored region that fall into this beat
-  always_comb begin
-    if (kf_q <= kbase_q) begin
-      cut_lo = '0;
-    end else if (kf_q >= kbase_q + NcbWidth'(BeatBytes)) begin
-      cut_lo = ByteCntWidth'(BeatBytes);
-    end else begin
-      cut_lo = ByteCntWidth'(kf_q - kbase_q);
-    end
-    if (kfe_q <= kbase_q) begin
-      cut_hi = '0;
-    end else if (kfe_q >= kbase_q + NcbWidth'(BeatBytes)) begin
-      cut_hi = ByteCntWidth'(BeatBytes);
-    end else begin
-      cut_hi = ByteCntWidth'(kfe_q - kbase_q);
-    end
-  end
+  assign beat_bytes = in_preload ? harq_bytes_q : llr_bytes_q;
+  assign cut_lo     = cut_lo_q;
+  assign cut_hi     = cut_hi_q;
 
   mnc_ratrec_split #(
     .Cfg       (Cfg),
@@ -333,53 +289,62 @@ module mnc_ratrec
     .bytes_i     (beat_bytes),
     .cut_lo_i    (cut_lo),
     .cut_hi_i    (cut_hi),
-    .data_i      (in_preload ? harq_data_i.data : llr_data_i.data),
+    .data_i      (in_preload ? harq_beat.data : llr_beat.data),
     .vals_o      (gather_vals),
     .cnt_o       (gather_cnt),
     .phase_next_o(phase_next)
   );
 
-  assign llr_data_ready_o  = (state_q == StRun && &ready && &empty) ||
-                             (state_q == StDrain && stream_open_q && !req_pending_q);
-  assign harq_data_ready_o = (state_q == StPreRun && &ready && &empty) ||
-                             (state_q == StDrain && harq_open_q && !harq_pending_q);
-  assign beat_take = llr_data_valid_i && llr_data_ready_o;
-  assign harq_take = harq_data_valid_i && harq_data_ready_o;
-  assign beat_load         = !abort_job_i[job_q] &&
-                             ((beat_take && state_q == StRun && !llr_data_i.err) ||
-                              (harq_take && state_q == StPreRun && !harq_data_i.err));
+  // split stage, a register between the split and the engines; the values carry their parity,
+  // the counts and the valid flag are held three times
 
-  // oldest chunk first, once no stream can still make an older one
-  entry_t                grant_entry;
-  logic                  grant_valid;
-  logic                  grant_ready;
-  logic   [         2:0] grant_idx;
-  logic   [KeyWidth-1:0] frontier_min;
+  assign split_take  = split_valid && engines_ready && !abort_job_i[job_q] &&
+                       (state_q == StRun || state_q == StPreRun);
+  assign split_ready = !split_valid || split_take;
+
+  assign llr_ready  = (state_q == StRun && split_ready) ||
+                      (state_q == StDrain && stream_open_q && !req_pending_q);
+  assign harq_ready = (state_q == StPreRun && split_ready) ||
+                      (state_q == StDrain && harq_open_q && !harq_pending_q);
+  assign beat_take  = llr_valid && llr_ready;
+  assign harq_take  = harq_valid && harq_ready;
+  assign split_load = !abort_job_i[job_q] &&
+                      ((beat_take && state_q == StRun && !llr_beat.err) ||
+                       (harq_take && state_q == StPreRun && !harq_beat.err));
+  assign beat_load  = split_take;
 
   always_comb begin
-    grant_valid  = 1'b0;
-    grant_idx    = '0;
-    grant_entry  = head[0];
-    frontier_min = '1;
-    for (int unsigned s = 0; s < NumStreams; s++) begin
-      if (frontier[s] < frontier_min) begin
-        frontier_min = frontier[s];
-      end
-      if (head_valid[s] && (!grant_valid || head[s].key < grant_entry.key)) begin
-        grant_valid = 1'b1;
-        grant_idx   = 3'(s);
-        grant_entry = head[s];
-      end
-    end
-    if (grant_entry.key >= frontier_min || (state_q != StRun && state_q != StPreRun)) begin
-      grant_valid = 1'b0;
+    split_valid_d = split_valid;
+    if (engines_flush) begin
+      split_valid_d = 1'b0;
+    end else if (split_load) begin
+      split_valid_d = 1'b1;
+    end else if (split_take) begin
+      split_valid_d = 1'b0;
     end
   end
 
-  always_comb begin
-    pop = '0;
-    pop[grant_idx] = grant_valid && grant_ready;
+  mnc_tmr_reg #(
+    .T(logic)
+  ) u_split_valid (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (split_valid_d),
+    .q_o       (split_valid),
+    .mismatch_o(unused_split_mismatch)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (split_load) begin
+      split_q.vals     <= gather_vals;
+      split_q.cnt      <= gather_cnt;
+      split_q.cnt_copy <= {2{gather_cnt}};
+    end
   end
+
+  assign split_cnt = (split_q.cnt & split_q.cnt_copy[0]) | (split_q.cnt & split_q.cnt_copy[1]) |
+                     (split_q.cnt_copy[0] & split_q.cnt_copy[1]);
 
   // channel-buffer slots
   logic                           clear_busy;
@@ -412,10 +377,12 @@ module mnc_ratrec
     .rmw_valid_i          (grant_valid),
     .rmw_ready_o          (grant_ready),
     .rmw_i                (grant_entry),
+    .rmw_par_i            (grant_par),
     .rmw_busy_o           (rmw_busy),
     .load_job_i           (job_q),
     .slot_job_i           (slot_job_q),
     .load_uncorrectable_o (load_uncorrectable),
+    .load_perr_o          (load_perr),
     .ch_rd_en_i           (ch_rd_en_i),
     .ch_rd_slot_i         (ch_rd_slot_i),
     .ch_rd_col_i          (ch_rd_col_i),
@@ -433,226 +400,40 @@ module mnc_ratrec
     .ch_active_o          (ch_active_o)
   );
 
-  // block sequencing
-  logic engines_done;
-  logic quiet;
-
-  assign engines_done = &done;
-  assign quiet = !clear_busy && !rmw_busy && !div_e_busy && !div_l_busy;
-  assign preload_done = state_q == StPreRun && engines_done && quiet && !harq_open_q &&
-                        !harq_pending_q && !abort_job_i[job_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= StIdle;
-      job_q          <= 1'b0;
-      cb_q           <= '0;
-      slot_q         <= 1'b0;
-      half_q         <= 1'b0;
-      dual_q         <= 1'b0;
-      bg_q           <= 1'b0;
-      zc_q           <= '0;
-      qm_q           <= '0;
-      kf_q           <= '0;
-      kfe_q          <= '0;
-      len_q          <= '0;
-      filler_q       <= '0;
-      v_cur_q        <= '0;
-      step_q         <= '0;
-      eq_q           <= '0;
-      sidx_q         <= '0;
-      fatal_q        <= 1'b0;
-      retry_q        <= 1'b0;
-      aborted_q      <= 1'b0;
-      req_pending_q  <= 1'b0;
-      stream_open_q  <= 1'b0;
-      bytes_left_q   <= '0;
-      phase_q        <= '0;
-      slot_job_q     <= '0;
-      combine_q      <= 1'b0;
-      harq_pending_q <= 1'b0;
-      harq_open_q    <= 1'b0;
-      harq_left_q    <= '0;
-      kbase_q        <= '0;
-      e_q            <= '0;
-      ncb_q          <= '0;
-      llr_addr_q     <= '0;
-      harq_addr_q    <= '0;
-    end else begin
-      if (harq_req_valid_o && harq_req_ready_i) begin
-        harq_pending_q <= 1'b0;
-      end
-      if (harq_take && harq_data_i.last) begin
-        harq_open_q <= 1'b0;
-      end
-      if (harq_take) begin
-        harq_left_q <= (harq_left_q > NcbWidth'(BeatBytes)) ? harq_left_q - NcbWidth'(BeatBytes) :
-                                                              '0;
-        kbase_q <= kbase_q + NcbWidth'(BeatBytes);
-      end
-      if (llr_req_valid_o && llr_req_ready_i) begin
-        req_pending_q <= 1'b0;
-      end
-      if (beat_take && llr_data_i.last) begin
-        stream_open_q <= 1'b0;
-      end
-      if (beat_take) begin
-        bytes_left_q <= (bytes_left_q > EWidth'(BeatBytes)) ? bytes_left_q - EWidth'(BeatBytes) :
-                                                              '0;
-        phase_q <= phase_next;
-      end
-      if (load_uncorrectable && (state_q == StRun || state_q == StPreRun)) begin
-        retry_q <= 1'b1;
-      end
-
-      unique case (state_q)
-        StIdle: begin
-          if (cmd_start) begin
-            state_q                     <= StDivE;
-            job_q                       <= load_cmd_i.job;
-            cb_q                        <= load_cmd_i.cb;
-            slot_q                      <= load_cmd_i.slot;
-            half_q                      <= load_cmd_i.half && load_cmd_i.dual;
-            dual_q                      <= load_cmd_i.dual;
-            bg_q                        <= load_cmd_i.bg;
-            zc_q                        <= load_cmd_i.zc;
-            qm_q                        <= load_cmd_i.qm;
-            kf_q                        <= cmd_kf;
-            kfe_q                       <= cmd_kfe;
-            len_q                       <= load_cmd_i.ncb - NcbWidth'(load_cmd_i.filler);
-            filler_q                    <= NcbWidth'(load_cmd_i.filler);
-            v_cur_q                     <= cmd_v0;
-            fatal_q                     <= 1'b0;
-            retry_q                     <= 1'b0;
-            aborted_q                   <= 1'b0;
-            req_pending_q               <= 1'b1;
-            stream_open_q               <= 1'b1;
-            bytes_left_q                <= load_cmd_i.e;
-            phase_q                     <= '0;
-            slot_job_q[load_cmd_i.slot] <= load_cmd_i.job;
-            combine_q                   <= load_cmd_i.harq_combine;
-            harq_pending_q              <= load_cmd_i.harq_combine;
-            harq_open_q                 <= load_cmd_i.harq_combine;
-            harq_left_q                 <= load_cmd_i.ncb;
-            kbase_q                     <= '0;
-            e_q                         <= load_cmd_i.e;
-            ncb_q                       <= load_cmd_i.ncb;
-            llr_addr_q                  <= load_cmd_i.llr_addr;
-            harq_addr_q                 <= load_cmd_i.harq_addr;
-          end
-        end
-        StDivE: begin
-          if (abort_job_i[job_q]) begin
-            state_q   <= StDrain;
-            aborted_q <= 1'b1;
-          end else if (!div_e_busy) begin
-            state_q <= StDivL;
-            eq_q    <= div_e_quo;
-          end
-        end
-        StDivL: begin
-          if (abort_job_i[job_q]) begin
-            state_q   <= StDrain;
-            aborted_q <= 1'b1;
-          end else if (!div_l_busy) begin
-            state_q <= combine_q ? StPreInit : StStreams;
-            step_q  <= NcbWidth'(div_l_rem);
-            sidx_q  <= '0;
-          end
-        end
-        StPreInit: begin
-          state_q <= abort_job_i[job_q] ? StDrain : StPreRun;
-          if (abort_job_i[job_q]) begin
-            aborted_q <= 1'b1;
-          end
-        end
-        StPreRun: begin
-          if (abort_job_i[job_q]) begin
-            state_q   <= StDrain;
-            aborted_q <= 1'b1;
-          end else if (harq_take && harq_data_i.err) begin
-            state_q <= StDrain;
-            fatal_q <= 1'b1;
-          end else if (preload_done) begin
-            state_q <= StStreams;
-          end
-        end
-        StStreams: begin
-          if (abort_job_i[job_q]) begin
-            state_q   <= StDrain;
-            aborted_q <= 1'b1;
-          end else begin
-            v_cur_q <= (v_cur_q + step_q >= len_q) ? v_cur_q + step_q - len_q : v_cur_q + step_q;
-            sidx_q  <= sidx_q + 1'b1;
-            if (sidx_q == 3'(NumStreams - 1)) begin
-              state_q <= StRun;
-            end
-          end
-        end
-        StRun: begin
-          if (abort_job_i[job_q]) begin
-            state_q   <= StDrain;
-            aborted_q <= 1'b1;
-          end else if (beat_take && llr_data_i.err) begin
-            state_q <= StDrain;
-            fatal_q <= 1'b1;
-          end else if (engines_done && quiet && !stream_open_q && !req_pending_q) begin
-            state_q <= StDone;
-          end
-        end
-        StDrain: begin
-          if (abort_job_i[job_q]) begin
-            aborted_q <= 1'b1;
-          end
-          if (quiet && !stream_open_q && !req_pending_q && !harq_open_q && !harq_pending_q) begin
-            state_q <= (aborted_q || abort_job_i[job_q]) ? StIdle : StDone;
-          end
-        end
-        // job control ignores the done record of an aborted job, so it is dropped
-        StDone: begin
-          if (load_done_ready_i || abort_job_i[job_q]) begin
-            state_q <= StIdle;
-          end
-        end
-        default: state_q <= StIdle;
-      endcase
-    end
-  end
-
-  // llr request
-  always_comb begin
-    llr_req_o       = '0;
-    llr_req_o.addr  = llr_addr_q;
-    llr_req_o.len   = LenWidth'(e_q);
-    llr_req_o.job   = job_q;
-    harq_req_o      = '0;
-    harq_req_o.addr = harq_addr_q;
-    harq_req_o.len  = LenWidth'(ncb_q);
-    harq_req_o.job  = job_q;
-  end
-
-  assign llr_req_valid_o  = req_pending_q;
-  assign harq_req_valid_o = harq_pending_q;
-
-  // completion
-  always_comb begin
-    load_done_o        = '0;
-    load_done_o.job    = job_q;
-    load_done_o.cb     = cb_q;
-    load_done_o.slot   = slot_q;
-    load_done_o.half   = half_q;
-    load_done_o.status = StageOk;
-    load_done_o.kind   = FaultNone;
-    if (fatal_q) begin
-      load_done_o.status = StageFatal;
-      load_done_o.kind   = FaultSlvErr;
-    end else if (retry_q) begin
-      load_done_o.status = StageRetry;
-      load_done_o.kind   = FaultEccUncorr;
-    end
-  end
-
-  assign load_done_valid_o = state_q == StDone;
+  // load control
+  mnc_ratrec_load u_load (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .load_cmd_valid_i    (load_cmd_valid_i),
+    .load_cmd_ready_o    (load_cmd_ready_o),
+    .load_cmd_i          (load_cmd_i),
+    .load_done_valid_o   (load_done_valid_o),
+    .load_done_ready_i   (load_done_ready_i),
+    .load_done_o         (load_done_o),
+    .llr_req_valid_o     (llr_req_valid_o),
+    .llr_req_ready_i     (llr_req_ready_i),
+    .llr_req_o           (llr_req_o),
+    .harq_req_valid_o    (harq_req_valid_o),
+    .harq_req_ready_i    (harq_req_ready_i),
+    .harq_req_o          (harq_req_o),
+    .abort_job_i         (abort_job_i),
+    .beat_take_i         (beat_take),
+    .llr_last_i          (llr_beat.last),
+    .llr_err_i           (llr_beat.err),
+    .harq_take_i         (harq_take),
+    .harq_last_i         (harq_beat.last),
+    .harq_err_i          (harq_beat.err),
+    .phase_next_i        (phase_next),
+    .upset_i             (upset),
+    .load_uncorrectable_i(load_uncorrectable),
+    .engines_done_i      (engines_done),
+    .buf_busy_i          (clear_busy || rmw_busy),
+    .split_valid_i       (split_valid),
+    .cmd_start_o         (cmd_start),
+    .clear_start_o       (clear_start_q),
+    .preload_done_o      (preload_done),
+    .ctl_o               (ctl_q)
+  );
 
   // harq write-back
   logic [1:0] wb_idle_job;
@@ -660,6 +441,12 @@ module mnc_ratrec
   logic       wb_busy_slot;
   logic       wb_busy_dual;
   logic       wb_busy_half;
+
+  logic           wb_beat_valid;
+  logic           wb_beat_ready;
+  mnc_dma_wdata_t wb_beat;
+  mnc_dma_wdata_t wb_out;
+  logic           wb_beat_perr;
 
   mnc_ratrec_wb #(
     .Cfg    (Cfg),
@@ -678,9 +465,9 @@ module mnc_ratrec
     .req_valid_o       (wb_req_valid_o),
     .req_ready_i       (wb_req_ready_i),
     .req_o             (wb_req_o),
-    .data_valid_o      (wb_data_valid_o),
-    .data_ready_i      (wb_data_ready_i),
-    .data_o            (wb_data_o),
+    .data_valid_o      (wb_beat_valid),
+    .data_ready_i      (wb_beat_ready),
+    .data_o            (wb_beat),
     .resp_valid_i      (wb_resp_valid_i),
     .resp_ready_o      (wb_resp_ready_o),
     .resp_i            (wb_resp_i),
@@ -692,6 +479,7 @@ module mnc_ratrec
     .rd_bank_o         (wb_rd_bank),
     .rd_data_i         (wb_rd_data),
     .rd_uncorrectable_i(wb_rd_uncorrectable),
+    .beat_perr_i       (wb_data_valid_o && wb_data_ready_i && wb_beat_perr),
     .busy_o            (wb_busy),
     .busy_slot_o       (wb_busy_slot),
     .busy_dual_o       (wb_busy_dual),
@@ -700,15 +488,35 @@ module mnc_ratrec
     .idle_job_o        (wb_idle_job)
   );
 
+  mnc_ratrec_skid #(
+    .T       (mnc_dma_wdata_t),
+    .VoteBits(1)
+  ) u_wb_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (wb_beat_valid),
+    .in_ready_o (wb_beat_ready),
+    .in_data_i  (wb_beat),
+    .out_valid_o(wb_data_valid_o),
+    .out_ready_i(wb_data_ready_i),
+    .out_data_o (wb_out),
+    .out_perr_o (wb_beat_perr)
+  );
+
+  // a word that failed its parity is written as zeros
+  always_comb begin
+    wb_data_o = wb_out;
+    if (wb_beat_perr) begin
+      wb_data_o.data = '0;
+    end
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < 2; j++) begin
       idle_job_o[j] = (state_q == StIdle || job_q != j[0]) && wb_idle_job[j];
     end
   end
 
-  logic unused_ports;
-  assign unused_ports = ^{div_e_done, div_e_rem, div_l_done, div_l_quo,
-                          div_l_rem[EWidth-1:NcbWidth]};
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -745,9 +553,9 @@ module mnc_ratrec
   a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_wait_q |-> llr_req_valid_o && llr_req_o == req_prev_q);
   a_data_in_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    llr_data_valid_i && llr_data_ready_o |-> stream_open_q);
-    a_harq_in_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    harq_data_valid_i && harq_data_ready_o |-> harq_open_q);
+    beat_take |-> stream_open_q);
+  a_harq_in_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    harq_take |-> harq_open_q);
   // job control never loads the half of a slot that a write-back still reads
   a_wb_not_loading: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_busy && state_q != StIdle && state_q != StDone && wb_busy_slot == slot_q |->
@@ -760,7 +568,7 @@ module mnc_ratrec
   a_dec_not_loading: assert property (@(posedge clk_i) disable iff (!rst_ni)
     ch_rd_en_i && state_q != StIdle && state_q != StDone |-> ch_rd_slot_i != slot_q);
   a_stream_complete: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StRun && engines_done && beat_take |-> llr_data_i.err);
+    state_q == StRun && engines_done && beat_take |-> llr_beat.err);
 `endif
 // verilog_format: on
 

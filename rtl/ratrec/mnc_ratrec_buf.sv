@@ -30,10 +30,12 @@ module mnc_ratrec_buf
   input  logic                                               rmw_valid_i,
   output logic                                               rmw_ready_o,
   input  entry_t                                             rmw_i,
+  input  logic                                               rmw_par_i,
   output logic                                               rmw_busy_o,
   input  logic                                               load_job_i,
   input  logic     [           1:0]                          slot_job_i,
   output logic                                               load_uncorrectable_o,
+  output logic                                               load_perr_o,
   input  logic                                               ch_rd_en_i,
   input  logic                                               ch_rd_slot_i,
   input  logic     [  ColWidth-1:0]                          ch_rd_col_i,
@@ -103,7 +105,16 @@ module mnc_ratrec_buf
     end
   end
 
-  // clear with fillers set
+  // clear with fillers set, its counter triplicated
+  typedef struct packed {
+    logic                busy;
+    logic [AddrW-1:0]    addr;
+    logic [NcbWidth-1:0] base;
+  } clear_t;
+
+  clear_t                                     clr_q;
+  clear_t                                     clr_d;
+  logic                                       clr_mismatch;
   logic                                       clr_busy_q;
   logic        [   AddrW-1:0]                 clr_addr_q;
   logic        [NcbWidth-1:0]                 clr_base_q;
@@ -129,21 +140,31 @@ module mnc_ratrec_buf
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clr_busy_q <= 1'b0;
-      clr_addr_q <= '0;
-      clr_base_q <= '0;
-    end else if (clear_start_i) begin
-      clr_busy_q <= 1'b1;
-      clr_addr_q <= '0;
-      clr_base_q <= '0;
+  always_comb begin
+    clr_d = clr_q;
+    if (clear_start_i) begin
+      clr_d = '{busy: 1'b1, addr: '0, base: '0};
     end else if (clr_busy_q) begin
-      clr_addr_q <= clr_addr_q + 1'b1;
-      clr_base_q <= clr_base_q + NcbWidth'(zc_i);
-      clr_busy_q <= clr_addr_q != clr_last;
+      clr_d.addr = clr_addr_q + 1'b1;
+      clr_d.base = clr_base_q + NcbWidth'(zc_i);
+      clr_d.busy = clr_addr_q != clr_last;
     end
   end
+
+  mnc_tmr_reg #(
+    .T(clear_t)
+  ) u_clear (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (clr_d),
+    .q_o       (clr_q),
+    .mismatch_o(clr_mismatch)
+  );
+
+  assign clr_busy_q = clr_q.busy;
+  assign clr_addr_q = clr_q.addr;
+  assign clr_base_q = clr_q.base;
 
   assign clear_busy_o = clr_busy_q;
 
@@ -153,13 +174,23 @@ module mnc_ratrec_buf
   logic  [ BankWidth-1:0]          r_bank_q;
   logic  [     AddrW-1:0]          r_addr_q;
   logic  [ChunkLanes-1:0]          r_mask_q;
-  logic  [ChunkLanes-1:0][ChW-1:0] r_vals_q;
+  logic  [ChunkLanes-1:0][  ChW:0] r_vals_q;
   logic                            r_from_last_q;
+  logic                            r_par_q;
+  logic                            w_par_q;
   logic                            w_valid_q;
   logic  [ BankWidth-1:0]          w_bank_q;
   logic  [     AddrW-1:0]          w_addr_q;
-  gran_t                           w_gran_q;
+  gran_t                           r_base;
+  gran_t                           w_base_q;
+  logic  [ChunkLanes-1:0]          w_mask_q;
+  logic  [ChunkLanes-1:0][  ChW:0] w_vals_q;
+  gran_t                           w_gran;
+  gran_t                           w_gran_copy;
   gran_t                           last_gran_q;
+  logic  [ChunkLanes-1:0]          r_base_par;
+  logic  [ChunkLanes-1:0]          w_base_par_q;
+  logic  [ChunkLanes-1:0]          last_par_q;
   logic  [     AddrW-1:0]          g_addr;
   logic                            g_hits_write;
 
@@ -178,40 +209,76 @@ module mnc_ratrec_buf
   assign unused_key   = ^rmw_i.key;
   assign g_hits_write = w_valid_q && w_bank_q == rmw_i.bank && w_addr_q == g_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      w_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= grant;
-      w_valid_q <= r_valid_q;
-    end
+  // stage valid flags and the forwarding select, triplicated
+  typedef struct packed {
+    logic r_valid;
+    logic w_valid;
+    logic r_from_last;
+  } stage_t;
+
+  stage_t stage_q;
+  stage_t stage_d;
+  logic   stage_mismatch;
+  logic   activity_mismatch;
+
+  always_comb begin
+    stage_d.r_valid     = grant;
+    stage_d.w_valid     = r_valid_q;
+    stage_d.r_from_last = grant ? g_hits_write : stage_q.r_from_last;
   end
 
+  mnc_tmr_reg #(
+    .T(stage_t)
+  ) u_stage (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (stage_d),
+    .q_o       (stage_q),
+    .mismatch_o(stage_mismatch)
+  );
+
+  assign r_valid_q     = stage_q.r_valid;
+  assign w_valid_q     = stage_q.w_valid;
+  assign r_from_last_q = stage_q.r_from_last;
+
+  // the corrected word and the forwarded sum carry a parity bit per lane to the write stage
   always_ff @(posedge clk_i) begin
     if (grant) begin
-      r_bank_q      <= rmw_i.bank;
-      r_addr_q      <= g_addr;
-      r_mask_q      <= rmw_i.mask;
-      r_vals_q      <= rmw_i.data;
-      r_from_last_q <= g_hits_write;
+      r_bank_q <= rmw_i.bank;
+      r_addr_q <= g_addr;
+      r_mask_q <= rmw_i.mask;
+      r_vals_q <= rmw_i.data;
+      r_par_q  <= rmw_par_i;
     end
     if (r_valid_q) begin
-      w_bank_q <= r_bank_q;
-      w_addr_q <= r_addr_q;
+      w_bank_q     <= r_bank_q;
+      w_addr_q     <= r_addr_q;
+      w_par_q      <= r_par_q;
+      w_base_q     <= r_base;
+      w_base_par_q <= r_base_par;
+      w_mask_q     <= r_mask_q;
+      w_vals_q     <= r_vals_q;
     end
     if (w_valid_q) begin
-      last_gran_q <= w_gran_q;
+      last_gran_q <= w_gran;
+      last_par_q  <= lane_parity(w_gran);
     end
   end
 
   // newest write first, then the write the read skipped, then the bank
+  function automatic logic [ChunkLanes-1:0] lane_parity(gran_t gran);
+    logic [ChunkLanes-1:0] parity;
+    for (int unsigned a = 0; a < ChunkLanes; a++) begin
+      parity[a] = ^gran[a];
+    end
+    return parity;
+  endfunction
+
   logic  [WordBits-1:0] r_word;
   gran_t                r_ram_gran;
   logic                 r_corrected;
   logic                 r_uncorrectable;
-  gran_t                r_base;
-  gran_t                r_sum;
   logic                 r_hits_write;
 
   assign r_word = (r_bank_q < BankWidth'(NumBanks)) ? rd_word[slot_i][r_bank_q] : '0;
@@ -230,30 +297,36 @@ module mnc_ratrec_buf
 
   always_comb begin
     if (r_hits_write) begin
-      r_base = w_gran_q;
+      r_base     = w_gran;
+      r_base_par = lane_parity(w_gran);
     end else if (r_from_last_q) begin
-      r_base = last_gran_q;
+      r_base     = last_gran_q;
+      r_base_par = last_par_q;
     end else begin
-      r_base = r_ram_gran;
-    end
-    for (int unsigned a = 0; a < ChunkLanes; a++) begin
-      logic signed [ChW:0] sum;
-      sum = $signed({r_base[a][ChW-1], r_base[a]}) + (ChW + 1)'($signed(r_vals_q[a]));
-      if (!r_mask_q[a]) begin
-        r_sum[a] = r_base[a];
-      end else if (sum > $signed((ChW + 1)'((1 << (ChW - 1)) - 1))) begin
-        r_sum[a] = ChW'((1 << (ChW - 1)) - 1);
-      end else if (sum < -$signed((ChW + 1)'((1 << (ChW - 1)) - 1))) begin
-        r_sum[a] = ChW'(-((1 << (ChW - 1)) - 1));
-      end else begin
-        r_sum[a] = sum[ChW-1:0];
-      end
+      r_base     = r_ram_gran;
+      r_base_par = lane_parity(r_ram_gran);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r_valid_q) begin
-      w_gran_q <= r_sum;
+  // The add waits for the write stage, to keep it off the bank read path. It is built twice and
+  // compared, because its sum gets fresh check bits.
+  for (genvar k = 0; k < 2; k++) begin : g_add
+    gran_t sum;
+
+    mnc_ratrec_add #(
+      .ChW       (ChW),
+      .ChunkLanes(ChunkLanes)
+    ) u_add (
+      .base_i(w_base_q),
+      .vals_i(w_vals_q),
+      .mask_i(w_mask_q),
+      .sum_o (sum)
+    );
+
+    if (k == 0) begin : g_main
+      assign w_gran = sum;
+    end else begin : g_copy
+      assign w_gran_copy = sum;
     end
   end
 
@@ -262,6 +335,36 @@ module mnc_ratrec_buf
   assign load_corrected       = r_valid_q && !r_hits_write && !r_from_last_q && r_corrected;
   assign load_uncorrectable_o = r_valid_q && !r_hits_write && !r_from_last_q && r_uncorrectable;
   assign rmw_busy_o           = r_valid_q || w_valid_q;
+
+  // the write address, bank and mask carry the parity that the chunk got in its engine
+  logic header_bad;
+
+  logic [ChunkLanes-1:0] lane_bad;
+
+  for (genvar a = 0; a < ChunkLanes; a++) begin : g_lane_check
+    assign lane_bad[a] = r_mask_q[a] && ^r_vals_q[a];
+  end
+
+  logic [ChunkLanes-1:0] w_lane_bad;
+
+  for (genvar a = 0; a < ChunkLanes; a++) begin : g_w_lane_check
+    assign w_lane_bad[a] = w_mask_q[a] && ^w_vals_q[a];
+  end
+
+  assign header_bad = (r_valid_q && (^{r_addr_q, r_bank_q, r_mask_q}) != r_par_q) ||
+                      (r_valid_q && |lane_bad) ||
+                      (w_valid_q && (^{w_addr_q, w_bank_q, w_mask_q}) != w_par_q) ||
+                      (w_valid_q && |w_lane_bad) ||
+                      (w_valid_q && lane_parity(w_base_q) != w_base_par_q) ||
+                      (w_valid_q && w_gran != w_gran_copy);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_perr_o <= 1'b0;
+    end else begin
+      load_perr_o <= header_bad;
+    end
+  end
 
   // write port
   logic [ NumBanks-1:0][CheckBits-1:0] clr_check;
@@ -279,7 +382,7 @@ module mnc_ratrec_buf
   mnc_secded_enc #(
     .DataWidth(GranBits)
   ) u_load_enc (
-    .data_i (w_gran_q),
+    .data_i (w_gran),
     .check_o(w_check)
   );
 
@@ -287,7 +390,7 @@ module mnc_ratrec_buf
     wr_en   = '0;
     wr_addr = clr_busy_q ? clr_addr_q : w_addr_q;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      wr_word[b] = clr_busy_q ? {clr_check[b], clr_gran[b]} : {w_check, w_gran_q};
+      wr_word[b] = clr_busy_q ? {clr_check[b], clr_gran[b]} : {w_check, w_gran};
       wr_en[slot_i][b] = clr_busy_q ? bank_mask[b] : (w_valid_q && w_bank_q == BankWidth'(b));
     end
   end
@@ -441,14 +544,40 @@ module mnc_ratrec_buf
     wb_err.kind            = wb_uncorrectable ? FaultEccUncorr : FaultNone;
   end
 
-  // chunk-write and write-back events wait in one register each behind the decoder's, and an
-  // event that finds its register still full is lost
+  // Chunk-write and write-back events wait in one triplicated register each behind the
+  // decoder's. An event that finds its register still full goes into the more_ counts of the
+  // event sent in that cycle, and masked upsets of this unit's triplicated registers count as
+  // corrected.
   mnc_err_t [1:0] fresh_err;
+  mnc_err_t       load_err_q;
+  mnc_err_t       wb_err_q;
   mnc_err_t [1:0] held_err_q;
+  mnc_err_t [1:0] held_err_d;
   mnc_err_t [1:0] next_err;
+  mnc_err_t       send_err;
   logic     [1:0] sent_err;
+  logic     [1:0] lost_err;
+  logic           held_mismatch;
+  logic           tmr_event;
 
-  assign fresh_err = {wb_err, load_err};
+  // The chunk-write and write-back events come straight from a RAM read, so they are
+  // registered, held twice, before they meet the others.
+  mnc_err_reg u_load_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (load_err),
+    .q_o   (load_err_q)
+  );
+
+  mnc_err_reg u_wb_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (wb_err),
+    .q_o   (wb_err_q)
+  );
+
+  assign fresh_err = {wb_err_q, load_err_q};
+  assign tmr_event = clr_mismatch || stage_mismatch || activity_mismatch || held_mismatch;
 
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
@@ -456,51 +585,107 @@ module mnc_ratrec_buf
     end
     sent_err[0] = !dec_err.valid && next_err[0].valid;
     sent_err[1] = !dec_err.valid && !next_err[0].valid && next_err[1].valid;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_err_q <= '0;
-      err_o      <= '0;
-    end else begin
-      if (dec_err.valid) begin
-        err_o <= dec_err;
-      end else if (next_err[0].valid) begin
-        err_o <= next_err[0];
+    for (int unsigned e = 0; e < 2; e++) begin
+      held_err_d[e] = held_err_q[e];
+      lost_err[e]   = 1'b0;
+      if (sent_err[e]) begin
+        held_err_d[e] = held_err_q[e].valid ? fresh_err[e] : '0;
+      end else if (!held_err_q[e].valid) begin
+        held_err_d[e] = fresh_err[e];
       end else begin
-        err_o <= next_err[1];
-      end
-      for (int unsigned e = 0; e < 2; e++) begin
-        if (sent_err[e]) begin
-          held_err_q[e] <= held_err_q[e].valid ? fresh_err[e] : '0;
-        end else if (!held_err_q[e].valid) begin
-          held_err_q[e] <= fresh_err[e];
-        end
+        lost_err[e] = fresh_err[e].valid;
       end
     end
   end
 
-  // column activity, one flag per bank word
+  mnc_tmr_reg #(
+    .T(mnc_err_t [1:0])
+  ) u_held_err (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (held_err_d),
+    .q_o       (held_err_q),
+    .mismatch_o(held_mismatch)
+  );
+
+  always_comb begin
+    int unsigned more_corr;
+    int unsigned more_uncorr;
+    if (dec_err.valid) begin
+      send_err = dec_err;
+    end else if (next_err[0].valid) begin
+      send_err = next_err[0];
+    end else if (next_err[1].valid) begin
+      send_err = next_err[1];
+    end else begin
+      send_err = '0;
+      if (tmr_event) begin
+        send_err.valid     = 1'b1;
+        send_err.job       = load_job_i;
+        send_err.corrected = 1'b1;
+        send_err.kind      = FaultTmr;
+      end
+    end
+    more_corr   = 0;
+    more_uncorr = 0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      more_corr   += 32'(lost_err[e] && fresh_err[e].corrected);
+      more_uncorr += 32'(lost_err[e] && fresh_err[e].uncorrectable);
+    end
+    if (tmr_event && !(send_err.corrected && send_err.kind == FaultTmr)) begin
+      more_corr += 1;
+    end
+    send_err.more_corrected     = (more_corr >= (1 << ErrCountWidth)) ? '1 : ErrCountWidth'(more_corr);
+    send_err.more_uncorrectable = (more_uncorr >= (1 << ErrCountWidth)) ? '1 :
+                                                                           ErrCountWidth'(more_uncorr);
+  end
+
+  mnc_err_reg u_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (send_err),
+    .q_o   (err_o)
+  );
+
+  // column activity, one flag per bank word, triplicated
+  typedef struct packed {
+    logic [1:0][Depth-1:0][NumBanks-1:0] nonzero;
+    logic [1:0]                          slot_dual;
+  } activity_t;
+
+  activity_t                           activity_q;
+  activity_t                           activity_d;
   logic [1:0][Depth-1:0][NumBanks-1:0] nonzero_q;
   logic [1:0]                          slot_dual_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nonzero_q   <= '0;
-      slot_dual_q <= '0;
-    end else begin
-      if (clear_start_i) begin
-        slot_dual_q[slot_i] <= dual_i;
-      end
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (clr_busy_q && bank_mask[b]) begin
-          nonzero_q[slot_i][clr_addr_q][b] <= |fill_lane[b];
-        end else if (!clr_busy_q && w_valid_q && w_bank_q == BankWidth'(b)) begin
-          nonzero_q[slot_i][w_addr_q][b] <= |w_gran_q;
-        end
+  always_comb begin
+    activity_d = activity_q;
+    if (clear_start_i) begin
+      activity_d.slot_dual[slot_i] = dual_i;
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (clr_busy_q && bank_mask[b]) begin
+        activity_d.nonzero[slot_i][clr_addr_q][b] = |fill_lane[b];
+      end else if (!clr_busy_q && w_valid_q && w_bank_q == BankWidth'(b)) begin
+        activity_d.nonzero[slot_i][w_addr_q][b] = |w_gran;
       end
     end
   end
+
+  mnc_tmr_reg #(
+    .T(activity_t)
+  ) u_activity (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (activity_d),
+    .q_o       (activity_q),
+    .mismatch_o(activity_mismatch)
+  );
+
+  assign nonzero_q   = activity_q.nonzero;
+  assign slot_dual_q = activity_q.slot_dual;
 
   always_comb begin
     ch_active_o = '0;

@@ -16,7 +16,7 @@ module mnc_ratrec_split
   input  logic [ByteCntWidth-1:0]                            cut_lo_i,
   input  logic [ByteCntWidth-1:0]                            cut_hi_i,
   input  logic [AxiDataWidth-1:0]                            data_i,
-  output logic [  NumStreams-1:0][   BeatBytes-1:0][ChW-1:0] vals_o,
+  output logic [  NumStreams-1:0][   BeatBytes-1:0][  ChW:0] vals_o,
   output logic [  NumStreams-1:0][ByteCntWidth-1:0]          cnt_o,
   output logic [             2:0]                            phase_next_o
 );
@@ -40,10 +40,21 @@ module mnc_ratrec_split
     end
   end
 
-  // stream s takes lanes (s - phase) mod Qm + t Qm, and exists only for Qm > s
+  // every value carries its parity from here to the bank write
+  logic [BeatBytes-1:0][ChW:0] coded;
+
   always_comb begin
-    vals_o = '0;
-    cnt_o  = '0;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      coded[i] = {^beat[i], beat[i]};
+    end
+  end
+
+  // stream s takes lanes (s - phase) mod Qm + t Qm, and exists only for Qm > s
+  logic [NumStreams-1:0][BeatBytes-1:0] present;
+
+  always_comb begin
+    vals_o  = '0;
+    present = '0;
     for (int unsigned s = 0; s < NumStreams; s++) begin
       logic [3:0] first;
       first = (3'(s) >= phase_i) ? 4'(s) - 4'(phase_i) : 4'(s) + qm_i - 4'(phase_i);
@@ -61,8 +72,21 @@ module mnc_ratrec_split
           index = index + 8'(cut_hi_i) - 8'(cut_lo_i);
         end
         if (4'(s) < qm_i && index < 8'(bytes_i)) begin
-          vals_o[s][t] = beat[index[3:0]];
-          cnt_o[s]     = cnt_o[s] + 1'b1;
+          vals_o[s][t]  = coded[index[3:0]];
+          present[s][t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // the values present are a prefix of each stream's slots, so the count is the encoded place
+  // where the prefix ends
+  always_comb begin
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      cnt_o[s] = '0;
+      for (int unsigned t = 0; t < BeatBytes; t++) begin
+        if (present[s][t] && (t + 1 == BeatBytes || !present[s][t+1])) begin
+          cnt_o[s] = cnt_o[s] | ByteCntWidth'(t + 1);
         end
       end
     end

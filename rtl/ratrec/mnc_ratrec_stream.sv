@@ -5,7 +5,7 @@ module mnc_ratrec_stream
   parameter int unsigned StreamId = 0,
   parameter int unsigned NumVals = 16,
   parameter type entry_t = logic,
-  localparam int unsigned ValW = Cfg.ChWidth,
+  localparam int unsigned ValW = Cfg.ChWidth + 1,
   localparam int unsigned ChunkLanes = 32,
   localparam int unsigned OffWidth = $clog2(ChunkLanes),
   localparam int unsigned RunWidth = OffWidth + 1,
@@ -34,143 +34,124 @@ module mnc_ratrec_stream
   input  logic                            load_i,
   input  logic   [ NumVals-1:0][ValW-1:0] vals_i,
   input  logic   [CntWidth-1:0]           cnt_i,
-  output logic                            empty_o,
   output logic                            head_valid_o,
   output entry_t                          head_o,
+  output logic                            head_par_o,
   input  logic                            pop_i,
   output logic   [KeyWidth-1:0]           frontier_o,
-  output logic                            done_o
+  output logic                            done_o,
+  output logic                            err_o
 );
 
-  localparam int unsigned DivSteps = 7;
-  localparam int unsigned StepWidth = $clog2(DivSteps + 1);
+  localparam int unsigned BeatDepth = 2;
+
+  // the wide streams can finish two chunks in a cycle, and a chunk holds its place for two
+  localparam int unsigned PendDepth = (NumVals >= 8) ? 3 : 2;
+  localparam int unsigned PendWidth = 2;
 
   typedef struct packed {
-    logic [NcbWidth-1:0]  v;
+    logic [RunWidth-1:0]  len;
     logic [ColWidth-1:0]  col;
-    logic [ZcWidth-1:0]   lane;
     logic [BankWidth-1:0] bank;
     logic [OffWidth-1:0]  off;
-  } pos_t;
+  } run_t;
 
   typedef struct packed {
-    logic [RunWidth-1:0] run;
-    pos_t                next;
-  } step_t;
-
-  // block geometry, passed to the functions so that they see every change
-  typedef struct packed {
-    logic [ZcWidth-1:0]   zc;
-    logic                 dual;
-    logic                 skip_en;
-    logic [NcbWidth-1:0]  kf;
-    logic [NcbWidth-1:0]  len;
-    logic [ColWidth-1:0]  kb_col;
-    logic [BankWidth-1:0] base;
-  } geom_t;
+    logic [NumVals-1:0][ValW-1:0] vals;
+    logic [CntWidth-1:0]          cnt;
+    logic [1:0][CntWidth-1:0]     cnt_copy;
+  } beat_t;
 
   typedef enum logic [1:0] {
-    StIdle,
-    StDivide,
-    StRun
+    StIdle = 2'b01,
+    StRun  = 2'b10
   } state_e;
 
   state_e                            state_q;
   logic                              active_q;
-  logic   [ StepWidth-1:0]           step_q;
-  logic   [  NcbWidth-1:0]           rem_q;
-  logic   [  DivSteps-1:0]           quo_q;
-  pos_t                              pos_q;
   logic   [    EWidth-1:0]           m_q;
+  logic   [  CntWidth-1:0]           taken_q;
+  logic   [    EWidth-1:0]           m_now;
+  logic   [  RunWidth-1:0]           used_q;
   logic   [ChunkLanes-1:0]           acc_mask_q;
   logic   [ChunkLanes-1:0][ValW-1:0] acc_data_q;
   logic   [   NumVals-1:0][ValW-1:0] vals_q;
   logic   [  CntWidth-1:0]           cnt_q;
-  entry_t [           1:0]           pend_q;
-  logic   [           1:0]           pcount_q;
+  entry_t [ PendDepth-1:0]           pend_q;
+  logic   [ PendWidth-1:0]           pcount_q;
 
-  geom_t                             geom;
+  // runs of the buffer walk
+  logic       [2:0] run_valid;
+  run_t       [2:0] runs;
+  logic       [1:0] advance;
+  logic             run_ready;
+  logic             run_err;
 
-  always_comb begin
-    geom.zc      = zc_i;
-    geom.dual    = dual_i;
-    geom.skip_en = skip_en_i;
-    geom.kf      = kf_i;
-    geom.len     = len_i;
-    geom.kb_col  = kb_col_i;
-    geom.base    = (dual_i && half_i) ? BankWidth'(HalfBanks) : '0;
-  end
+  mnc_ratrec_run #(
+    .Cfg  (Cfg),
+    .run_t(run_t)
+  ) u_run (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .zc_i       (zc_i),
+    .dual_i     (dual_i),
+    .half_i     (half_i),
+    .skip_en_i  (skip_en_i),
+    .kf_i       (kf_i),
+    .len_i      (len_i),
+    .kb_col_i   (kb_col_i),
+    .init_i     (init_i && active_i),
+    .v_i        (v_i),
+    .k_i        (k_i),
+    .ready_o    (run_ready),
+    .run_valid_o(run_valid),
+    .run_o      (runs),
+    .advance_i  (advance),
+    .err_o      (run_err)
+  );
 
-  // distance to the next break and the position after it
-  function automatic step_t step_of(pos_t p, geom_t g);
-    logic  [NcbWidth-1:0] r_wrap;
-    logic  [NcbWidth-1:0] r_skip;
-    logic  [ ZcWidth-1:0] r_col;
-    logic  [ ZcWidth-1:0] r_half;
-    logic  [RunWidth-1:0] r_chunk;
-    logic  [RunWidth-1:0] run;
-    step_t                s;
-    r_chunk = RunWidth'(ChunkLanes) - RunWidth'(p.off);
-    r_col   = g.zc - p.lane;
-    r_half  = (!g.dual && p.lane < ZcWidth'(HalfLanes)) ? ZcWidth'(HalfLanes) - p.lane : '1;
-    r_skip  = (g.skip_en && p.v < g.kf) ? g.kf - p.v : '1;
-    r_wrap  = g.len - p.v;
-    run     = r_chunk;
-    if (r_col < ZcWidth'(run)) run = RunWidth'(r_col);
-    if (r_half < ZcWidth'(run)) run = RunWidth'(r_half);
-    if (r_skip < NcbWidth'(run)) run = RunWidth'(r_skip);
-    if (r_wrap < NcbWidth'(run)) run = RunWidth'(r_wrap);
-    s.run       = run;
-    s.next.v    = p.v + NcbWidth'(run);
-    s.next.col  = p.col;
-    s.next.lane = p.lane + ZcWidth'(run);
-    s.next.bank = p.bank + 1'b1;
-    s.next.off  = '0;
-    if (r_wrap == NcbWidth'(run)) begin
-      s.next.v    = '0;
-      s.next.col  = ColWidth'(2);
-      s.next.lane = '0;
-      s.next.bank = g.base;
-    end else if (r_skip == NcbWidth'(run)) begin
-      s.next.col  = g.kb_col;
-      s.next.lane = '0;
-      s.next.bank = g.base;
-    end else if (r_col == ZcWidth'(run)) begin
-      s.next.col  = p.col + 1'b1;
-      s.next.lane = '0;
-      s.next.bank = g.base;
-    end else if (r_half == ZcWidth'(run)) begin
-      s.next.bank = BankWidth'(HalfBanks);
-    end
-    return s;
-  endfunction
+  // beat queue ahead of the value register
+  logic  beat_valid;
+  logic  beat_ready;
+  logic  beat_pop;
+  beat_t beat_in;
+  beat_t beat_head;
+  logic  beat_in_ready;
+  logic [$clog2(BeatDepth+1)-1:0] beat_count;
 
-  // lane to bank and offset
-  function automatic pos_t pos_of(logic [NcbWidth-1:0] v, logic [ColWidth-1:0] col,
-                                  logic [ZcWidth-1:0] lane, logic dual, logic [BankWidth-1:0] base);
-    pos_t               p;
-    logic [ZcWidth-1:0] upper;
-    p.v    = v;
-    p.col  = col;
-    p.lane = lane;
-    upper  = lane - ZcWidth'(HalfLanes);
-    if (dual || lane < ZcWidth'(HalfLanes)) begin
-      p.bank = base + BankWidth'(lane >> OffWidth);
-      p.off  = lane[OffWidth-1:0];
-    end else begin
-      p.bank = BankWidth'(HalfBanks) + BankWidth'(upper >> OffWidth);
-      p.off  = upper[OffWidth-1:0];
-    end
-    return p;
-  endfunction
+  assign beat_in.vals = vals_i;
+  assign beat_in.cnt      = cnt_i;
+  assign beat_in.cnt_copy = {2{cnt_i}};
 
-  // a beat can end one chunk, fill a short one and start the next
-  step_t step_a;
-  step_t step_b;
-  step_t step_c;
-  assign step_a = step_of(pos_q, geom);
-  assign step_b = step_of(step_a.next, geom);
-  assign step_c = step_of(step_b.next, geom);
+
+  // the values carry their own parity and the count is voted, so the queue checks no data
+  logic [CntWidth-1:0] head_cnt;
+  logic                beat_unchecked;
+
+  assign head_cnt = (beat_head.cnt & beat_head.cnt_copy[0]) |
+                    (beat_head.cnt & beat_head.cnt_copy[1]) |
+                    (beat_head.cnt_copy[0] & beat_head.cnt_copy[1]);
+
+  mnc_ratrec_fifo #(
+    .T        (beat_t),
+    .Depth    (BeatDepth),
+    .CheckData(1'b0)
+  ) u_beats (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (flush_i),
+    .in_valid_i (load_i && active_q),
+    .in_ready_o (beat_in_ready),
+    .in_data_i  (beat_in),
+    .out_valid_o(beat_valid),
+    .out_ready_i(beat_pop),
+    .out_data_o (beat_head),
+    .out_perr_o (beat_unchecked),
+    .count_o    (beat_count)
+  );
+
+  assign beat_ready = beat_in_ready;
 
   // consumption
   logic [         1:0] free;
@@ -179,71 +160,99 @@ module mnc_ratrec_stream
   logic                finished;
   logic                comp_a;
   logic                comp_b;
+  logic [RunWidth-1:0] rem_a;
+  logic [OffWidth-1:0] off_a;
   logic [RunWidth-1:0] n_a;
   logic [RunWidth-1:0] n_b;
   logic [RunWidth-1:0] n_c;
-  logic [  RunWidth:0] rem_b;
-  logic [  RunWidth:0] rem_c;
   logic [CntWidth-1:0] consumed;
   logic                push_final;
 
-  assign pop      = pop_i && pcount_q != '0;
-  assign free     = 2'd2 - pcount_q + 2'(pop);
-  assign running  = state_q == StRun && active_q;
-  assign finished = m_q == eq_i;
+  // a granted chunk leaves the queue in the next cycle, and meanwhile the one behind it is the
+  // head, which keeps the arbiter's choice out of the queue's own path
+  logic pop_q;
 
-  always_comb begin
-    comp_a = 1'b0;
-    comp_b = 1'b0;
-    n_a    = '0;
-    n_b    = '0;
-    n_c    = '0;
-    rem_b  = '0;
-    rem_c  = '0;
-    if (running && cnt_q != '0) begin
-      if (RunWidth'(cnt_q) >= step_a.run && free != '0) begin
-        comp_a = 1'b1;
-        n_a    = step_a.run;
-      end else if (RunWidth'(cnt_q) >= step_a.run) begin
-        n_a = step_a.run - 1'b1;
-      end else begin
-        n_a = RunWidth'(cnt_q);
-      end
-      if (comp_a) begin
-        rem_b = (RunWidth + 1)'(cnt_q) - (RunWidth + 1)'(step_a.run);
-        if (rem_b >= (RunWidth + 1)'(step_b.run) && free == 2'd2) begin
-          comp_b = 1'b1;
-          n_b    = step_b.run;
-        end else if (rem_b >= (RunWidth + 1)'(step_b.run)) begin
-          n_b = step_b.run - 1'b1;
-        end else begin
-          n_b = RunWidth'(rem_b);
-        end
-      end
-      if (comp_b) begin
-        rem_c = rem_b - (RunWidth + 1)'(step_b.run);
-        if (rem_c >= (RunWidth + 1)'(step_c.run)) begin
-          n_c = step_c.run - 1'b1;
-        end else begin
-          n_c = RunWidth'(rem_c);
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_q <= 1'b0;
+    end else begin
+      pop_q <= pop_i && !flush_i;
     end
   end
 
-  assign consumed   = CntWidth'(n_a) + CntWidth'(n_b) + CntWidth'(n_c);
-  assign push_final = running && finished && acc_mask_q != '0 && free != '0;
+  assign pop      = pop_q && pcount_q != '0;
+  assign free     = PendWidth'(PendDepth) - pcount_q + PendWidth'(pop);
+  assign running  = state_q == StRun && active_q;
+  // the value count is added a cycle late, to keep the adder off the consumption path, and is
+  // complete in m_now
+  assign m_now    = m_q + EWidth'(taken_q);
+  assign finished = m_q == eq_i && taken_q == '0;
+  assign rem_a    = runs[0].len - used_q;
+  assign off_a    = runs[0].off + OffWidth'(used_q);
 
-  // values placed in the chunks
+  // the values a cycle can place depend on the runs and the free places only, so the count
+  // is a single minimum
+  localparam int unsigned SumWidth = RunWidth + 2;
+
+  logic [SumWidth-1:0] reach_a;
+  logic [SumWidth-1:0] reach_b;
+  logic [SumWidth-1:0] limit;
+  logic [SumWidth-1:0] have;
+  logic                take_any;
+
+  assign take_any = running && run_valid[0];
+  assign have     = SumWidth'(cnt_q);
+  assign reach_a  = SumWidth'(rem_a);
+  assign reach_b  = SumWidth'(rem_a) + SumWidth'(runs[1].len);
+
+  always_comb begin
+    if (free == '0) begin
+      limit = reach_a - 1'b1;
+    end else if (!run_valid[1]) begin
+      limit = reach_a;
+    end else if (free == 2'd1) begin
+      limit = reach_b - 1'b1;
+    end else if (!run_valid[2]) begin
+      limit = reach_b;
+    end else begin
+      limit = reach_b + SumWidth'(runs[2].len) - 1'b1;
+    end
+  end
+
+  always_comb begin
+    comp_a   = take_any && free != '0 && have >= reach_a;
+    comp_b   = comp_a && run_valid[1] && free >= 2'd2 && have >= reach_b;
+    consumed = !take_any ? '0 : (have <= limit) ? cnt_q : CntWidth'(limit);
+    n_a      = comp_a ? rem_a : RunWidth'(consumed);
+    n_b      = comp_b ? runs[1].len : comp_a ? RunWidth'(SumWidth'(consumed) - reach_a) : '0;
+    n_c      = comp_b ? RunWidth'(SumWidth'(consumed) - reach_b) : '0;
+  end
+
+  assign push_final = running && finished && acc_mask_q != '0 && free != '0;
+  assign advance    = comp_b ? 2'd2 : comp_a ? 2'd1 : 2'd0;
+
+  // values placed in the chunks; each lane's value follows from the offsets alone, and its
+  // enable compares the lane with bounds that do not wait for the value count
   logic [ChunkLanes-1:0]           lanes_a;
+  logic [ChunkLanes-1:0]           fill_a;
   logic [ChunkLanes-1:0][ValW-1:0] data_a;
   logic [ChunkLanes-1:0]           lanes_b;
   logic [ChunkLanes-1:0][ValW-1:0] data_b;
   logic [ChunkLanes-1:0]           lanes_c;
   logic [ChunkLanes-1:0][ValW-1:0] data_c;
+  logic [  SumWidth-1:0]           have_b;
+  logic [  SumWidth-1:0]           limit_b;
+  logic [  SumWidth-1:0]           have_c;
+  logic [  SumWidth-1:0]           limit_c;
+
+  assign have_b  = have - reach_a;
+  assign limit_b = limit - reach_a;
+  assign have_c  = have - reach_b;
+  assign limit_c = limit - reach_b;
 
   always_comb begin
     lanes_a = '0;
+    fill_a  = '0;
     data_a  = '0;
     lanes_b = '0;
     data_b  = '0;
@@ -251,88 +260,190 @@ module mnc_ratrec_stream
     data_c  = '0;
     for (int unsigned a = 0; a < ChunkLanes; a++) begin
       for (int unsigned t = 0; t < NumVals; t++) begin
-        if (a == int'(pos_q.off) + t && t < int'(n_a)) begin
-          lanes_a[a] = 1'b1;
+        if (a == int'(off_a) + t) begin
+          fill_a[a]  = 1'b1;
           data_a[a]  = vals_q[t];
+          lanes_a[a] = take_any && SumWidth'(t) < have && SumWidth'(t) < limit &&
+                       RunWidth'(t) < rem_a;
         end
-        if (t == int'(step_a.run) + a && a < int'(n_b)) begin
-          lanes_b[a] = 1'b1;
-          data_b[a]  = vals_q[t];
+        if (t == int'(rem_a) + a) begin
+          data_b[a] = vals_q[t];
         end
-        if (t == int'(step_a.run) + int'(step_b.run) + a && a < int'(n_c)) begin
-          lanes_c[a] = 1'b1;
-          data_c[a]  = vals_q[t];
+        if (t == int'(reach_b) + a) begin
+          data_c[a] = vals_q[t];
         end
       end
+      lanes_b[a] = comp_a && SumWidth'(a) < have_b && SumWidth'(a) < limit_b &&
+                   RunWidth'(a) < runs[1].len;
+      lanes_c[a] = comp_b && SumWidth'(a) < have_c && SumWidth'(a) < limit_c;
     end
   end
 
+  // the last chunk sorts as if the stream ran on to its break
   entry_t entry_a;
   entry_t entry_b;
   entry_t entry_final;
 
   always_comb begin
     entry_a      = '0;
-    entry_a.key  = KeyWidth'({m_q + EWidth'(step_a.run), 3'(StreamId)});
-    entry_a.col  = pos_q.col;
-    entry_a.bank = pos_q.bank;
+    entry_a.key  = KeyWidth'({m_now + EWidth'(rem_a), 3'(StreamId)});
+    entry_a.col  = runs[0].col;
+    entry_a.bank = runs[0].bank;
     entry_a.mask = acc_mask_q | lanes_a;
+    // lanes outside the mask go out as zeros, so no stale value travels on
     for (int unsigned a = 0; a < ChunkLanes; a++) begin
-      entry_a.data[a] = lanes_a[a] ? data_a[a] : acc_data_q[a];
+      entry_a.data[a] = lanes_a[a] ? data_a[a] : acc_mask_q[a] ? acc_data_q[a] : '0;
     end
 
-    entry_b          = '0;
-    entry_b.key      = KeyWidth'({m_q + EWidth'(step_a.run) + EWidth'(step_b.run), 3'(StreamId)});
-    entry_b.col      = step_a.next.col;
-    entry_b.bank     = step_a.next.bank;
-    entry_b.mask     = lanes_b;
-    entry_b.data     = data_b;
+    entry_b      = '0;
+    entry_b.key  = KeyWidth'({m_now + EWidth'(rem_a) + EWidth'(runs[1].len), 3'(StreamId)});
+    entry_b.col  = runs[1].col;
+    entry_b.bank = runs[1].bank;
+    entry_b.mask = lanes_b;
+    entry_b.data = data_b;
 
-    // the last chunk sorts as if the stream ran on to its break
     entry_final      = '0;
-    entry_final.key  = KeyWidth'({eq_i + EWidth'(step_a.run), 3'(StreamId)});
-    entry_final.col  = pos_q.col;
-    entry_final.bank = pos_q.bank;
+    entry_final.key  = KeyWidth'({m_now + EWidth'(rem_a), 3'(StreamId)});
+    entry_final.col  = runs[0].col;
+    entry_final.bank = runs[0].bank;
     entry_final.mask = acc_mask_q;
-    entry_final.data = acc_data_q;
+    for (int unsigned a = 0; a < ChunkLanes; a++) begin
+      entry_final.data[a] = acc_mask_q[a] ? acc_data_q[a] : '0;
+    end
   end
 
-  // remaining values move to the front
+  // remaining values move to the front; a beat that is not drained gives up exactly the limit,
+  // so the shift does not wait for the count
   logic [NumVals-1:0][ValW-1:0] vals_left;
+  logic                         drained;
 
   always_comb begin
-    vals_left = '0;
-    for (int unsigned t = 0; t < NumVals; t++) begin
-      for (int unsigned u = 0; u < NumVals; u++) begin
-        if (u == t + int'(consumed)) begin
-          vals_left[t] = vals_q[u];
+    vals_left = vals_q;
+    if (take_any) begin
+      vals_left = '0;
+      for (int unsigned t = 0; t < NumVals; t++) begin
+        for (int unsigned u = 0; u < NumVals; u++) begin
+          if (SumWidth'(u) == SumWidth'(t) + limit) begin
+            vals_left[t] = vals_q[u];
+          end
         end
       end
     end
   end
 
+  assign drained  = take_any ? have <= limit : cnt_q == '0;
+  assign beat_pop = running && drained && beat_valid;
+
   // pending chunks after pop and pushes
-  entry_t [1:0] pend_next;
-  logic   [1:0] pcount_next;
+  entry_t [PendDepth-1:0] pend_next;
+  logic   [PendWidth-1:0] pcount_next;
 
   always_comb begin
     pend_next   = pend_q;
     pcount_next = pcount_q;
     if (pop) begin
-      pend_next[0] = pend_q[1];
-      pcount_next  = pcount_next - 1'b1;
+      for (int unsigned i = 0; i + 1 < PendDepth; i++) begin
+        pend_next[i] = pend_q[i+1];
+      end
+      pcount_next = pcount_next - 1'b1;
     end
-    if (comp_a) begin
-      pend_next[pcount_next[0]] = entry_a;
-      pcount_next               = pcount_next + 1'b1;
+    for (int unsigned i = 0; i < PendDepth; i++) begin
+      if (comp_a && pcount_next == PendWidth'(i)) begin
+        pend_next[i] = entry_a;
+      end
+      if (comp_b && pcount_next + 1'b1 == PendWidth'(i)) begin
+        pend_next[i] = entry_b;
+      end
+      if (push_final && pcount_next == PendWidth'(i)) begin
+        pend_next[i] = entry_final;
+      end
     end
-    if (comp_b) begin
-      pend_next[1] = entry_b;
-      pcount_next  = pcount_next + 1'b1;
-    end
-    if (push_final) begin
-      pend_next[pcount_next[0]] = entry_final;
-      pcount_next               = pcount_next + 1'b1;
+    pcount_next = pcount_next + PendWidth'(comp_a) + PendWidth'(comp_b) + PendWidth'(push_final);
+  end
+
+  // control registers
+  typedef struct packed {
+    logic [KeyWidth-1:0]   key;
+    logic [ColWidth-1:0]   col;
+    logic [BankWidth-1:0]  bank;
+    logic [ChunkLanes-1:0] mask;
+  } header_t;
+
+  typedef struct packed {
+    state_e                  state;
+    logic                    active;
+    logic [EWidth-1:0]       m;
+    logic [CntWidth-1:0]     taken;
+    logic [RunWidth-1:0]     used;
+    logic [CntWidth-1:0]     cnt;
+    logic [PendWidth-1:0]    pcount;
+    logic [ChunkLanes-1:0]   acc_mask;
+    header_t [PendDepth-1:0] header;
+  } ctl_t;
+
+  ctl_t ctl_now;
+  ctl_t ctl_next;
+  ctl_t ctl_shadow;
+
+  header_t [PendDepth-1:0] pend_header;
+  header_t [PendDepth-1:0] next_header;
+
+  for (genvar i = 0; i < PendDepth; i++) begin : g_header
+    assign pend_header[i] = '{pend_q[i].key, pend_q[i].col, pend_q[i].bank, pend_q[i].mask};
+    assign next_header[i] = '{pend_next[i].key, pend_next[i].col, pend_next[i].bank,
+                              pend_next[i].mask};
+  end
+
+  always_comb begin
+    ctl_now.state    = state_q;
+    ctl_now.active   = active_q;
+    ctl_now.m        = m_q;
+    ctl_now.taken    = taken_q;
+    ctl_now.used     = used_q;
+    ctl_now.cnt      = cnt_q;
+    ctl_now.pcount   = pcount_q;
+    ctl_now.acc_mask = acc_mask_q;
+    ctl_now.header   = pend_header;
+
+    ctl_next = ctl_now;
+    if (flush_i) begin
+      ctl_next.state    = StIdle;
+      ctl_next.active   = 1'b0;
+      ctl_next.m        = '0;
+      ctl_next.taken    = '0;
+      ctl_next.used     = '0;
+      ctl_next.cnt      = '0;
+      ctl_next.pcount   = '0;
+      ctl_next.acc_mask = '0;
+    end else if (state_q == StIdle) begin
+      if (init_i) begin
+        ctl_next.state    = StRun;
+        ctl_next.active   = active_i;
+        ctl_next.m        = '0;
+        ctl_next.taken    = '0;
+        ctl_next.used     = '0;
+        ctl_next.cnt      = '0;
+        ctl_next.pcount   = '0;
+        ctl_next.acc_mask = '0;
+      end
+    end else if (state_q != StRun) begin
+      ctl_next.state = StIdle;
+    end else if (running) begin
+      ctl_next.pcount = pcount_next;
+      ctl_next.m      = m_now;
+      ctl_next.taken  = consumed;
+      ctl_next.used   = comp_b ? n_c : comp_a ? n_b : used_q + n_a;
+      ctl_next.cnt    = drained ? (beat_valid ? head_cnt : '0) : cnt_q - consumed;
+      if (push_final) begin
+        ctl_next.acc_mask = '0;
+      end else if (comp_b) begin
+        ctl_next.acc_mask = lanes_c;
+      end else if (comp_a) begin
+        ctl_next.acc_mask = lanes_b;
+      end else begin
+        ctl_next.acc_mask = acc_mask_q | lanes_a;
+      end
+      ctl_next.header = next_header;
     end
   end
 
@@ -340,109 +451,40 @@ module mnc_ratrec_stream
     if (!rst_ni) begin
       state_q    <= StIdle;
       active_q   <= 1'b0;
-      step_q     <= '0;
-      rem_q      <= '0;
-      quo_q      <= '0;
       m_q        <= '0;
-      acc_mask_q <= '0;
-      cnt_q      <= '0;
-      pcount_q   <= '0;
-    end else if (flush_i) begin
-      state_q    <= StIdle;
-      active_q   <= 1'b0;
+      taken_q    <= '0;
+      used_q     <= '0;
       acc_mask_q <= '0;
       cnt_q      <= '0;
       pcount_q   <= '0;
     end else begin
-      unique case (state_q)
-        StIdle: begin
-          if (init_i) begin
-            state_q    <= active_i ? StDivide : StRun;
-            active_q   <= active_i;
-            step_q     <= StepWidth'(DivSteps);
-            rem_q      <= k_i;
-            quo_q      <= '0;
-            m_q        <= '0;
-            acc_mask_q <= '0;
-            cnt_q      <= '0;
-            pcount_q   <= '0;
-          end
-        end
-        StDivide: begin
-          if (rem_q >= NcbWidth'(zc_i) << (step_q - 1'b1)) begin
-            rem_q <= rem_q - (NcbWidth'(zc_i) << (step_q - 1'b1));
-            quo_q <= {quo_q[DivSteps-2:0], 1'b1};
-          end else begin
-            quo_q <= {quo_q[DivSteps-2:0], 1'b0};
-          end
-          step_q <= step_q - 1'b1;
-          if (step_q == StepWidth'(1)) begin
-            state_q <= StRun;
-          end
-        end
-        StRun: begin
-          pcount_q <= pcount_next;
-          m_q      <= m_q + EWidth'(consumed);
-          if (load_i) begin
-            cnt_q <= cnt_i;
-          end else begin
-            cnt_q <= cnt_q - consumed;
-          end
-          if (push_final) begin
-            acc_mask_q <= '0;
-          end else if (comp_b) begin
-            acc_mask_q <= lanes_c;
-          end else if (comp_a) begin
-            acc_mask_q <= lanes_b;
-          end else begin
-            acc_mask_q <= acc_mask_q | lanes_a;
-          end
-        end
-        default: state_q <= StIdle;
-      endcase
+      state_q    <= ctl_next.state;
+      active_q   <= ctl_next.active;
+      m_q        <= ctl_next.m;
+      taken_q    <= ctl_next.taken;
+      used_q     <= ctl_next.used;
+      acc_mask_q <= ctl_next.acc_mask;
+      cnt_q      <= ctl_next.cnt;
+      pcount_q   <= ctl_next.pcount;
     end
   end
 
-  // first cycle of the run takes the divided position
-  logic div_last;
-  assign div_last = state_q == StDivide && step_q == StepWidth'(1);
+  // the control state and the chunk headers are duplicated and compared
+  localparam int unsigned CtlWidth = $bits(ctl_t);
+  localparam ctl_t CtlReset = '{state: StIdle, default: '0};
 
-  logic [NcbWidth-1:0] rem_last;
-  logic [DivSteps-1:0] quo_last;
+  mnc_tmr_copy #(
+    .T         (logic [CtlWidth-1:0]),
+    .ResetValue(CtlReset)
+  ) u_shadow (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (ctl_next),
+    .q_o   (ctl_shadow)
+  );
 
-  always_comb begin
-    rem_last = rem_q;
-    quo_last = {quo_q[DivSteps-2:0], 1'b0};
-    if (rem_q >= NcbWidth'(zc_i)) begin
-      rem_last = rem_q - NcbWidth'(zc_i);
-      quo_last = {quo_q[DivSteps-2:0], 1'b1};
-    end
-  end
-
-  // data and position registers
+  // data registers
   always_ff @(posedge clk_i) begin
-    if (state_q == StIdle && init_i) begin
-      pos_q.v <= v_i;
-    end else if (div_last) begin
-      pos_q <= pos_of(pos_q.v, ColWidth'(quo_last) + ColWidth'(2), ZcWidth'(rem_last), geom.dual,
-                      geom.base);
-    end else if (running) begin
-      if (comp_b) begin
-        pos_q      <= step_b.next;
-        pos_q.v    <= step_b.next.v + NcbWidth'(n_c);
-        pos_q.lane <= step_b.next.lane + ZcWidth'(n_c);
-        pos_q.off  <= OffWidth'(n_c);
-      end else if (comp_a) begin
-        pos_q      <= step_a.next;
-        pos_q.v    <= step_a.next.v + NcbWidth'(n_b);
-        pos_q.lane <= step_a.next.lane + ZcWidth'(n_b);
-        pos_q.off  <= OffWidth'(n_b);
-      end else begin
-        pos_q.v    <= pos_q.v + NcbWidth'(n_a);
-        pos_q.lane <= pos_q.lane + ZcWidth'(n_a);
-        pos_q.off  <= pos_q.off + OffWidth'(n_a);
-      end
-    end
     if (running) begin
       pend_q <= pend_next;
       if (comp_b) begin
@@ -450,55 +492,71 @@ module mnc_ratrec_stream
       end else if (comp_a) begin
         acc_data_q <= data_b;
       end else begin
+        // lanes past the values taken get overwritten later and stay out of the mask
         for (int unsigned a = 0; a < ChunkLanes; a++) begin
-          if (lanes_a[a]) begin
+          if (fill_a[a]) begin
             acc_data_q[a] <= data_a[a];
           end
         end
       end
-    end
-    if (load_i) begin
-      vals_q <= vals_i;
-    end else if (running) begin
-      vals_q <= vals_left;
+      vals_q <= drained ? beat_head.vals : vals_left;
     end
   end
 
-  assign ready_o = state_q == StRun;
-  assign empty_o = running ? (consumed == cnt_q) : 1'b1;
-  assign head_valid_o = running && pcount_q != '0;
-  assign head_o = pend_q[0];
+  assign ready_o      = state_q == StRun && beat_ready && (!active_q || run_ready);
+  assign head_valid_o = running && pcount_q > PendWidth'(pop);
+  assign head_o       = pop ? pend_q[1] : pend_q[0];
   assign done_o       = state_q == StRun && (!active_q || (finished && acc_mask_q == '0 &&
-                                                            pcount_q == '0));
+                                                           pcount_q == '0 && !beat_valid));
 
-  // lower bound on the key of every chunk still to come
-  always_comb begin
-    if (!running) begin
-      frontier_o = '1;
-    end else if (!finished) begin
-      frontier_o = KeyWidth'({m_q + 1'b1, 3'(StreamId)});
-    end else if (acc_mask_q != '0) begin
-      frontier_o = entry_final.key;
-    end else begin
-      frontier_o = '1;
-    end
+  // lower bound on the key of every chunk still to come, the unfinished last chunk included
+  assign frontier_o = (running && !(finished && acc_mask_q == '0)) ?
+                      KeyWidth'({m_q + EWidth'(taken_q) + 1'b1, 3'(StreamId)}) : '1;
+
+  // parity of the write address, bank and mask of the head chunk, which travels with it
+  logic [ColWidth-1:0] head_addr;
+
+  assign head_addr  = head_o.col - ColWidth'(2);
+  assign head_par_o = ^{head_addr, head_o.bank, head_o.mask};
+
+  // upsets in the state, the counters or a pending chunk
+  logic [PendDepth-1:0] header_bad;
+
+  for (genvar i = 0; i < PendDepth; i++) begin : g_check
+    assign header_bad[i] = pcount_q > PendWidth'(i) && ctl_now.header[i] != ctl_shadow.header[i];
   end
 
-  logic unused_div;
-  assign unused_div = ^{quo_q[DivSteps-1], rem_last[NcbWidth-1:ZcWidth], step_c.next};
+  logic pend_over;
+
+  if (PendDepth < 3) begin : g_over
+    assign pend_over = pcount_q == 2'd3;
+  end else begin : g_full
+    assign pend_over = 1'b0;
+  end
+
+  assign err_o = !(state_q inside {StIdle, StRun}) || pend_over ||
+                 ctl_now.state != ctl_shadow.state || ctl_now.active != ctl_shadow.active ||
+                 ctl_now.m != ctl_shadow.m || ctl_now.taken != ctl_shadow.taken ||
+                 ctl_now.used != ctl_shadow.used ||
+                 ctl_now.cnt != ctl_shadow.cnt || ctl_now.pcount != ctl_shadow.pcount ||
+                 ctl_now.acc_mask != ctl_shadow.acc_mask || |header_bad ||
+                 (active_q && run_err);
+
+  logic unused_count;
+  assign unused_count = ^{beat_count, beat_unchecked};
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_pend_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) pcount_q <= 2'd2);
-  a_load_empty: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    load_i |-> empty_o);
+  a_pend_bound: assert property (@(posedge clk_i) disable iff (!rst_ni) !pend_over);
+  a_load_room: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    load_i |-> beat_ready);
   a_no_overrun: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     running |-> m_q <= eq_i);
   a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     pop_i |-> head_valid_o);
-  a_pos_in_buffer: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    running |-> pos_q.v < len_i && pos_q.lane < zc_i);
+  a_used_in_run: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    running && run_valid[0] |-> used_q < runs[0].len);
 `endif
-// verilog_format: on
+  // verilog_format: on
 
 endmodule

@@ -36,6 +36,7 @@ module mnc_ratrec_wb
   output logic           [ BankWidth-1:0]          rd_bank_o,
   input  logic           [ChunkLanes-1:0][ChW-1:0] rd_data_i,
   input  logic                                     rd_uncorrectable_i,
+  input  logic                                     beat_perr_i,
   output logic                                     busy_o,
   output logic                                     busy_slot_o,
   output logic                                     busy_dual_o,
@@ -57,8 +58,9 @@ module mnc_ratrec_wb
   typedef logic [BeatBytes-1:0][7:0] beat_t;
 
   typedef struct packed {
-    gran_t               data;
-    logic [CurWidth-1:0] cnt;
+    gran_t                    data;
+    logic [CurWidth-1:0]      cnt;
+    logic [1:0][CurWidth-1:0] cnt_copy;
   } piece_t;
 
   typedef struct packed {
@@ -67,8 +69,59 @@ module mnc_ratrec_wb
     logic               slot;
     logic               half;
     logic               ecc;
+    logic               redo;
     logic               aborted;
   } pending_t;
+
+  // walk and funnel control, triplicated and voted
+  typedef struct packed {
+    logic                 active;
+    logic                 job;
+    logic [CbWidth-1:0]   cb;
+    logic                 slot;
+    logic                 half;
+    logic                 dual;
+    logic [ZcWidth-1:0]   zc;
+    logic [NcbWidth-1:0]  ncb;
+    mnc_addr_t            addr;
+    logic                 req_pending;
+    logic                 aborted;
+    logic                 ecc;
+    logic                 redo;
+    logic [ColWidth-1:0]  col;
+    logic [IndexBits-1:0] bank;
+    logic                 upper;
+    logic [ZcWidth-1:0]   lane;
+    logic [NcbWidth-1:0]  rd_left;
+    logic                 meta_valid;
+    logic [CurWidth-1:0]  meta_cnt;
+    logic [CurWidth-1:0]  cur_left;
+    logic [BeatWidth-1:0] fill;
+    logic [NcbWidth-1:0]  wr_left;
+    logic                 out_valid;
+    logic                 out_last;
+  } ctl_t;
+
+  localparam int unsigned CtlWidth = $bits(ctl_t);
+
+  ctl_t ctl_q;
+  ctl_t ctl_d;
+  logic ctl_mismatch;
+
+  // blocks waiting for their response, triplicated and voted
+  typedef struct packed {
+    pending_t [NumPending-1:0] pend;
+    logic                      pend_head;
+    logic [1:0]                pend_count;
+    logic                      done_valid;
+    mnc_load_done_t            done;
+  } resp_t;
+
+  localparam int unsigned RespWidth = $bits(resp_t);
+
+  resp_t resp_q;
+  resp_t resp_d;
+  logic resp_mismatch;
 
   // no command is taken while the unit is in reset
   logic alive_q;
@@ -94,6 +147,7 @@ module mnc_ratrec_wb
   logic                     req_pending_q;
   logic                     aborted_q;
   logic                     ecc_q;
+  logic                     redo_q;
 
   logic                     cmd_take;
   logic                     cmd_start;
@@ -142,18 +196,23 @@ module mnc_ratrec_wb
   assign rd_bank_o = BankWidth'((dual_q ? half_q : upper_q) ? HalfBanks : 0) + BankWidth'(bank_q);
 
   // pieces of bank words
-  piece_t piece_in;
-  piece_t piece;
-  logic   piece_valid;
-  logic   piece_pop;
-  logic   fifo_flush;
-  logic   unused_fifo_ready;
+  piece_t              piece_in;
+  piece_t              piece_head;
+  logic                piece_valid;
+  logic                piece_pop;
+  logic                piece_perr;
+  logic                fifo_flush;
+  logic                unused_fifo_ready;
+  gran_t               piece_data;
+  logic [CurWidth-1:0] piece_cnt;
 
-  assign piece_in.data = rd_data_i;
-  assign piece_in.cnt  = meta_cnt_q;
-  assign fifo_flush    = aborted_q;
+  // an uncorrectable word goes out as zeros, which the region holds as erasures
+  assign piece_in.data     = rd_uncorrectable_i ? '0 : rd_data_i;
+  assign piece_in.cnt      = meta_cnt_q;
+  assign piece_in.cnt_copy = {2{meta_cnt_q}};
+  assign fifo_flush        = aborted_q || cmd_start;
 
-  mnc_fifo #(
+  mnc_ratrec_fifo #(
     .T    (piece_t),
     .Depth(FifoDepth)
   ) u_pieces (
@@ -165,12 +224,28 @@ module mnc_ratrec_wb
     .in_data_i  (piece_in),
     .out_valid_o(piece_valid),
     .out_ready_i(piece_pop),
-    .out_data_o (piece),
+    .out_data_o (piece_head),
+    .out_perr_o (piece_perr),
     .count_o    (fifo_count)
   );
 
-  // byte funnel into 16-byte beats
+  // the byte count is voted so that the walk keeps its length, and a piece that failed its
+  // parity makes the block's write-back repeat
+  assign piece_cnt  = (piece_head.cnt & piece_head.cnt_copy[0]) |
+                      (piece_head.cnt & piece_head.cnt_copy[1]) |
+                      (piece_head.cnt_copy[0] & piece_head.cnt_copy[1]);
+  assign piece_data = piece_head.data;
+
+  // Byte funnel into 16-byte beats. Every byte carries its parity bit from the piece queue to
+  // the beat register, which is checked as the beat leaves.
   gran_t                 cur_q;
+  logic  [ChunkLanes-1:0] cur_par_q;
+  logic  [ BeatBytes-1:0] acc_par_q;
+  logic  [ BeatBytes-1:0] out_par_q;
+  logic  [ChunkLanes-1:0] src_par;
+  logic  [ BeatBytes-1:0] merged_par;
+  logic  [ChunkLanes-1:0] rest_par;
+  logic                   funnel_perr;
   logic  [ CurWidth-1:0] cur_left_q;
   beat_t                 acc_q;
   logic  [BeatWidth-1:0] fill_q;
@@ -196,11 +271,15 @@ module mnc_ratrec_wb
 
   // an aborted block still sends every beat of its request, with zero data
   always_comb begin
-    src      = from_piece ? piece.data : cur_q;
-    src_left = from_piece ? (piece_valid ? NcbWidth'(piece.cnt) : '0) : NcbWidth'(cur_left_q);
+    src      = from_piece ? piece_data : cur_q;
+    src_left = from_piece ? (piece_valid ? NcbWidth'(piece_cnt) : '0) : NcbWidth'(cur_left_q);
+    for (int unsigned a = 0; a < ChunkLanes; a++) begin
+      src_par[a] = from_piece ? ^piece_data[a] : cur_par_q[a];
+    end
     if (aborted_q) begin
       src      = '0;
       src_left = wr_left_q;
+      src_par  = '0;
     end
     take = (src_left < NcbWidth'(space)) ? BeatWidth'(src_left) : space;
     if (wr_left_q < NcbWidth'(take)) begin
@@ -210,138 +289,142 @@ module mnc_ratrec_wb
 
   always_comb begin
     for (int unsigned i = 0; i < BeatBytes; i++) begin
-      merged[i] = acc_q[i];
+      merged[i]     = acc_q[i];
+      merged_par[i] = acc_par_q[i];
       for (int unsigned f = 0; f <= i; f++) begin
         if (BeatWidth'(f) == fill_q && BeatWidth'(i - f) < take) begin
-          merged[i] = src[i-f];
+          merged[i]     = src[i-f];
+          merged_par[i] = src_par[i-f];
         end
       end
     end
-    rest = src >> (ChW * take);
+    rest     = src >> (ChW * take);
+    rest_par = src_par >> take;
+  end
+
+  always_comb begin
+    funnel_perr = 1'b0;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      funnel_perr |= out_valid_q && data_ready_i && (^out_data_q[i] != out_par_q[i]);
+    end
   end
 
   assign beat_full = advance && fill_q + take == BeatWidth'(BeatBytes);
   assign beat_end  = advance && wr_left_q == NcbWidth'(take);
   assign piece_pop = advance && from_piece && piece_valid && !aborted_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q      <= 1'b0;
-      job_q         <= 1'b0;
-      cb_q          <= '0;
-      slot_q        <= 1'b0;
-      half_q        <= 1'b0;
-      dual_q        <= 1'b0;
-      zc_q          <= '0;
-      ncb_q         <= '0;
-      addr_q        <= '0;
-      req_pending_q <= 1'b0;
-      aborted_q     <= 1'b0;
-      ecc_q         <= 1'b0;
-      col_q         <= '0;
-      bank_q        <= '0;
-      upper_q       <= 1'b0;
-      lane_q        <= '0;
-      rd_left_q     <= '0;
-      meta_valid_q  <= 1'b0;
-      meta_cnt_q    <= '0;
-      cur_left_q    <= '0;
-      fill_q        <= '0;
-      wr_left_q     <= '0;
-      out_valid_q   <= 1'b0;
-      out_last_q    <= 1'b0;
-    end else begin
-      meta_valid_q <= rd_take;
-      if (rd_take) begin
-        meta_cnt_q <= rd_cnt;
-      end
+  always_comb begin
+    ctl_d = ctl_q;
+    ctl_d.meta_valid = rd_take;
+    if (rd_take) begin
+      ctl_d.meta_cnt = rd_cnt;
+    end
 
-      if (cmd_start) begin
-        active_q      <= 1'b1;
-        job_q         <= cmd_i.job;
-        cb_q          <= cmd_i.cb;
-        slot_q        <= cmd_i.slot;
-        half_q        <= cmd_i.half && cmd_i.dual;
-        dual_q        <= cmd_i.dual;
-        zc_q          <= cmd_i.zc;
-        ncb_q         <= cmd_i.ncb;
-        addr_q        <= cmd_i.harq_addr;
-        req_pending_q <= 1'b1;
-        aborted_q     <= 1'b0;
-        ecc_q         <= 1'b0;
-        col_q         <= ColWidth'(2);
-        bank_q        <= '0;
-        upper_q       <= 1'b0;
-        lane_q        <= '0;
-        rd_left_q     <= cmd_i.ncb;
-        cur_left_q    <= '0;
-        fill_q        <= '0;
-        wr_left_q     <= cmd_i.ncb;
-      end
+    if (cmd_start) begin
+      ctl_d.active      = 1'b1;
+      ctl_d.job         = cmd_i.job;
+      ctl_d.cb          = cmd_i.cb;
+      ctl_d.slot        = cmd_i.slot;
+      ctl_d.half        = cmd_i.half && cmd_i.dual;
+      ctl_d.dual        = cmd_i.dual;
+      ctl_d.zc          = cmd_i.zc;
+      ctl_d.ncb         = cmd_i.ncb;
+      ctl_d.addr        = cmd_i.harq_addr;
+      ctl_d.req_pending = 1'b1;
+      ctl_d.aborted     = 1'b0;
+      ctl_d.ecc         = 1'b0;
+      ctl_d.redo        = 1'b0;
+      ctl_d.col         = ColWidth'(2);
+      ctl_d.bank        = '0;
+      ctl_d.upper       = 1'b0;
+      ctl_d.lane        = '0;
+      ctl_d.rd_left     = cmd_i.ncb;
+      ctl_d.cur_left    = '0;
+      ctl_d.fill        = '0;
+      ctl_d.wr_left     = cmd_i.ncb;
+    end
 
-      if (req_valid_o && req_ready_i) begin
-        req_pending_q <= 1'b0;
-      end
-      if (active_q && abort_job_i[job_q]) begin
-        aborted_q <= 1'b1;
-      end
-      if (meta_valid_q && rd_uncorrectable_i) begin
-        ecc_q <= 1'b1;
-      end
+    if (req_valid_o && req_ready_i) begin
+      ctl_d.req_pending = 1'b0;
+    end
+    if (active_q && abort_job_i[job_q]) begin
+      ctl_d.aborted = 1'b1;
+    end
+    if (meta_valid_q && rd_uncorrectable_i) begin
+      ctl_d.ecc = 1'b1;
+    end
+    if (beat_perr_i || (piece_valid && piece_perr) || funnel_perr) begin
+      ctl_d.redo = 1'b1;
+    end
 
-      // walk banks of the half, then columns
-      if (rd_take) begin
-        rd_left_q <= rd_left_q - NcbWidth'(rd_cnt);
-        if (ZcWidth'(rd_cnt) == col_left) begin
-          col_q   <= col_q + 1'b1;
-          bank_q  <= '0;
-          upper_q <= 1'b0;
-          lane_q  <= '0;
+    // walk banks of the half, then columns
+    if (rd_take) begin
+      ctl_d.rd_left = rd_left_q - NcbWidth'(rd_cnt);
+      if (ZcWidth'(rd_cnt) == col_left) begin
+        ctl_d.col   = col_q + 1'b1;
+        ctl_d.bank  = '0;
+        ctl_d.upper = 1'b0;
+        ctl_d.lane  = '0;
+      end else begin
+        ctl_d.lane = lane_q + ZcWidth'(rd_cnt);
+        if (IndexWidth == 0 || bank_q == IndexBits'(HalfBanks - 1)) begin
+          ctl_d.bank  = '0;
+          ctl_d.upper = 1'b1;
         end else begin
-          lane_q <= lane_q + ZcWidth'(rd_cnt);
-          if (IndexWidth == 0 || bank_q == IndexBits'(HalfBanks - 1)) begin
-            bank_q  <= '0;
-            upper_q <= 1'b1;
-          end else begin
-            bank_q <= bank_q + 1'b1;
-          end
+          ctl_d.bank = bank_q + 1'b1;
         end
-      end
-
-      if (advance) begin
-        wr_left_q <= wr_left_q - NcbWidth'(take);
-        if (!aborted_q) begin
-          cur_left_q <= CurWidth'(src_left - NcbWidth'(take));
-        end
-        fill_q <= (beat_full || beat_end) ? '0 : fill_q + take;
-      end
-      if (aborted_q) begin
-        cur_left_q <= '0;
-      end
-
-      if (advance && (beat_full || beat_end)) begin
-        out_valid_q <= 1'b1;
-        out_last_q  <= beat_end;
-      end else if (data_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-
-      if (pend_push) begin
-        active_q <= 1'b0;
       end
     end
+
+    if (advance) begin
+      ctl_d.wr_left = wr_left_q - NcbWidth'(take);
+      if (!aborted_q) begin
+        ctl_d.cur_left = CurWidth'(src_left - NcbWidth'(take));
+      end
+      ctl_d.fill = (beat_full || beat_end) ? '0 : fill_q + take;
+    end
+    if (aborted_q) begin
+      ctl_d.cur_left = '0;
+    end
+
+    if (advance && (beat_full || beat_end)) begin
+      ctl_d.out_valid = 1'b1;
+      ctl_d.out_last  = beat_end;
+    end else if (data_ready_i) begin
+      ctl_d.out_valid = 1'b0;
+    end
+
+    if (pend_push) begin
+      ctl_d.active = 1'b0;
+    end
   end
+
+  mnc_tmr_reg #(
+    .T(logic [CtlWidth-1:0])
+  ) u_ctl (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ctl_d),
+    .q_o       (ctl_q),
+    .mismatch_o(ctl_mismatch)
+  );
+
 
   // data only, no reset needed
   always_ff @(posedge clk_i) begin
     if (cmd_start) begin
-      acc_q <= '0;
+      acc_q     <= '0;
+      acc_par_q <= '0;
     end else if (advance) begin
-      acc_q <= (beat_full || beat_end) ? '0 : merged;
-      cur_q <= rest;
+      acc_q     <= (beat_full || beat_end) ? '0 : merged;
+      acc_par_q <= (beat_full || beat_end) ? '0 : merged_par;
+      cur_q     <= rest;
+      cur_par_q <= rest_par;
     end
     if (advance && (beat_full || beat_end)) begin
       out_data_q <= merged;
+      out_par_q  <= merged_par;
     end
   end
 
@@ -379,47 +462,64 @@ module mnc_ratrec_wb
     pend_new.slot    = slot_q;
     pend_new.half    = half_q;
     pend_new.ecc     = ecc_q || (meta_valid_q && rd_uncorrectable_i);
+    pend_new.redo    = redo_q || beat_perr_i || (piece_valid && piece_perr) || funnel_perr;
     pend_new.aborted = aborted_q || abort_job_i[job_q];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q       <= '0;
-      pend_head_q  <= 1'b0;
-      pend_count_q <= '0;
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
-    end else begin
-      if (pend_push) begin
-        pend_q[pend_head_q^pend_count_q[0]] <= pend_new;
-      end
-      if (resp_take) begin
-        pend_head_q <= !pend_head_q;
-      end
-      pend_count_q <= pend_count_q + 2'(pend_push) - 2'(resp_take);
-
-      // job control ignores the done record of an aborted job, so it is dropped
-      if (resp_take && !pend_head.aborted && !abort_job_i[pend_head.job]) begin
-        done_valid_q  <= 1'b1;
-        done_q        <= '0;
-        done_q.job    <= pend_head.job;
-        done_q.cb     <= pend_head.cb;
-        done_q.slot   <= pend_head.slot;
-        done_q.half   <= pend_head.half;
-        done_q.status <= StageOk;
-        done_q.kind   <= FaultNone;
-        if (resp_i.err) begin
-          done_q.status <= StageFatal;
-          done_q.kind   <= FaultSlvErr;
-        end else if (pend_head.ecc) begin
-          done_q.status <= StageFatal;
-          done_q.kind   <= FaultEccUncorr;
-        end
-      end else if (done_valid_q && (done_ready_i || abort_job_i[done_q.job])) begin
-        done_valid_q <= 1'b0;
+  always_comb begin
+    resp_d = resp_q;
+    // a beat that failed its parity on the way out cannot be matched to its block, so every
+    // block still in flight is marked
+    if (beat_perr_i) begin
+      for (int unsigned e = 0; e < NumPending; e++) begin
+        resp_d.pend[e].redo = 1'b1;
       end
     end
+    if (pend_push) begin
+      resp_d.pend[pend_head_q ^ pend_count_q[0]] = pend_new;
+    end
+    if (resp_take) begin
+      resp_d.pend_head = !pend_head_q;
+    end
+    resp_d.pend_count = pend_count_q + 2'(pend_push) - 2'(resp_take);
+
+    // job control ignores the done record of an aborted job, so it is dropped
+    if (resp_take && !pend_head.aborted && !abort_job_i[pend_head.job]) begin
+      resp_d.done_valid  = 1'b1;
+      resp_d.done        = '0;
+      resp_d.done.job    = pend_head.job;
+      resp_d.done.cb     = pend_head.cb;
+      resp_d.done.slot   = pend_head.slot;
+      resp_d.done.half   = pend_head.half;
+      resp_d.done.status = StageOk;
+      resp_d.done.kind   = FaultNone;
+      if (resp_i.err) begin
+        resp_d.done.status = StageFatal;
+        resp_d.done.kind   = FaultSlvErr;
+      end else if (pend_head.ecc) begin
+        resp_d.done.status = StageFatal;
+        resp_d.done.kind   = FaultEccUncorr;
+      end else if (pend_head.redo) begin
+        // a register upset on the way out, the held slot is still good
+        resp_d.done.status = StageRetry;
+        resp_d.done.kind   = FaultParity;
+      end
+    end else if (done_valid_q && (done_ready_i || abort_job_i[done_q.job])) begin
+      resp_d.done_valid = 1'b0;
+    end
   end
+
+  mnc_tmr_reg #(
+    .T(logic [RespWidth-1:0])
+  ) u_resp (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (resp_d),
+    .q_o       (resp_q),
+    .mismatch_o(resp_mismatch)
+  );
+
 
   assign done_valid_o = done_valid_q;
   assign done_o       = done_q;
@@ -442,6 +542,41 @@ module mnc_ratrec_wb
 
   logic unused_inputs;
   assign unused_inputs = ^{unused_fifo_ready, resp_i.job};
+
+  // control fields
+  assign active_q = ctl_q.active;
+  assign job_q = ctl_q.job;
+  assign cb_q = ctl_q.cb;
+  assign slot_q = ctl_q.slot;
+  assign half_q = ctl_q.half;
+  assign dual_q = ctl_q.dual;
+  assign zc_q = ctl_q.zc;
+  assign ncb_q = ctl_q.ncb;
+  assign addr_q = ctl_q.addr;
+  assign req_pending_q = ctl_q.req_pending;
+  assign aborted_q = ctl_q.aborted;
+  assign ecc_q = ctl_q.ecc;
+  assign redo_q = ctl_q.redo;
+  assign col_q = ctl_q.col;
+  assign bank_q = ctl_q.bank;
+  assign upper_q = ctl_q.upper;
+  assign lane_q = ctl_q.lane;
+  assign rd_left_q = ctl_q.rd_left;
+  assign meta_valid_q = ctl_q.meta_valid;
+  assign meta_cnt_q = ctl_q.meta_cnt;
+  assign cur_left_q = ctl_q.cur_left;
+  assign fill_q = ctl_q.fill;
+  assign wr_left_q = ctl_q.wr_left;
+  assign out_valid_q = ctl_q.out_valid;
+  assign out_last_q = ctl_q.out_last;
+  assign pend_q = resp_q.pend;
+  assign pend_head_q = resp_q.pend_head;
+  assign pend_count_q = resp_q.pend_count;
+  assign done_valid_q = resp_q.done_valid;
+  assign done_q = resp_q.done;
+
+  logic unused_mismatch;
+  assign unused_mismatch = ctl_mismatch ^ resp_mismatch;
 
   // verilog_format: off
 `ifndef SYNTHESIS
