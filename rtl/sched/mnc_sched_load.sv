@@ -23,7 +23,9 @@ module mnc_sched_load
   input  mnc_dma_rdata_t  img_data_i,
   output logic            wr_valid_o,
   output mnc_sched_addr_t wr_addr_o,
-  output mnc_sched_data_t wr_data_o
+  output mnc_sched_data_t wr_data_o,
+  output logic            tmr_err_o,
+  output logic            wr_err_o
 );
 
   localparam int unsigned TableBase = Cfg.SchedWords - TableRegion;
@@ -35,7 +37,8 @@ module mnc_sched_load
     StHeadReq,
     StHeadData,
     StBodyReq,
-    StBody
+    StBody,
+    StFinish
   } state_e;
 
   typedef enum logic [1:0] {
@@ -45,14 +48,46 @@ module mnc_sched_load
     SecBg2Edges
   } section_e;
 
+  // load control, triplicated
+  typedef struct packed {
+    state_e            state;
+    section_e          section;
+    logic [15:0]       count;
+    logic [15:0]       remaining;
+    logic              bad;
+    logic              redo;
+    mnc_addr_t         base;
+    mnc_addr_t         body_addr;
+    mnc_sched_header_t header;
+    logic              wr_valid;
+    logic              done;
+    logic              fail;
+  } ctl_t;
+
+  ctl_t              ctl_q;
+  ctl_t              ctl_d;
   state_e            state_q;
   section_e          section_q;
   logic [15:0]       count_q;
   logic [15:0]       remaining_q;
   logic              bad_q;
+  logic              redo_q;
   mnc_addr_t         base_q;
   mnc_sched_header_t header_q;
+  logic              wr_valid_q;
   logic              beat;
+
+  assign state_q     = ctl_q.state;
+  assign section_q   = ctl_q.section;
+  assign count_q     = ctl_q.count;
+  assign remaining_q = ctl_q.remaining;
+  assign bad_q       = ctl_q.bad;
+  assign redo_q      = ctl_q.redo;
+  assign base_q      = ctl_q.base;
+  assign header_q    = ctl_q.header;
+  assign wr_valid_q  = ctl_q.wr_valid;
+  assign done_o      = ctl_q.done;
+  assign fail_o      = ctl_q.fail;
 
   assign beat             = img_data_valid_i && img_data_ready_o;
   assign img_data_ready_o = state_q == StHeadData || state_q == StBody;
@@ -141,43 +176,65 @@ module mnc_sched_load
     end
   end
 
-  // staging of a ram word
+  // Staging of a ram word. Every staged part carries a parity bit from its conversion to the
+  // write, and a word that fails it is not written and makes the load start again.
   mnc_sched_entry_t [EntriesPerWord-1:0] entries_q;
+  logic [EntriesPerWord-1:0]             entries_parity_q;
   mnc_sched_ram_edge_t                   edge_q;
-  logic                                  wr_valid_q;
+  logic                                  edge_parity_q;
   mnc_sched_addr_t                       wr_addr_q;
+  logic                                  wr_addr_parity_q;
   mnc_sched_data_t                       wr_data_q;
+  logic                                  wr_data_parity_q;
   mnc_sched_entry_t [EntriesPerWord-1:0] entries_next;
+  logic [EntriesPerWord-1:0]             entries_parity_next;
   logic [1:0]                            entry_slot;
+  mnc_sched_addr_t                       wr_addr_next;
+  logic                                  wr_err;
 
   assign entry_slot = count_q[1:0];
 
   always_comb begin
-    entries_next             = entries_q;
-    entries_next[entry_slot] = entry;
+    entries_next                    = entries_q;
+    entries_parity_next             = entries_parity_q;
+    entries_next[entry_slot]        = entry;
+    entries_parity_next[entry_slot] = ^entry;
     for (int unsigned e = 0; e < EntriesPerWord; e++) begin
       if (e > entry_slot) begin
-        entries_next[e] = '0;
+        entries_next[e]        = '0;
+        entries_parity_next[e] = 1'b0;
       end
+    end
+    if (is_layer) begin
+      wr_addr_next = mnc_sched_addr_t'(TableBase + (bg_sel ? TableWords : 0))
+          + mnc_sched_addr_t'(count_q >> 2);
+    end else begin
+      wr_addr_next = edge_base + mnc_sched_addr_t'(count_q >> 1);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat && state_q == StBody) begin
+      wr_addr_q        <= wr_addr_next;
+      wr_addr_parity_q <= ^wr_addr_next;
       if (is_layer) begin
-        entries_q[entry_slot] <= entry;
-        wr_addr_q <= mnc_sched_addr_t'(TableBase + (bg_sel ? TableWords : 0))
-            + mnc_sched_addr_t'(count_q >> 2);
-        wr_data_q <= {TablePad'(0), entries_next};
+        entries_q[entry_slot]        <= entry;
+        entries_parity_q[entry_slot] <= ^entry;
+        wr_data_q                    <= {TablePad'(0), entries_next};
+        wr_data_parity_q             <= ^entries_parity_next;
       end else begin
-        edge_q    <= ram_edge;
-        wr_addr_q <= edge_base + mnc_sched_addr_t'(count_q >> 1);
-        wr_data_q <= {ram_edge, edge_q};
+        edge_q           <= ram_edge;
+        edge_parity_q    <= ^ram_edge;
+        wr_data_q        <= {ram_edge, edge_q};
+        wr_data_parity_q <= ^ram_edge ^ edge_parity_q;
       end
     end
   end
 
-  assign wr_valid_o = wr_valid_q;
+  assign wr_err     = wr_valid_q && ((^wr_addr_q != wr_addr_parity_q) ||
+                                     (^wr_data_q != wr_data_parity_q));
+  assign wr_valid_o = wr_valid_q && !wr_err;
+  assign wr_err_o   = wr_err;
   assign wr_addr_o  = wr_addr_q;
   assign wr_data_o  = wr_data_q;
 
@@ -188,92 +245,112 @@ module mnc_sched_load
   assign stream_end = beat && img_data_i.last;
   assign body_ok = section_q == SecBg2Edges && section_end && !img_data_i.err;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q     <= StIdle;
-      section_q   <= SecBg1Layers;
-      count_q     <= '0;
-      remaining_q <= '0;
-      bad_q       <= 1'b0;
-      base_q      <= '0;
-      header_q    <= '0;
-      wr_valid_q  <= 1'b0;
-      done_o      <= 1'b0;
-      fail_o      <= 1'b0;
-    end else begin
-      wr_valid_q <= 1'b0;
-      done_o     <= 1'b0;
-      fail_o     <= 1'b0;
-
-      case (state_q)
-        StIdle: begin
-          if (start_i) begin
-            base_q  <= base_i;
-            bad_q   <= 1'b0;
-            state_q <= StHeadReq;
-          end
-        end
-
-        StHeadReq: begin
-          if (img_req_ready_i) begin
-            state_q <= StHeadData;
-          end
-        end
-
-        StHeadData: begin
-          if (beat) begin
-            header_q <= header;
-            if (!img_data_i.last) begin
-              bad_q <= 1'b1;
-            end else if (img_data_i.err || !header_ok || bad_q) begin
-              fail_o  <= 1'b1;
-              state_q <= StIdle;
-            end else begin
-              state_q <= StBodyReq;
-            end
-          end
-        end
-
-        StBodyReq: begin
-          section_q   <= SecBg1Layers;
-          count_q     <= '0;
-          remaining_q <= header_q.total_words - 16'd1;
-          if (img_req_ready_i) begin
-            state_q <= StBody;
-          end
-        end
-
-        default: begin
-          if (beat) begin
-            remaining_q <= remaining_q - 16'd1;
-            if (is_layer ? !layer_ok : !edge_ok) begin
-              bad_q <= 1'b1;
-            end
-            if (is_layer ? (entry_slot == 2'd3 || section_end) : count_q[0]) begin
-              wr_valid_q <= !img_data_i.err;
-            end
-            if (section_end) begin
-              count_q   <= '0;
-              section_q <= section_e'(section_q + 2'd1);
-            end else begin
-              count_q <= count_q + 16'd1;
-            end
-            if (img_data_i.last != (remaining_q == 16'd1)) begin
-              bad_q <= 1'b1;
-            end
-            if (stream_end) begin
-              if (body_ok && !bad_q && (is_layer ? layer_ok : edge_ok)) begin
-                done_o <= 1'b1;
-              end else begin
-                fail_o <= 1'b1;
-              end
-              state_q <= StIdle;
-            end
-          end
-        end
-      endcase
+  always_comb begin
+    ctl_d          = ctl_q;
+    ctl_d.wr_valid = 1'b0;
+    ctl_d.done     = 1'b0;
+    ctl_d.fail     = 1'b0;
+    if (wr_err) begin
+      ctl_d.redo = 1'b1;
     end
+
+    case (state_q)
+      StIdle: begin
+        if (start_i) begin
+          ctl_d.base  = base_i;
+          ctl_d.bad   = 1'b0;
+          ctl_d.redo  = 1'b0;
+          ctl_d.state = StHeadReq;
+        end
+      end
+
+      // the body address is formed here, to keep the adder off the request port
+      StHeadReq: begin
+        ctl_d.body_addr = base_q + mnc_addr_t'(BytesPerWord);
+        if (img_req_ready_i) begin
+          ctl_d.state = StHeadData;
+        end
+      end
+
+      StHeadData: begin
+        if (beat) begin
+          ctl_d.header = header;
+          if (!img_data_i.last) begin
+            ctl_d.bad = 1'b1;
+          end else if (img_data_i.err || !header_ok || bad_q) begin
+            ctl_d.fail  = 1'b1;
+            ctl_d.state = StIdle;
+          end else begin
+            ctl_d.state = StBodyReq;
+          end
+        end
+      end
+
+      StBodyReq: begin
+        ctl_d.section   = SecBg1Layers;
+        ctl_d.count     = '0;
+        ctl_d.remaining = header_q.total_words - 16'd1;
+        if (img_req_ready_i) begin
+          ctl_d.state = StBody;
+        end
+      end
+
+      StBody: begin
+        if (beat) begin
+          ctl_d.remaining = remaining_q - 16'd1;
+          if (is_layer ? !layer_ok : !edge_ok) begin
+            ctl_d.bad = 1'b1;
+          end
+          if (is_layer ? (entry_slot == 2'd3 || section_end) : count_q[0]) begin
+            ctl_d.wr_valid = !img_data_i.err;
+          end
+          if (section_end) begin
+            ctl_d.count   = '0;
+            ctl_d.section = section_e'(section_q + 2'd1);
+          end else begin
+            ctl_d.count = count_q + 16'd1;
+          end
+          if (img_data_i.last != (remaining_q == 16'd1)) begin
+            ctl_d.bad = 1'b1;
+          end
+
+          if (stream_end) begin
+            if (body_ok && !bad_q && (is_layer ? layer_ok : edge_ok)) begin
+              ctl_d.state = StFinish;
+            end else begin
+              ctl_d.fail  = 1'b1;
+              ctl_d.state = StIdle;
+            end
+          end
+        end
+      end
+
+      // the last word is written here, and a word dropped by an upset is written again by a
+      // second pass over the image
+      StFinish: begin
+        if (redo_q || wr_err) begin
+          ctl_d.redo  = 1'b0;
+          ctl_d.state = StHeadReq;
+        end else begin
+          ctl_d.done  = 1'b1;
+          ctl_d.state = StIdle;
+        end
+      end
+
+      default: ctl_d.state = StIdle;
+    endcase
   end
+
+  mnc_tmr_reg #(
+    .T(ctl_t)
+  ) u_ctl (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ctl_d),
+    .q_o       (ctl_q),
+    .mismatch_o(tmr_err_o)
+  );
 
   // dma requests
   always_comb begin
@@ -283,7 +360,7 @@ module mnc_sched_load
       img_req_o.addr = base_q;
       img_req_o.len  = LenWidth'(BytesPerWord);
     end else begin
-      img_req_o.addr = base_q + mnc_addr_t'(BytesPerWord);
+      img_req_o.addr = ctl_q.body_addr;
       img_req_o.len  = LenWidth'(header_q.total_words - 16'd1) * LenWidth'(BytesPerWord);
     end
   end

@@ -8,69 +8,65 @@ module mnc_sched_mod
   output logic [ShiftWidth-1:0] shift_o
 );
 
-  // restoring remainder, one conditional subtraction of zc << k per step. a shift value is
-  // below 2^ValueWidth and zc is at least 2, so the quotient fits ValueWidth - 1 bits.
-  localparam int unsigned NumSteps = ValueWidth - 1;
-  localparam int unsigned WideWidth = ZcWidth + NumSteps;
+  // radix-8 restoring remainder: each stage compares the remainder with all multiples
+  // m * zc << k at once and keeps the largest that fits, so a stage is one subtraction deep.
+  // the quotient of a value below 2^ValueWidth by zc >= 2 fits eight bits, three stages.
+  localparam int unsigned Radix = 8;
+  localparam int unsigned MultWidth = ZcWidth + $clog2(Radix);
+  localparam int unsigned WideWidth = MultWidth + 5;
 
+  typedef logic [ValueWidth-1:0] rem_t;
+  typedef logic [MultWidth-1:0] mult_t;
   typedef logic [WideWidth-1:0] wide_t;
 
-  wide_t rem_in;
-  wide_t step0;
-  wide_t step1;
-  wide_t step2;
-  wide_t step3;
-  wide_t step4;
-  wide_t step5;
-  wide_t step6;
-  wide_t step7;
-  wide_t stage0_q;
-  wide_t stage1_q;
-  wide_t stage2_q;
+  // multiples of zc, registered from the held command
+  // zc_i is held for the whole stream and the first value arrives many cycles after it
+  // changes, so the table lagging zc_i by one cycle is never seen.
+  mult_t [Radix-1:0] mult_q;
 
-  function automatic wide_t reduce(wide_t rem, logic [ZcWidth-1:0] zc, int unsigned k);
-    wide_t divisor;
-    divisor = wide_t'(zc) << k;
-    return (rem >= divisor) ? rem - divisor : rem;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned m = 0; m < Radix; m++) begin
+      mult_q[m] <= mult_t'(zc_i) * mult_t'(m);
+    end
+  end
+
+  function automatic rem_t reduce(rem_t rem, mult_t [Radix-1:0] mult, int unsigned k,
+                                  int unsigned count);
+    rem_t result;
+    result = rem;
+    for (int unsigned m = 1; m < count; m++) begin
+      if ((wide_t'(mult[m]) << k) <= wide_t'(rem)) begin
+        result = rem - rem_t'(wide_t'(mult[m]) << k);
+      end
+    end
+    return result;
   endfunction
 
-  assign rem_in = wide_t'(value_i);
+  rem_t stage0_q;
+  rem_t stage1_q;
+  rem_t stage2_q;
 
-  // steps 7 to 5
-  assign step0 = reduce(rem_in, zc_i, 7);
-  assign step1 = reduce(step0, zc_i, 6);
-  assign step2 = reduce(step1, zc_i, 5);
-
+  // quotient bits 7 to 5
   always_ff @(posedge clk_i) begin
-    stage0_q <= step2;
+    stage0_q <= reduce(value_i, mult_q, 5, Radix);
   end
 
-  // steps 4 to 2
-  assign step3 = reduce(stage0_q, zc_i, 4);
-  assign step4 = reduce(step3, zc_i, 3);
-  assign step5 = reduce(step4, zc_i, 2);
-
+  // quotient bits 4 to 2
   always_ff @(posedge clk_i) begin
-    stage1_q <= step5;
+    stage1_q <= reduce(stage0_q, mult_q, 2, Radix);
   end
 
-  // steps 1 and 0
-  assign step6 = reduce(stage1_q, zc_i, 1);
-  assign step7 = reduce(step6, zc_i, 0);
-
+  // quotient bits 1 and 0
   always_ff @(posedge clk_i) begin
-    stage2_q <= step7;
+    stage2_q <= reduce(stage1_q, mult_q, 0, 4);
   end
 
   assign shift_o = ShiftWidth'(stage2_q);
 
-  logic unused_high;
-  assign unused_high = ^stage2_q[WideWidth-1:ShiftWidth];
-
 `ifndef SYNTHESIS
   initial begin
-    assert (NumSteps == 8)
-    else $fatal(1, "the pipeline is written for eight steps");
+    assert (ValueWidth == 9 && ShiftWidth >= ValueWidth)
+    else $fatal(1, "the stages are written for a nine-bit value");
   end
 `endif
 

@@ -1,3 +1,4 @@
+(* keep_hierarchy *)
 module mnc_sched_stream
   import mnc_pkg::*;
   import mnc_sched_pkg::*;
@@ -275,7 +276,7 @@ module mnc_sched_stream
   assign done_tag = mod_tag_q[ModLatency-1];
 
   logic unused_done_tag;
-  assign unused_done_tag = ^{done_tag.build, done_tag.word};
+  assign unused_done_tag = ^{done_tag.build, done_tag.word, cmd_i.job};
   assign error_push = state_q == StHold && !err_sent_q && !fifo_valid && inflight_q == '0;
 
   always_comb begin
@@ -287,7 +288,7 @@ module mnc_sched_stream
       push_pair.edges[s].layer       = done_tag.row;
       push_pair.edges[s].deg_class   = done_tag.deg_class;
       push_pair.edges[s].half_active = done_tag.active;
-      push_pair.edges[s].err         = mod_err_q[ModLatency-1];
+      push_pair.edges[s].err         = mod_err_q[ModLatency-1] || failed;
     end
     push_pair.edges[0].layer_first = done_tag.first;
     push_pair.edges[0].layer_last  = done_tag.last && !done_tag.second;
@@ -320,11 +321,11 @@ module mnc_sched_stream
     .count_o    (fifo_count)
   );
 
-  // one edge a cycle out of the pair
+  // One edge a cycle out of the pair. A failure marks the edges as they enter the FIFO, not
+  // at the output, because an edge the decoder holds must not change until it is taken.
   always_comb begin
     edge_valid_o = fifo_valid && state_q != StIdle;
     edge_o       = fifo_pair.edges[sel_q];
-    edge_o.err   = fifo_pair.edges[sel_q].err || fail_q;
     pop          = edge_valid_o && edge_ready_i && (sel_q || !fifo_pair.second);
   end
 
@@ -528,8 +529,8 @@ module mnc_sched_stream
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_ready);
   a_edge_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    edge_valid_o && !edge_ready_i |=> edge_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    edge_valid_o && !edge_ready_i && !flush |=> edge_valid_o && $stable(
       edge_o
   ));
   a_cmd_idle :
