@@ -77,11 +77,25 @@ module mnc_dec
   logic                       wr_first;
   logic [PosWidth-1:0]        wr_pos;
   logic [ColWidth-1:0]        wr_col;
+  logic                       wr_ext;
   logic [EdgeWidth-1:0]       wr_edge;
   logic [1:0]                 wr_we;
   logic                       q_par_err;
   logic [1:0]                 flip;
   logic [1:0][CountWidth-1:0] fail_count;
+  logic [1:0]                 ext_fail;
+  logic [1:0]                 src_fwd;
+  logic                       fwd_now;
+  logic                       rec_hold;
+  logic                       wr_residue;
+  logic                       res_shift_valid;
+  logic [ShiftWidth-1:0]      res_rot;
+  logic                       res_wr_en;
+  logic [QAddrWidth-1:0]      res_wr_addr;
+  logic                       res_rd_en;
+  logic [QAddrWidth-1:0]      res_rd_addr;
+  logic [1:0]                 res_par_err;
+  logic                       dp_check_err;
 
   mnc_dec_ctl #(
     .Cfg       (Cfg),
@@ -123,6 +137,8 @@ module mnc_dec
     .p_rd_col_o        (p_rd_col),
     .src_p_o           (src_p),
     .src_ch_o          (src_ch),
+    .src_fwd_o         (src_fwd),
+    .fwd_now_o         (fwd_now),
     .p_par_err_i       (p_par_err),
     .shift_valid_o     (shift_in_valid),
     .shift_o           (shift),
@@ -132,6 +148,7 @@ module mnc_dec
     .sign_rd_edge_o    (sign_rd_edge),
     .old_valid_o       (old_valid),
     .old_pos_o         (old_pos),
+    .rec_hold_o        (rec_hold),
     .rec_par_err_i     (rec_par_err),
     .cnu_valid_o       (cnu_valid),
     .cnu_first_o       (cnu_first),
@@ -149,11 +166,22 @@ module mnc_dec
     .wr_first_o        (wr_first),
     .wr_pos_o          (wr_pos),
     .wr_col_o          (wr_col),
+    .wr_ext_o          (wr_ext),
     .wr_edge_o         (wr_edge),
     .wr_we_o           (wr_we),
+    .wr_residue_o      (wr_residue),
+    .res_shift_valid_o (res_shift_valid),
+    .res_rot_o         (res_rot),
+    .res_wr_en_o       (res_wr_en),
+    .res_wr_addr_o     (res_wr_addr),
+    .res_rd_en_o       (res_rd_en),
+    .res_rd_addr_o     (res_rd_addr),
+    .res_par_err_i     (res_par_err),
     .q_par_err_i       (q_par_err),
     .flip_i            (flip),
-    .fail_count_i      (fail_count)
+    .fail_count_i      (fail_count),
+    .ext_fail_i        (ext_fail),
+    .dp_check_err_i    (dp_check_err)
   );
 
   mnc_dec_dp #(
@@ -169,6 +197,8 @@ module mnc_dec
     .p_rd_col_i    (p_rd_col),
     .src_p_i       (src_p),
     .src_ch_i      (src_ch),
+    .src_fwd_i     (src_fwd),
+    .fwd_now_i     (fwd_now),
     .ch_data_i     (ch_rd_data_i),
     .p_par_err_o   (p_par_err),
     .shift_data_o  (shift_in),
@@ -177,6 +207,7 @@ module mnc_dec
     .sign_rd_edge_i(sign_rd_edge),
     .old_valid_i   (old_valid),
     .old_pos_i     (old_pos),
+    .rec_hold_i    (rec_hold),
     .rec_par_err_o (rec_par_err),
     .cnu_valid_i   (cnu_valid),
     .cnu_first_i   (cnu_first),
@@ -195,11 +226,22 @@ module mnc_dec
     .wr_first_i    (wr_first),
     .wr_pos_i      (wr_pos),
     .wr_col_i      (wr_col),
+    .wr_ext_i      (wr_ext),
     .wr_edge_i     (wr_edge),
     .wr_we_i       (wr_we),
+    .wr_residue_i  (wr_residue),
     .q_par_err_o   (q_par_err),
+    .res_shift_valid_i(res_shift_valid),
+    .res_rot_i     (res_rot),
+    .res_wr_en_i   (res_wr_en),
+    .res_wr_addr_i (res_wr_addr),
+    .res_rd_en_i   (res_rd_en),
+    .res_rd_addr_i (res_rd_addr),
+    .res_par_err_o (res_par_err),
     .flip_o        (flip),
-    .fail_count_o  (fail_count)
+    .fail_count_o  (fail_count),
+    .ext_fail_o    (ext_fail),
+    .check_err_o   (dp_check_err)
   );
 
   mnc_shift #(

@@ -1,5 +1,6 @@
 module mnc_dec_ctl
   import mnc_pkg::*;
+  import mnc_dec_pkg::*;
 #(
   parameter mnc_cfg_t Cfg = MncCfgDefault,
   parameter int unsigned PosWidth = 5,
@@ -48,6 +49,8 @@ module mnc_dec_ctl
   output logic [ColWidth-1:0]             p_rd_col_o,
   output logic [1:0]                      src_p_o,
   output logic [1:0]                      src_ch_o,
+  output logic [1:0]                      src_fwd_o,
+  output logic                            fwd_now_o,
   input  logic [1:0]                      p_par_err_i,
   output logic                            shift_valid_o,
   output logic [1:0][ShiftWidth-1:0]      shift_o,
@@ -57,6 +60,7 @@ module mnc_dec_ctl
   output logic [EdgeWidth-1:0]            sign_rd_edge_o,
   output logic [1:0]                      old_valid_o,
   output logic [PosWidth-1:0]             old_pos_o,
+  output logic                            rec_hold_o,
   input  logic [1:0]                      rec_par_err_i,
   output logic                            cnu_valid_o,
   output logic                            cnu_first_o,
@@ -74,11 +78,22 @@ module mnc_dec_ctl
   output logic                            wr_first_o,
   output logic [PosWidth-1:0]             wr_pos_o,
   output logic [ColWidth-1:0]             wr_col_o,
+  output logic                            wr_ext_o,
   output logic [EdgeWidth-1:0]            wr_edge_o,
   output logic [1:0]                      wr_we_o,
+  output logic                            wr_residue_o,
+  output logic                            res_shift_valid_o,
+  output logic [ShiftWidth-1:0]           res_rot_o,
+  output logic                            res_wr_en_o,
+  output logic [QAddrWidth-1:0]           res_wr_addr_o,
+  output logic                            res_rd_en_o,
+  output logic [QAddrWidth-1:0]           res_rd_addr_o,
+  input  logic [1:0]                      res_par_err_i,
   input  logic                            q_par_err_i,
   input  logic [1:0]                      flip_i,
-  input  logic [1:0][CountWidth-1:0]      fail_count_i
+  input  logic [1:0][CountWidth-1:0]      fail_count_i,
+  input  logic [1:0]                      ext_fail_i,
+  input  logic                            dp_check_err_i
 );
 
   // pipeline distances, in cycles after issue
@@ -89,15 +104,6 @@ module mnc_dec_ctl
   localparam int unsigned NumSlots = 4;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned HdDepth = 6;
-  localparam int unsigned HdCountWidth = $clog2(HdDepth + 1);
-
-  typedef enum logic [2:0] {
-    StIdle,
-    StStart,
-    StRun,
-    StReadout,
-    StDone
-  } state_e;
 
   typedef struct packed {
     logic                       valid;
@@ -107,235 +113,101 @@ module mnc_dec_ctl
     logic [1:0][ShiftWidth-1:0] rot;
     logic [1:0]                 src_p;
     logic [1:0]                 src_ch;
+    logic [1:0]                 src_fwd;
+    logic                       fwd_now;
+    logic                       residue;
+    logic [QAddrWidth-1:0]      qaddr;
     logic [LayerWidth-1:0]      layer;
     logic [PosWidth-1:0]        pos;
     logic [EdgeWidth-1:0]       edge_index;
     logic                       first;
     logic                       last;
     logic                       iter_last;
+    logic                       core_last;
     logic [1:0]                 deg_class;
     logic [1:0]                 half_active;
     logic [SlotWidth-1:0]       slot;
     logic [1:0]                 old_valid;
   } stage_t;
 
-  typedef struct packed {
-    logic                 job;
-    logic [CbWidth-1:0]   cb;
-    logic                 bg;
-    logic [ZcWidth-1:0]   zc;
-    logic [IterWidth-1:0] max_iter;
-    logic                 early_term;
-    logic                 slot;
-    logic                 dual;
-    logic                 hd_buf;
-  } block_t;
-
-  typedef struct packed {
-    mnc_hd_ctl_t     ctl;
-    logic [ZMax-1:0] bits;
-  } hd_t;
-
-  state_e               state_q;
-  block_t               cmd_q;
-  logic                 abort_pending_q;
+  // block command, state and done record
+  mnc_dec_state_e       state_q;
+  mnc_dec_block_t       cmd_q;
   logic [TimeWidth-1:0] now_q;
   logic                 block_start;
-  logic                 start_q;
   logic                 flush;
+  logic                 abort_now;
+  logic [7:0]           parity_sources;
+  logic                 check_err;
+  logic                 ro_done;
 
-  // block command
-  logic cmd_fire;
-  logic abort_now;
-
-  assign cmd_ready_o = state_q == StIdle && !abort_job_i[cmd_i.job];
-  assign cmd_fire    = cmd_valid_i && cmd_ready_o;
-  assign block_start = state_q == StStart && start_q;
-  assign abort_now   = state_q != StIdle && abort_job_i[cmd_q.job];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_q <= '0;
-    end else if (cmd_fire) begin
-      cmd_q <= '{
-        job: cmd_i.job,
-        cb: cmd_i.cb,
-        bg: cmd_i.bg,
-        zc: cmd_i.zc,
-        max_iter: cmd_i.max_iter,
-        early_term: cmd_i.early_term,
-        slot: cmd_i.slot,
-        dual: cmd_i.dual,
-        hd_buf: cmd_i.hd_buf
-      };
-    end
-  end
-
-  // block state is cleared in the first start cycle, once the command is held
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_q <= 1'b0;
-    end else begin
-      start_q <= cmd_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + TimeWidth'(1);
-    end
-  end
-
-  assign zc_o               = cmd_q.zc;
-  assign dual_o             = cmd_q.dual;
-  assign sched_cmd_valid_o  = state_q == StStart;
-  assign sched_cmd_o.bg     = cmd_q.bg;
-  assign sched_cmd_o.zc     = cmd_q.zc;
-  assign sched_cmd_o.dual   = cmd_q.dual;
-  assign sched_col_active_o = ch_active_i[cmd_q.slot];
-  assign sched_stop_o       = !(state_q == StStart || state_q == StRun);
-
-  for (genvar j = 0; j < 2; j++) begin : g_idle
-    assign idle_job_o[j] = state_q == StIdle || cmd_q.job != 1'(j);
-  end
-
-  // edge buffer
-  // Edges wait in a two-entry buffer, so that edge_ready does not depend on
-  // the hazard check of the edge it takes. It is emptied outside StRun, which
-  // drops the edges of an iteration that is not run.
-  logic       head_valid;
-  mnc_edge_t  head;
-  logic       buf_ready;
-  logic [1:0] buf_count;
-  logic       issue;
-
-  mnc_fifo #(
-    .T    (mnc_edge_t),
-    .Depth(2)
-  ) u_edge_buf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (state_q != StRun),
-    .in_valid_i (edge_valid_i),
-    .in_ready_o (buf_ready),
-    .in_data_i  (edge_i),
-    .out_valid_o(head_valid),
-    .out_ready_i(issue),
-    .out_data_o (head),
-    .count_o    (buf_count)
-  );
-
-  assign edge_ready_o = (state_q == StRun) ? buf_ready : 1'b1;
+  // edge issue, write sequencer and iteration results in lockstep
+  logic                  lockstep_mismatch;
+  logic                  head_valid;
+  mnc_edge_t             head;
+  logic                  issue;
+  logic                  sched_err;
+  logic                  stall_last;
+  logic [PosWidth-1:0]   issue_pos;
+  logic [EdgeWidth-1:0]  issue_edge_index;
+  logic [SlotWidth-1:0]  slot_q;
+  logic [QAddrWidth-1:0] issue_addr_q;
+  logic                  core_last;
+  mnc_dec_read_e         look_class;
+  logic [TimeWidth-1:0]  sb_land;
+  logic [1:0]            layer_we;
+  logic [LayerWidth-1:0] wr_layer;
+  logic [SlotWidth-1:0]  wr_slot;
+  logic                  wr_valid;
+  logic [PosWidth-1:0]   wr_pos;
+  logic [ColWidth-1:0]   wr_col;
+  logic [ShiftWidth-1:0] wr_shift;
+  logic                  wr_residue;
+  logic                  decide;
+  logic [1:0][1:0]       bin_next;
+  logic                  finish;
+  logic [1:0][IterWidth-1:0] iters;
+  logic [1:0]            converged;
 
   // column lookup for the edge at the head of the stream or the read-out column
-  logic [ColWidth-1:0]        ro_col_q;
+  logic [ColWidth-1:0]        ro_col;
+  logic                       ro_issue;
   logic [ColWidth-1:0]        look_col;
-  logic [1:0]                 look_written;
-  logic [1:0][ShiftWidth-1:0] look_offset;
-  logic                       look_par_err;
   logic [ShiftWidth-1:0]      look_shift;
+  logic                       look_par_err;
+  logic                       look_check_err;
   logic [1:0][ShiftWidth-1:0] look_rot;
   logic [1:0]                 look_src_p;
   logic [1:0]                 look_src_ch;
+  logic [1:0]                 look_src_fwd;
+  logic                       look_forward;
+  logic                       sb_pending;
+  logic                       unbased;
+  logic                       hazard;
+  logic                       issue_residue;
 
-  assign look_col   = (state_q == StReadout) ? ro_col_q : head.col;
-  assign look_shift = (state_q == StReadout) ? '0 : head.shift;
-
-  // rotation still to apply is (s - r) mod Zc, both below Zc
-  always_comb begin
-    for (int unsigned h = 0; h < 2; h++) begin
-      int unsigned t;
-      logic [ShiftWidth:0] diff;
-      t = (h == 1 && cmd_q.dual) ? 1 : 0;
-      diff = {1'b0, look_shift} - {1'b0, look_offset[t]};
-      if (!look_written[t]) begin
-        look_rot[h] = look_shift;
-      end else if (diff[ShiftWidth]) begin
-        look_rot[h] = diff[ShiftWidth-1:0] + ShiftWidth'(cmd_q.zc);
-      end else begin
-        look_rot[h] = diff[ShiftWidth-1:0];
-      end
-      look_src_p[h]  = look_written[t];
-      look_src_ch[h] = !look_written[t] && look_col >= ColWidth'(2);
-    end
-  end
-
-  // issue
-  logic                        ro_issue;
-  logic                        hazard;
-  logic                        unbased;
-  logic                        last_gate_q;
-  logic [TimeWidth-1:0]        last_earliest_q;
-  logic [TimeWidth-1:0]        last_wait;
-  logic                        stall_last;
-  logic                        stall_credit;
-  logic [PosWidth-1:0]         pos_q;
-  logic [PosWidth-1:0]         issue_pos;
-  logic [EdgeWidth-1:0]        edge_index_q;
-  logic                        iter_start_q;
-  logic [EdgeWidth-1:0]        issue_edge_index;
-  logic [SlotWidth-1:0]        slot_q;
-  logic                        first_iter_q;
-  logic                        sched_err;
-
-  assign last_wait    = now_q - last_earliest_q;
-  assign stall_last   = head.layer_last && last_gate_q && last_wait[TimeWidth-1];
-  assign sched_err    = state_q == StRun && head_valid && head.err;
-  assign issue        = state_q == StRun && head_valid && !head.err && !hazard
-                     && !stall_last && !stall_credit;
-  assign issue_pos    = head.layer_first ? '0 : pos_q + PosWidth'(1);
-  assign issue_edge_index = iter_start_q ? '0 : edge_index_q + EdgeWidth'(1);
+  assign look_col      = (state_q == StReadout) ? ro_col : head.col;
+  assign look_shift    = (state_q == StReadout) ? '0 : head.shift;
+  assign hazard        = look_class == ReadStall;
+  assign issue_residue = issue && look_class == ReadResidue;
 
   assign ch_rd_en_o   = (issue || ro_issue) && look_src_ch != 2'b00;
   assign ch_rd_slot_o = cmd_q.slot;
   assign ch_rd_col_o  = look_col;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_gate_q     <= 1'b0;
-      last_earliest_q <= '0;
-      pos_q           <= '0;
-      edge_index_q    <= '0;
-      iter_start_q    <= 1'b1;
-      slot_q          <= '0;
-      first_iter_q    <= 1'b0;
-    end else if (block_start) begin
-      last_gate_q  <= 1'b0;
-      iter_start_q <= 1'b1;
-      slot_q       <= '0;
-      first_iter_q <= 1'b1;
-    end else begin
-      // the gate opens for good once its cycle is reached, so a long gap in
-      // the edge stream cannot wrap the cycle comparison
-      if (last_gate_q && !last_wait[TimeWidth-1]) begin
-        last_gate_q <= 1'b0;
-      end
-      if (issue) begin
-        pos_q        <= issue_pos;
-        edge_index_q <= issue_edge_index;
-        iter_start_q <= head.iter_last;
-        if (head.iter_last) begin
-          first_iter_q <= 1'b0;
-        end
-        if (head.layer_last) begin
-          last_gate_q     <= 1'b1;
-          last_earliest_q <= now_q + TimeWidth'(issue_pos) + TimeWidth'(1)
-                         + (head.iter_last ? TimeWidth'(IterGap) : '0);
-          slot_q          <= slot_q + SlotWidth'(1);
-        end
-      end
-    end
-  end
-
   // read pipeline
-  stage_t s0;
-  stage_t s1_q;
-  stage_t s2_q;
-  stage_t s3_q;
-  stage_t s4_q;
+  // Every stage carries a parity bit, which is passed on with the stage and
+  // checked in every cycle, so an upset in a stage is found one cycle later.
+  // A stage without an edge is zero, so its parity is defined.
+  stage_t     s0;
+  stage_t     s1_q;
+  stage_t     s2_q;
+  stage_t     s3_q;
+  stage_t     s4_q;
+  logic [4:1] stage_par_q;
   logic [1:0] s2_rec_valid;
+  logic [1:0] s3_old_valid;
+  logic       stage_err;
 
   always_comb begin
     s0.valid       = issue || ro_issue;
@@ -345,37 +217,51 @@ module mnc_dec_ctl
     s0.rot         = look_rot;
     s0.src_p       = look_src_p;
     s0.src_ch      = look_src_ch;
+    s0.src_fwd     = look_src_fwd;
+    s0.fwd_now     = look_class == ReadForwardNow;
+    s0.residue     = issue_residue;
+    s0.qaddr       = issue_addr_q;
     s0.layer       = head.layer;
     s0.pos         = issue_pos;
     s0.edge_index  = issue_edge_index;
     s0.first       = head.layer_first;
     s0.last        = head.layer_last;
     s0.iter_last   = head.iter_last;
+    s0.core_last   = core_last;
     s0.deg_class   = head.deg_class;
     s0.half_active = head.half_active;
     s0.slot        = slot_q;
     s0.old_valid   = '0;
   end
 
+  assign s3_old_valid = cmd_q.dual ? s2_rec_valid : {2{s2_rec_valid[0]}};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_q <= '0;
-      s2_q <= '0;
-      s3_q <= '0;
-      s4_q <= '0;
+      s1_q        <= '0;
+      s2_q        <= '0;
+      s3_q        <= '0;
+      s4_q        <= '0;
+      stage_par_q <= '0;
     end else if (flush) begin
-      s1_q <= '0;
-      s2_q <= '0;
-      s3_q <= '0;
-      s4_q <= '0;
+      s1_q        <= '0;
+      s2_q        <= '0;
+      s3_q        <= '0;
+      s4_q        <= '0;
+      stage_par_q <= '0;
     end else begin
-      s1_q <= s0;
-      s2_q <= s1_q;
-      s3_q <= s2_q;
-      s3_q.old_valid <= cmd_q.dual ? s2_rec_valid : {2{s2_rec_valid[0]}};
-      s4_q <= s3_q;
+      s1_q           <= s0.valid ? s0 : '0;
+      s2_q           <= s1_q;
+      s3_q           <= s2_q;
+      s3_q.old_valid <= s3_old_valid;
+      s4_q           <= s3_q;
+      stage_par_q    <= {stage_par_q[3], stage_par_q[2] ^ ^s2_q.old_valid ^ ^s3_old_valid,
+                         stage_par_q[1], s0.valid && ^s0};
     end
   end
+
+  assign stage_err = (^s1_q != stage_par_q[1]) || (^s2_q != stage_par_q[2])
+                  || (^s3_q != stage_par_q[3]) || (^s4_q != stage_par_q[4]);
 
   logic s2_edge;
   logic s3_edge;
@@ -389,6 +275,8 @@ module mnc_dec_ctl
   assign p_rd_col_o     = s1_q.col;
   assign src_p_o        = s2_q.src_p;
   assign src_ch_o       = s2_q.src_ch;
+  assign src_fwd_o      = s2_q.valid ? s2_q.src_fwd : 2'b00;
+  assign fwd_now_o      = s2_q.fwd_now;
   assign shift_valid_o  = s2_q.valid;
   assign shift_o        = s2_q.rot;
   assign rec_rd_en_o    = s2_edge;
@@ -396,6 +284,7 @@ module mnc_dec_ctl
   assign sign_rd_edge_o = s2_q.edge_index;
   assign old_valid_o    = s3_edge ? s3_q.old_valid : 2'b00;
   assign old_pos_o      = s3_q.pos;
+  assign rec_hold_o     = s3_edge && s3_q.last;
   assign cnu_valid_o    = s4_edge;
   assign cnu_first_o    = s4_q.first;
   assign cnu_pos_o      = s4_q.pos;
@@ -403,58 +292,79 @@ module mnc_dec_ctl
   // write sequencer
   // A layer's pops start when its last edge is one stage before the check-node
   // update, so that its first write meets the normalization.
-  logic [1:0]            running;
-  logic [1:0]            layer_we;
-  logic [LayerWidth-1:0] wr_layer;
-  logic [SlotWidth-1:0]  wr_slot;
-  logic                  wr_valid;
-  logic [PosWidth-1:0]   wr_pos;
-  logic [ColWidth-1:0]   wr_col;
-  logic [ShiftWidth-1:0] wr_shift;
-  logic                  norm;
-  logic                  count;
-  logic [1:0]            count_we;
-  logic                  count_core;
-  logic                  decide;
+  logic norm;
 
-  mnc_dec_wseq #(
+  mnc_dec_lockstep #(
     .QFifoDepth(Cfg.QFifoDepth),
     .PosWidth  (PosWidth),
-    .SlotWidth (SlotWidth)
-  ) u_wseq (
+    .CountWidth(CountWidth),
+    .TimeWidth (TimeWidth),
+    .SlotWidth (SlotWidth),
+    .IterGap   (IterGap)
+  ) u_lockstep (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .start_i           (block_start),
     .flush_i           (flush),
+    .run_i             (state_q == StRun),
+    .now_i             (now_q),
     .dual_i            (cmd_q.dual),
-    .running_i         (running),
-    .issue_i           (issue),
-    .full_o            (stall_credit),
+    .bg_i              (cmd_q.bg),
+    .zc_i              (cmd_q.zc),
+    .max_iter_i        (cmd_q.max_iter),
+    .early_term_i      (cmd_q.early_term),
+    .thresh_i          (ctrl_i.thresh),
+    .mismatch_o        (lockstep_mismatch),
+    .edge_valid_i      (edge_valid_i),
+    .edge_ready_o      (edge_ready_o),
+    .edge_i            (edge_i),
+    .head_valid_o      (head_valid),
+    .head_o            (head),
+    .class_i           (look_class),
+    .land_i            (sb_land),
+    .issue_o           (issue),
+    .sched_err_o       (sched_err),
+    .stall_last_o      (stall_last),
+    .pos_o             (issue_pos),
+    .edge_index_o      (issue_edge_index),
+    .slot_o            (slot_q),
+    .addr_o            (issue_addr_q),
+    .core_last_o       (core_last),
     .push_i            (s4_edge),
     .push_col_i        (s4_q.col),
     .push_shift_i      (s4_q.shift),
     .push_edge_i       (s4_q.edge_index),
+    .push_residue_i    (s4_q.residue),
     .push_addr_o       (q_push_addr_o),
     .last_i            (s3_edge && s3_q.last),
     .last_layer_i      (s3_q.layer),
     .last_half_active_i(s3_q.half_active),
     .last_slot_i       (s3_q.slot),
     .last_iter_last_i  (s3_q.iter_last),
+    .last_core_last_i  (s3_q.core_last),
     .last_pos_i        (s3_q.pos),
     .pop_o             (q_pop_o),
     .pop_addr_o        (q_pop_addr_o),
+    .pop_residue_o     (res_rd_en_o),
     .layer_o           (wr_layer),
-    .slot_o            (wr_slot),
+    .slot_wr_o         (wr_slot),
     .we_o              (layer_we),
     .wr_valid_o        (wr_valid),
     .wr_first_o        (wr_first_o),
     .wr_pos_o          (wr_pos),
     .wr_col_o          (wr_col),
+    .wr_ext_o          (wr_ext_o),
     .wr_shift_o        (wr_shift),
     .wr_edge_o         (wr_edge_o),
-    .count_o           (count),
-    .count_we_o        (count_we),
-    .count_core_o      (count_core),
-    .decide_o          (decide)
+    .wr_residue_o      (wr_residue),
+    .decide_o          (decide),
+    .flip_i            (flip_i),
+    .fail_count_i      (fail_count_i),
+    .ext_fail_i        (ext_fail_i),
+    .finish_o          (finish),
+    .bin_next_o        (bin_next),
+    .iters_o           (iters),
+    .converged_o       (converged)
   );
 
   assign q_push_o       = s4_edge;
@@ -466,292 +376,155 @@ module mnc_dec_ctl
   assign wr_pos_o       = wr_pos;
   assign wr_col_o       = wr_col;
   assign wr_we_o        = layer_we;
+  assign wr_residue_o   = wr_residue;
+  assign res_rd_addr_o  = q_pop_addr_o;
 
-  // The alpha of a layer is registered when its last edge is one stage before
-  // the check-node update, from the bin that holds in the next cycle, because
-  // it fans out to every lane's normalization. Full mode takes half 0's bin
-  // for every lane.
-  logic [1:0][1:0]            bin_next;
-  logic [1:0][AlphaWidth-1:0] alpha_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alpha_q <= '0;
-    end else if (s3_edge && s3_q.last) begin
-      alpha_q[0] <= ctrl_i.alpha[s3_q.deg_class][bin_next[0]];
-      alpha_q[1] <= ctrl_i.alpha[s3_q.deg_class][cmd_q.dual ? bin_next[1] : bin_next[0]];
-    end
-  end
-
-  assign alpha_o = alpha_q;
-
-  // offset tables and scoreboard
-  mnc_dec_tables u_tables (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (block_start),
-    .look_col_i      (look_col),
-    .written_o       (look_written),
-    .offset_o        (look_offset),
-    .par_err_o       (look_par_err),
-    .update_i        (wr_valid),
-    .update_col_i    (wr_col),
-    .update_we_i     (layer_we),
-    .update_offset_i (wr_shift),
-    .rec_look_layer_i(s2_q.layer),
-    .rec_valid_o     (s2_rec_valid),
-    .rec_set_i       (norm),
-    .rec_set_layer_i (wr_layer),
-    .rec_set_we_i    (layer_we)
+  // offset tables, scoreboard and read classes
+  mnc_dec_look #(
+    .PosWidth  (PosWidth),
+    .TimeWidth (TimeWidth),
+    .NumSlots  (NumSlots),
+    .QAddrWidth(QAddrWidth),
+    .LandOffset(LandOffset)
+  ) u_look (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .start_i            (block_start),
+    .flush_i            (flush),
+    .zc_i               (cmd_q.zc),
+    .dual_i             (cmd_q.dual),
+    .now_i              (now_q),
+    .readout_i          (state_q == StReadout),
+    .look_col_i         (look_col),
+    .look_shift_i       (look_shift),
+    .look_pos_i         (issue_pos),
+    .look_last_i        (head.layer_last),
+    .read_class_o       (look_class),
+    .forward_o          (look_forward),
+    .rot_o              (look_rot),
+    .src_p_o            (look_src_p),
+    .src_ch_o           (look_src_ch),
+    .src_fwd_o          (look_src_fwd),
+    .par_err_o          (look_par_err),
+    .check_err_o        (look_check_err),
+    .pending_o          (sb_pending),
+    .land_o             (sb_land),
+    .unbased_o          (unbased),
+    .issue_i            (issue),
+    .issue_slot_i       (slot_q),
+    .issue_half_active_i(head.half_active),
+    .issue_addr_i       (issue_addr_q),
+    .land_i             (wr_valid),
+    .land_col_i         (wr_col),
+    .land_slot_i        (wr_slot),
+    .land_pos_i         (wr_pos),
+    .land_shift_i       (wr_shift),
+    .land_we_i          (layer_we),
+    .rec_look_i         (s2_edge),
+    .rec_look_layer_i   (s2_q.layer),
+    .rec_valid_o        (s2_rec_valid),
+    .rec_set_i          (norm),
+    .rec_set_layer_i    (wr_layer),
+    .res_shift_valid_o  (res_shift_valid_o),
+    .res_rot_o          (res_rot_o),
+    .res_wr_en_o        (res_wr_en_o),
+    .res_wr_addr_o      (res_wr_addr_o)
   );
 
-  logic                 sb_pending;
-  logic [TimeWidth-1:0] sb_land;
+  // read-out of the information columns
+  logic ro_check_err;
 
-  mnc_dec_sb #(
-    .PosWidth (PosWidth),
-    .TimeWidth(TimeWidth),
-    .NumSlots (NumSlots)
-  ) u_sb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .clear_i     (block_start || flush),
-    .now_i       (now_q),
-    .look_col_i  (head.col),
-    .pending_o   (sb_pending),
-    .land_o      (sb_land),
-    .hazard_o    (hazard),
-    .unbased_o   (unbased),
-    .issue_i     (issue),
-    .issue_col_i (head.col),
-    .issue_slot_i(slot_q),
-    .issue_pos_i (issue_pos),
-    .base_set_i  (issue && head.layer_last),
-    .base_slot_i (slot_q),
-    .base_time_i (now_q + TimeWidth'(LandOffset)),
-    .land_i      (wr_valid),
-    .land_col_i  (wr_col),
-    .land_slot_i (wr_slot),
-    .land_pos_i  (wr_pos)
-  );
 
-  // iteration results
-  logic [1:0]                 flip_seen;
-  logic [1:0][CountWidth-1:0] fail_count;
-  logic [1:0][IterWidth-1:0]  iters;
-  logic [1:0]                 converged;
-  logic                       finish;
-
-  always_comb begin
-    if (cmd_q.dual) begin
-      flip_seen = flip_i & layer_we & {2{wr_valid}};
-    end else begin
-      flip_seen = {1'b0, wr_valid && layer_we[0] && flip_i != 2'b00};
-    end
-    fail_count[0] = count_we[0] ? fail_count_i[0] : '0;
-    fail_count[1] = (cmd_q.dual ? count_we[1] : count_we[0]) ? fail_count_i[1] : '0;
-  end
-
-  mnc_dec_iter #(
-    .CountWidth(CountWidth)
-  ) u_iter (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .start_i       (block_start),
-    .dual_i        (cmd_q.dual),
-    .zc_i          (cmd_q.zc),
-    .max_iter_i    (cmd_q.max_iter),
-    .early_term_i  (cmd_q.early_term),
-    .thresh_i      (ctrl_i.thresh),
-    .layer_i       (issue && head.layer_last && first_iter_q),
-    .layer_active_i(cmd_q.dual ? head.half_active : {1'b0, head.half_active[0]}),
-    .layers_done_i (issue && head.iter_last && first_iter_q),
-    .flip_i        (flip_seen),
-    .fail_i        (count),
-    .fail_count_i  (fail_count),
-    .fail_core_i   (count_core),
-    .decide_i      (decide),
-    .running_o     (running),
-    .finish_o      (finish),
-    .bin_next_o    (bin_next),
-    .iters_o       (iters),
-    .converged_o   (converged)
-  );
-
-  // read-out of the information columns, credited against the output FIFO
-  logic [ColWidth-1:0]     info_cols;
-  logic                    ro_all_issued;
-  logic [HdCountWidth-1:0] hd_count;
-  logic [2:0]              ro_in_flight;
-  logic                    hd_push;
-  logic                    hd_in_ready;
-  hd_t                     hd_in;
-  hd_t                     hd_out;
-
-  assign info_cols     = cmd_q.bg ? ColWidth'(InfoColsBg2) : ColWidth'(InfoColsBg1);
-  assign ro_all_issued = ro_col_q == info_cols;
-  assign ro_in_flight  = 3'(s1_q.valid && s1_q.readout) + 3'(s2_q.valid && s2_q.readout)
-                       + 3'(s3_q.valid && s3_q.readout) + 3'(s4_q.valid && s4_q.readout);
-  assign ro_issue      = state_q == StReadout && !ro_all_issued
-                      && 32'(hd_count) + 32'(ro_in_flight) < HdDepth;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ro_col_q <= '0;
-    end else if (state_q != StReadout) begin
-      ro_col_q <= '0;
-    end else if (ro_issue) begin
-      ro_col_q <= ro_col_q + ColWidth'(1);
-    end
-  end
-
-  assign hd_push         = s4_q.valid && s4_q.readout;
-  assign hd_in.ctl.buf_sel = cmd_q.hd_buf;
-  assign hd_in.ctl.col   = s4_q.col;
-  assign hd_in.ctl.last  = s4_q.col == info_cols - ColWidth'(1);
-  assign hd_in.bits      = hd_bits_i;
-
-  mnc_fifo #(
-    .T    (hd_t),
-    .Depth(HdDepth)
-  ) u_hd_fifo (
+  mnc_dec_readout #(
+    .ZMax   (ZMax),
+    .HdDepth(HdDepth)
+  ) u_readout (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .active_i   (state_q == StReadout),
     .flush_i    (abort_now),
-    .in_valid_i (hd_push),
-    .in_ready_o (hd_in_ready),
-    .in_data_i  (hd_in),
-    .out_valid_o(hd_valid_o),
-    .out_ready_i(hd_ready_i),
-    .out_data_o (hd_out),
-    .count_o    (hd_count)
+    .bg_i       (cmd_q.bg),
+    .hd_buf_i   (cmd_q.hd_buf),
+    .in_flight_i({s4_q.valid && s4_q.readout, s3_q.valid && s3_q.readout,
+                  s2_q.valid && s2_q.readout, s1_q.valid && s1_q.readout}),
+    .issue_o    (ro_issue),
+    .col_o      (ro_col),
+    .col_valid_i(s4_q.valid && s4_q.readout),
+    .col_i      (s4_q.col),
+    .bits_i     (hd_bits_i),
+    .done_o     (ro_done),
+    .check_err_o(ro_check_err),
+    .hd_valid_o (hd_valid_o),
+    .hd_ready_i (hd_ready_i),
+    .hd_ctl_o   (hd_ctl_o),
+    .hd_bits_o  (hd_bits_o)
   );
 
-  assign hd_ctl_o  = hd_out.ctl;
-  assign hd_bits_o = hd_out.bits;
-
   // faults
-  logic       fault;
-  mnc_fault_e fault_kind;
-  logic       parity_fault;
-  logic       stopped;
-  logic       done_fault_q;
-  mnc_fault_e done_kind_q;
-
+  // failing memory reads of the cycle, one bit per read and half
   always_comb begin
-    parity_fault = (issue || ro_issue) && look_par_err;
-    parity_fault |= s2_q.valid && (p_par_err_i & s2_q.src_p) != 2'b00;
-    parity_fault |= s3_edge && (rec_par_err_i & s3_q.old_valid) != 2'b00;
-    parity_fault |= wr_valid && q_par_err_i;
-    fault = state_q inside {StRun, StReadout}
-         && (parity_fault || sched_err || (s2_q.valid && s2_q.src_ch != 2'b00 && ch_rd_err_i));
-    if (parity_fault) begin
-      fault_kind = FaultParity;
-    end else if (sched_err) begin
-      fault_kind = FaultSchedErr;
-    end else begin
-      fault_kind = FaultEccUncorr;
-    end
+    parity_sources[0]   = (issue || ro_issue) && look_par_err;
+    parity_sources[2:1] = s2_q.valid ? p_par_err_i & s2_q.src_p : 2'b00;
+    parity_sources[4:3] = s3_edge ? rec_par_err_i & s3_q.old_valid : 2'b00;
+    parity_sources[5]   = wr_valid && q_par_err_i;
+    parity_sources[7:6] = (wr_valid && wr_residue) ? res_par_err_i & layer_we : 2'b00;
   end
 
-  assign stopped = finish;
-  assign flush   = abort_now || fault || (state_q == StRun && stopped) || block_start;
+  assign check_err = lockstep_mismatch || stage_err || look_check_err || ro_check_err
+                  || dp_check_err_i;
+  assign abort_now = state_q != StIdle && abort_job_i[cmd_q.job];
 
-  // state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q         <= StIdle;
-      abort_pending_q <= 1'b0;
-      done_fault_q    <= 1'b0;
-      done_kind_q     <= FaultNone;
-    end else begin
-      unique case (state_q)
-        StIdle: begin
-          if (cmd_fire) begin
-            state_q         <= StStart;
-            abort_pending_q <= 1'b0;
-            done_fault_q    <= 1'b0;
-            done_kind_q     <= FaultNone;
-          end
-        end
-        StStart: begin
-          // the schedule command is never withdrawn, so an abort waits for its handshake
-          if (abort_job_i[cmd_q.job]) begin
-            abort_pending_q <= 1'b1;
-          end
-          if (sched_cmd_ready_i) begin
-            state_q <= (abort_pending_q || abort_job_i[cmd_q.job]) ? StIdle : StRun;
-          end
-        end
-        StRun: begin
-          if (abort_now) begin
-            state_q <= StIdle;
-          end else if (fault) begin
-            state_q      <= StDone;
-            done_fault_q <= 1'b1;
-            done_kind_q  <= fault_kind;
-          end else if (stopped) begin
-            state_q <= StReadout;
-          end
-        end
-        StReadout: begin
-          if (abort_now) begin
-            state_q <= StIdle;
-          end else if (fault) begin
-            state_q      <= StDone;
-            done_fault_q <= 1'b1;
-            done_kind_q  <= fault_kind;
-          end else if (ro_all_issued && ro_in_flight == '0 && !hd_valid_o) begin
-            state_q <= StDone;
-          end
-        end
-        StDone: begin
-          if (abort_now || done_ready_i) begin
-            state_q <= StIdle;
-          end
-        end
-        default: state_q <= StIdle;
-      endcase
-    end
-  end
+  mnc_dec_block #(
+    .TimeWidth(TimeWidth)
+  ) u_block (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cmd_valid_i      (cmd_valid_i),
+    .cmd_ready_o      (cmd_ready_o),
+    .cmd_i            (cmd_i),
+    .done_valid_o     (done_valid_o),
+    .done_ready_i     (done_ready_i),
+    .done_o           (done_o),
+    .abort_job_i      (abort_job_i),
+    .idle_job_o       (idle_job_o),
+    .err_o            (err_o),
+    .sched_cmd_valid_o(sched_cmd_valid_o),
+    .sched_cmd_ready_i(sched_cmd_ready_i),
+    .sched_cmd_o      (sched_cmd_o),
+    .sched_stop_o     (sched_stop_o),
+    .state_o          (state_q),
+    .cmd_o            (cmd_q),
+    .now_o            (now_q),
+    .start_o          (block_start),
+    .flush_o          (flush),
+    .parity_i         (parity_sources),
+    .check_err_i      (check_err),
+    .sched_err_i      (sched_err),
+    .ch_err_i         (s2_q.valid && s2_q.src_ch != 2'b00 && ch_rd_err_i),
+    .finish_i         (finish),
+    .ro_done_i        (ro_done),
+    .converged_i      (converged),
+    .iters_i          (iters),
+    .alpha_table_i    (ctrl_i.alpha),
+    .alpha_set_i      (s3_edge && s3_q.last),
+    .alpha_class_i    (s3_q.deg_class),
+    .bin_next_i       (bin_next),
+    .alpha_o          (alpha_o)
+  );
+
+  assign zc_o               = cmd_q.zc;
+  assign dual_o             = cmd_q.dual;
+  assign sched_col_active_o = ch_active_i[cmd_q.slot];
 
   // fields carried for forwarding and left unread by the last stage
-  logic unused_stage;
-  logic unused_cmd;
-  logic unused_count;
+  logic unused_ctl;
 
-  assign unused_stage = ^s4_q;
-  assign unused_count = ^buf_count;
-  assign unused_cmd   = ^{cmd_i, ctrl_i.enable, ctrl_i.overlap, ctrl_i.dual_en, ctrl_i.cfg_ok,
-                          ctrl_i.retry_limit, ctrl_i.wdog_limit, ctrl_i.sched_base};
-
-  // done record
-  assign done_valid_o = state_q == StDone && !abort_now;
-
-  always_comb begin
-    done_o           = '0;
-    done_o.job       = cmd_q.job;
-    done_o.cb        = cmd_q.cb;
-    done_o.slot      = cmd_q.slot;
-    done_o.dual      = cmd_q.dual;
-    done_o.status    = done_fault_q ? StageRetry : StageOk;
-    done_o.kind      = done_fault_q ? done_kind_q : FaultNone;
-    done_o.converged = cmd_q.dual ? converged : {1'b0, converged[0]};
-    done_o.iters     = iters;
-  end
-
-  // error events, parity of the decoder's own memories only
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o               <= '0;
-      err_o.valid         <= fault && parity_fault;
-      err_o.job           <= cmd_q.job;
-      err_o.uncorrectable <= fault && parity_fault;
-      err_o.kind          <= (fault && parity_fault) ? FaultParity : FaultNone;
-    end
-  end
+  assign unused_ctl = ^{cmd_q.cb, ctrl_i.enable, ctrl_i.overlap, ctrl_i.dual_en, ctrl_i.cfg_ok,
+                        ctrl_i.retry_limit, ctrl_i.wdog_limit, ctrl_i.sched_base, look_forward,
+                        sb_pending, unbased, stall_last, s4_q.rot, s4_q.src_p, s4_q.src_ch,
+                        s4_q.src_fwd, s4_q.fwd_now, s4_q.qaddr, s4_q.layer, s4_q.last,
+                        s4_q.iter_last, s4_q.core_last, s4_q.deg_class, s4_q.half_active,
+                        s4_q.slot, s4_q.old_valid};
 
 `ifndef SYNTHESIS
   logic [1:0] flush_history_q;
@@ -764,18 +537,6 @@ module mnc_dec_ctl
     end
   end
 
-  a_cmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_cmd_valid_o && !sched_cmd_ready_i |=> $stable(sched_cmd_o) && sched_cmd_valid_o);
-  a_done_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_now)
-    done_valid_o && !done_ready_i |=> $stable(done_o) && done_valid_o);
-  a_hd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_now)
-    hd_valid_o && !hd_ready_i |=> $stable(hd_ctl_o) && hd_valid_o);
-  a_done_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_valid_o && done_ready_i |=> !done_valid_o);
   a_edge_col :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StRun && head_valid |-> head.col < ColWidth'(NumColsMax)
@@ -783,24 +544,85 @@ module mnc_dec_ctl
   a_no_repeated_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StRun && head_valid |-> !unbased);
-  a_degree_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue && !head.layer_first |-> pos_q != '1);
-  // the Q FIFO pops a layer's first entry two cycles after its last issue
-  a_layer_degree :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue && head.layer_last |-> issue_pos >= PosWidth'(2));
   a_land_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue && sb_pending |-> sb_land == now_q
+    issue && sb_pending && look_class == ReadFresh |-> sb_land == now_q
       || sb_land - now_q >= TimeWidth'(1 << (TimeWidth - 1)));
-  a_hd_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hd_push |-> hd_in_ready);
   a_shift_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !flush && flush_history_q == 2'b00 |-> shift_valid_i == s4_q.valid);
   a_decide_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) norm |-> !decide);
+  a_push_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_push_o |-> q_push_addr_o == s4_q.qaddr);
+
+  // a residue is stored before its edge's write reads it
+  logic [Cfg.QFifoDepth-1:0] res_stored_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_stored_q <= '0;
+    end else if (flush) begin
+      res_stored_q <= '0;
+    end else begin
+      if (res_rd_en_o) begin
+        res_stored_q[res_rd_addr_o] <= 1'b0;
+      end
+      if (res_wr_en_o) begin
+        res_stored_q[res_wr_addr_o] <= 1'b1;
+      end
+    end
+  end
+
+  a_residue_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+    res_rd_en_o |-> res_stored_q[res_rd_addr_o]);
+
+  // every read class, in both modes
+  for (genvar m = 0; m < 2; m++) begin : g_cover_mode
+    c_fresh :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && look_class == ReadFresh && sb_pending && cmd_q.dual == 1'(m));
+    c_forward_held :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && look_class == ReadForwardHeld && cmd_q.dual == 1'(m));
+    c_forward_now :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && look_class == ReadForwardNow && cmd_q.dual == 1'(m));
+    c_residue :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && look_class == ReadResidue && cmd_q.dual == 1'(m));
+    c_stall :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRun && head_valid && !head.err && hazard && cmd_q.dual == 1'(m));
+    c_residue_limit :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRun && head_valid && stall_last && !hazard && cmd_q.dual == 1'(m));
+  end
+  c_forward_one_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_forward && cmd_q.dual && look_src_fwd != 2'b11);
+
+  // read classes per iteration, for the testbench
+  // read by the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  mnc_dec_paths_t path_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mnc_dec_paths u_paths (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (block_start),
+    .issue_i   (issue),
+    .class_i   (look_class),
+    .iter_end_i(head.iter_last),
+    .held_i    (state_q == StRun && head_valid && !head.err && hazard),
+    .run_i     (state_q == StRun),
+    .bg_i      (cmd_q.bg),
+    .zc_i      (cmd_q.zc),
+    .dual_i    (cmd_q.dual),
+    .last_o    (path_last)
+  );
 `endif
 
 endmodule

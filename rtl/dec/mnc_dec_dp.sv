@@ -21,6 +21,8 @@ module mnc_dec_dp
   // source select into the shifter
   input  logic [1:0]                     src_p_i,
   input  logic [1:0]                     src_ch_i,
+  input  logic [1:0]                     src_fwd_i,
+  input  logic                           fwd_now_i,
   input  logic [ChBits-1:0]              ch_data_i,
   output logic [1:0]                     p_par_err_o,
   output logic [DataWidth-1:0]           shift_data_o,
@@ -30,6 +32,7 @@ module mnc_dec_dp
   input  logic [EdgeWidth-1:0]           sign_rd_edge_i,
   input  logic [1:0]                     old_valid_i,
   input  logic [PosWidth-1:0]            old_pos_i,
+  input  logic                           rec_hold_i,
   output logic [1:0]                     rec_par_err_o,
   // check-node update
   input  logic                           cnu_valid_i,
@@ -51,11 +54,23 @@ module mnc_dec_dp
   input  logic                           wr_first_i,
   input  logic [PosWidth-1:0]            wr_pos_i,
   input  logic [ColWidth-1:0]            wr_col_i,
+  input  logic                           wr_ext_i,
   input  logic [EdgeWidth-1:0]           wr_edge_i,
   input  logic [1:0]                     wr_we_i,
+  input  logic                           wr_residue_i,
   output logic                           q_par_err_o,
+  // residue
+  input  logic                           res_shift_valid_i,
+  input  logic [ShiftWidth-1:0]          res_rot_i,
+  input  logic                           res_wr_en_i,
+  input  logic [QAddrWidth-1:0]          res_wr_addr_i,
+  input  logic                           res_rd_en_i,
+  input  logic [QAddrWidth-1:0]          res_rd_addr_i,
+  output logic [1:0]                     res_par_err_o,
   output logic [1:0]                     flip_o,
-  output logic [1:0][CountWidth-1:0]     fail_count_o
+  output logic [1:0][CountWidth-1:0]     fail_count_o,
+  output logic [1:0]                     ext_fail_o,
+  output logic                           check_err_o
 );
 
   localparam int unsigned Half = ZMax / 2;
@@ -81,11 +96,18 @@ module mnc_dec_dp
   localparam int unsigned SignSeg = Half + SignHalfPar;
   localparam int unsigned QData = ZMax * QWidth;
   localparam int unsigned QPar = QData / QGroup;
+  localparam int unsigned ResWidth = MagWidth + 2;
+  localparam int unsigned ResElem = ResWidth + 1;
+  localparam int unsigned ResGroup = 8 * ResElem;
+  localparam int unsigned ResHalfData = Half * ResElem;
+  localparam int unsigned ResHalfPar = ResHalfData / ResGroup;
+  localparam int unsigned ResSeg = ResHalfData + ResHalfPar;
 
   typedef logic signed [ValueWidth-1:0] value_t;
   typedef logic signed [ValueWidth+1:0] wide_t;
   typedef logic [MagWidth-1:0] mag_t;
   typedef logic [PosWidth-1:0] pos_t;
+  typedef logic signed [ResWidth-1:0] res_t;
 
   function automatic value_t saturate(wide_t x);
     if (x > wide_t'(ValueMax)) begin
@@ -157,9 +179,38 @@ module mnc_dec_dp
   );
 
   // source select, columns 0 and 1 read as zero before their first write
+  // A forwarded word comes from the write of this cycle or from the one before it.
+  logic [DataWidth-1:0]     fwd_q;
+  logic [1:0][PHalfPar-1:0] fwd_par_q;
+  logic [1:0][PHalfPar-1:0] fwd_par;
+  logic [1:0]               fwd_err;
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      fwd_q     <= p_new;
+      fwd_par_q <= p_wpar;
+    end
+  end
+
+  // the P RAM's own check bits go with the forwarded word
+  for (genvar h = 0; h < 2; h++) begin : g_fwd_par
+    mnc_dec_parity #(
+      .Width     (PHalfData),
+      .GroupWidth(PGroup)
+    ) u_fwd_par (
+      .data_i  (fwd_q[h*PHalfData+:PHalfData]),
+      .parity_o(fwd_par[h])
+    );
+
+    assign fwd_err[h] = src_fwd_i[h] && !fwd_now_i && fwd_par[h] != fwd_par_q[h];
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      if (src_p_i[j/Half]) begin
+      if (src_fwd_i[j/Half]) begin
+        shift_data_o[j*ValueWidth+:ValueWidth] = fwd_now_i ? p_new[j*ValueWidth+:ValueWidth]
+                                                           : fwd_q[j*ValueWidth+:ValueWidth];
+      end else if (src_p_i[j/Half]) begin
         shift_data_o[j*ValueWidth+:ValueWidth] =
           p_rdata[(j/Half)*PSeg+(j%Half)*ValueWidth+:ValueWidth];
       end else if (src_ch_i[j/Half]) begin
@@ -251,21 +302,55 @@ module mnc_dec_dp
     .rd_data_o(sign_rdata)
   );
 
+  // record fields of each lane as read
+  mag_t [ZMax-1:0] rec_n1;
+  mag_t [ZMax-1:0] rec_n2;
+  pos_t [ZMax-1:0] rec_idx;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ZMax; j++) begin
+      {rec_idx[j], rec_n2[j], rec_n1[j]} = rec_rdata[(j/Half)*RecSeg+(j%Half)*RecWidth+:RecWidth];
+    end
+  end
+
   // old message, zero while the layer has no record
   logic [ZMax-1:0] old_sign_q;
   mag_t [ZMax-1:0] old_mag_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      logic [RecWidth-1:0] rec;
-      rec = rec_rdata[(j/Half)*RecSeg+(j%Half)*RecWidth+:RecWidth];
       if (!old_valid_i[j/Half]) begin
         old_sign_q[j] <= 1'b0;
         old_mag_q[j]  <= '0;
       end else begin
         old_sign_q[j] <= sign_rdata[(j/Half)*SignSeg+(j%Half)];
-        old_mag_q[j]  <= (rec[2*MagWidth+:PosWidth] == old_pos_i) ? rec[MagWidth+:MagWidth]
-                                                                   : rec[MagWidth-1:0];
+        old_mag_q[j]  <= (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
+      end
+    end
+  end
+
+  // old record of the layer being written, which the record RAM no longer holds
+  mag_t [ZMax-1:0]            hold_n1_q;
+  mag_t [ZMax-1:0]            hold_n2_q;
+  pos_t [ZMax-1:0]            hold_idx_q;
+  logic [1:0][RecHalfPar-1:0] hold_par_q;
+
+  // the record's check bits are held with it, zero for a cleared half
+  always_ff @(posedge clk_i) begin
+    if (rec_hold_i) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        hold_par_q[h] <= old_valid_i[h] ? rec_rdata[h*RecSeg+RecHalfData+:RecHalfPar] : '0;
+      end
+      for (int unsigned j = 0; j < ZMax; j++) begin
+        if (!old_valid_i[j/Half]) begin
+          hold_n1_q[j]  <= '0;
+          hold_n2_q[j]  <= '0;
+          hold_idx_q[j] <= '0;
+        end else begin
+          hold_n1_q[j]  <= rec_n1[j];
+          hold_n2_q[j]  <= rec_n2[j];
+          hold_idx_q[j] <= rec_idx[j];
+        end
       end
     end
   end
@@ -340,12 +425,70 @@ module mnc_dec_dp
     end
   end
 
+  // check bits of the running minima, in the record's layout, and of the sign product
+  logic [2*RecHalfData-1:0]    cnu_next_word;
+  logic [2*RecHalfData-1:0]    cnu_word;
+  logic [1:0][RecHalfPar-1:0]  cnu_next_par;
+  logic [1:0][RecHalfPar-1:0]  cnu_par;
+  logic [1:0][RecHalfPar-1:0]  cnu_par_q;
+  logic [1:0][SignHalfPar-1:0] prod_par;
+  logic [1:0][SignHalfPar-1:0] prod_q_par;
+  logic [1:0][SignHalfPar-1:0] prod_par_q;
+  logic [1:0]                  cnu_err;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ZMax; j++) begin
+      cnu_next_word[(j/Half)*RecHalfData+(j%Half)*RecWidth+:RecWidth] =
+          {idx_next[j], min2_next[j], min1_next[j]};
+      cnu_word[(j/Half)*RecHalfData+(j%Half)*RecWidth+:RecWidth] = {idx_q[j], min2_q[j], min1_q[j]};
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_cnu_par
+    mnc_dec_parity #(
+      .Width     (RecHalfData),
+      .GroupWidth(RecGroup)
+    ) u_next_par (
+      .data_i  (cnu_next_word[h*RecHalfData+:RecHalfData]),
+      .parity_o(cnu_next_par[h])
+    );
+
+    mnc_dec_parity #(
+      .Width     (RecHalfData),
+      .GroupWidth(RecGroup)
+    ) u_par (
+      .data_i  (cnu_word[h*RecHalfData+:RecHalfData]),
+      .parity_o(cnu_par[h])
+    );
+
+    mnc_dec_parity #(
+      .Width     (Half),
+      .GroupWidth(SignGroup)
+    ) u_prod_par (
+      .data_i  (prod_next[h*Half+:Half]),
+      .parity_o(prod_par[h])
+    );
+
+    mnc_dec_parity #(
+      .Width     (Half),
+      .GroupWidth(SignGroup)
+    ) u_prod_q_par (
+      .data_i  (prod_q[h*Half+:Half]),
+      .parity_o(prod_q_par[h])
+    );
+
+    assign cnu_err[h] = cnu_valid_i && !cnu_first_i
+                     && (cnu_par[h] != cnu_par_q[h] || prod_q_par[h] != prod_par_q[h]);
+  end
+
   always_ff @(posedge clk_i) begin
     if (cnu_valid_i) begin
-      min1_q <= min1_next;
-      min2_q <= min2_next;
-      idx_q  <= idx_next;
-      prod_q <= prod_next;
+      min1_q     <= min1_next;
+      min2_q     <= min2_next;
+      idx_q      <= idx_next;
+      prod_q     <= prod_next;
+      cnu_par_q  <= cnu_next_par;
+      prod_par_q <= prod_par;
     end
   end
 
@@ -378,7 +521,8 @@ module mnc_dec_dp
 
   assign q_par_err_o = q_rpar != q_rdata[QData+:QPar];
 
-  // normalization by alpha of the lane's half, rounded, in the cycle of the layer's last edge
+  // normalization by alpha of the lane's half and offset by one step, in the cycle of the layer's
+  // last edge
   mag_t [ZMax-1:0] norm1;
   mag_t [ZMax-1:0] norm2;
   mag_t [ZMax-1:0] n1_q;
@@ -389,7 +533,9 @@ module mnc_dec_dp
   typedef logic [MagWidth+AlphaWidth:0] scaled_t;
 
   function automatic mag_t normalize(mag_t mag, logic [AlphaWidth-1:0] alpha);
-    return mag_t'((scaled_t'(mag) * scaled_t'(alpha) + scaled_t'(8)) >> 4);
+    scaled_t scaled;
+    scaled = (scaled_t'(mag) * scaled_t'(alpha)) >> 4;
+    return (scaled == '0) ? '0 : mag_t'(scaled - scaled_t'(1));
   endfunction
 
   // Every candidate minimum is scaled beside the compare, which then only
@@ -416,20 +562,112 @@ module mnc_dec_dp
     end
   end
 
+  logic [1:0][RecHalfPar-1:0]  n_par_q;
+  logic [1:0][SignHalfPar-1:0] nprod_par_q;
+
+  // largest message of the layer, for the extension check
+  mag_t [1:0] top_now;
+  mag_t [1:0] top_q;
+  mag_t [1:0] top;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      top_now[h] = normalize(MagMax, alpha_i[h]);
+      top[h]     = wr_first_i ? top_now[h] : top_q[h];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (norm_i) begin
-      n1_q    <= norm1;
-      n2_q    <= norm2;
-      nidx_q  <= idx_next;
-      nprod_q <= prod_next;
+      top_q <= top_now;
+    end
+  end
+
+  // the record RAM's write check bits serve the registered record too
+  always_ff @(posedge clk_i) begin
+    if (norm_i) begin
+      n1_q        <= norm1;
+      n2_q        <= norm2;
+      nidx_q      <= idx_next;
+      nprod_q     <= prod_next;
+      n_par_q     <= rec_wpar;
+      nprod_par_q <= prod_par;
+    end
+  end
+
+  // checks of the held and registered records, made where a write uses them
+  logic [2*RecHalfData-1:0]    hold_word;
+  logic [2*RecHalfData-1:0]    n_word;
+  logic [1:0][RecHalfPar-1:0]  hold_par;
+  logic [1:0][RecHalfPar-1:0]  n_par;
+  logic [1:0][SignHalfPar-1:0] nprod_par;
+  logic [1:0]                  hold_err;
+  logic [1:0]                  n_err;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ZMax; j++) begin
+      hold_word[(j/Half)*RecHalfData+(j%Half)*RecWidth+:RecWidth] =
+          {hold_idx_q[j], hold_n2_q[j], hold_n1_q[j]};
+      n_word[(j/Half)*RecHalfData+(j%Half)*RecWidth+:RecWidth] = {nidx_q[j], n2_q[j], n1_q[j]};
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_rec_check
+    mnc_dec_parity #(
+      .Width     (RecHalfData),
+      .GroupWidth(RecGroup)
+    ) u_hold_par (
+      .data_i  (hold_word[h*RecHalfData+:RecHalfData]),
+      .parity_o(hold_par[h])
+    );
+
+    mnc_dec_parity #(
+      .Width     (RecHalfData),
+      .GroupWidth(RecGroup)
+    ) u_n_par (
+      .data_i  (n_word[h*RecHalfData+:RecHalfData]),
+      .parity_o(n_par[h])
+    );
+
+    mnc_dec_parity #(
+      .Width     (Half),
+      .GroupWidth(SignGroup)
+    ) u_nprod_par (
+      .data_i  (nprod_q[h*Half+:Half]),
+      .parity_o(nprod_par[h])
+    );
+
+    assign hold_err[h] = res_shift_valid_i && wr_we_i[h] && hold_par[h] != hold_par_q[h];
+    assign n_err[h]    = wr_valid_i && !wr_first_i && wr_we_i[h]
+                      && (n_par[h] != n_par_q[h] || nprod_par[h] != nprod_par_q[h]);
+  end
+
+  // halves that a write with a residue stored, kept with the residue and a parity bit
+  logic [2:0]                     res_we_d1_q;
+  logic [2:0]                     res_we_d2_q;
+  logic [Cfg.QFifoDepth-1:0][2:0] res_wrote_mem_q;
+  logic [2:0]                     res_wrote_q;
+  logic                           res_wrote_err;
+
+  always_ff @(posedge clk_i) begin
+    res_we_d1_q <= {^wr_we_i, wr_we_i};
+    res_we_d2_q <= res_we_d1_q;
+    if (res_wr_en_i) begin
+      res_wrote_mem_q[res_wr_addr_i] <= res_we_d2_q;
+    end
+    if (res_rd_en_i) begin
+      res_wrote_q <= res_wrote_mem_q[res_rd_addr_i];
     end
   end
 
   // new messages and P values
   // The first write of a layer coincides with the normalization, so it takes
   // the record before the record is registered.
-  logic [ZMax-1:0] new_sign;
-  logic [ZMax-1:0] flip;
+  logic [ZMax-1:0]              new_sign;
+  logic [ZMax-1:0]              flip;
+  logic [ZMax-1:0]              sure;
+  logic [2*ResHalfData-1:0]     res_new;
+  logic [2*ResSeg-1:0]          res_rdata;
 
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
@@ -439,6 +677,11 @@ module mnc_dec_dp
       logic   prod;
       value_t q;
       mag_t   mag;
+      mag_t   old_mag;
+      wide_t  message_new;
+      res_t   residue;
+      wide_t  sum;
+      logic   before_sign;
       q = value_t'(q_rdata[j*QWidth+:ValueWidth]);
       if (wr_first_i) begin
         n1   = norm1[j];
@@ -453,18 +696,123 @@ module mnc_dec_dp
       end
       mag         = (idx == wr_pos_i) ? n2 : n1;
       sign_new[j] = prod ^ q[ValueWidth-1];
-      p_new[j*ValueWidth+:ValueWidth] = saturate(wide_t'(q) + message(sign_new[j], mag));
+      sure[j]     = wr_ext_i && mag == top[j/Half];
+      message_new = message(sign_new[j], mag);
+
+      // Q plus the stored residue is formed beside the new message
+      if (wr_residue_i) begin
+        sum = wide_t'(q) + wide_t'(res_t'(res_rdata[(j/Half)*ResSeg+(j%Half)*ResElem+:ResWidth]));
+      end else begin
+        sum = wide_t'(q);
+      end
+      p_new[j*ValueWidth+:ValueWidth] = saturate(sum + message_new);
       new_sign[j] = p_new[j*ValueWidth+ValueWidth-1];
-      flip[j]     = lane_used[j] && (new_sign[j] != q_rdata[j*QWidth+ValueWidth+1]);
+
+      // residue of this write and the sign it writes, for a read that went ahead of it, zero
+      // in a masked half
+      old_mag = (hold_idx_q[j] == wr_pos_i) ? hold_n2_q[j] : hold_n1_q[j];
+      residue = res_t'(message_new - message(q_rdata[j*QWidth+ValueWidth], old_mag));
+      res_new[(j/Half)*ResHalfData+(j%Half)*ResElem+:ResElem] =
+          wr_we_i[j/Half] ? {new_sign[j], residue} : '0;
+
+      // A write by residue flips against the sign that the write it went ahead of stored.
+      if (wr_residue_i && res_wrote_q[j/Half]) begin
+        before_sign = res_rdata[(j/Half)*ResSeg+(j%Half)*ResElem+ResWidth];
+      end else begin
+        before_sign = q_rdata[j*QWidth+ValueWidth+1];
+      end
+      flip[j] = lane_used[j] && (new_sign[j] != before_sign);
     end
   end
 
-  // row parity of the layer
+  assign res_wrote_err = wr_residue_i && ^res_wrote_q;
+
+  // residue rotated into the reader's order and stored at the reader's Q FIFO address
+  logic [2*ResHalfData-1:0]     res_rotated;
+  logic [2*ResSeg-1:0]          res_wdata;
+  logic [1:0][ResHalfPar-1:0]   res_wpar;
+  logic [1:0][ResHalfPar-1:0]   res_rpar;
+  logic                         res_rotated_valid;
+
+  mnc_shift #(
+    .ZMax     (ZMax),
+    .ElemWidth(ResElem)
+  ) u_res_shift (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(res_shift_valid_i),
+    .data_i (res_new),
+    .zc_i   (zc_i),
+    .split_i(dual_i),
+    .shift_i({res_rot_i, res_rot_i}),
+    .valid_o(res_rotated_valid),
+    .data_o (res_rotated)
+  );
+
+  // The check follows the residue RAM's write enable, not the shifter's own
+  // valid, so that an upset of the shifter's valid is caught as well.
+  logic res_shift_err;
+
+  mnc_dec_rot_check #(
+    .ZMax     (ZMax),
+    .ElemWidth(ResElem),
+    .Latency  (ShiftLatency)
+  ) u_res_check (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .zc_i       (zc_i),
+    .split_i    (dual_i),
+    .in_valid_i (res_shift_valid_i),
+    .in_data_i  (res_new),
+    .out_valid_i(res_wr_en_i),
+    .out_data_i (res_rotated),
+    .err_o      (res_shift_err)
+  );
+
+  for (genvar h = 0; h < 2; h++) begin : g_res_par
+    mnc_dec_parity #(
+      .Width     (ResHalfData),
+      .GroupWidth(ResGroup)
+    ) u_res_wpar (
+      .data_i  (res_rotated[h*ResHalfData+:ResHalfData]),
+      .parity_o(res_wpar[h])
+    );
+
+    mnc_dec_parity #(
+      .Width     (ResHalfData),
+      .GroupWidth(ResGroup)
+    ) u_res_rpar (
+      .data_i  (res_rdata[h*ResSeg+:ResHalfData]),
+      .parity_o(res_rpar[h])
+    );
+
+    assign res_wdata[h*ResSeg+:ResSeg] = {res_wpar[h], res_rotated[h*ResHalfData+:ResHalfData]};
+    assign res_par_err_o[h] = res_rpar[h] != res_rdata[h*ResSeg+ResHalfData+:ResHalfPar];
+  end
+
+  mnc_ram_1r1w #(
+    .Width    (2 * ResSeg),
+    .Depth    (Cfg.QFifoDepth),
+    .MaskWidth(1)
+  ) u_res_ram (
+    .clk_i    (clk_i),
+    .wr_en_i  (res_wr_en_i),
+    .wr_addr_i(res_wr_addr_i),
+    .wr_data_i(res_wdata),
+    .wr_mask_i(1'b1),
+    .rd_en_i  (res_rd_en_i),
+    .rd_addr_i(res_rd_addr_i),
+    .rd_data_o(res_rdata)
+  );
+
+  // row parity of the layer, and the lanes whose extension bit got the largest message
   logic [ZMax-1:0] row_par_q;
+  logic [ZMax-1:0] ext_sure_q;
 
   always_ff @(posedge clk_i) begin
     if (wr_valid_i) begin
-      row_par_q <= wr_first_i ? new_sign : row_par_q ^ new_sign;
+      row_par_q  <= wr_first_i ? new_sign : row_par_q ^ new_sign;
+      ext_sure_q <= wr_first_i ? sure : ext_sure_q | sure;
     end
   end
 
@@ -475,6 +823,17 @@ module mnc_dec_dp
       for (int unsigned j = 0; j < Half; j++) begin
         fail_count_o[h] = fail_count_o[h] + CountWidth'(row_par_q[h*Half+j] && lane_used[h*Half+j]);
       end
+      ext_fail_o[h] = |(row_par_q[h*Half+:Half] & lane_used[h*Half+:Half] & ~ext_sure_q[h*Half+:Half]);
+    end
+  end
+
+  // register checks, reported one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_err_o <= 1'b0;
+    end else begin
+      check_err_o <= fwd_err != '0 || hold_err != '0 || n_err != '0 || cnu_err != '0
+                  || res_wrote_err || res_shift_err;
     end
   end
 
@@ -493,6 +852,12 @@ module mnc_dec_dp
     cnu_valid_i && cnu_first_i |-> cnu_pos_i == '0);
   a_wr_needs_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> $past(q_pop_i));
+  a_residue_needs_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_residue_i |-> $past(res_rd_en_i));
+  a_residue_rotated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_wr_en_i |-> res_rotated_valid);
+  a_first_write_norm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && wr_first_i |-> norm_i);
 `endif
 
 endmodule

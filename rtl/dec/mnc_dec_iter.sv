@@ -1,3 +1,4 @@
+(* keep_hierarchy *)
 module mnc_dec_iter
   import mnc_pkg::*;
 #(
@@ -20,11 +21,14 @@ module mnc_dec_iter
   input  logic [1:0]                          layer_active_i,
   input  logic                                layers_done_i,
   // results of each written layer
-  input  logic [1:0]                          flip_i,
+  input  logic [1:0]                          flip_core_i,
+  input  logic [1:0]                          flip_ext_i,
   input  logic                                fail_i,
   input  logic [1:0][CountWidth-1:0]          fail_count_i,
+  input  logic [1:0]                          ext_fail_i,
   input  logic                                fail_core_i,
-  // end of an iteration
+  // after the last core layer, and at the end of an iteration
+  input  logic                                decide_core_i,
   input  logic                                decide_i,
   output logic [1:0]                          running_o,
   output logic                                finish_o,
@@ -40,7 +44,10 @@ module mnc_dec_iter
   logic [1:0][2:0][ScaledWidth-1:0] scaled_q;
   logic [1:0][FailWidth-1:0]        fails_q;
   logic [1:0]                       core_failed_q;
-  logic [1:0]                       flip_q;
+  logic [1:0]                       core_flip_q;
+  logic [1:0]                       ext_failed_q;
+  logic [1:0]                       ext_flip_q;
+  logic [1:0]                       ext_clean_q;
   logic [1:0]                       running_q;
   logic [1:0][1:0]                  bin_q;
   logic [1:0][IterWidth-1:0]        iter_q;
@@ -73,8 +80,8 @@ module mnc_dec_iter
     end
   end
 
-  // failed checks of all layers for the bin, of core layers and sign flips
-  // for convergence
+  // failed checks of all layers for the bin, and the failed checks and sign
+  // flips of the core and extension layers for convergence
   logic [1:0][FailWidth-1:0] fail_add;
 
   always_comb begin
@@ -92,34 +99,65 @@ module mnc_dec_iter
     if (!rst_ni) begin
       fails_q       <= '0;
       core_failed_q <= '0;
-      flip_q        <= '0;
-    end else if (start_i || decide_i) begin
+      core_flip_q   <= '0;
+      ext_failed_q  <= '0;
+      ext_flip_q    <= '0;
+      ext_clean_q   <= '0;
+    end else if (start_i) begin
       fails_q       <= '0;
       core_failed_q <= '0;
-      flip_q        <= '0;
+      core_flip_q   <= '0;
+      ext_failed_q  <= '0;
+      ext_flip_q    <= '0;
+      ext_clean_q   <= '0;
+    end else if (decide_i) begin
+      fails_q       <= '0;
+      core_failed_q <= '0;
+      core_flip_q   <= '0;
+      ext_failed_q  <= '0;
+      ext_flip_q    <= '0;
+      ext_clean_q   <= ~ext_failed_q & ~ext_flip_q;
     end else begin
-      if (fail_i) begin
-        for (int unsigned h = 0; h < 2; h++) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (fail_i) begin
           fails_q[h] <= fails_q[h] + fail_add[h];
-          if (fail_core_i && fail_add[h] != '0) begin
-            core_failed_q[h] <= 1'b1;
-          end
+        end
+        if (fail_i && fail_core_i && fail_add[h] != '0) begin
+          core_failed_q[h] <= 1'b1;
+        end
+        if (fail_i && !fail_core_i && ext_fail_i[h]) begin
+          ext_failed_q[h] <= 1'b1;
         end
       end
-      flip_q <= flip_q | flip_i;
+      core_flip_q <= core_flip_q | flip_core_i;
+      ext_flip_q  <= ext_flip_q | flip_ext_i;
     end
   end
 
-  // termination and next bin
-  logic [1:0]      converged;
-  logic [1:0]      stop;
+  // Convergence needs one pass over every active layer with no failed check
+  // and no flip of a core column, either the extension layers of the last
+  // iteration and the core layers of this one, or this whole iteration.
+  logic [1:0]      core_clean;
+  logic [1:0]      converged_core;
+  logic [1:0]      converged_end;
+  logic [1:0]      stop_core;
+  logic [1:0]      stop_end;
+  logic [1:0]      next_iter;
+  logic [1:0]      running_next;
   logic [1:0][1:0] next_bin;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      converged[h] = !core_failed_q[h] && !flip_q[h];
-      stop[h]      = (converged[h] && early_term_i) || iter_q[h] == max_iter_i;
-      next_bin[h]  = '0;
+      core_clean[h]     = !core_failed_q[h] && !core_flip_q[h];
+      converged_core[h] = core_clean[h] && ext_clean_q[h];
+      converged_end[h]  = core_clean[h] && !ext_failed_q[h] && !ext_flip_q[h];
+      stop_core[h]      = decide_core_i && running_q[h] && converged_core[h]
+                       && (early_term_i || iter_q[h] == max_iter_i);
+      stop_end[h]       = decide_i && running_q[h] && !stop_core[h]
+                       && (iter_q[h] == max_iter_i || (early_term_i && converged_end[h]));
+      next_iter[h]      = decide_i && running_q[h] && !stop_core[h] && !stop_end[h];
+      running_next[h]   = running_q[h] && !stop_core[h] && !stop_end[h];
+      next_bin[h]       = '0;
       for (int unsigned i = 0; i < 3; i++) begin
         if ({fails_q[h], 8'd0} >= (FailWidth + 8)'(scaled_q[h][i])) begin
           next_bin[h] = next_bin[h] + 2'd1;
@@ -139,16 +177,17 @@ module mnc_dec_iter
       bin_q       <= {2'd3, 2'd3};
       iter_q      <= {IterWidth'(1), IterWidth'(1)};
       converged_q <= '0;
-    end else if (decide_i) begin
+    end else begin
+      running_q <= running_next;
       for (int unsigned h = 0; h < 2; h++) begin
-        if (running_q[h]) begin
-          converged_q[h] <= converged[h];
-          if (stop[h]) begin
-            running_q[h] <= 1'b0;
-          end else begin
-            iter_q[h] <= iter_q[h] + IterWidth'(1);
-            bin_q[h]  <= next_bin[h];
-          end
+        if (decide_i && running_q[h] && !stop_core[h]) begin
+          converged_q[h] <= converged_end[h];
+        end else if (decide_core_i && running_q[h]) begin
+          converged_q[h] <= converged_core[h];
+        end
+        if (next_iter[h]) begin
+          iter_q[h] <= iter_q[h] + IterWidth'(1);
+          bin_q[h]  <= next_bin[h];
         end
       end
     end
@@ -159,9 +198,9 @@ module mnc_dec_iter
     bin_next_o = bin_q;
     if (start_i) begin
       bin_next_o = {2'd3, 2'd3};
-    end else if (decide_i) begin
+    end else begin
       for (int unsigned h = 0; h < 2; h++) begin
-        if (running_q[h] && !stop[h]) begin
+        if (next_iter[h]) begin
           bin_next_o[h] = next_bin[h];
         end
       end
@@ -169,7 +208,7 @@ module mnc_dec_iter
   end
 
   assign running_o   = running_q;
-  assign finish_o    = decide_i && (~running_q | stop) == 2'b11;
+  assign finish_o    = (decide_core_i || decide_i) && running_q != 2'b00 && running_next == 2'b00;
   assign converged_o = converged_q;
 
   always_comb begin
@@ -186,6 +225,9 @@ module mnc_dec_iter
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_i |-> layers_done_q);
   a_max_iter :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> max_iter_i != '0);
+  a_decide_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_i |-> !fail_i && flip_core_i == 2'b00 && flip_ext_i == 2'b00);
 `endif
 
 endmodule

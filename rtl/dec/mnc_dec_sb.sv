@@ -1,73 +1,155 @@
+(* keep_hierarchy *)
 module mnc_dec_sb
   import mnc_pkg::*;
+  import mnc_dec_pkg::*;
 #(
   parameter int unsigned PosWidth = 5,
   parameter int unsigned TimeWidth = 10,
   parameter int unsigned NumSlots = 4,
+  parameter int unsigned QAddrWidth = 5,
   localparam int unsigned SlotWidth = $clog2(NumSlots)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 clear_i,
-  input  logic [TimeWidth-1:0] now_i,
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  clear_i,
+  input  logic [TimeWidth-1:0]  now_i,
   // lookup for the edge at the head of the stream
-  input  logic [ColWidth-1:0]  look_col_i,
-  output logic                 pending_o,
-  output logic [TimeWidth-1:0] land_o,
-  output logic                 hazard_o,
-  output logic                 unbased_o,
+  input  logic [ColWidth-1:0]   look_col_i,
+  input  logic [PosWidth-1:0]   look_pos_i,
+  input  logic                  look_last_i,
+  output mnc_dec_read_e         read_class_o,
+  output logic                  pending_o,
+  output logic [TimeWidth-1:0]  land_o,
+  output logic [ShiftWidth-1:0] writer_shift_o,
+  output logic [1:0]            writer_we_o,
+  output logic                  unbased_o,
   // issue of an edge
-  input  logic                 issue_i,
-  input  logic [ColWidth-1:0]  issue_col_i,
-  input  logic [SlotWidth-1:0] issue_slot_i,
-  input  logic [PosWidth-1:0]  issue_pos_i,
+  input  logic                  issue_i,
+  input  logic [ColWidth-1:0]   issue_col_i,
+  input  logic [SlotWidth-1:0]  issue_slot_i,
+  input  logic [PosWidth-1:0]   issue_pos_i,
+  input  logic [ShiftWidth-1:0] issue_shift_i,
+  input  logic [1:0]            issue_we_i,
+  input  logic                  issue_residue_i,
+  input  logic [QAddrWidth-1:0] issue_addr_i,
+  input  logic [ShiftWidth-1:0] issue_rot_i,
   // write time of a layer fixed by its last edge
-  input  logic                 base_set_i,
-  input  logic [SlotWidth-1:0] base_slot_i,
-  input  logic [TimeWidth-1:0] base_time_i,
+  input  logic                  base_set_i,
+  input  logic [SlotWidth-1:0]  base_slot_i,
+  input  logic [TimeWidth-1:0]  base_time_i,
   // landed write
-  input  logic                 land_i,
-  input  logic [ColWidth-1:0]  land_col_i,
-  input  logic [SlotWidth-1:0] land_slot_i,
-  input  logic [PosWidth-1:0]  land_pos_i
+  input  logic                  land_i,
+  input  logic [ColWidth-1:0]   land_col_i,
+  input  logic [SlotWidth-1:0]  land_slot_i,
+  input  logic [PosWidth-1:0]   land_pos_i,
+  // residue of a landed write that a later read went ahead of
+  output logic                  residue_o,
+  output logic [QAddrWidth-1:0] residue_addr_o,
+  output logic [ShiftWidth-1:0] residue_rot_o,
+  // residue store, once the shifter has rotated it
+  output logic                  res_wr_en_o,
+  output logic [QAddrWidth-1:0] res_wr_addr_o
 );
 
-  logic [NumColsMax-1:0]                pending_q;
-  logic [NumColsMax-1:0]                based_q;
-  logic [NumColsMax-1:0][SlotWidth-1:0] slot_q;
-  logic [NumColsMax-1:0][PosWidth-1:0]  pos_q;
-  logic [NumSlots-1:0][TimeWidth-1:0]   base_q;
+  logic [NumColsMax-1:0]                 pending_q;
+  logic [NumColsMax-1:0]                 based_q;
+  logic [NumColsMax-1:0][SlotWidth-1:0]  slot_q;
+  logic [NumColsMax-1:0][PosWidth-1:0]   pos_q;
+  logic [NumColsMax-1:0][ShiftWidth-1:0] shift_q;
+  logic [NumColsMax-1:0][1:0]            we_q;
+  logic [NumSlots-1:0][TimeWidth-1:0]    base_q;
 
-  // landing cycle of the latest write to the looked-up column
+  // the write before the newest one, which a read must not pass
+  logic [NumColsMax-1:0]                 prev_pending_q;
+  logic [NumColsMax-1:0][TimeWidth-1:0]  prev_land_q;
+
+  // reads that went ahead of the newest write
+  logic [NumColsMax-1:0]                 mark_q;
+  logic [NumColsMax-1:0][QAddrWidth-1:0] mark_addr_q;
+  logic [NumColsMax-1:0][ShiftWidth-1:0] mark_rot_q;
+
+  // landing cycles of the writes to the looked-up column
   logic [ColWidth-1:0]  look;
   logic [TimeWidth-1:0] land;
   logic [TimeWidth-1:0] wait_cycles;
+  logic [TimeWidth-1:0] prev_wait;
+  logic                 landed;
+  logic                 prev_ahead;
+  logic                 residue_room;
 
-  assign look        = (look_col_i < ColWidth'(NumColsMax)) ? look_col_i : '0;
-  assign land        = base_q[slot_q[look]] + TimeWidth'(pos_q[look]);
-  assign wait_cycles = land - now_i;
-  assign pending_o   = pending_q[look];
-  assign land_o      = land;
-  assign unbased_o   = pending_q[look] && !based_q[look];
+  assign look         = (look_col_i < ColWidth'(NumColsMax)) ? look_col_i : '0;
+  assign land         = base_q[slot_q[look]] + TimeWidth'(pos_q[look]);
+  assign wait_cycles  = land - now_i;
+  assign prev_wait    = prev_land_q[look] - now_i;
+  assign landed       = !pending_q[look] || wait_cycles[TimeWidth-1] || wait_cycles == '0;
+  assign prev_ahead   = prev_pending_q[look] && !prev_wait[TimeWidth-1] && prev_wait != '0;
+  assign residue_room = !look_last_i || TimeWidth'(look_pos_i) >= wait_cycles;
 
-  // a read in the landing cycle is allowed because the RAM reads one cycle after issue
-  assign hazard_o = pending_q[look]
-                 && (!based_q[look] || (!wait_cycles[TimeWidth-1] && wait_cycles != '0));
+  assign pending_o      = pending_q[look];
+  assign land_o         = land;
+  assign writer_shift_o = shift_q[look];
+  assign writer_we_o    = we_q[look];
+  assign unbased_o      = pending_q[look] && !based_q[look];
+
+  // read class
+  always_comb begin
+    if (prev_ahead || unbased_o) begin
+      read_class_o = ReadStall;
+    end else if (landed) begin
+      read_class_o = ReadFresh;
+    end else if (wait_cycles == TimeWidth'(1)) begin
+      // a half left unwritten would read the P RAM in the cycle of the write
+      read_class_o = (we_q[look] == 2'b11) ? ReadForwardHeld : ReadStall;
+    end else if (wait_cycles == TimeWidth'(2)) begin
+      read_class_o = ReadForwardNow;
+    end else if (residue_room) begin
+      read_class_o = ReadResidue;
+    end else begin
+      read_class_o = ReadStall;
+    end
+  end
+
+  // residue of the landing write
+  logic land_marked;
+
+  assign land_marked    = land_i && mark_q[land_col_i];
+  assign residue_o      = land_marked;
+  assign residue_addr_o = mark_addr_q[land_col_i];
+  assign residue_rot_o  = mark_rot_q[land_col_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q    <= '0;
-      based_q      <= '0;
-      slot_q       <= '0;
-      pos_q        <= '0;
-      base_q       <= '0;
+      pending_q      <= '0;
+      based_q        <= '0;
+      slot_q         <= '0;
+      pos_q          <= '0;
+      shift_q        <= '0;
+      we_q           <= '0;
+      base_q         <= '0;
+      prev_pending_q <= '0;
+      prev_land_q    <= '0;
+      mark_q         <= '0;
+      mark_addr_q    <= '0;
+      mark_rot_q     <= '0;
     end else if (clear_i) begin
-      pending_q <= '0;
-      based_q   <= '0;
+      pending_q      <= '0;
+      based_q        <= '0;
+      prev_pending_q <= '0;
+      mark_q         <= '0;
     end else begin
       if (land_i && pending_q[land_col_i] && slot_q[land_col_i] == land_slot_i
           && pos_q[land_col_i] == land_pos_i) begin
         pending_q[land_col_i] <= 1'b0;
+      end
+
+      for (int unsigned c = 0; c < NumColsMax; c++) begin
+        if (prev_pending_q[c] && prev_land_q[c] == now_i) begin
+          prev_pending_q[c] <= 1'b0;
+        end
+      end
+
+      if (land_marked) begin
+        mark_q[land_col_i] <= 1'b0;
       end
 
       if (base_set_i) begin
@@ -80,13 +162,40 @@ module mnc_dec_sb
       end
 
       if (issue_i) begin
-        pending_q[issue_col_i] <= 1'b1;
-        based_q[issue_col_i]   <= base_set_i && base_slot_i == issue_slot_i;
-        slot_q[issue_col_i]    <= issue_slot_i;
-        pos_q[issue_col_i]     <= issue_pos_i;
+        pending_q[issue_col_i]      <= 1'b1;
+        based_q[issue_col_i]        <= base_set_i && base_slot_i == issue_slot_i;
+        slot_q[issue_col_i]         <= issue_slot_i;
+        pos_q[issue_col_i]          <= issue_pos_i;
+        shift_q[issue_col_i]        <= issue_shift_i;
+        we_q[issue_col_i]           <= issue_we_i;
+        prev_pending_q[issue_col_i] <= pending_q[issue_col_i] && !landed;
+        prev_land_q[issue_col_i]    <= land;
+        if (issue_residue_i) begin
+          mark_q[issue_col_i]      <= 1'b1;
+          mark_addr_q[issue_col_i] <= issue_addr_i;
+          mark_rot_q[issue_col_i]  <= issue_rot_i;
+        end
       end
     end
   end
+
+  logic [1:0]                 res_valid_q;
+  logic [1:0][QAddrWidth-1:0] res_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= '0;
+      res_addr_q  <= '0;
+    end else if (clear_i) begin
+      res_valid_q <= '0;
+    end else begin
+      res_valid_q <= {res_valid_q[0], land_marked};
+      res_addr_q  <= {res_addr_q[0], residue_addr_o};
+    end
+  end
+
+  assign res_wr_en_o   = res_valid_q[1];
+  assign res_wr_addr_o = res_addr_q[1];
 
 `ifndef SYNTHESIS
   a_clear_own_write :
@@ -98,6 +207,17 @@ module mnc_dec_sb
     land_i && pending_q[land_col_i] && slot_q[land_col_i] == land_slot_i
       && pos_q[land_col_i] == land_pos_i
       |-> base_q[land_slot_i] + TimeWidth'(land_pos_i) == now_i);
+  // the lookup column is the issue column whenever an edge issues
+  a_issue_looked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    issue_i |-> issue_col_i == look_col_i && read_class_o != ReadStall);
+  a_residue_marks_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    issue_i && issue_residue_i |-> read_class_o == ReadResidue
+      && (!mark_q[issue_col_i] || land_marked && land_col_i == issue_col_i));
+  a_prev_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    prev_ahead |-> prev_wait <= TimeWidth'(2));
 `endif
 
 endmodule

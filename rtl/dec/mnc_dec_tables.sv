@@ -9,12 +9,14 @@ module mnc_dec_tables
   output logic [1:0]                 written_o,
   output logic [1:0][ShiftWidth-1:0] offset_o,
   output logic                       par_err_o,
+  output logic                       rec_err_o,
   // column update by a landed write
   input  logic                       update_i,
   input  logic [ColWidth-1:0]        update_col_i,
   input  logic [1:0]                 update_we_i,
   input  logic [ShiftWidth-1:0]      update_offset_i,
   // layer record validity
+  input  logic                       rec_look_i,
   input  logic [LayerWidth-1:0]      rec_look_layer_i,
   output logic [1:0]                 rec_valid_o,
   input  logic                       rec_set_i,
@@ -26,6 +28,7 @@ module mnc_dec_tables
   logic [1:0][NumColsMax-1:0][ShiftWidth-1:0] offset_q;
   logic [1:0][NumColsMax-1:0]                  parity_q;
   logic [1:0][NumLayersMax-1:0]                rec_valid_q;
+  logic [NumLayersMax-1:0]                     rec_parity_q;
 
   // lookup, with the write of this cycle passed through
   // An index past the tables reads entry 0, so the result stays defined.
@@ -53,6 +56,9 @@ module mnc_dec_tables
   end
 
   assign rec_valid_o = {rec_valid_q[1][rec_look], rec_valid_q[0][rec_look]};
+  assign rec_err_o   = rec_look_i && ^{rec_valid_o, rec_parity_q[rec_look]}
+                    || rec_set_i && ^{rec_valid_q[1][rec_set_layer_i], rec_valid_q[0][rec_set_layer_i],
+                                      rec_parity_q[rec_set_layer_i]};
 
   // written bits and offsets
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,18 +81,27 @@ module mnc_dec_tables
     end
   end
 
-  // record valid bits
+  // record valid bits, with a parity bit per layer over both halves
+  logic [1:0] rec_set_next;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      rec_set_next[h] = rec_valid_q[h][rec_set_layer_i] || rec_set_we_i[h];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_valid_q <= '0;
+      rec_valid_q  <= '0;
+      rec_parity_q <= '0;
     end else if (clear_i) begin
-      rec_valid_q <= '0;
+      rec_valid_q  <= '0;
+      rec_parity_q <= '0;
     end else if (rec_set_i) begin
       for (int unsigned h = 0; h < 2; h++) begin
-        if (rec_set_we_i[h]) begin
-          rec_valid_q[h][rec_set_layer_i] <= 1'b1;
-        end
+        rec_valid_q[h][rec_set_layer_i] <= rec_set_next[h];
       end
+      rec_parity_q[rec_set_layer_i] <= ^rec_set_next;
     end
   end
 

@@ -1,5 +1,7 @@
+(* keep_hierarchy *)
 module mnc_dec_wseq
   import mnc_pkg::*;
+  import mnc_dec_pkg::*;
 #(
   parameter int unsigned QFifoDepth = 32,
   parameter int unsigned PosWidth = 5,
@@ -19,6 +21,7 @@ module mnc_dec_wseq
   input  logic [ColWidth-1:0]    push_col_i,
   input  logic [ShiftWidth-1:0]  push_shift_i,
   input  logic [EdgeWidth-1:0]   push_edge_i,
+  input  logic                   push_residue_i,
   output logic [QAddrWidth-1:0]  push_addr_o,
   // last edge of a layer, one stage before the check-node update
   input  logic                   last_i,
@@ -26,10 +29,12 @@ module mnc_dec_wseq
   input  logic [1:0]             last_half_active_i,
   input  logic [SlotWidth-1:0]   last_slot_i,
   input  logic                   last_iter_last_i,
+  input  logic                   last_core_last_i,
   input  logic [PosWidth-1:0]    last_pos_i,
   // Q FIFO read
   output logic                   pop_o,
   output logic [QAddrWidth-1:0]  pop_addr_o,
+  output logic                   pop_residue_o,
   // layer being written
   output logic [LayerWidth-1:0]  layer_o,
   output logic [SlotWidth-1:0]   slot_o,
@@ -41,20 +46,22 @@ module mnc_dec_wseq
   output logic [ColWidth-1:0]    wr_col_o,
   output logic [ShiftWidth-1:0]  wr_shift_o,
   output logic [EdgeWidth-1:0]   wr_edge_o,
+  output logic                   wr_residue_o,
   // layer and iteration ends
   output logic                   count_o,
   output logic [1:0]             count_we_o,
   output logic                   count_core_o,
+  output logic                   decide_core_o,
   output logic                   decide_o
 );
 
   localparam int unsigned OutstandingWidth = $clog2(QFifoDepth + 1);
-  localparam int unsigned NumCoreLayers = 4;
 
   typedef struct packed {
     logic [ColWidth-1:0]   col;
     logic [ShiftWidth-1:0] shift;
     logic [EdgeWidth-1:0]  edge_index;
+    logic                  residue;
   } side_t;
 
   typedef struct packed {
@@ -62,6 +69,7 @@ module mnc_dec_wseq
     logic [1:0]            half_active;
     logic [SlotWidth-1:0]  slot;
     logic                  iter_last;
+    logic                  core_last;
     logic [PosWidth-1:0]   count;
   } wlayer_t;
 
@@ -80,7 +88,12 @@ module mnc_dec_wseq
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      side_q[wr_ptr_q] <= '{col: push_col_i, shift: push_shift_i, edge_index: push_edge_i};
+      side_q[wr_ptr_q] <= '{
+        col: push_col_i,
+        shift: push_shift_i,
+        edge_index: push_edge_i,
+        residue: push_residue_i
+      };
     end
   end
 
@@ -102,6 +115,7 @@ module mnc_dec_wseq
   assign pop_count  = last_i ? last_pos_i + PosWidth'(1) : wl_q.count;
   assign pop_o      = pop;
   assign pop_addr_o = rd_ptr_q;
+  assign pop_residue_o = pop && side_q[rd_ptr_q].residue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,6 +152,7 @@ module mnc_dec_wseq
           half_active: last_half_active_i,
           slot: last_slot_i,
           iter_last: last_iter_last_i,
+          core_last: last_core_last_i,
           count: last_pos_i + PosWidth'(1)
         };
       end
@@ -166,6 +181,7 @@ module mnc_dec_wseq
   assign wr_col_o    = wr_side_q.col;
   assign wr_shift_o  = wr_side_q.shift;
   assign wr_edge_o   = wr_side_q.edge_index;
+  assign wr_residue_o = wr_valid_q && wr_side_q.residue;
 
   // the layer's failed lanes are counted the cycle after its last write and
   // the iteration is decided one cycle later, core layers being base-graph
@@ -174,7 +190,9 @@ module mnc_dec_wseq
   logic [1:0] count_we_q;
   logic       count_core_q;
   logic       count_iter_last_q;
+  logic       count_core_last_q;
   logic       decide_q;
+  logic       decide_core_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,23 +200,29 @@ module mnc_dec_wseq
       count_we_q        <= '0;
       count_core_q      <= 1'b0;
       count_iter_last_q <= 1'b0;
+      count_core_last_q <= 1'b0;
       decide_q          <= 1'b0;
+      decide_core_q     <= 1'b0;
     end else if (flush_i) begin
-      count_q  <= 1'b0;
-      decide_q <= 1'b0;
+      count_q       <= 1'b0;
+      decide_q      <= 1'b0;
+      decide_core_q <= 1'b0;
     end else begin
       count_q           <= wr_valid_q && wr_last_q;
       count_we_q        <= we_o;
       count_core_q      <= wl_q.layer < LayerWidth'(NumCoreLayers);
       count_iter_last_q <= wl_q.iter_last;
+      count_core_last_q <= wl_q.core_last;
       decide_q          <= count_q && count_iter_last_q;
+      decide_core_q     <= count_q && count_core_last_q;
     end
   end
 
   assign count_o      = count_q;
   assign count_we_o   = count_we_q;
   assign count_core_o = count_core_q;
-  assign decide_o     = decide_q;
+  assign decide_o      = decide_q;
+  assign decide_core_o = decide_core_q;
 
 `ifndef SYNTHESIS
   a_pop_in_order :

@@ -1,0 +1,192 @@
+(* keep_hierarchy *)
+module mnc_dec_issue
+  import mnc_pkg::*;
+  import mnc_dec_pkg::*;
+#(
+  parameter int unsigned QFifoDepth = 32,
+  parameter int unsigned PosWidth = 5,
+  parameter int unsigned TimeWidth = 10,
+  parameter int unsigned SlotWidth = 2,
+  parameter int unsigned IterGap = 2,
+  localparam int unsigned QAddrWidth = $clog2(QFifoDepth),
+  localparam int unsigned EdgeWidth = $clog2(EdgesBg1)
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  start_i,
+  input  logic                  flush_i,
+  input  logic                  run_i,
+  input  logic [TimeWidth-1:0]  now_i,
+  // schedule stream
+  input  logic                  edge_valid_i,
+  output logic                  edge_ready_o,
+  input  mnc_edge_t             edge_i,
+  // head of the stream and its read class
+  output logic                  head_valid_o,
+  output mnc_edge_t             head_o,
+  input  mnc_dec_read_e         class_i,
+  input  logic [TimeWidth-1:0]  land_i,
+  input  logic                  full_i,
+  // issue
+  output logic                  issue_o,
+  output logic                  sched_err_o,
+  output logic                  stall_last_o,
+  output logic [PosWidth-1:0]   pos_o,
+  output logic [EdgeWidth-1:0]  edge_index_o,
+  output logic [SlotWidth-1:0]  slot_o,
+  output logic [QAddrWidth-1:0] addr_o,
+  output logic                  core_last_o,
+  output logic                  first_iter_o
+);
+
+  // edge buffer
+  // Edges wait in a two-entry buffer, so that edge_ready does not depend on
+  // the hazard check of the edge it takes. It is emptied outside the run
+  // state, which drops the edges of an iteration that is not run.
+  logic       head_valid;
+  mnc_edge_t  buf_head;
+  mnc_edge_t  head;
+  logic       buf_ready;
+  logic [1:0] buf_count;
+  logic       issue;
+
+  mnc_fifo #(
+    .T    (mnc_edge_t),
+    .Depth(2)
+  ) u_edge_buf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (!run_i),
+    .in_valid_i (edge_valid_i),
+    .in_ready_o (buf_ready),
+    .in_data_i  (edge_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(issue),
+    .out_data_o (buf_head),
+    .count_o    (buf_count)
+  );
+
+  // an empty buffer shows a zero edge, so that both copies and the checks
+  // downstream see defined values
+  assign head         = head_valid ? buf_head : '0;
+  assign edge_ready_o = run_i ? buf_ready : 1'b1;
+  assign head_valid_o = head_valid;
+  assign head_o       = head;
+
+  // issue rules
+  logic                  last_gate_q;
+  logic [TimeWidth-1:0]  last_earliest_q;
+  logic [TimeWidth-1:0]  last_wait;
+  logic                  stall_last;
+  logic [PosWidth-1:0]   pos_q;
+  logic [PosWidth-1:0]   issue_pos;
+  logic [EdgeWidth-1:0]  edge_index_q;
+  logic                  iter_start_q;
+  logic [EdgeWidth-1:0]  issue_edge_index;
+  logic [SlotWidth-1:0]  slot_q;
+  logic                  first_iter_q;
+  logic [QAddrWidth-1:0] issue_addr_q;
+  logic [1:0]            core_done_q;
+  logic                  core_last;
+  logic                  issue_residue;
+  logic [TimeWidth-1:0]  residue_limit;
+  logic [TimeWidth-1:0]  residue_ahead;
+
+  assign last_wait        = now_i - last_earliest_q;
+  assign stall_last       = head.layer_last && last_gate_q && last_wait[TimeWidth-1];
+  assign sched_err_o      = run_i && head_valid && head.err;
+  assign issue            = run_i && head_valid && !head.err && class_i != ReadStall
+                         && !stall_last && !full_i;
+  assign issue_pos        = head.layer_first ? '0 : pos_q + PosWidth'(1);
+  assign issue_edge_index = iter_start_q ? '0 : edge_index_q + EdgeWidth'(1);
+  assign core_last        = head.layer_last && head.layer < LayerWidth'(NumCoreLayers)
+                         && core_done_q == 2'(NumCoreLayers - 1);
+  assign issue_residue    = issue && class_i == ReadResidue;
+
+  // the residue rule holds the layer's last edge until the residue has been stored
+  assign residue_limit = land_i - TimeWidth'(issue_pos);
+  assign residue_ahead = residue_limit - last_earliest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_gate_q     <= 1'b0;
+      last_earliest_q <= '0;
+      pos_q           <= '0;
+      edge_index_q    <= '0;
+      iter_start_q    <= 1'b1;
+      slot_q          <= '0;
+      first_iter_q    <= 1'b0;
+      core_done_q     <= '0;
+    end else if (start_i) begin
+      last_gate_q  <= 1'b0;
+      iter_start_q <= 1'b1;
+      slot_q       <= '0;
+      first_iter_q <= 1'b1;
+      core_done_q  <= '0;
+    end else begin
+      // the gate opens for good once its cycle is reached, so a long gap in
+      // the edge stream cannot wrap the cycle comparison
+      if (last_gate_q && !last_wait[TimeWidth-1]) begin
+        last_gate_q <= 1'b0;
+      end
+      if (issue) begin
+        pos_q        <= issue_pos;
+        edge_index_q <= issue_edge_index;
+        iter_start_q <= head.iter_last;
+        if (head.iter_last) begin
+          first_iter_q <= 1'b0;
+        end
+        if (head.iter_last) begin
+          core_done_q <= '0;
+        end else if (head.layer_last && head.layer < LayerWidth'(NumCoreLayers)) begin
+          core_done_q <= core_done_q + 2'd1;
+        end
+        if (head.layer_last) begin
+          last_gate_q     <= 1'b1;
+          last_earliest_q <= now_i + TimeWidth'(issue_pos) + TimeWidth'(1)
+                         + ((head.iter_last || core_last) ? TimeWidth'(IterGap) : '0);
+          slot_q          <= slot_q + SlotWidth'(1);
+        end else if (issue_residue && (!last_gate_q || !residue_ahead[TimeWidth-1])) begin
+          last_gate_q     <= 1'b1;
+          last_earliest_q <= residue_limit;
+        end
+      end
+    end
+  end
+
+  // Q FIFO address of the next edge, which its residue shares
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_addr_q <= '0;
+    end else if (flush_i) begin
+      issue_addr_q <= '0;
+    end else if (issue) begin
+      issue_addr_q <= (issue_addr_q == QAddrWidth'(QFifoDepth - 1)) ? '0
+                    : issue_addr_q + QAddrWidth'(1);
+    end
+  end
+
+  assign issue_o      = issue;
+  assign stall_last_o = stall_last;
+  assign pos_o        = issue_pos;
+  assign edge_index_o = issue_edge_index;
+  assign slot_o       = slot_q;
+  assign addr_o       = issue_addr_q;
+  assign core_last_o  = core_last;
+  assign first_iter_o = first_iter_q;
+
+  logic unused_count;
+
+  assign unused_count = ^buf_count;
+
+`ifndef SYNTHESIS
+  a_degree_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && !head.layer_first |-> pos_q != '1);
+  // the Q FIFO pops a layer's first entry two cycles after its last issue
+  a_layer_degree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && head.layer_last |-> issue_pos >= PosWidth'(2));
+`endif
+
+endmodule
