@@ -68,7 +68,8 @@ module mnc_crc
     StCommit,
     StEmit,
     StDrain,
-    StDone
+    StDone,
+    StRedo
   } state_e;
 
   typedef enum logic [1:0] {
@@ -92,7 +93,9 @@ module mnc_crc
     logic                     crc16;
     logic [WordAddrWidth-1:0] out_word;
     logic [KWidth-1:0]        words;
-    logic                     ecc_fatal;
+    logic                     ecc_uncorr;
+    logic                     check_mismatch;
+    logic                     emit_retry;
     logic                     cb_crc_ok;
   } block_t;
 
@@ -102,6 +105,7 @@ module mnc_crc
     logic [WordWidth-1:0]      residue;
     logic [WordCountWidth-1:0] residue_count;
     logic [CrcWidth-1:0]       tb_crc;
+    logic [CrcWidth-1:0]       tb_crc_start;
   } stream_t;
 
   typedef struct packed {
@@ -127,7 +131,7 @@ module mnc_crc
   job_t [1:0] jobs_d;
   request_t   request_q;
   request_t   request_d;
-  logic [3:0] tmr_mismatch;
+  logic [6:0] tmr_mismatch;
 
   logic [1:0] aborting;
   logic [1:0] job_idle;
@@ -153,8 +157,11 @@ module mnc_crc
   logic                      extract_busy;
   logic [WordWidth-1:0]      extract_residue_out;
   logic [WordCountWidth-1:0] extract_residue_count_out;
-  logic                      extract_corrected;
-  logic                      extract_uncorrectable;
+  logic [1:0]                extract_corrected;
+  logic [1:0]                extract_uncorrectable;
+  logic [3:0]                corrected_count;
+  logic [1:0]                uncorrectable_count;
+  mnc_err_t                  err_d;
   logic                      word_valid;
   logic                      word_ready;
   logic [WordWidth-1:0]      word;
@@ -176,11 +183,12 @@ module mnc_crc
   logic [KWidth-1:0]         emit_words;
   logic [LenWidth-1:0]       emit_bytes;
 
-  logic              fifo_in_valid;
-  logic              fifo_in_ready;
-  dma_wdata_t        fifo_in;
-  logic [1:0]        fifo_count;
-  logic [KWidth-1:0] words_pushed_q;
+  logic                 fifo_in_valid;
+  logic                 fifo_in_ready;
+  logic [WordWidth-1:0] fifo_out;
+  logic [1:0]           fifo_count;
+  logic [KWidth-1:0]    words_sent_q;
+  logic [KWidth-1:0]    words_sent_d;
 
   crc_sel_e             crc_sel;
   logic [CrcWidth-1:0]  crc_state;
@@ -190,6 +198,13 @@ module mnc_crc
   logic [15:0]          crc_next_16;
   logic [CrcWidth-1:0]  crc_next;
   logic [CrcWidth-1:0]  block_crc_q;
+  logic [CrcWidth-1:0]  shadow_crc;
+  logic                 check_retry;
+  logic                 extract_parity;
+  logic                 out_parity_q;
+  logic                 emit_mismatch;
+  logic                 emit_end;
+  logic                 redo_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +272,8 @@ module mnc_crc
   assign commit_ours        = block_q.state == StCommit && commit_i.job == block_q.job;
   assign commit_ready_o     = live_q && (commit_ours || aborting[commit_i.job]);
   assign commit_accept      = commit_valid_i && commit_ready_o && commit_ours && !block_aborting;
-  assign emit_start         = commit_accept && !commit_i.discard && !block_q.ecc_fatal;
+  assign redo_start         = block_q.state == StRedo && !block_aborting;
+  assign emit_start         = (commit_accept && !commit_i.discard && !check_retry) || redo_start;
 
   assign out_resp_ready_o   = live_q;
   assign req_fire           = out_req_valid_o && out_req_ready_i;
@@ -296,7 +312,7 @@ module mnc_crc
     extract_flush         = 1'b1;
     extract_residue       = '0;
     extract_residue_count = '0;
-    if (block_q.state == StCommit) begin
+    if (block_q.state == StCommit || block_q.state == StRedo) begin
       extract_buf           = block_q.hd_buf;
       extract_half          = block_q.half;
       extract_zc            = block_q.zc;
@@ -321,7 +337,8 @@ module mnc_crc
     .rd_col_i          (rd_col),
     .rd_data_o         (rd_data),
     .rd_corrected_o    (rd_corrected),
-    .rd_uncorrectable_o(rd_uncorrectable)
+    .rd_uncorrectable_o(rd_uncorrectable),
+    .tmr_mismatch_o    (tmr_mismatch[6])
   );
 
   mnc_crc_extract #(
@@ -340,6 +357,8 @@ module mnc_crc
     .residue_i         (extract_residue),
     .residue_count_i   (extract_residue_count),
     .busy_o            (extract_busy),
+    .tmr_mismatch_o    (tmr_mismatch[4]),
+    .parity_o          (extract_parity),
     .residue_o         (extract_residue_out),
     .residue_count_o   (extract_residue_count_out),
     .rd_en_o           (rd_en),
@@ -359,24 +378,30 @@ module mnc_crc
   assign word_ready    = fifo_in_ready;
   assign fifo_in_valid = word_valid && block_q.state == StEmit;
 
+  // Last is formed at the FIFO output from the voted count of beats sent, so no
+  // unchecked flop decides where the burst ends.
   always_comb begin
-    fifo_in      = '0;
-    fifo_in.data = word;
-    fifo_in.last = words_pushed_q == block_q.words - 1'b1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      words_pushed_q <= '0;
-    end else if (emit_start) begin
-      words_pushed_q <= '0;
-    end else if (fifo_in_valid && fifo_in_ready) begin
-      words_pushed_q <= words_pushed_q + 1'b1;
+    words_sent_d = words_sent_q;
+    if (emit_start) begin
+      words_sent_d = '0;
+    end else if (data_fire) begin
+      words_sent_d = words_sent_q + 1'b1;
     end
   end
 
+  mnc_tmr_reg #(
+    .T(logic [KWidth-1:0])
+  ) u_words_tmr (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (words_sent_d),
+    .q_o       (words_sent_q),
+    .mismatch_o(tmr_mismatch[5])
+  );
+
   mnc_fifo #(
-    .T    (dma_wdata_t),
+    .T    (logic [WordWidth-1:0]),
     .Depth(2)
   ) u_out_fifo (
     .clk_i      (clk_i),
@@ -384,12 +409,18 @@ module mnc_crc
     .flush_i    (1'b0),
     .in_valid_i (fifo_in_valid),
     .in_ready_o (fifo_in_ready),
-    .in_data_i  (fifo_in),
+    .in_data_i  (word),
     .out_valid_o(out_data_valid_o),
     .out_ready_i(out_data_ready_i),
-    .out_data_o (out_data_o),
+    .out_data_o (fifo_out),
     .count_o    (fifo_count)
   );
+
+  always_comb begin
+    out_data_o      = '0;
+    out_data_o.data = fifo_out;
+    out_data_o.last = words_sent_q == block_q.words - 1'b1;
+  end
 
   always_comb begin
     out_req_valid_o = request_q.valid;
@@ -398,6 +429,23 @@ module mnc_crc
     out_req_o.len   = request_q.len;
     out_req_o.job   = request_q.job;
   end
+
+  // Every bit that entered the emit pass either left in a word or stays as
+  // residue, so the parities must agree. A mismatch repeats the pass from the
+  // stream checkpoint.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_parity_q <= 1'b0;
+    end else if (emit_start) begin
+      out_parity_q <= 1'b0;
+    end else if (data_fire) begin
+      out_parity_q <= out_parity_q ^ (^out_data_o.data);
+    end
+  end
+
+  assign emit_end      = block_q.state == StEmit && !extract_busy && fifo_count == '0 &&
+                         !request_q.valid;
+  assign emit_mismatch = out_parity_q ^ extract_parity ^ (^extract_residue_out);
 
   // crc engines, shared by the check pass and the output stream
   always_comb begin
@@ -463,12 +511,31 @@ module mnc_crc
     end
   end
 
+  // Run the block check a second time in its own engine and register. The
+  // shared engines also serve the output stream, so the two paths differ in
+  // structure and a disagreement at the verdict asks for a new decode.
+  mnc_crc_check #(
+    .Width    (CrcWidth),
+    .DataWidth(WordWidth)
+  ) u_check_shadow (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .clear_i  (cmd_start),
+    .advance_i(block_q.state == StCheck && word_valid),
+    .multi_i  (block_q.multi),
+    .crc16_i  (block_q.crc16),
+    .data_i   (word),
+    .state_o  (shadow_crc)
+  );
+
+  assign check_retry = block_q.ecc_uncorr || block_q.check_mismatch;
+
   // block sequence
   always_comb begin
     block_d = block_q;
 
     if (block_q.state == StCheck || block_q.state == StEmit) begin
-      block_d.ecc_fatal = block_q.ecc_fatal || extract_uncorrectable;
+      block_d.ecc_uncorr = block_q.ecc_uncorr || |extract_uncorrectable;
     end
 
     unique case (block_q.state)
@@ -487,8 +554,10 @@ module mnc_crc
           block_d.crc16     = unload_cmd_i.crc16;
           block_d.out_word  = unload_cmd_i.out_addr[AddrWidthMax-1:ByteShift];
           block_d.words     = '0;
-          block_d.ecc_fatal = 1'b0;
-          block_d.cb_crc_ok = 1'b0;
+          block_d.ecc_uncorr     = 1'b0;
+          block_d.check_mismatch = 1'b0;
+          block_d.emit_retry     = 1'b0;
+          block_d.cb_crc_ok      = 1'b0;
         end
       end
 
@@ -496,8 +565,9 @@ module mnc_crc
         if (block_aborting) begin
           block_d.state = StIdle;
         end else if (!extract_busy) begin
-          block_d.state     = StVerdict;
-          block_d.cb_crc_ok = block_crc_q == '0 && !block_q.ecc_fatal;
+          block_d.state          = StVerdict;
+          block_d.check_mismatch = block_crc_q != shadow_crc;
+          block_d.cb_crc_ok      = block_crc_q == '0 && shadow_crc == '0 && !block_q.ecc_uncorr;
         end
       end
 
@@ -515,7 +585,7 @@ module mnc_crc
         end else if (commit_accept) begin
           if (commit_i.discard) begin
             block_d.state = StIdle;
-          end else if (block_q.ecc_fatal) begin
+          end else if (check_retry) begin
             block_d.state = StDrain;
           end else begin
             block_d.state = StEmit;
@@ -526,8 +596,15 @@ module mnc_crc
 
       // an aborted block still sends every beat of its request
       StEmit: begin
-        if (!extract_busy && fifo_count == '0 && !request_q.valid) begin
-          block_d.state = block_aborting ? StIdle : StDrain;
+        if (emit_end) begin
+          if (block_aborting) begin
+            block_d.state = StIdle;
+          end else if (emit_mismatch && !block_q.ecc_uncorr) begin
+            block_d.state      = StDone;
+            block_d.emit_retry = 1'b1;
+          end else begin
+            block_d.state = StDrain;
+          end
         end
       end
 
@@ -540,9 +617,17 @@ module mnc_crc
       end
 
       StDone: begin
-        if (block_aborting || unload_done_ready_i) begin
+        if (block_aborting) begin
           block_d.state = StIdle;
+        end else if (unload_done_ready_i) begin
+          block_d.state = block_q.emit_retry ? StRedo : StIdle;
         end
+      end
+
+      StRedo: begin
+        block_d.state      = block_aborting ? StIdle : StEmit;
+        block_d.words      = emit_words;
+        block_d.emit_retry = 1'b0;
       end
 
       default: block_d.state = StIdle;
@@ -560,11 +645,17 @@ module mnc_crc
       stream_d.tb_crc        = '0;
     end
 
+    if (emit_start) begin
+      stream_d.tb_crc_start = emit_first ? '0 : stream_q.tb_crc;
+    end
+
     if (data_fire) begin
       stream_d.tb_crc = crc_next;
     end
 
-    if (block_q.state == StEmit && block_d.state != StEmit) begin
+    if (block_q.state == StEmit && block_d.emit_retry) begin
+      stream_d.tb_crc = stream_q.tb_crc_start;
+    end else if (block_q.state == StEmit && block_d.state != StEmit) begin
       stream_d.word_addr     = stream_q.word_addr + WordAddrWidth'(block_q.words);
       stream_d.residue       = extract_residue_out;
       stream_d.residue_count = extract_residue_count_out;
@@ -603,7 +694,7 @@ module mnc_crc
       end
     end
 
-    if (unload_done_valid_o && unload_done_ready_i && block_q.last_cb) begin
+    if (unload_done_valid_o && unload_done_ready_i && block_q.last_cb && !block_q.emit_retry) begin
       jobs_d[block_q.job].wr_err = 1'b0;
     end
   end
@@ -633,8 +724,17 @@ module mnc_crc
     verdict_o.hd_buf    = block_q.hd_buf;
     verdict_o.half      = block_q.half;
     verdict_o.cb_crc_ok = block_q.cb_crc_ok;
-    verdict_o.status    = block_q.ecc_fatal ? StageFatal : StageOk;
-    verdict_o.kind      = block_q.ecc_fatal ? FaultEccUncorr : FaultNone;
+    verdict_o.status    = StageOk;
+    verdict_o.kind      = FaultNone;
+    if (block_q.ecc_uncorr) begin
+      verdict_o.status    = StageRetry;
+      verdict_o.kind      = FaultEccUncorr;
+      verdict_o.cb_crc_ok = 1'b0;
+    end else if (block_q.check_mismatch) begin
+      verdict_o.status    = StageRetry;
+      verdict_o.kind      = FaultSelfCheck;
+      verdict_o.cb_crc_ok = 1'b0;
+    end
   end
 
   assign unload_done_valid_o = block_q.state == StDone && !block_aborting;
@@ -645,36 +745,62 @@ module mnc_crc
     unload_done_o.cb        = block_q.cb;
     unload_done_o.hd_buf    = block_q.hd_buf;
     unload_done_o.half      = block_q.half;
-    unload_done_o.job_last  = block_q.last_cb;
-    unload_done_o.tb_crc_ok = block_q.last_cb && stream_q.tb_crc == '0 && !block_q.ecc_fatal;
+    unload_done_o.job_last  = block_q.last_cb && !block_q.emit_retry;
+    unload_done_o.tb_crc_ok = block_q.last_cb && stream_q.tb_crc == '0 && !check_retry &&
+                              !block_q.emit_retry;
     unload_done_o.status    = StageOk;
     unload_done_o.kind      = FaultNone;
-    if (block_q.ecc_fatal) begin
+    if (block_q.ecc_uncorr) begin
       unload_done_o.status = StageFatal;
       unload_done_o.kind   = FaultEccUncorr;
+    end else if (block_q.check_mismatch) begin
+      unload_done_o.status = StageFatal;
+      unload_done_o.kind   = FaultSelfCheck;
+    end else if (block_q.emit_retry) begin
+      unload_done_o.status = StageRetry;
+      unload_done_o.kind   = FaultParity;
     end else if (jobs_q[block_q.job].wr_err) begin
       unload_done_o.status = StageFatal;
       unload_done_o.kind   = FaultSlvErr;
     end
   end
 
-  // memory and voting events
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_o <= '0;
-    end else begin
-      err_o               <= '0;
-      err_o.job           <= block_q.job;
-      err_o.valid         <= extract_corrected || extract_uncorrectable || |tmr_mismatch;
-      err_o.uncorrectable <= extract_uncorrectable;
-      err_o.corrected     <= !extract_uncorrectable;
-      if (extract_uncorrectable) begin
-        err_o.kind <= FaultEccUncorr;
-      end else if (!extract_corrected) begin
-        err_o.kind <= FaultTmr;
-      end
+  // memory and voting events, several in one cycle go in the more_ counts
+  always_comb begin
+    corrected_count = 4'(extract_corrected[0]) + 4'(extract_corrected[1]);
+    for (int unsigned i = 0; i < $bits(tmr_mismatch); i++) begin
+      corrected_count = corrected_count + 4'(tmr_mismatch[i]);
+    end
+    uncorrectable_count = 2'(extract_uncorrectable[0]) + 2'(extract_uncorrectable[1]);
+  end
+
+  always_comb begin
+    err_d               = '0;
+    err_d.job           = block_q.job;
+    err_d.valid         = corrected_count != '0 || uncorrectable_count != '0;
+    err_d.corrected     = corrected_count != '0;
+    err_d.uncorrectable = uncorrectable_count != '0;
+    if (corrected_count > 4'd3) begin
+      err_d.more_corrected = ErrCountWidth'(3);
+    end else if (corrected_count != '0) begin
+      err_d.more_corrected = ErrCountWidth'(corrected_count - 1'b1);
+    end
+    if (uncorrectable_count == 2'd2) begin
+      err_d.more_uncorrectable = ErrCountWidth'(1);
+    end
+    if (uncorrectable_count != '0) begin
+      err_d.kind = FaultEccUncorr;
+    end else if (extract_corrected == '0) begin
+      err_d.kind = FaultTmr;
     end
   end
+
+  mnc_err_reg u_err_reg (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (err_d),
+    .q_o   (err_o)
+  );
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -692,6 +818,8 @@ module mnc_crc
     out_req_valid_o |-> out_req_o.addr[ByteShift-1:0] == '0);
   a_out_addr_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_start && unload_cmd_i.cb == '0 |-> unload_cmd_i.out_addr[ByteShift-1:0] == '0);
+  a_retry_discarded: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_accept && check_retry |-> commit_i.discard);
   a_commit_block: assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit_accept |-> commit_i.cb == block_q.cb);
   a_multi_kprime: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -699,12 +827,13 @@ module mnc_crc
   a_no_pending_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
     resp_fire |-> jobs_q[out_resp_i.job].pending != '0);
   a_words_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_in_valid && fifo_in_ready |-> words_pushed_q < block_q.words);
+    data_fire |-> words_sent_q < block_q.words);
   a_no_write_to_held_buf: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hd_valid_i && block_q.state inside {StCheck, StVerdict, StCommit, StEmit} |->
+    hd_valid_i && (block_q.state inside {StCheck, StVerdict, StCommit, StEmit, StRedo} ||
+                   block_q.state == StDone && block_q.emit_retry) |->
       hd_ctl_i.buf_sel != block_q.hd_buf);
   a_last_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_q.state == StEmit && block_d.state != StEmit |-> words_pushed_q == block_q.words);
+    block_q.state == StEmit && block_d.state != StEmit |-> words_sent_q == block_q.words);
 `endif
 // verilog_format: on
 

@@ -20,6 +20,8 @@ module mnc_crc_extract
   input  logic [WordWidth-1:0]      residue_i,
   input  logic [WordCountWidth-1:0] residue_count_i,
   output logic                      busy_o,
+  output logic                      tmr_mismatch_o,
+  output logic                      parity_o,
   output logic [WordWidth-1:0]      residue_o,
   output logic [WordCountWidth-1:0] residue_count_o,
 
@@ -30,8 +32,8 @@ module mnc_crc_extract
   input  logic [Cfg.ZMax-1:0] rd_data_i,
   input  logic [1:0]          rd_corrected_i,
   input  logic [1:0]          rd_uncorrectable_i,
-  output logic                corrected_o,
-  output logic                uncorrectable_o,
+  output logic [1:0]          corrected_o,
+  output logic [1:0]          uncorrectable_o,
 
   // packed words
   output logic                 word_valid_o,
@@ -42,6 +44,27 @@ module mnc_crc_extract
   localparam int unsigned HalfWidth = Cfg.ZMax / 2;
   localparam int unsigned AccWidth = WordWidth + Cfg.ZMax;
   localparam int unsigned CountWidth = $clog2(AccWidth + 1);
+
+  // pass control
+  typedef struct packed {
+    logic                  active;
+    logic                  buf_sel;
+    logic                  half;
+    logic [ZcWidth-1:0]    zc;
+    logic                  flush;
+    logic                  sink_ready;
+    logic [ColWidth-1:0]   col;
+    logic [KWidth-1:0]     issue_left;
+    logic [KWidth-1:0]     pending;
+    logic                  read_valid;
+    logic [ZcWidth-1:0]    read_take;
+    logic                  lanes_valid;
+    logic [ZcWidth-1:0]    lanes_take;
+    logic [CountWidth-1:0] count;
+  } control_t;
+
+  control_t              ctl_q;
+  control_t              ctl_d;
 
   logic                  active_q;
   logic                  buf_q;
@@ -57,6 +80,8 @@ module mnc_crc_extract
   logic                  lanes_valid_q;
   logic [ZcWidth-1:0]    lanes_take_q;
   logic [Cfg.ZMax-1:0]   lanes_q;
+  logic                  lanes_parity_q;
+  logic                  parity_q;
   logic [AccWidth-1:0]   acc_q;
   logic [CountWidth-1:0] count_q;
 
@@ -129,73 +154,103 @@ module mnc_crc_extract
     end
   end
 
-  assign corrected_o     = read_advance && |(rd_corrected_i & halves_used);
-  assign uncorrectable_o = read_advance && |(rd_uncorrectable_i & halves_used);
+  assign corrected_o     = read_advance ? rd_corrected_i & halves_used : '0;
+  assign uncorrectable_o = read_advance ? rd_uncorrectable_i & halves_used : '0;
 
-  // control
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q      <= 1'b0;
-      buf_q         <= 1'b0;
-      half_q        <= 1'b0;
-      zc_q          <= '0;
-      flush_q       <= 1'b0;
-      sink_ready_q  <= 1'b0;
-      col_q         <= '0;
-      issue_left_q  <= '0;
-      pending_q     <= '0;
-      count_q       <= '0;
-      read_valid_q  <= 1'b0;
-      read_take_q   <= '0;
-      lanes_valid_q <= 1'b0;
-      lanes_take_q  <= '0;
-    end else if (abort_i) begin
-      active_q      <= 1'b0;
-      read_valid_q  <= 1'b0;
-      lanes_valid_q <= 1'b0;
+  // control, triplicated so an upset cannot stall or stretch a pass
+  assign active_q      = ctl_q.active;
+  assign buf_q         = ctl_q.buf_sel;
+  assign half_q        = ctl_q.half;
+  assign zc_q          = ctl_q.zc;
+  assign flush_q       = ctl_q.flush;
+  assign sink_ready_q  = ctl_q.sink_ready;
+  assign col_q         = ctl_q.col;
+  assign issue_left_q  = ctl_q.issue_left;
+  assign pending_q     = ctl_q.pending;
+  assign read_valid_q  = ctl_q.read_valid;
+  assign read_take_q   = ctl_q.read_take;
+  assign lanes_valid_q = ctl_q.lanes_valid;
+  assign lanes_take_q  = ctl_q.lanes_take;
+  assign count_q       = ctl_q.count;
+
+  always_comb begin
+    ctl_d = ctl_q;
+
+    if (abort_i) begin
+      ctl_d.active      = 1'b0;
+      ctl_d.read_valid  = 1'b0;
+      ctl_d.lanes_valid = 1'b0;
     end else if (start_i) begin
-      active_q      <= 1'b1;
-      buf_q         <= buf_i;
-      half_q        <= half_i;
-      zc_q          <= zc_i;
-      flush_q       <= flush_i;
-      sink_ready_q  <= sink_ready_i;
-      col_q         <= '0;
-      issue_left_q  <= len_i;
-      pending_q     <= len_i;
-      count_q       <= CountWidth'(residue_count_i);
-      read_valid_q  <= 1'b0;
-      lanes_valid_q <= 1'b0;
+      ctl_d.active      = 1'b1;
+      ctl_d.buf_sel     = buf_i;
+      ctl_d.half        = half_i;
+      ctl_d.zc          = zc_i;
+      ctl_d.flush       = flush_i;
+      ctl_d.sink_ready  = sink_ready_i;
+      ctl_d.col         = '0;
+      ctl_d.issue_left  = len_i;
+      ctl_d.pending     = len_i;
+      ctl_d.count       = CountWidth'(residue_count_i);
+      ctl_d.read_valid  = 1'b0;
+      ctl_d.lanes_valid = 1'b0;
     end else begin
       if (finish) begin
-        active_q <= 1'b0;
+        ctl_d.active = 1'b0;
       end
 
       if (rd_en_o) begin
-        col_q        <= col_q + 1'b1;
-        issue_left_q <= issue_left_q - KWidth'(issue_take);
-        read_take_q  <= issue_take;
-        read_valid_q <= 1'b1;
+        ctl_d.col        = col_q + 1'b1;
+        ctl_d.issue_left = issue_left_q - KWidth'(issue_take);
+        ctl_d.read_take  = issue_take;
+        ctl_d.read_valid = 1'b1;
       end else if (read_advance) begin
-        read_valid_q <= 1'b0;
+        ctl_d.read_valid = 1'b0;
       end
 
       if (read_advance) begin
-        lanes_take_q  <= read_take_q;
-        lanes_valid_q <= 1'b1;
+        ctl_d.lanes_take  = read_take_q;
+        ctl_d.lanes_valid = 1'b1;
       end else if (consume) begin
-        lanes_valid_q <= 1'b0;
+        ctl_d.lanes_valid = 1'b0;
       end
 
       if (consume) begin
-        pending_q <= pending_q - KWidth'(lanes_take_q);
+        ctl_d.pending = pending_q - KWidth'(lanes_take_q);
       end
-      count_q <= count_after + (consume ? CountWidth'(lanes_take_q) : '0);
+      ctl_d.count = count_after + (consume ? CountWidth'(lanes_take_q) : '0);
     end
   end
 
+  mnc_tmr_reg #(
+    .T(control_t)
+  ) u_control_tmr (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ctl_d),
+    .q_o       (ctl_q),
+    .mismatch_o(tmr_mismatch_o)
+  );
+
   // column and accumulator data
+  // Parity of every bit taken into the pass, from the residue and from the
+  // corrected columns, to be compared with the parity of the words sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_q <= 1'b0;
+    end else if (start_i) begin
+      parity_q <= ^residue_masked;
+    end else if (consume) begin
+      parity_q <= parity_q ^ lanes_parity_q;
+    end
+  end
+
+  assign parity_o = parity_q;
+
   always_ff @(posedge clk_i) begin
+    if (read_advance) begin
+      lanes_parity_q <= ^lanes_masked;
+    end
     if (start_i) begin
       acc_q <= AccWidth'(residue_masked);
     end else begin
