@@ -1,0 +1,3 @@
+rtl/enc/mnc_enc_core.sv
+rtl/enc/mnc_enc_out.sv
+rtl/enc/mnc_enc.sv
