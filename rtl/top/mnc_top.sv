@@ -17,7 +17,7 @@ module mnc_top
 );
 
   localparam int unsigned ChBits     = Cfg.ZMax * Cfg.ChWidth;
-  localparam int unsigned NumErrSrcs = 5;
+  localparam int unsigned NumErrSrcs = Cfg.HasEncoder ? 8 : 5;
 
   logic rst_sync_n;
 
@@ -58,8 +58,9 @@ module mnc_top
 
   // registers and job control
   mnc_ctrl_t       ctrl;
+  logic            desc_pending;
+  logic            desc_req;
   logic            desc_valid;
-  logic            desc_ready;
   mnc_desc_entry_t desc;
   logic            record_valid;
   logic            record_ready;
@@ -106,11 +107,32 @@ module mnc_top
   logic             unload_done_ready;
   mnc_unload_done_t unload_done;
 
+  // encode stage streams
+  logic             tbin_cmd_valid;
+  logic             tbin_cmd_ready;
+  mnc_blk_cmd_t     tbin_cmd;
+  logic             tbin_done_valid;
+  logic             tbin_done_ready;
+  mnc_load_done_t   tbin_done;
+  logic             enc_cmd_valid;
+  logic             enc_cmd_ready;
+  mnc_blk_cmd_t     enc_cmd;
+  logic             enc_done_valid;
+  logic             enc_done_ready;
+  mnc_load_done_t   enc_done;
+  logic             rm_cmd_valid;
+  logic             rm_cmd_ready;
+  mnc_blk_cmd_t     rm_cmd;
+  logic             rm_done_valid;
+  logic             rm_done_ready;
+  mnc_unload_done_t rm_done;
+
   logic [1:0]                  abort_job;
   logic [1:0]                  idle_dma;
   logic [1:0]                  idle_ratrec;
   logic [1:0]                  idle_dec;
   logic [1:0]                  idle_crc;
+  logic [1:0]                  idle_encode;
   mnc_err_t [NumErrSrcs-1:0]   unit_err;
 
   // dma clients
@@ -139,6 +161,15 @@ module mnc_top
   logic                                    edge_ready;
   mnc_edge_t                               edge_data;
   logic                                    sched_stop;
+
+  // encoder port of the schedule
+  logic                                    enc_sched_cmd_valid;
+  logic                                    enc_sched_cmd_ready;
+  mnc_sched_cmd_t                          enc_sched_cmd;
+  logic                                    enc_sched_edge_valid;
+  logic                                    enc_sched_edge_ready;
+  mnc_edge_t                               enc_sched_edge;
+  logic                                    enc_sched_stop;
   logic [1:0][1:0][NumColsMax-1:0]         ch_active;
   logic                                    ch_rd_en;
   logic                                    ch_rd_slot;
@@ -160,8 +191,9 @@ module mnc_top
     .apb_req_i       (apb_req_gated),
     .apb_resp_o      (apb_resp_int),
     .ctrl_o          (ctrl),
+    .desc_pending_o  (desc_pending),
+    .desc_req_i      (desc_req),
     .desc_valid_o    (desc_valid),
-    .desc_ready_i    (desc_ready),
     .desc_o          (desc),
     .record_valid_i  (record_valid),
     .record_ready_o  (record_ready),
@@ -185,8 +217,9 @@ module mnc_top
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
     .ctrl_i             (ctrl),
+    .desc_pending_i     (desc_pending),
+    .desc_req_o         (desc_req),
     .desc_valid_i       (desc_valid),
-    .desc_ready_o       (desc_ready),
     .desc_i             (desc),
     .record_valid_o     (record_valid),
     .record_ready_i     (record_ready),
@@ -227,8 +260,26 @@ module mnc_top
     .unload_done_valid_i(unload_done_valid),
     .unload_done_ready_o(unload_done_ready),
     .unload_done_i      (unload_done),
+    .tbin_cmd_valid_o   (tbin_cmd_valid),
+    .tbin_cmd_ready_i   (tbin_cmd_ready),
+    .tbin_cmd_o         (tbin_cmd),
+    .tbin_done_valid_i  (tbin_done_valid),
+    .tbin_done_ready_o  (tbin_done_ready),
+    .tbin_done_i        (tbin_done),
+    .enc_cmd_valid_o    (enc_cmd_valid),
+    .enc_cmd_ready_i    (enc_cmd_ready),
+    .enc_cmd_o          (enc_cmd),
+    .enc_done_valid_i   (enc_done_valid),
+    .enc_done_ready_o   (enc_done_ready),
+    .enc_done_i         (enc_done),
+    .rm_cmd_valid_o     (rm_cmd_valid),
+    .rm_cmd_ready_i     (rm_cmd_ready),
+    .rm_cmd_o           (rm_cmd),
+    .rm_done_valid_i    (rm_done_valid),
+    .rm_done_ready_o    (rm_done_ready),
+    .rm_done_i          (rm_done),
     .abort_job_o        (abort_job),
-    .idle_job_i         (idle_dma & idle_ratrec & idle_dec & idle_crc),
+    .idle_job_i         (idle_dma & idle_ratrec & idle_dec & idle_crc & idle_encode),
     .err_i              (unit_err)
   );
 
@@ -334,6 +385,13 @@ module mnc_top
     .edge_ready_i    (edge_ready),
     .edge_o          (edge_data),
     .stop_i          (sched_stop),
+    .enc_cmd_valid_i (enc_sched_cmd_valid),
+    .enc_cmd_ready_o (enc_sched_cmd_ready),
+    .enc_cmd_i       (enc_sched_cmd),
+    .enc_edge_valid_o(enc_sched_edge_valid),
+    .enc_edge_ready_i(enc_sched_edge_ready),
+    .enc_edge_o      (enc_sched_edge),
+    .enc_stop_i      (enc_sched_stop),
     .err_o           (unit_err[2])
   );
 
@@ -407,15 +465,137 @@ module mnc_top
     .err_o              (unit_err[4])
   );
 
-  // encoder clients stay idle in the decode-only build
-  assign rd_req_valid[RdClientTb]  = 1'b0;
-  assign rd_req[RdClientTb]        = '0;
-  assign rd_data_ready[RdClientTb] = 1'b1;
-  assign wr_req_valid[WrClientEnc] = 1'b0;
-  assign wr_req[WrClientEnc]       = '0;
-  assign wr_data_valid[WrClientEnc] = 1'b0;
-  assign wr_data[WrClientEnc]      = '0;
-  assign wr_resp_ready[WrClientEnc] = 1'b1;
+  if (Cfg.HasEncoder) begin : g_codec
+    logic                 info_valid;
+    logic                 info_ready;
+    mnc_col_t             info_col;
+    logic [Cfg.ZMax-1:0]  info_bits;
+    logic                 cw_valid;
+    logic                 cw_ready;
+    mnc_col_t             cw_col;
+    logic [Cfg.ZMax-1:0]  cw_bits;
+    logic [1:0]           idle_tbin;
+    logic [1:0]           idle_enc;
+    logic [1:0]           idle_rm;
+
+    mnc_crc_attach #(
+      .Cfg(Cfg)
+    ) u_crc_attach (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cmd_valid_i    (tbin_cmd_valid),
+      .cmd_ready_o    (tbin_cmd_ready),
+      .cmd_i          (tbin_cmd),
+      .done_valid_o   (tbin_done_valid),
+      .done_ready_i   (tbin_done_ready),
+      .done_o         (tbin_done),
+      .rd_req_valid_o (rd_req_valid[RdClientTb]),
+      .rd_req_ready_i (rd_req_ready[RdClientTb]),
+      .rd_req_o       (rd_req[RdClientTb]),
+      .rd_data_valid_i(rd_data_valid[RdClientTb]),
+      .rd_data_ready_o(rd_data_ready[RdClientTb]),
+      .rd_data_i      (rd_data[RdClientTb]),
+      .info_valid_o   (info_valid),
+      .info_ready_i   (info_ready),
+      .info_col_o     (info_col),
+      .info_bits_o    (info_bits),
+      .abort_job_i    (abort_job),
+      .idle_job_o     (idle_tbin),
+      .err_o          (unit_err[7])
+    );
+
+    mnc_enc #(
+      .Cfg(Cfg)
+    ) u_enc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cmd_valid_i      (enc_cmd_valid),
+      .cmd_ready_o      (enc_cmd_ready),
+      .cmd_i            (enc_cmd),
+      .done_valid_o     (enc_done_valid),
+      .done_ready_i     (enc_done_ready),
+      .done_o           (enc_done),
+      .info_valid_i     (info_valid),
+      .info_ready_o     (info_ready),
+      .info_col_i       (info_col),
+      .info_bits_i      (info_bits),
+      .cw_valid_o       (cw_valid),
+      .cw_ready_i       (cw_ready),
+      .cw_col_o         (cw_col),
+      .cw_bits_o        (cw_bits),
+      .sched_cmd_valid_o(enc_sched_cmd_valid),
+      .sched_cmd_ready_i(enc_sched_cmd_ready),
+      .sched_cmd_o      (enc_sched_cmd),
+      .edge_valid_i     (enc_sched_edge_valid),
+      .edge_ready_o     (enc_sched_edge_ready),
+      .edge_i           (enc_sched_edge),
+      .abort_job_i      (abort_job),
+      .idle_job_o       (idle_enc),
+      .err_o            (unit_err[5])
+    );
+
+    mnc_ratmatch #(
+      .Cfg(Cfg)
+    ) u_ratmatch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .cmd_valid_i     (rm_cmd_valid),
+      .cmd_ready_o     (rm_cmd_ready),
+      .cmd_i           (rm_cmd),
+      .done_valid_o    (rm_done_valid),
+      .done_ready_i    (rm_done_ready),
+      .done_o          (rm_done),
+      .cw_valid_i      (cw_valid),
+      .cw_ready_o      (cw_ready),
+      .cw_col_i        (cw_col),
+      .cw_bits_i       (cw_bits),
+      .out_req_valid_o (wr_req_valid[WrClientEnc]),
+      .out_req_ready_i (wr_req_ready[WrClientEnc]),
+      .out_req_o       (wr_req[WrClientEnc]),
+      .out_data_valid_o(wr_data_valid[WrClientEnc]),
+      .out_data_ready_i(wr_data_ready[WrClientEnc]),
+      .out_data_o      (wr_data[WrClientEnc]),
+      .out_resp_valid_i(wr_resp_valid[WrClientEnc]),
+      .out_resp_ready_o(wr_resp_ready[WrClientEnc]),
+      .out_resp_i      (wr_resp[WrClientEnc]),
+      .abort_job_i     (abort_job),
+      .idle_job_o      (idle_rm),
+      .err_o           (unit_err[6])
+    );
+
+    // the encoder ends its own pass on the final edge, so the stop stays low
+    assign enc_sched_stop = 1'b0;
+    assign idle_encode    = idle_tbin & idle_enc & idle_rm;
+  end else begin : g_decode_only
+    assign rd_req_valid[RdClientTb]   = 1'b0;
+    assign rd_req[RdClientTb]         = '0;
+    assign rd_data_ready[RdClientTb]  = 1'b1;
+    assign wr_req_valid[WrClientEnc]  = 1'b0;
+    assign wr_req[WrClientEnc]        = '0;
+    assign wr_data_valid[WrClientEnc] = 1'b0;
+    assign wr_data[WrClientEnc]       = '0;
+    assign wr_resp_ready[WrClientEnc] = 1'b1;
+
+    assign tbin_cmd_ready       = 1'b0;
+    assign tbin_done_valid      = 1'b0;
+    assign tbin_done            = '0;
+    assign enc_cmd_ready        = 1'b0;
+    assign enc_done_valid       = 1'b0;
+    assign enc_done             = '0;
+    assign rm_cmd_ready         = 1'b0;
+    assign rm_done_valid        = 1'b0;
+    assign rm_done              = '0;
+    assign enc_sched_cmd_valid  = 1'b0;
+    assign enc_sched_cmd        = '0;
+    assign enc_sched_edge_ready = 1'b0;
+    assign enc_sched_stop       = 1'b1;
+    assign idle_encode          = 2'b11;
+
+    logic unused_encode;
+    assign unused_encode = ^{tbin_cmd_valid, tbin_cmd, tbin_done_ready, enc_cmd_valid, enc_cmd,
+                             enc_done_ready, rm_cmd_valid, rm_cmd, rm_done_ready,
+                             enc_sched_cmd_ready, enc_sched_edge_valid, enc_sched_edge};
+  end
 
 `ifndef SYNTHESIS
   a_no_apb_ready_in_reset: assert property (@(posedge clk_i) !rst_sync_n |-> !apb_resp_o.pready);
