@@ -156,7 +156,7 @@ class mnc_model_case;
     mnc_ctrl_t value;
     value = '0;
     for (int d = 0; d < NumDegClasses; d++) begin
-      for (int b = 0; b < NumAlphaBins; b++) value.alpha[d][b] = 4'd12;
+      for (int b = 0; b < NumAlphaBins; b++) value.alpha[d][b] = 4'd14;
     end
     value.thresh[0] = 8'd8;
     value.thresh[1] = 8'd32;

@@ -56,6 +56,27 @@ class mnc_model_job;
     blk.crc_ok    = mnc_model_crc::check(blk.hard, 0, blk.kprime, blk.crc_kind());
   endfunction
 
+  // two consecutive blocks in one slot, lower in half 0
+  function void decode_pair(mnc_model_blk lower, mnc_model_blk upper);
+    mnc_model_blk pair[2];
+    pair = '{lower, upper};
+    dec.decode_pair(sched, lower.slot, upper.slot, lower.bg, lower.zc, ctrl, lower.max_iter,
+                    lower.early_term);
+    for (int unsigned h = 0; h < 2; h++) begin
+      pair[h].hard      = dec.hard_half[h];
+      pair[h].iters     = dec.iters_half[h];
+      pair[h].converged = dec.conv_half[h];
+      pair[h].fails     = dec.fails_half[h];
+      pair[h].crc_ok    = mnc_model_crc::check(pair[h].hard, 0, pair[h].kprime,
+                                               pair[h].crc_kind());
+    end
+  endfunction
+
+  // job control pairs blocks when dual mode was enabled at dispatch and the job allows it
+  function bit pairs_blocks();
+    return ctrl.dual_en && desc.dual_allowed && int'(desc.zc) <= ModelZMax / 2;
+  endfunction
+
   function void run(mnc_desc_t job_desc, mnc_ctrl_t job_ctrl, mnc_model_sched job_sched,
                     ref mnc_model_mem_t mem);
     mnc_model_blk    blk;
@@ -63,6 +84,8 @@ class mnc_model_job;
     longint unsigned harq_addr;
     int unsigned     keep;
     int unsigned     num_cb;
+    int unsigned     next;
+    int unsigned     retries;
     int unsigned     max_used;
     int unsigned     total;
     int unsigned     crc_fail;
@@ -87,8 +110,35 @@ class mnc_model_job;
       blk.from_desc(desc, r);
       load(mem, blk, llr_addr);
       llr_addr += longint'(blk.e);
-      decode(blk);
       blks.push_back(blk);
+    end
+    // a slot holding a converged block that fails its CRC is decoded once more, which gives the
+    // same result and counts one retry
+    next    = 0;
+    retries = 0;
+    while (next < num_cb) begin
+      if (pairs_blocks() && next + 1 < num_cb) begin
+        decode_pair(blks[next], blks[next+1]);
+        if ((blks[next].converged && !blks[next].crc_ok) ||
+            (blks[next+1].converged && !blks[next+1].crc_ok)) begin
+          $display("model: tag %h pair of cb %0d converged with a failing CRC, decoded again",
+                   desc.tag, next);
+          retries++;
+        end
+        next += 2;
+      end else begin
+        decode(blks[next]);
+        if (blks[next].converged && !blks[next].crc_ok) begin
+          $display("model: tag %h cb %0d converged with a failing CRC, decoded again", desc.tag,
+                   next);
+          retries++;
+        end
+        next++;
+      end
+    end
+
+    for (int unsigned r = 0; r < num_cb; r++) begin
+      blk = blks[r];
 
       if (desc.harq_store) begin
         harq_addr = addr_of(desc.harq_addr_hi, desc.harq_addr_lo) +
@@ -142,6 +192,7 @@ class mnc_model_job;
     record.unconverged = (unconverged > 255) ? 8'hff : CbWidth'(unconverged);
     record.first_fail_cb = (first_fail < 0) ? CbNone : CbWidth'(first_fail);
     record.harq_incomplete = CbNone;
+    record.retries = (retries > 255) ? 8'hff : 8'(retries);
   endfunction
 
   // results as text lines, one per block and one for the job

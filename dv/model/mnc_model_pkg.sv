@@ -25,6 +25,14 @@ package mnc_model_pkg;
     logic [NumLiftSets-1:0][ShiftWidth-1:0] shift;
   } mnc_model_edge_t;
 
+  // read classes of the sequencer
+  typedef enum int {
+    ReadFresh,
+    ReadForward,
+    ReadResidue,
+    ReadStall
+  } mnc_model_read_e;
+
   // base graph 1 is coded as bg = 0
   localparam bit ModelBg1 = 1'b0;
   localparam bit ModelBg2 = 1'b1;
@@ -99,6 +107,7 @@ package mnc_model_pkg;
   `include "mnc_model_slot.svh"
   `include "mnc_model_blk.svh"
   `include "mnc_model_ratrec.svh"
+  `include "mnc_model_seq.svh"
   `include "mnc_model_dec.svh"
   `include "mnc_model_crc.svh"
   `include "mnc_model_job.svh"
