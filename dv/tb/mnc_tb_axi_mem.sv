@@ -62,6 +62,7 @@ module mnc_tb_axi_mem #(
   int unsigned ready_percent = 70;
   int unsigned valid_percent = 80;
   bit interleave = 1'b1;
+  bit in_order = 1'b0;
   bit check_reset_idle = 1'b1;
   bit check_align = 1'b0;
   bit write_hold = 1'b0;
@@ -343,6 +344,7 @@ module mnc_tb_axi_mem #(
     if (!interleave && r_pick_q >= 0 && r_pick_q < rd_q.size() && rd_q[r_pick_q].beat != 0) begin
       return r_pick_q;
     end
+    if (in_order) return candidates[0];
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 
@@ -356,6 +358,7 @@ module mnc_tb_axi_mem #(
       end
     end
     if (candidates.size() == 0) return -1;
+    if (in_order) return candidates[0];
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
 

@@ -51,7 +51,7 @@ package mnc_tb_pkg;
   localparam logic [31:0] SchedStart = 32'h1;
   localparam logic [31:0] SchedReady = 32'h2;
   localparam logic [31:0] SchedError = 32'h4;
-  localparam logic [31:0] AlphaReset = 32'hCCCC_CCCC;
+  localparam logic [31:0] AlphaReset = 32'hEEEE_EEEE;
   localparam logic [31:0] ThreshReset = 32'h0060_2008;
   localparam int unsigned RingPtrMod = 32;
   localparam int unsigned ClockHz = 64_000_000;
@@ -164,6 +164,10 @@ package mnc_tb_pkg;
     bit              tag_free;
     bit              corrected_free;
     int unsigned     seen;
+    bit              has_expected;
+    mnc_record_t     expected;
+    longint unsigned out_base;
+    int unsigned     out_count;
     longint unsigned push_cycle;
     longint unsigned record_cycle;
     mnc_record_t     record;
@@ -180,6 +184,8 @@ package mnc_tb_pkg;
       tag_free     = 1'b0;
       corrected_free = 1'b0;
       seen         = 0;
+      has_expected = 1'b0;
+      out_count    = 0;
     endfunction
   endclass
 
@@ -267,10 +273,39 @@ package mnc_tb_pkg;
       return job;
     endfunction
 
+    // an encode job writes the stream that py3gpp gave, and its record has no decode counts
+    function mnc_tb_job predict_encode(mnc_desc_t desc, int unsigned queue,
+                                       byte unsigned stream[$]);
+      mnc_tb_job job;
+      job = new(desc, queue, next_seq[queue]);
+      next_seq[queue] = (next_seq[queue] + 1) % 256;
+      job.status = StatusOk;
+      job.has_expected = 1'b1;
+      job.expected = '0;
+      job.expected.tag = desc.tag;
+      job.expected.op = desc.op;
+      job.expected.status = StatusOk;
+      job.expected.tb_crc_ok = 1'b1;
+      job.expected.first_fail_cb = CbNone;
+      job.expected.harq_incomplete = CbNone;
+      job.out_base = mnc_model_job::addr_of(desc.out_addr_hi, desc.out_addr_lo);
+      job.out_count = stream.size();
+      foreach (stream[i]) begin
+        exp_mem[job.out_base+64'(i)] = stream[i];
+        exp_written[job.out_base+64'(i)] = 1'b1;
+      end
+      jobs.push_back(job);
+      return job;
+    endfunction
+
     // a job whose writes are unpredictable, such as one that faults
     function void release_data(mnc_tb_job job);
       longint unsigned base;
       job.check_data = 1'b0;
+      for (int unsigned i = 0; i < job.out_count; i++) begin
+        exp_written.delete(job.out_base + 64'(i));
+        free_range[job.out_base+64'(i)] = 1'b1;
+      end
       if (job.model == null) return;
       base = mnc_model_job::addr_of(job.desc.out_addr_hi, job.desc.out_addr_lo);
       foreach (job.model.out_bytes[i]) begin
@@ -313,8 +348,10 @@ package mnc_tb_pkg;
       end
       if (job.status == StatusOk && !rec.tb_crc_ok) fail("status OK without a passing TB CRC");
       if (job.status == StatusOk && rec.unconverged != 0) fail("status OK with unconverged blocks");
-      if (!job.check_fields || job.model == null) return;
-      exp = job.model.record;
+      if (!job.check_fields) return;
+      if (job.model != null) exp = job.model.record;
+      else if (job.has_expected) exp = job.expected;
+      else return;
       if (rec.tb_crc_ok != exp.tb_crc_ok)
         fail($sformatf("tb_crc_ok %0d, expected %0d", rec.tb_crc_ok, exp.tb_crc_ok));
       if (rec.max_iter_used != exp.max_iter_used)
@@ -335,8 +372,9 @@ package mnc_tb_pkg;
         fail($sformatf("uncorrectable %0d without injected upsets", rec.uncorrectable));
       if (rec.corrected != 0 && !job.corrected_free)
         fail($sformatf("corrected %0d without injected upsets", rec.corrected));
-      if (!job.retries_free && rec.retries != 0)
-        fail($sformatf("retries %0d without injected errors", rec.retries));
+      if (!job.retries_free && rec.retries != exp.retries)
+        fail($sformatf("retries %0d without injected errors, expected %0d", rec.retries,
+                       exp.retries));
     endfunction
 
     // a job posts within (C + C' + 1) (8 + 7 RETRY_LIMIT) WDOG_LIMIT + 8 cycles of becoming the
@@ -517,6 +555,7 @@ package mnc_tb_pkg;
 
     task set_ctrl(bit enable, bit overlap, bit dual = 1'b0);
       apb_write(RegCtrl, {29'h0, dual, overlap, enable});
+      sb.ctrl.dual_en = dual;
     endtask
 
     task stage_desc(mnc_desc_t desc);
@@ -540,6 +579,24 @@ package mnc_tb_pkg;
       end
       apb_write(RegDescPush, 32'(queue));
       job = sb.predict(desc, queue, valid);
+      job.push_cycle = cycle();
+    endtask
+
+    task push_encode_job(mnc_desc_t desc, int unsigned queue, byte unsigned stream[$],
+                         output mnc_tb_job job);
+      logic [31:0] seq;
+      stage_desc(desc);
+      apb_read(RegQueueSeq, seq);
+      if (seq[8*queue+:8] != 8'(sb.next_seq[queue])) begin
+        sb.fail($sformatf(
+                "QUEUE_SEQ of queue %0d is %0d, expected %0d",
+                queue,
+                seq[8*queue+:8],
+                sb.next_seq[queue]
+                ));
+      end
+      apb_write(RegDescPush, 32'(queue));
+      job = sb.predict_encode(desc, queue, stream);
       job.push_cycle = cycle();
     endtask
 
@@ -607,6 +664,67 @@ package mnc_tb_pkg;
         if (count == 0) sb.fail("DONE interrupt with an empty ring");
       end
     endtask
+  endclass
+
+  // one encode case folder of dv/gen/gen_codec_cases.py: params.txt, tb.hex and out.hex
+  class mnc_tb_codec_case;
+    string        name;
+    int           params[string];
+    byte unsigned tb     [$];
+    byte unsigned stream [$];
+
+    function int load(string folder, string case_name);
+      int    fd;
+      string line;
+      string key;
+      string value;
+      name = case_name;
+      params.delete();
+      fd = $fopen({folder, "/", case_name, "/params.txt"}, "r");
+      if (fd == 0) return -1;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if ($sscanf(line, "%s %s", key, value) != 2 || key.substr(0, 1) == "//") continue;
+        params[key] = value.atoi();
+      end
+      $fclose(fd);
+      if (mnc_model_case::read_hex({folder, "/", case_name, "/tb.hex"}, tb) != 0) return -2;
+      if (mnc_model_case::read_hex({folder, "/", case_name, "/out.hex"}, stream) != 0) return -3;
+      if (tb.size() < get("out_bytes") || stream.size() < get("enc_bytes")) return -4;
+      while (tb.size() > get("out_bytes")) void'(tb.pop_back());
+      while (stream.size() > get("enc_bytes")) void'(stream.pop_back());
+      return 0;
+    endfunction
+
+    function int get(string key);
+      if (!params.exists(key)) $fatal(1, "codec case %s: parameter %s missing", name, key);
+      return params[key];
+    endfunction
+
+    // the encode descriptor, with the input placed in_offset bytes after in_base
+    function mnc_desc_t desc(longint unsigned in_base, longint unsigned out_addr, logic [15:0] tag);
+      mnc_desc_t d;
+      d            = '0;
+      d.op         = OpEncode;
+      d.bg         = (get("bg") == 2) ? ModelBg2 : ModelBg1;
+      d.crc16      = get("crc16") != 0;
+      d.rv         = 2'(get("rv"));
+      d.qm         = 4'(get("qm"));
+      d.max_iter   = IterWidth'(get("max_iter"));
+      d.tag        = tag;
+      d.zc         = ZcWidth'(get("zc"));
+      d.kprime     = KWidth'(get("kprime"));
+      d.early_term = get("early_term") != 0;
+      d.filler     = KWidth'(get("filler"));
+      d.ncb        = NcbWidth'(get("ncb"));
+      d.num_cb     = CbWidth'(get("num_cb"));
+      d.e1_first   = CbWidth'(get("e1_first"));
+      d.e0         = EWidth'(get("e0"));
+      d.e1         = EWidth'(get("e1"));
+      set_addresses(d, in_base + 64'(get("in_offset")), out_addr, 64'h0);
+      return d;
+    endfunction
   endclass
 
 endpackage

@@ -335,8 +335,10 @@ endfunction
 task automatic test_invalid();
   mnc_desc_t base;
   mnc_desc_t desc[$];
-  int unsigned reads;
-  int unsigned writes;
+  // static, because a Verilator build stops at its start on a null pointer where a wait in a
+  // fork reads an automatic variable
+  static int unsigned reads;
+  static int unsigned writes;
   bring_up();
   base = job_at(small_bg2(16'hb000), 0);
   for (int unsigned rule = 0; rule < NumRules; rule++) desc.push_back(break_rule(base, rule));
@@ -346,20 +348,68 @@ task automatic test_invalid();
     reads = u_mem.ar_count;
     writes = u_mem.aw_count;
     host.push(desc[i], 0, 1'b0);
-    host.drain(50_000);
+    fork
+      begin
+        fork
+          host.drain(50_000);
+          wait (u_mem.ar_count != reads || u_mem.aw_count != writes);
+        join_any
+        disable fork;
+      end
+    join
+    // stop at the first access, because an accepted descriptor can hold the queue until the job
+    // watchdog ends it
     if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
-      sb.fail($sformatf(
-              "invalid descriptor %0d made %0d reads and %0d writes",
-              i,
-              u_mem.ar_count - reads,
-              u_mem.aw_count - writes
-              ));
+      $fatal(1, "FAIL %s: invalid descriptor %0d made %0d reads and %0d writes", run_name, i,
+             u_mem.ar_count - reads, u_mem.aw_count - writes);
     end
   end
 
   // a valid job still runs afterwards
   run_job(small_bg2(16'hb0ff), 1, 0);
   host.drain(200_000);
+  finish_test();
+endtask
+
+// the largest lifting size of the build decodes on both base graphs, the next size up is refused
+function automatic int unsigned lift_size_above(input int unsigned zc);
+  for (int unsigned next = zc + 1; next <= 384; next++) begin
+    int unsigned odd;
+    odd = next;
+    while (odd % 2 == 0) odd = odd / 2;
+    if (odd <= 15) return next;
+  end
+  return 0;
+endfunction
+
+task automatic test_zmax();
+  mnc_desc_t   desc;
+  int unsigned above;
+  int unsigned reads;
+  int unsigned writes;
+  bring_up();
+  for (int bg = 0; bg < 2; bg++) begin
+    int unsigned k;
+    k = bg_k(bg[0], Cfg.ZMax);
+    desc = make_desc(bg[0], Cfg.ZMax, k, 1, e_for(2 * k + 4 * Cfg.ZMax, 2), 2, 0, 0, 8,
+                     16'(16'hc000 + bg));
+    run_job(desc, bg, 0);
+  end
+  host.drain(2_000_000);
+
+  above = lift_size_above(Cfg.ZMax);
+  if (above != 0) begin
+    desc = job_at(make_desc(1'b0, above, bg_k(1'b0, above), 1, e_for(4 * above, 2), 2, 0, 0, 8,
+                            16'hc0ff), 2);
+    reads = u_mem.ar_count;
+    writes = u_mem.aw_count;
+    host.push(desc, 0, 1'b0);
+    host.drain(50_000);
+    if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
+      sb.fail($sformatf("Zc %0d above ZMax %0d made %0d reads and %0d writes", above, Cfg.ZMax,
+                        u_mem.ar_count - reads, u_mem.aw_count - writes));
+    end
+  end
   finish_test();
 endtask
 
@@ -529,6 +579,10 @@ task automatic test_registers();
   host.apb_check(RegHaltClear, 32'h0);
   host.apb_check(RegDescPush, 32'h0);
   host.apb_write_error(RegRingTail, 32'h1);
+  host.apb_check(RegStatus, 32'h0, 32'h1);
+  host.push(invalid_desc(16'hf00d), 0, 1'b0);
+  host.idle(500);
+  host.apb_check(RegStatus, 32'h0, 32'h1);
   finish_test();
 endtask
 
@@ -899,6 +953,8 @@ task automatic run_test(input string name);
     "irq_jobs":          test_irq_jobs();
     "harq":              test_harq();
     "dual":              test_dual();
+    "dual_early":        test_dual_early();
+    "dec_paths":         test_dec_paths();
     "first_block":       test_first_block();
     "watchdog":          test_watchdog();
     "throughput":        test_throughput();
@@ -908,10 +964,45 @@ task automatic run_test(input string name);
     "harq_fault":        test_harq_fault();
     "upset_readout":     test_upset_readout();
     "upset_tmr":         test_upset_tmr();
+    "upset_class":       test_upset_class();
     "upset_queue":       test_upset_queue();
     "upset_ring":        test_upset_ring();
     "upset_hold":        test_upset_hold();
-    default:             $fatal(1, "unknown test %s", name);
+    "zmax":              test_zmax();
+    "priority_late":     test_priority_late();
+    "abort_idle":        test_abort_idle();
+    "upset_reach":       test_upset_reach();
+    "upset_sched_double": test_upset_sched_double();
+    "harq_slverr":       test_harq_slverr();
+    "upset_tmr_all":     test_upset_tmr_all();
+    "upset_log_forward": test_upset_log_forward();
+    "upset_output_retry": test_upset_output_retry();
+    "fillers_qm":        test_fillers_qm();
+    "harq_after_fail":   test_harq_after_fail();
+    "dual_fail":         test_dual_fail();
+    "harq_zc384_qm8":    test_harq_zc384_qm8();
+    "throughput_steady": test_throughput_steady();
+    "codec_smoke":       test_codec_smoke();
+    "codec_cases":       test_codec_cases();
+    "codec_loopback":    test_codec_loopback();
+    "codec_mixed":       test_codec_mixed();
+    "codec_invalid":     test_codec_invalid();
+    "codec_slverr":      test_codec_slverr();
+    "codec_upset":       test_codec_upset();
+    "codec_random":      test_codec_random();
+    "codec_reset":       test_codec_reset();
+    "codec_watchdog":    test_codec_watchdog();
+    "codec_fence":       test_codec_fence();
+    "codec_stream_decode": test_codec_stream_decode();
+    "decode_parity_only": test_decode_parity_only();
+    "encode_invalid_decode_only": test_encode_invalid_decode_only();
+    "upset_rmw_word":    test_upset_rmw_word();
+    "upset_wb_funnel":   test_upset_wb_funnel();
+    "upset_sched_repair": test_upset_sched_repair();
+    "upset_cfg":         test_upset_cfg();
+    "upset_desc_answer": test_upset_desc_answer();
+    "upset_regs_tmr":    test_upset_regs_tmr();
+    default:             run_codec_test(name);
   endcase
 endtask
 
@@ -1097,3 +1188,6 @@ task automatic test_harq_fault();
   host.drain(500_000);
   finish_test();
 endtask
+
+`include "mnc_tb_upset_directed.svh"
+`include "mnc_tb_spec_tests.svh"

@@ -7,6 +7,7 @@ typedef enum int unsigned {
 } upset_outcome_e;
 
 localparam logic [11:0] EccRegs[3] = '{RegEccQueue, RegEccRing, RegEccLog};
+localparam logic [31:0] StatusCfgParityMask = 32'h8;
 
 // error counters that software can see, read after every job
 typedef struct {
@@ -33,7 +34,13 @@ task automatic read_upset_counts(output upset_counts_t counts);
   if (value != 0) host.apb_write(RegTmrMismatch, 32'h0);
 endtask
 
-// reads one record if there is one; a read with PSLVERR marks it lost
+// Reads one record if there is one; a read with PSLVERR marks it lost. A head that holds more
+// records than the ring has entries moved back, which only a reset of the block does, and is
+// kept in ring_moved_back instead of being read.
+bit ring_moved_back;
+
+initial ring_moved_back = 1'b0;
+
 task automatic take_record(output bit got, output bit lost, output mnc_record_t rec);
   logic [31:0] head;
   logic [31:0] value;
@@ -44,6 +51,14 @@ task automatic take_record(output bit got, output bit lost, output mnc_record_t 
   rec  = '0;
   host.apb_read(RegRingHead, head);
   if ((32'(host.ring_tail) & 32'h1f) == (head & 32'h1f)) return;
+  if (((head - 32'(host.ring_tail)) & 32'h1f) > 32'(host.ring_depth)) begin
+    if (!ring_moved_back) begin
+      $display("tb: RING_HEAD %0d with the tail at %0d, the block was reset", head,
+               host.ring_tail);
+    end
+    ring_moved_back = 1'b1;
+    return;
+  end
   for (int unsigned w = 0; w < RecordWords; w++) begin
     host.access(1'b0, RegRingRecord + 12'(16 * (host.ring_tail % host.ring_depth) + 4 * w), 32'h0,
                 4'h0, value, error);
@@ -143,17 +158,75 @@ function automatic string record_differences(input mnc_tb_job job, input mnc_rec
   return text;
 endfunction
 
+// The outcome of one upset, from the record, the job's memory and the counters that software
+// sees. Flagged means that the record, the log or a counter shows the upset.
+task automatic judge_upset(input mnc_tb_job job, input bit got, input bit lost,
+                           input mnc_record_t rec, input longint unsigned bound,
+                           inout upset_counts_t last_counts, output upset_outcome_e outcome,
+                           output bit flagged, output string detail);
+  upset_counts_t counts;
+  int unsigned   wrong;
+  int unsigned   stray;
+  string         differences;
+  read_upset_counts(counts);
+  flagged = counts.log_count != last_counts.log_count || counts.ecc_corrected != 0 ||
+      counts.ecc_uncorrectable != 0 || counts.tmr_mismatch != 0;
+  last_counts = counts;
+  wrong = 0;
+  stray = 0;
+  differences = "";
+  if (!got && ring_moved_back) begin
+    outcome = UpsetHang;
+    detail  = "no record, RING_HEAD moved back as after a reset of the block";
+  end else if (!got) begin
+    outcome = UpsetHang;
+    detail  = $sformatf("no record within %0d cycles", bound);
+  end else if (lost) begin
+    host.apb_check(RegStatus, StatusRecordLost, StatusRecordLost);
+    host.apb_write(RegStatus, StatusRecordLost);
+    host.apb_write(RegIrqStatus, IrqRecordLost);
+    outcome = UpsetFlagged;
+    detail  = "record lost, PSLVERR and RECORD_LOST";
+  end else begin
+    compare_output(job, wrong, stray);
+    differences = record_differences(job, rec);
+    flagged |= rec.retries != 0 || rec.corrected != 0 || rec.uncorrectable != 0;
+    detail = $sformatf("%s, %0d output or HARQ bytes wrong, %0d stray bytes, differs in:%s",
+                       record_text(rec), wrong, stray, differences);
+    if (rec.status inside {StatusFault, StatusDescLost} &&
+        (rec.tag == job.desc.tag || rec.status == StatusDescLost)) begin
+      outcome = UpsetFlagged;
+    end else if (wrong == 0 && stray == 0 && differences == "") begin
+      outcome = UpsetCorrect;
+    end else if (flagged && stray == 0 && rec.status == StatusFail) begin
+      outcome = UpsetFlagged;
+    end else if (flagged && wrong == 0 && stray == 0 &&
+                 rec.status == job.model.record.status) begin
+      outcome = UpsetFlagged;
+    end else begin
+      outcome = UpsetMiss;
+    end
+  end
+endtask
+
 // SEU campaign: a stream of jobs, one upset in each at a random place and time
 task automatic test_seu();
   int unsigned     upsets;
   int unsigned     wdog;
-  int              only_place;
   string           place_name;
+  string           place_prefix;
+  string           unit_name;
+  string           kind_name;
+  int unsigned     unknown_bits;
+  int unsigned     redrawn;
+  int unsigned     landed;
+  int unsigned     lasting;
   longint unsigned duration          [NumUpsetJobs];
   int unsigned     tally             [upset_outcome_e];
   int unsigned     counted;
-  int unsigned     place_tally       [int unsigned][upset_outcome_e];
-  upset_counts_t   counts;
+  int unsigned     class_tally       [string][upset_outcome_e];
+  int unsigned     unit_tally        [string][upset_outcome_e];
+  string           misses            [$];
   upset_counts_t   last_counts;
   upset_t          previous;
   real             good_percent;
@@ -162,11 +235,21 @@ task automatic test_seu();
   void'($value$plusargs("upsets=%d", upsets));
   wdog = 8192;
   init_upset_places();
-  only_place = -1;
-  if ($value$plusargs("upset_place=%s", place_name)) begin
-    only_place = find_upset_place(place_name);
-    if (only_place < 0) $fatal(1, "no upset place named %s", place_name);
-  end
+  place_name   = "";
+  place_prefix = "";
+  unit_name    = "";
+  kind_name    = "";
+  void'($value$plusargs("upset_place=%s", place_name));
+  void'($value$plusargs("upset_prefix=%s", place_prefix));
+  void'($value$plusargs("upset_unit=%s", unit_name));
+  void'($value$plusargs("upset_kind=%s", kind_name));
+  select_places(place_name, place_prefix, unit_name, kind_name);
+  $display("seu: %0d places, %0d bits to draw from (%0d flop bits in %0d variables)",
+           draw_places.size(), draw_total, FlopBits, FlopVariables);
+  unknown_bits = 0;
+  redrawn = 0;
+  landed = 0;
+  lasting = 0;
   tally[UpsetCorrect] = 0;
   tally[UpsetFlagged] = 0;
   tally[UpsetMiss]    = 0;
@@ -195,7 +278,10 @@ task automatic test_seu();
   if (last_counts.ecc_corrected + last_counts.ecc_uncorrectable + last_counts.tmr_mismatch != 0)
     sb.fail("error counters moved without an upset");
 
-  for (int unsigned n = 0; n < upsets; n++) begin
+  // The block's own assertions are turned off from here on, because an upset can break a
+  // handshake rule on purpose and the outcome is judged by the record and the memory.
+  $assertoff(0, u_dut);
+  for (int unsigned n = 0; landed < upsets; n++) begin
     mnc_desc_t       desc;
     mnc_tb_job       job;
     mnc_record_t     rec;
@@ -203,19 +289,25 @@ task automatic test_seu();
     upset_outcome_e  outcome;
     int unsigned     kind;
     int unsigned     place;
-    int unsigned     wrong;
-    int unsigned     stray;
     bit              got;
     bit              lost;
     bit              flagged;
-    bit              injected;
+    // static, because a Verilator build stops at its start on a null pointer where a wait
+    // reads an automatic variable that a fork shares
+    static bit       injected;
     longint unsigned offset;
     longint unsigned bound;
-    string           differences;
     string           detail;
 
+    // data registers that are never reset hold unknown bits for long, so the redraws of a class
+    // run on them can take three jobs for every counted upset
+    if (n >= 4 * upsets + 40) begin
+      sb.fail($sformatf("%0d jobs drawn for %0d upsets, too many upsets hit unknown bits", n,
+                        upsets));
+      break;
+    end
     kind  = n % NumUpsetJobs;
-    place = only_place >= 0 ? only_place : $urandom_range(upset_places.size() - 1, 0);
+    place = draw_place();
     upset = draw_upset(place);
     desc  = job_at(upset_job(kind, 16'(n)), 4 + n % 4);
     stage_input(desc, 0);
@@ -237,98 +329,439 @@ task automatic test_seu();
     // wait for the record within the job's bound
     got  = 1'b0;
     lost = 1'b0;
-    while (!got && cycle - job.push_cycle < bound) begin
+    ring_moved_back = 1'b0;
+    while (!got && !ring_moved_back && cycle - job.push_cycle < bound) begin
       host.idle(32);
+      cfg_repair();
       take_record(got, lost, rec);
     end
     wait (injected);
     if (got) job.record_cycle = cycle;
+    if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
+    if (!upset.known) unknown_bits++;
     job.seen = 1;
 
-    // classify
-    read_upset_counts(counts);
-    flagged = counts.log_count != last_counts.log_count || counts.ecc_corrected != 0 ||
-        counts.ecc_uncorrectable != 0 || counts.tmr_mismatch != 0;
-    last_counts = counts;
-    wrong = 0;
-    stray = 0;
-    differences = "";
-    if (!got) begin
-      outcome = UpsetHang;
-      detail  = $sformatf("no record within %0d cycles", bound);
-    end else if (lost) begin
-      host.apb_check(RegStatus, StatusRecordLost, StatusRecordLost);
-      host.apb_write(RegStatus, StatusRecordLost);
-      host.apb_write(RegIrqStatus, IrqRecordLost);
-      outcome = UpsetFlagged;
-      detail  = "record lost, PSLVERR and RECORD_LOST";
-    end else begin
-      compare_output(job, wrong, stray);
-      differences = record_differences(job, rec);
-      flagged |= rec.retries != 0 || rec.corrected != 0 || rec.uncorrectable != 0;
-      detail = $sformatf("%s, %0d output or HARQ bytes wrong, %0d stray bytes, differs in:%s",
-                         record_text(rec), wrong, stray, differences);
-      if (rec.status inside {StatusFault, StatusDescLost} &&
-          (rec.tag == job.desc.tag || rec.status == StatusDescLost)) begin
-        outcome = UpsetFlagged;
-      end else if (wrong == 0 && stray == 0 && differences == "") begin
-        outcome = UpsetCorrect;
-      end else if (flagged && stray == 0 && rec.status == StatusFail) begin
-        outcome = UpsetFlagged;
-      end else if (flagged && wrong == 0 && stray == 0 &&
-                   rec.status == job.model.record.status) begin
-        outcome = UpsetFlagged;
-      end else begin
-        outcome = UpsetMiss;
+    judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
+
+    // A flip of an unknown bit leaves it unknown and changes nothing, so it is drawn again.
+    // Its job still counts when it ended in a miss or a hang, which an earlier upset caused.
+    if (!upset.known && outcome inside {UpsetCorrect, UpsetFlagged}) begin
+      redrawn++;
+      $display("seu %0d: %s, job tag %h kind %0d: %s, not counted and drawn again", n,
+               upset_text(upset), desc.tag, kind, outcome.name());
+      if (got && rec.status inside {StatusFault, StatusDescLost}) begin
+        host.apb_write(RegHaltClear, 32'h1);
+        host.apb_write(RegIrqStatus, 32'h3f);
       end
+      sb.jobs.delete();
+      sb.posted.delete();
+      continue;
     end
+    landed++;
 
     tally[outcome]++;
     if (outcome == UpsetCorrect && flagged) counted++;
-    if (!place_tally.exists(place)) begin
-      place_tally[place][UpsetCorrect] = 0;
-      place_tally[place][UpsetFlagged] = 0;
-      place_tally[place][UpsetMiss]    = 0;
-      place_tally[place][UpsetHang]    = 0;
+    begin
+      string group;
+      string unit;
+      unit  = upset_places[place].unit;
+      group = place_class[place];
+      if (!class_tally.exists(group)) begin
+        foreach (tally[o]) class_tally[group][o] = 0;
+      end
+      if (!unit_tally.exists(unit)) begin
+        foreach (tally[o]) unit_tally[unit][o] = 0;
+      end
+      class_tally[group][outcome]++;
+      unit_tally[unit][outcome]++;
     end
-    place_tally[place][outcome]++;
     $display("seu %0d: %s, job tag %h kind %0d pushed at %0d, upset %0d cycles later: %s%s", n,
              upset_text(upset), desc.tag, kind, job.push_cycle, upset.cycle - job.push_cycle,
              outcome.name(), (outcome == UpsetCorrect) ? (flagged ? ", counted" : "") : {", ", detail});
+    // A miss runs the same job kind once more without an upset. If that job is wrong too, the
+    // block holds lasting damage, which may come from this upset or an earlier one, so the block
+    // is reset to keep one upset from counting in every later job.
+    if (outcome == UpsetMiss) begin
+      bit clean;
+      sb.jobs.delete();
+      sb.posted.delete();
+      probe_job(kind, n, wdog, bound, clean);
+      if (!clean) detail = {detail, ", the next job of the kind without an upset is wrong too"};
+      seu_bring_up(wdog);
+      read_upset_counts(last_counts);
+    end
     if (outcome inside {UpsetMiss, UpsetHang}) begin
-      $display("seu %0d: MISS %s at cycle %0d (%s), previous upset %s", n,
-               upset_places[place].name, upset.cycle, upset_text(upset), upset_text(previous));
+      $display("seu %0d: MISS %s at cycle %0d (%s), previous upset %s: %s", n,
+               upset_places[place].name, upset.cycle, upset_text(upset), upset_text(previous),
+               detail);
+      misses.push_back($sformatf("%s, %s, job kind %0d, previous upset %s, %s",
+                                 outcome == UpsetHang ? "hang" : "miss", upset_text(upset), kind,
+                                 upset_text(previous), detail));
     end
     previous = upset;
 
-    // recover for the next job
+    // Recover for the next job. A faulted job is followed by one clean job of its kind, and
+    // when that one is wrong too the block is reset, so that later upsets do not count as
+    // flagged only because the block stays broken.
     if (outcome == UpsetHang) begin
       seu_bring_up(wdog);
       read_upset_counts(last_counts);
-    end else if (got && rec.status inside {StatusFault, StatusDescLost}) begin
+    end else if (outcome != UpsetMiss && got && rec.status inside {StatusFault, StatusDescLost})
+    begin
+      bit clean;
       host.apb_write(RegHaltClear, 32'h1);
       host.apb_write(RegIrqStatus, 32'h3f);
+      sb.jobs.delete();
+      sb.posted.delete();
+      probe_job(kind, n, wdog, bound, clean);
+      if (!clean) begin
+        lasting++;
+        $display("seu %0d: the next job of the kind without an upset is wrong too, block reset", n);
+        seu_bring_up(wdog);
+      end
+      host.apb_write(RegIrqStatus, 32'h3f);
+      read_upset_counts(last_counts);
     end
     sb.jobs.delete();
     sb.posted.delete();
   end
 
-  // figures
-  $display("seu: by place (correct, flagged, miss, hang)");
-  foreach (place_tally[p]) begin
-    $display("seu:   %s: %0d %0d %0d %0d", upset_places[p].name, place_tally[p][UpsetCorrect],
-             place_tally[p][UpsetFlagged], place_tally[p][UpsetMiss], place_tally[p][UpsetHang]);
+  // figures, one line each so that the runs of a split campaign can be added up
+  foreach (unit_tally[u]) begin
+    $display("seu: unit %s correct %0d flagged %0d miss %0d hang %0d", u,
+             unit_tally[u][UpsetCorrect], unit_tally[u][UpsetFlagged], unit_tally[u][UpsetMiss],
+             unit_tally[u][UpsetHang]);
   end
+  foreach (class_tally[p]) begin
+    $display("seu: class %s correct %0d flagged %0d miss %0d hang %0d", p,
+             class_tally[p][UpsetCorrect], class_tally[p][UpsetFlagged], class_tally[p][UpsetMiss],
+             class_tally[p][UpsetHang]);
+  end
+  foreach (misses[i]) $display("seu: missed %s", misses[i]);
+  $display("seu: unknown %0d upsets hit a flop bit that held an unknown value, %0d drawn again",
+           unknown_bits, redrawn);
+  $display("seu: lasting %0d faulted jobs were followed by a wrong clean job and a reset", lasting);
   good_percent = upsets == 0 ? 0.0 :
       100.0 * real'(tally[UpsetCorrect] + tally[UpsetFlagged]) / real'(upsets);
-  $display(
-      "seu: %0d upsets, %0d correct (%0d of them counted), %0d flagged, %0d missed, %0d hung, %0.2f %% correct or flagged (target 99 %%), %0d cycles",
-      upsets, tally[UpsetCorrect], counted, tally[UpsetFlagged], tally[UpsetMiss],
-      tally[UpsetHang], good_percent, cycle);
+  $display("seu: total %0d upsets, %0d correct, %0d counted, %0d flagged, %0d missed, %0d hung, %0d cycles",
+           landed, tally[UpsetCorrect], counted, tally[UpsetFlagged], tally[UpsetMiss],
+           tally[UpsetHang], cycle);
+  $display("seu: %0.2f %% of %0d upsets correct or flagged, target 99 %%", good_percent, upsets);
   if (upsets == 0 || good_percent < 99.0) begin
     sb.fail($sformatf("%0.2f %% of %0d upsets ended correct or flagged, below 99 %%", good_percent,
                       upsets));
   end
+endtask
+
+// true while a unit holds work of a job, seen on its idle_job_o port, while the AXI port has
+// reads or writes outstanding or a W beat presented, when rate recovery takes an LLR beat or the
+// CRC unit presents an output beat, while the decoder's schedule stream is open (sched_stop low),
+// or for "job" until the job's record is written into the ring
+function automatic bit unit_busy(input string unit);
+  case (unit)
+    "axi_read":  return u_mem.reads_in_flight != 0;
+    "axi_write": return u_mem.writes_in_flight != 0 || axi_req.aw_valid === 1'b1 ||
+                        axi_req.w_valid === 1'b1;
+    "axi_w":     return axi_req.w_valid === 1'b1;
+    "llr_beat":  return u_dut.u_ratrec.llr_data_valid_i === 1'b1 &&
+                        u_dut.u_ratrec.llr_data_ready_o === 1'b1;
+    "crc_out":   return u_dut.u_crc.out_data_valid_o === 1'b1;
+    "hd_write":  return u_dut.u_crc.u_hd_buf.wr_valid_q === 1'b1;
+    "stream":    return u_dut.u_dec.sched_stop_o === 1'b0;
+    "dec":    return !(u_dut.u_dec.idle_job_o === 2'b11);
+    "ratrec": return !(u_dut.u_ratrec.idle_job_o === 2'b11);
+    "crc":    return !(u_dut.u_crc.idle_job_o === 2'b11);
+    "dma":    return !(u_dut.u_dma.idle_job_o === 2'b11);
+    "job":    return ring_write_cycles.size() == 0;
+    default:  $fatal(1, "no upset trigger '%s'", unit);
+  endcase
+  return 1'b0;
+endfunction
+
+// input and HARQ bytes of a job, put back before each run so that every run sees the same data
+byte unsigned saved_input[longint unsigned];
+
+function automatic void save_job_input(input mnc_desc_t desc);
+  longint unsigned base;
+  saved_input.delete();
+  base = in_addr_of(desc);
+  for (longint unsigned a = base; a < base + total_e(desc); a++) saved_input[a] = sb.exp_mem[a];
+  if (!desc.harq_combine) return;
+  for (int unsigned r = 0; r < int'(desc.num_cb); r++) begin
+    base = harq_addr_of(desc) + 64'(r) * harq_stride(int'(desc.ncb));
+    for (longint unsigned a = base; a < base + 64'(desc.ncb); a++) saved_input[a] = sb.exp_mem[a];
+  end
+endfunction
+
+function automatic void restore_job_input();
+  foreach (saved_input[a]) poke(a, saved_input[a]);
+endfunction
+
+// the configuration that seu_bring_up leaves, written again after a parity error
+task automatic write_upset_config(input int unsigned wdog);
+  host.apb_write(RegIrqEnable, 32'h0);
+  host.apb_write(RegIrqCoalesce, 32'h1);
+  host.apb_write(RegRetryLimit, 32'(sb.retry_limit));
+  host.apb_write(RegWdogLimit, 32'(wdog));
+  host.apb_write(RegSchedBaseLo, SchedAddr[31:0]);
+  host.apb_write(RegSchedBaseHi, {24'h0, SchedAddr[39:32]});
+  host.program_config();
+  host.set_ctrl(1'b1, 1'b1, 1'b1);
+endtask
+
+// Directed upsets in one protected state class (+upset_class=KEY). One job of the class's kind
+// is staged once and run without an upset, which gives the cycles in which the trigger unit
+// holds its work. Each later run of the same job takes one upset in a flop of the class at one
+// of those cycles, and the outcome must be the one that the class requires.
+task automatic test_upset_class();
+  string           key;
+  int              class_index;
+  upset_class_t    upset_class;
+  int unsigned     upsets;
+  int unsigned     wdog;
+  int unsigned     landed;
+  int unsigned     acted;
+  int unsigned     failures;
+  int unsigned     lasting;
+  longint unsigned busy[$];
+  longint unsigned duration;
+  mnc_desc_t       desc;
+  mnc_tb_job       job;
+  upset_counts_t   last_counts;
+
+  if (!$value$plusargs("upset_class=%s", key)) $fatal(1, "upset_class needs +upset_class=KEY");
+  upsets = 8;
+  void'($value$plusargs("upsets=%d", upsets));
+  wdog = 8192;
+  init_upset_places();
+  class_index = find_upset_class(key);
+  if (class_index < 0) $fatal(1, "no upset class '%s'", key);
+  upset_class = upset_classes[class_index];
+  select_places("", "", "", "", upset_class.name);
+  $display("upset_class: %s (%s), %0d flop variables, %0d bits, expected %s",
+           upset_class.name, upset_class.unit, draw_places.size(), draw_total,
+           upset_class.rule.name());
+  if (upset_class.rule == ExpectLive) begin
+    test_upset_class_live(upset_class, upsets, wdog);
+    return;
+  end
+  seu_bring_up(wdog);
+  read_upset_counts(last_counts);
+
+  // the job once without an upset, and the cycles in which the trigger unit holds it
+  desc = job_at(upset_job(upset_class.job_kind, 16'h6000), 0);
+  stage_input(desc, 0);
+  if (desc.harq_combine) stage_harq(desc);
+  save_job_input(desc);
+  clear_writes();
+  host.push_job(desc, 0, 1'b1, job);
+  while (ring_write_cycles.size() == 0 && cycle - job.push_cycle < 2_000_000) begin
+    if (unit_busy(upset_class.trigger)) busy.push_back(cycle - job.push_cycle);
+    @(negedge clk);
+  end
+  host.drain(2_000_000);
+  watch_writes = 1'b0;
+  if (ring_write_cycles.size() == 0) $fatal(1, "the job without an upset posted no record");
+  duration = ring_write_cycles[0] - job.push_cycle;
+  $display("upset_class: job kind %0d takes %0d cycles without an upset, %s holds work in %0d",
+           upset_class.job_kind, duration, upset_class.trigger, busy.size());
+  if (busy.size() == 0) $fatal(1, "%s never held work of the job", upset_class.trigger);
+  read_upset_counts(last_counts);
+
+  // upsets break handshake rules on purpose, the outcome is judged by the record and memory
+  $assertoff(0, u_dut);
+  landed   = 0;
+  acted    = 0;
+  failures = 0;
+  lasting  = 0;
+  for (int unsigned n = 0; landed < upsets; n++) begin
+    mnc_record_t     rec;
+    upset_t          upset;
+    upset_outcome_e  outcome;
+    int unsigned     place;
+    bit              got;
+    bit              lost;
+    bit              flagged;
+    // static, because a Verilator build stops at its start on a null pointer where a wait
+    // reads an automatic variable that a fork shares
+    static bit       injected;
+    bit              late;
+    bit              retried;
+    bit              good;
+    longint unsigned offset;
+    longint unsigned bound;
+    string           detail;
+    string           verdict;
+
+    if (n >= 4 * upsets) begin
+      sb.fail($sformatf("%0d runs gave only %0d upsets on known bits while the unit held work", n,
+                        landed));
+      break;
+    end
+    place = draw_place();
+    upset = draw_upset(place);
+    restore_job_input();
+    desc.tag = 16'(16'h6100 + n);
+    u_mem.clear_written();
+    clear_writes();
+    bound = 2 * (64'(desc.num_cb) + 1) * 64'(8 + 7 * sb.retry_limit) * 64'(wdog) + 8;
+    offset = busy[$urandom_range(busy.size() - 1, 0)];
+
+    // the drawn cycle, or the next one in which the unit holds the job, before the record
+    injected = 1'b0;
+    late = 1'b0;
+    push_quiet(desc, 0, job);
+    fork
+      begin
+        while (cycle - job.push_cycle < offset && ring_write_cycles.size() == 0) @(negedge clk);
+        while (!unit_busy(upset_class.trigger) && ring_write_cycles.size() == 0) @(negedge clk);
+        if (ring_write_cycles.size() != 0) late = 1'b1;
+        else begin
+          upset.cycle = cycle;
+          apply_upset(upset);
+        end
+        injected = 1'b1;
+      end
+    join_none
+
+    got  = 1'b0;
+    lost = 1'b0;
+    while (!got && cycle - job.push_cycle < bound) begin
+      host.idle(32);
+      take_record(got, lost, rec);
+    end
+    wait (injected);
+    watch_writes = 1'b0;
+    job.seen = 1;
+    if (!late && !upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
+    judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
+    retried = got && !lost && rec.retries != job.model.record.retries;
+
+    // a run whose upset found no work or an unknown bit is drawn again, unless it went wrong
+    good = outcome inside {UpsetCorrect, UpsetFlagged};
+    if ((late || !upset.known) && good) begin
+      $display("upset_class %0d: %s, %s, drawn again", n, late ? "the record came first" :
+               upset_text(upset), outcome.name());
+    end else begin
+      landed++;
+      case (upset_class.rule)
+        ExpectCounted: begin
+          good &= outcome == UpsetCorrect && !retried && flagged;
+          verdict = "masked, no retry, counted";
+        end
+        ExpectMasked: begin
+          good &= outcome == UpsetCorrect && !retried;
+          verdict = "masked, no retry";
+        end
+        ExpectConfig: begin
+          logic [31:0] cfg_err;
+          logic [31:0] status;
+          host.apb_read(RegCfgErr, cfg_err);
+          host.apb_read(RegStatus, status);
+          good &= cfg_err[9:0] != 0 && (status & StatusCfgParityMask) != 0;
+          detail = $sformatf("%s, CFG_ERR 0x%03h, STATUS 0x%h", detail, cfg_err, status);
+          write_upset_config(wdog);
+          host.apb_write(RegIrqStatus, IrqFault);
+          host.apb_read(RegCfgErr, cfg_err);
+          host.apb_read(RegStatus, status);
+          if (cfg_err != 0 || (status & StatusCfgParityMask) != 0) begin
+            good = 1'b0;
+            detail = $sformatf("%s, CFG_ERR 0x%03h after the registers were written again",
+                               detail, cfg_err);
+          end
+          read_upset_counts(last_counts);
+          verdict = "correct or flagged, CFG_ERR and STATUS.CFG_PARITY set, cleared by a write";
+        end
+        default: verdict = "correct or flagged";
+      endcase
+      if (flagged || retried) acted++;
+      if (!good) failures++;
+      $display("upset_class %0d: %s, %0d cycles after the push: %s%s, %s, expected %s", n,
+               upset_text(upset), upset.cycle - job.push_cycle, outcome.name(),
+               flagged ? " and counted" : "", detail, verdict);
+      if (!good) sb.fail($sformatf("%s: %s ended %s, expected %s", upset_class.name,
+                                   upset_text(upset), outcome.name(), verdict));
+    end
+
+    // Recover for the next run. A faulted run is followed by the same job without an upset,
+    // and the block is reset when that one is wrong too.
+    if (outcome inside {UpsetMiss, UpsetHang}) begin
+      seu_bring_up(wdog);
+      read_upset_counts(last_counts);
+    end else if (got && rec.status inside {StatusFault, StatusDescLost}) begin
+      mnc_tb_job   probe;
+      mnc_record_t probe_rec;
+      int unsigned wrong;
+      int unsigned stray;
+      bit          probe_got;
+      bit          probe_lost;
+      host.apb_write(RegHaltClear, 32'h1);
+      host.apb_write(RegIrqStatus, 32'h3f);
+      sb.jobs.delete();
+      sb.posted.delete();
+      restore_job_input();
+      desc.tag = 16'(16'h6a00 + n);
+      u_mem.clear_written();
+      push_quiet(desc, 0, probe);
+      probe_got  = 1'b0;
+      probe_lost = 1'b0;
+      while (!probe_got && cycle - probe.push_cycle < bound) begin
+        host.idle(32);
+        take_record(probe_got, probe_lost, probe_rec);
+      end
+      probe.seen = 1;
+      wrong = 1;
+      stray = 0;
+      if (probe_got && !probe_lost) compare_output(probe, wrong, stray);
+      if (!probe_got || probe_lost || wrong != 0 || stray != 0 ||
+          record_differences(probe, probe_rec) != "") begin
+        lasting++;
+        $display("upset_class %0d: the same job without an upset is wrong too, block reset", n);
+        seu_bring_up(wdog);
+      end
+      host.apb_write(RegIrqStatus, 32'h3f);
+      read_upset_counts(last_counts);
+    end
+    sb.jobs.delete();
+    sb.posted.delete();
+  end
+
+  $display("upset_class: %s, %0d upsets, %0d detected or counted, %0d not as expected, %0d left the block wrong until reset",
+           upset_class.name, landed, acted, failures, lasting);
+  if (upset_class.rule == ExpectDetected && acted == 0)
+    sb.fail($sformatf("no upset in %s was detected", upset_class.name));
+endtask
+
+// one job of a kind without an upset, clean when its record and output equal the model
+task automatic probe_job(input int unsigned kind, input int unsigned n, input int unsigned wdog,
+                         input longint unsigned bound, output bit clean);
+  mnc_desc_t   desc;
+  mnc_tb_job   job;
+  mnc_record_t rec;
+  bit          got;
+  bit          lost;
+  int unsigned wrong;
+  int unsigned stray;
+  desc = job_at(upset_job(kind, 16'(16'h8000 + n)), 4 + (n + 1) % 4);
+  stage_input(desc, 0);
+  if (desc.harq_combine) stage_harq(desc);
+  u_mem.clear_written();
+  push_quiet(desc, 0, job);
+  got  = 1'b0;
+  lost = 1'b0;
+  while (!got && cycle - job.push_cycle < bound) begin
+    host.idle(32);
+    cfg_repair();
+    take_record(got, lost, rec);
+  end
+  clean = 1'b0;
+  if (got && !lost) begin
+    compare_output(job, wrong, stray);
+    clean = wrong == 0 && stray == 0 && record_differences(job, rec) == "";
+  end
+  job.seen = 1;
+  sb.jobs.delete();
+  sb.posted.delete();
 endtask
 
 task automatic seu_bring_up(input int unsigned wdog);
@@ -339,10 +772,11 @@ task automatic seu_bring_up(input int unsigned wdog);
 endtask
 
 // writes into the queue, ring and hard-decision RAMs, seen one edge ahead of the write
-bit          watch_writes;
-int unsigned queue_writes[$];
-int unsigned ring_writes[$];
-int unsigned hd_writes[$];
+bit              watch_writes;
+int unsigned     queue_writes[$];
+int unsigned     ring_writes[$];
+longint unsigned ring_write_cycles[$];
+int unsigned     hd_writes[$];
 
 initial watch_writes = 1'b0;
 
@@ -350,8 +784,10 @@ always @(negedge clk) begin
   if (watch_writes && rst_n) begin
     if (u_dut.u_regs.u_queue.u_ram.wr_en_i === 1'b1)
       queue_writes.push_back(int'(u_dut.u_regs.u_queue.u_ram.wr_addr_i));
-    if (u_dut.u_regs.u_ring.u_ram.wr_en_i === 1'b1)
+    if (u_dut.u_regs.u_ring.u_ram.wr_en_i === 1'b1) begin
       ring_writes.push_back(int'(u_dut.u_regs.u_ring.u_ram.wr_addr_i));
+      ring_write_cycles.push_back(cycle);
+    end
     if (u_dut.u_crc.u_hd_buf.u_ram.wr_en_i === 1'b1)
       hd_writes.push_back(int'(u_dut.u_crc.u_hd_buf.u_ram.wr_addr_i));
   end
@@ -360,6 +796,7 @@ end
 task automatic clear_writes();
   queue_writes.delete();
   ring_writes.delete();
+  ring_write_cycles.delete();
   hd_writes.delete();
   watch_writes = 1'b1;
 endtask
@@ -439,18 +876,36 @@ task automatic test_upset_readout();
   finish_test();
 endtask
 
-// a single upset in a copy of the job-control state is masked and counted
+// A single upset in a copy of the job-control state is masked and counted. Each job runs once
+// without an upset to measure its own time from push to posting, and then again with the upset
+// within the first 80 % of that time. The duration of a job depends on its data, so the time of
+// another job is no guide, and an upset after the posting reaches no record.
 task automatic test_upset_tmr();
-  mnc_desc_t   desc;
-  mnc_tb_job   job;
-  upset_t      upset;
-  int unsigned width;
+  mnc_desc_t       desc;
+  mnc_tb_job       job;
+  upset_t          upset;
+  int unsigned     width;
+  longint unsigned push_cycle;
+  longint unsigned duration;
   bring_up();
   init_upset_places();
   width = tmr_width(TmrJobControl);
   for (int unsigned j = 0; j < 6; j++) begin
     desc = job_at(upset_job(j % 2, 16'(16'h7800 + j)), j);
     stage_input(desc, 0);
+
+    // the same job without an upset
+    clear_writes();
+    host.push_job(desc, 0, 1'b1, job);
+    push_cycle = job.push_cycle;
+    host.drain(500_000);
+    if (ring_write_cycles.size() != 1)
+      $fatal(1, "%0d ring writes for one record", ring_write_cycles.size());
+    duration = ring_write_cycles[0] - push_cycle;
+
+    // and with the upset
+    desc.tag = 16'(16'h7810 + j);
+    clear_writes();
     host.push_job(desc, 0, 1'b1, job);
     job.corrected_free = 1'b1;
     upset.place = find_upset_place("job control");
@@ -458,10 +913,16 @@ task automatic test_upset_tmr();
     upset.copy = j % 3;
     upset.word = 0;
     upset.bit_index = $urandom_range(width - 1, 0);
-    host.idle($urandom_range(1000, 200));
+    host.idle($urandom_range(int'(duration * 8 / 10), int'(duration / 10)));
     inject_now(upset);
+    if (ring_write_cycles.size() != 0) begin
+      sb.fail($sformatf("the upset at cycle %0d came after the record was posted at cycle %0d",
+                        upset.cycle, ring_write_cycles[0]));
+    end
     host.drain(500_000);
-    $display("upset_tmr: %s, %s", upset_text(upset), record_text(job.record));
+    watch_writes = 1'b0;
+    $display("upset_tmr: %s, %0d cycles after the push of a job of %0d cycles, %s",
+             upset_text(upset), upset.cycle - job.push_cycle, duration, record_text(job.record));
     if (job.record.corrected == 0) sb.fail("a masked job-control upset was not counted");
   end
   finish_test();
@@ -581,3 +1042,5 @@ task automatic test_upset_hold();
   compare_with_source(item, 0, "upset_hold");
   finish_test();
 endtask
+
+`include "mnc_tb_upset_live.svh"

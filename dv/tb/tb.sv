@@ -4,7 +4,13 @@ module tb;
   import mnc_model_pkg::*;
   import mnc_tb_pkg::*;
 
+`ifdef MNC_TB_CODEC
+  localparam mnc_cfg_t Cfg = MncCfgCodec;
+`elsif MNC_TB_ZMAX96
+  localparam mnc_cfg_t Cfg = MncCfgZMax96;
+`else
   localparam mnc_cfg_t Cfg = MncCfgDefault;
+`endif
   localparam int unsigned MaxMismatches = 10;
 
   logic             clk;
@@ -135,8 +141,14 @@ module tb;
 
   `include "mnc_tb_host.svh"
   `include "mnc_tb_upset.svh"
+  `include "mnc_tb_regs_tests.svh"
   `include "mnc_tb_tests.svh"
   `include "mnc_tb_upset_tests.svh"
+  `include "mnc_tb_jc_tests.svh"
+  `include "mnc_tb_dec_tests.svh"
+  `include "mnc_tb_fault_tests.svh"
+  `include "mnc_tb_codec_tests.svh"
+  `include "mnc_tb_protect_tests.svh"
 
   initial begin
     cycle = 0;
@@ -152,10 +164,19 @@ module tb;
     host = new(apb_if, sb, Cfg.RingDepth);
     apb_if.req = '0;
 
-    // a falling edge rather than a low start, so a random start state is reset at once
+    // A falling edge rather than a low start, so a random start state is reset at once. The
+    // synchronizer chains are held high until that edge, because an output that starts low gives the
+    // units no edge of their own, and the simulator would clear them only at the first clock.
     reset_seen = 1'b0;
     rst_n = 1'b1;
-    #1 rst_n = 1'b0;
+    force u_dut.u_rst_sync.g_chain[0].u_chain.value_q = '1;
+    force u_dut.u_rst_sync.g_chain[1].u_chain.value_q = '1;
+    force u_dut.u_rst_sync.g_chain[2].u_chain.value_q = '1;
+    #1;
+    release u_dut.u_rst_sync.g_chain[0].u_chain.value_q;
+    release u_dut.u_rst_sync.g_chain[1].u_chain.value_q;
+    release u_dut.u_rst_sync.g_chain[2].u_chain.value_q;
+    rst_n = 1'b0;
     run_test(test_name);
     if (sb.errors != 0 || u_mem.protocol_errors != 0) begin
       $fatal(1, "FAIL %s: %0d scoreboard errors, %0d AXI protocol errors", run_name, sb.errors,

@@ -11,7 +11,8 @@ lint_off -rule DECLFILENAME -file "*dv/tb/*"
 // the field name queue is taken from the record format
 lint_off -rule SYMRSVDWORD -file "*dv/tb/*"
 lint_off -rule SYMRSVDWORD -file "*mnc_pkg.sv"
-// the upset injector forces and releases the copies of triplicated registers
-lint_off -rule MULTIDRIVEN -file "*mnc_tmr_copy.sv" -match "*value_q*"
+// the upset injector forces and releases every flop of the design, which counts as a second
+// writer; make lint checks the design for multiple drivers without the testbench
+lint_off -rule MULTIDRIVEN -file "*rtl/*"
 // the injector builds the flipped value of any copy in one wide vector and forces the low bits
 lint_off -rule WIDTHTRUNC -file "*dv/tb/mnc_tb_upset.svh" -match "*tmr_flip_value*"
