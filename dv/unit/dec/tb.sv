@@ -26,7 +26,17 @@ module tb;
     bit            slot;
     bit            hd_buf;
     bit            measure;
+    bit            report;
+    bit            fault;
+    bit            upset;
     longint        start_cycle;
+
+    // the model's read classes and cycles per iteration
+    int unsigned   path_fresh  [$];
+    int unsigned   path_forward[$];
+    int unsigned   path_residue[$];
+    int unsigned   path_stalled[$];
+    longint        path_cycles [$];
   endclass
 
   // one read-out as seen on the hard-decision stream
@@ -122,6 +132,10 @@ module tb;
   bit                          slot_busy      [2];
   logic           [ChBits-1:0] slot_data      [2] [NumColsMax];
   int unsigned                 errors;
+  int unsigned                 fault_events;
+  int unsigned                 tmr_events;
+  int unsigned                 more_uncorrectable;
+  bit                          fault_window;
   int unsigned                 blocks_checked;
   longint                      cycle;
   longint                      last_progress;
@@ -130,6 +144,22 @@ module tb;
   bit                          edge_layer_row;
   real                         iter_cycles    [2];
   bit                          iter_measured  [2];
+
+  // read paths of the decodes compared, per mode (full, dual)
+  typedef enum int {
+    PathFresh,
+    PathForwardWrite,
+    PathForwardRegister,
+    PathResidue,
+    PathResidueLast,
+    PathStallColumn,
+    PathStallLast,
+    PathStallSplit,
+    PathResidueApplied,
+    PathResidueMasked,
+    NumPaths
+  } path_e;
+  int unsigned                 path_seen      [2] [NumPaths];
 
   // watchdog
   always @(posedge clk) begin
@@ -337,7 +367,17 @@ module tb;
         last_progress = cycle;
         check_done(done);
       end
-      if (err.valid) begin
+      if (err.valid && fault_window && err.kind == FaultTmr && err.corrected) begin
+        tmr_events++;
+      end else if (err.valid && fault_window) begin
+        fault_events++;
+        more_uncorrectable += err.more_uncorrectable;
+        if (err.kind != FaultParity || !err.uncorrectable) begin
+          $error("memory error kind %s uncorrectable %b, expected a parity error", err.kind.name(),
+                 err.uncorrectable);
+          errors++;
+        end
+      end else if (err.valid) begin
         $error("decoder reported a memory error (kind %s)", err.kind.name());
         errors++;
       end
@@ -363,6 +403,37 @@ module tb;
     cycles = cycle - item.start_cycle;
     halves = item.dual ? 2 : 1;
     cols = bg_info_cols(item.bg);
+
+    // an upset found by a check ends the decode with a retry, and any read-out it began is void
+    if (item.upset) begin
+      if (result.slot != item.slot || result.status != StageRetry
+          || !(result.kind inside {FaultSelfCheck, FaultParity})) begin
+        $error("%s: done slot %0d status %s kind %s, expected slot %0d, retry and a check fault",
+               item.label, result.slot, result.status.name(), result.kind.name(), item.slot);
+        errors++;
+      end
+      readouts.delete();
+      current = null;
+      $display("%0t %s: done status %s kind %s, %0d cycles", $time, item.label,
+               result.status.name(), result.kind.name(), cycles);
+      return;
+    end
+
+    // a decode ended by a parity error has no read-out
+    if (item.fault) begin
+      if (result.slot != item.slot || result.status != StageRetry || result.kind != FaultParity) begin
+        $error("%s: done slot %0d status %s kind %s, expected slot %0d, retry and a parity fault",
+               item.label, result.slot, result.status.name(), result.kind.name(), item.slot);
+        errors++;
+      end
+      if (readouts.size() != 0 || current != null) begin
+        $error("%s: read-out of a decode ended by a fault", item.label);
+        errors++;
+      end
+      $display("%0t %s: done status %s kind %s, %0d cycles", $time, item.label,
+               result.status.name(), result.kind.name(), cycles);
+      return;
+    end
 
     if (result.slot != item.slot || result.dual != item.dual || result.status != StageOk) begin
       $error("%s: done slot %0d dual %0d status %s, expected slot %0d dual %0d OK", item.label,
@@ -484,13 +555,59 @@ module tb;
     item.dual       = (high != null);
     item.slots[0]   = low;
     item.slots[1]   = high;
+    model.decode_pair(sched, low, high, bg, zc, ctrl, max_iter, early_term);
     for (int unsigned h = 0; h < (item.dual ? 2 : 1); h++) begin
-      model.decode(sched, item.slots[h], bg, zc, ctrl, max_iter, early_term);
-      item.hard[h]      = model.hard;
-      item.iters[h]     = model.iters;
-      item.converged[h] = model.converged;
+      item.hard[h]      = model.hard_half[h];
+      item.iters[h]     = model.iters_half[h];
+      item.converged[h] = model.conv_half[h];
     end
+    note_paths(item);
+    item.path_fresh   = model.seq.num_fresh;
+    item.path_forward = model.seq.num_forward;
+    item.path_residue = model.seq.num_residue;
+    item.path_stalled = model.seq.num_stalled;
+    item.path_cycles  = model.seq.cycles;
     return item;
+  endfunction
+
+  // read classes of the iterations the decode runs, from the model's sequencer
+  function automatic void note_paths(dec_item item);
+    int unsigned    runs;
+    int unsigned    index;
+    int unsigned    mode;
+    int unsigned    position;
+    mnc_model_layer layer;
+    mode = item.dual ? 1 : 0;
+    runs = item.iters[0];
+    if (item.dual && item.iters[1] > runs) runs = item.iters[1];
+    for (int unsigned t = 0; t < runs; t++) begin
+      index = 0;
+      foreach (model.stream[i]) begin
+        layer = sched.layers[item.bg][model.stream[i]];
+        for (int unsigned e = 0; e < layer.degree(); e++) begin
+          position = t * model.seq.edges + index;
+          case (model.seq.kind[position])
+            ReadFresh: path_seen[mode][PathFresh]++;
+            ReadForward: begin
+              if (model.seq.from_write[position]) path_seen[mode][PathForwardWrite]++;
+              else path_seen[mode][PathForwardRegister]++;
+            end
+            default: begin
+              path_seen[mode][PathResidue]++;
+              if (e == layer.degree() - 1) path_seen[mode][PathResidueLast]++;
+            end
+          endcase
+          if (model.seq.held_column[position]) path_seen[mode][PathStallColumn]++;
+          if (model.seq.held_last[position]) path_seen[mode][PathStallLast]++;
+          if (model.seq.held_split[position]) path_seen[mode][PathStallSplit]++;
+          index++;
+        end
+      end
+    end
+    for (int unsigned h = 0; h < 2; h++) begin
+      path_seen[mode][PathResidueApplied] += model.applied[h];
+      path_seen[mode][PathResidueMasked] += model.unapplied[h];
+    end
   endfunction
 
   // loads the slot and sends the command, with up to two commands in flight
@@ -556,7 +673,7 @@ module tb;
     item.start_cycle = cycle;
     pending.push_back(item);
     expect_active.push_back(activity);
-    expect_sched.push_back('{bg: item.bg, zc: ZcWidth'(item.zc), dual: item.dual});
+    expect_sched.push_back('{job: 1'b0, bg: item.bg, zc: ZcWidth'(item.zc), dual: item.dual});
     last_progress = cycle;
     cmd_valid <= 1'b0;
   endtask
@@ -642,9 +759,8 @@ module tb;
         slot
     );
 
-    // the extension check never passes, so only the core checks can end the block
-    if (!item.converged[0] || item.iters[0] > 3 || model.fails[$] == 0 || model.core_fails[$] != 0
-        ) begin
+    // the column's sign never turns, so the block converges only through a settled lane
+    if (!item.converged[0] || item.iters[0] > 3 || model.core_fails[$] != 0) begin
       $error("%s: model %0d iterations converged %0d, last failed checks %0d core %0d", item.label,
              item.iters[0], item.converged[0], model.fails[$], model.core_fails[$]);
       errors++;
@@ -655,6 +771,25 @@ module tb;
         errors++;
         break;
       end
+    end
+    issue(item);
+  endtask
+
+  // extension parity bits of random signs and nothing else: every extension message stays zero,
+  // so no lane is settled and the all-zero core word must not converge
+  task automatic run_parity_only(bit bg, int unsigned zc);
+    mnc_model_slot slot;
+    dec_item       item;
+    slot = new(zc);
+    for (int unsigned c = bg_info_cols(bg) + 4; c < bg_cols(bg); c++) begin
+      for (int unsigned j = 0; j < zc; j++) slot.ch[c][j] = ($urandom_range(1) != 0) ? 8'sd20 : -8'sd20;
+    end
+    item = make_item($sformatf("BG%0d Zc %0d extension parity only", bg + 1, zc), bg, zc, 4, 1'b1,
+                     slot);
+    if (item.converged[0] || item.iters[0] != 4) begin
+      $error("%s: model %0d iterations converged %0d, expected 4 and not converged", item.label,
+             item.iters[0], item.converged[0]);
+      errors++;
     end
     issue(item);
   endtask
@@ -797,6 +932,339 @@ module tb;
     drain();
   endtask
 
+  // degree class of a layer of degree d
+  function automatic int unsigned degree_class(int unsigned d);
+    if (d <= 4) return 0;
+    if (d <= 6) return 1;
+    if (d <= 10) return 2;
+    return 3;
+  endfunction
+
+  function automatic void add_layer(mnc_model_sched target, bit bg, int unsigned row,
+                                    int unsigned ext, int unsigned cols[$]);
+    mnc_model_layer  layer;
+    mnc_model_edge_t entry;
+    layer = target.add_layer(bg, row, degree_class(cols.size()), ext);
+    foreach (cols[i]) begin
+      entry     = '0;
+      entry.col = ColWidth'(cols[i]);
+      for (int s = 0; s < NumLiftSets; s++) entry.shift[s] = ShiftWidth'($urandom_range(383));
+      layer.edges.push_back(entry);
+    end
+  endfunction
+
+  // BG2 replaced by nine layers whose stream, with every layer active, reads by every path:
+  // forward from the write stage and from the forward register, residue on an inner and on a
+  // last edge, a column stall ending in a residue read and a last-edge stall ending in a
+  // forwarded read, and residue reads across the iteration boundary; layer 8 reads column 6
+  // from the forward register, which in a pair with layer 7 in one half only is a stall
+  function automatic mnc_model_sched directed_sched();
+    mnc_model_sched target;
+    target = new();
+    foreach (sched.layers[ModelBg1][l]) target.layers[ModelBg1].push_back(sched.layers[ModelBg1][l]);
+    add_layer(target, ModelBg2, 0, NoExtCol, '{0, 2, 3, 4, 10});
+    add_layer(target, ModelBg2, 1, NoExtCol, '{1, 5, 6, 10, 7});
+    add_layer(target, ModelBg2, 2, NoExtCol, '{10, 8, 11});
+    add_layer(target, ModelBg2, 3, NoExtCol, '{12, 9, 10});
+    add_layer(target, ModelBg2, 4, 14, '{3, 12, 13, 14});
+    add_layer(target, ModelBg2, 5, 15, '{4, 15, 13});
+    add_layer(target, ModelBg2, 6, 16, '{16, 2, 5, 9});
+    add_layer(target, ModelBg2, 7, 17, '{17, 6, 8, 9});
+    add_layer(target, ModelBg2, 8, 18, '{18, 0, 1, 6, 2, 3, 4});
+    return target;
+  endfunction
+
+  // a slot whose column holds zero in every lane, which makes the column's layer inactive
+  function automatic mnc_model_slot without(mnc_model_slot slot, int unsigned col);
+    for (int unsigned j = 0; j < ModelZMax; j++) slot.ch[col][j] = 0;
+    return slot;
+  endfunction
+
+  // the directed schedule in full and dual mode, random values and noisy zero codewords
+  task automatic run_directed();
+    mnc_model_sched saved;
+    int unsigned    zcs     [$];
+    int unsigned    n;
+    drain();
+    saved = sched;
+    sched = directed_sched();
+    zcs   = '{52, 7, 192};
+    foreach (zcs[i]) begin
+      n = bg_n(ModelBg2, zcs[i]);
+      issue(make_item($sformatf("directed Zc %0d random", zcs[i]), ModelBg2, zcs[i], 3, 1'b0,
+                      random_slot(ModelBg2, zcs[i], ColsBg2)));
+      issue(make_item($sformatf("directed Zc %0d codeword", zcs[i]), ModelBg2, zcs[i], 8, 1'b1,
+                      zero_codeword(ModelBg2, zcs[i], 0, n, 0, 0, 2, 14, 6)));
+      issue(make_item($sformatf("directed Zc %0d pair, layer 4 off below, 6 and 7 off above",
+                                zcs[i]), ModelBg2, zcs[i], 4, 1'b0,
+                      without(random_slot(ModelBg2, zcs[i], ColsBg2), 14),
+                      without(without(random_slot(ModelBg2, zcs[i], ColsBg2), 16), 17)));
+      issue(make_item($sformatf("directed Zc %0d pair, lower stops early", zcs[i]), ModelBg2,
+                      zcs[i], 6, 1'b1, zero_codeword(ModelBg2, zcs[i], 0, n, 0, 0, 2, 20, 6),
+                      without(random_slot(ModelBg2, zcs[i], ColsBg2), 16)));
+    end
+    drain();
+    sched = saved;
+  endtask
+
+  // every path is seen in full mode, and in dual mode also a residue read of a half whose
+  // previous layer was inactive
+  function automatic void check_paths();
+    string names[NumPaths];
+    names = '{"fresh", "forwarded from the write stage", "forwarded from the forward register",
+              "residue", "residue on a last edge", "stall on the write before the newest",
+              "stall of a last edge", "stall of a forward from a layer of one half",
+              "residue applied", "residue without a write in the half"};
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int p = 0; p < NumPaths; p++) begin
+        $display("cover %s mode, %s: %0d reads", mode ? "dual" : "full", names[p],
+                 path_seen[mode][p]);
+        if (path_seen[mode][p] == 0 &&
+            !(mode == 0 && (p == PathResidueMasked || p == PathStallSplit))) begin
+          $error("cover point missed: %s mode, %s", mode ? "dual" : "full", names[p]);
+          errors++;
+        end
+      end
+    end
+  endfunction
+
+  // the sequencer's counts of each iteration against the model's, for the decode in progress
+  int unsigned paths_compared;
+  int unsigned path_sample[6];
+
+  function automatic void check_rtl_paths(int unsigned sample[6]);
+    dec_item     item;
+    int unsigned t;
+    string       text;
+    if (pending.size() == 0) begin
+      $error("sequencer counts of iteration %0d without a decode", sample[0]);
+      errors++;
+      return;
+    end
+    item = pending[0];
+    t    = sample[0] - 1;
+    if (t >= item.path_cycles.size()) begin
+      $error("%s: sequencer counts of iteration %0d, the model plans %0d", item.label, sample[0],
+             item.path_cycles.size());
+      errors++;
+      return;
+    end
+    text = $sformatf("%0d cycles, reads %0d fresh, %0d forwarded, %0d residue, %0d stalled",
+                     sample[5], sample[1], sample[2], sample[3], sample[4]);
+    if (sample[1] != item.path_fresh[t] || sample[2] != item.path_forward[t] ||
+        sample[3] != item.path_residue[t] || sample[4] != item.path_stalled[t] ||
+        longint'(sample[5]) != item.path_cycles[t]) begin
+      $error("%s iteration %0d: decoder %s, model %0d cycles, reads %0d fresh, %0d forwarded, %0d residue, %0d stalled",
+             item.label, sample[0], text, item.path_cycles[t], item.path_fresh[t],
+             item.path_forward[t], item.path_residue[t], item.path_stalled[t]);
+      errors++;
+    end
+    if (item.report) $display("decoder paths %s iteration %0d: %s", item.label, sample[0], text);
+    paths_compared++;
+  endfunction
+
+  always @(posedge clk) begin
+    int unsigned sample[6];
+    sample = '{u_dut.u_ctl.u_paths.path_last.iteration, u_dut.u_ctl.u_paths.path_last.fresh,
+               u_dut.u_ctl.u_paths.path_last.forward, u_dut.u_ctl.u_paths.path_last.residue,
+               u_dut.u_ctl.u_paths.path_last.stalled, u_dut.u_ctl.u_paths.path_last.cycles};
+    if (rst_n && sample != path_sample && sample[0] != 0) check_rtl_paths(sample);
+    path_sample = sample;
+  end
+
+  function automatic void check_done_paths();
+    $display("sequencer counts compared for %0d iterations", paths_compared);
+    if (paths_compared == 0) begin
+      $error("no sequencer counts seen");
+      errors++;
+    end
+  endfunction
+
+  // read classes per iteration at Zc 384 and at a small size with every layer active, then
+  // pairs at a small size whose stream holds every layer, in both halves or in one
+  task automatic report_paths(string label, bit bg, int unsigned zc, mnc_model_slot low,
+                              mnc_model_slot high = null);
+    dec_item item;
+    item = make_item(label, bg, zc, 4, 1'b0, low, high);
+    item.report = 1'b1;
+    foreach (item.path_cycles[t]) begin
+      $display("model paths %s iteration %0d: %0d cycles, reads %0d fresh, %0d forwarded, %0d residue, %0d stalled",
+               label, t + 1, item.path_cycles[t], item.path_fresh[t], item.path_forward[t],
+               item.path_residue[t], item.path_stalled[t]);
+    end
+    issue(item);
+    drain();
+  endtask
+
+  task automatic run_paths();
+    int unsigned zcs        [2];
+    int unsigned upper_cols [2];
+    zcs        = '{384, 16};
+    upper_cols = '{30, 20};
+    for (int bg = 0; bg < 2; bg++) begin
+      foreach (zcs[i]) begin
+        report_paths($sformatf("BG%0d Zc %0d all layers", bg + 1, zcs[i]), bg[0], zcs[i],
+                     random_slot(bg[0], zcs[i], bg_cols(bg[0])));
+      end
+      report_paths($sformatf("BG%0d Zc 16 pair, all layers in both halves", bg + 1), bg[0], 16,
+                   random_slot(bg[0], 16, bg_cols(bg[0])), random_slot(bg[0], 16, bg_cols(bg[0])));
+      report_paths($sformatf("BG%0d Zc 16 pair, upper half without columns from %0d", bg + 1,
+                             upper_cols[bg]), bg[0], 16, random_slot(bg[0], 16, bg_cols(bg[0])),
+                   random_slot(bg[0], 16, upper_cols[bg]));
+    end
+  endtask
+
+  // a flipped bit in each half of the record of layer 0 in mid-iteration 2 is found when layer 0
+  // is read in iteration 3; the decode ends with a retry status and one parity event that counts
+  // the second half in more_uncorrectable, and the next block decodes normally
+  task automatic run_fault();
+    dec_item item;
+    drain();
+    fault_events = 0;
+    more_uncorrectable = 0;
+    item = make_item("record upset in iteration 2", ModelBg1, 384, 6, 1'b0,
+                     random_slot(ModelBg1, 384, ColsBg1));
+    item.fault = 1'b1;
+    issue(item);
+    repeat (540) @(posedge clk);
+    fault_window = 1'b1;
+    u_dut.u_dp.u_rec_ram.flip_bit(0, 0);
+    u_dut.u_dp.u_rec_ram.flip_bit(0, $bits(u_dut.u_dp.u_rec_ram.mem[0]) / 2);
+    drain();
+    repeat (20) @(posedge clk);
+    fault_window = 1'b0;
+    $display("record upset: %0d parity events, %0d more", fault_events, more_uncorrectable);
+    if (fault_events != 1 || more_uncorrectable != 1) begin
+      $error("record upset: %0d parity events and %0d more, expected 1 and 1", fault_events,
+             more_uncorrectable);
+      errors++;
+    end
+    issue(make_item("first block after a parity fault", ModelBg2, 52, 8, 1'b1,
+                    zero_codeword(ModelBg2, 52, 0, 2600, 0, 0, 2, 8, 4)));
+    drain();
+  endtask
+
+  // upsets of the decoder's flops, one bit in one decode each
+  typedef enum int {
+    UpsetPending,
+    UpsetMark,
+    UpsetIssueAddr,
+    UpsetPopPointer,
+    UpsetRecordValid,
+    UpsetIterCount,
+    UpsetStage,
+    UpsetForward,
+    UpsetHeldRecord,
+    UpsetNormRecord,
+    UpsetCheckNode,
+    UpsetResidueShift,
+    UpsetResidueHalves,
+    UpsetReadoutColumn,
+    UpsetBlockState,
+    NumUpsetCases
+  } upset_case_e;
+
+  logic [4095:0] flip_value;
+
+  // the flop takes its flipped value and keeps it until its next clock edge, as in an upset
+`define MNC_TB_FLIP(path, bit_index) \
+  begin \
+    flip_value = 4096'(path); \
+    flip_value[bit_index] = ~flip_value[bit_index]; \
+    force path = type(path)'(flip_value); \
+    release path; \
+  end
+
+  // true in the cycle in which the case's flop is about to be used, and for the pending bit
+  // while column 0 has no write pending, because clearing a bit whose write lands before the
+  // column is read again changes nothing
+  function automatic bit upset_ready(upset_case_e kind);
+    case (kind)
+      UpsetPending: return !u_dut.u_ctl.u_look.g_sb[0].u_sb.pending_q[0];
+      UpsetForward:
+      return u_dut.u_ctl.s2_q.valid && u_dut.u_ctl.s2_q.src_fwd[0] && !u_dut.u_ctl.s2_q.fwd_now;
+      UpsetHeldRecord: return u_dut.u_dp.res_shift_valid_i && u_dut.u_dp.wr_we_i[0];
+      UpsetNormRecord:
+      return u_dut.u_dp.wr_valid_i && !u_dut.u_dp.wr_first_i && u_dut.u_dp.wr_we_i[0];
+      UpsetCheckNode: return u_dut.u_dp.cnu_valid_i && !u_dut.u_dp.cnu_first_i;
+      UpsetResidueShift: return u_dut.u_dp.u_res_shift.valid_mid_q;
+      UpsetResidueHalves: return u_dut.u_dp.wr_residue_i;
+      UpsetReadoutColumn: return u_dut.u_ctl.u_readout.active_i;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic flip_upset(upset_case_e kind);
+    case (kind)
+      UpsetPending: `MNC_TB_FLIP(u_dut.u_ctl.u_look.g_sb[0].u_sb.pending_q, 0)
+      UpsetMark: `MNC_TB_FLIP(u_dut.u_ctl.u_look.g_sb[0].u_sb.mark_q, 0)
+      UpsetIssueAddr: `MNC_TB_FLIP(u_dut.u_ctl.u_lockstep.g_copy[0].u_issue.issue_addr_q, 1)
+      UpsetPopPointer: `MNC_TB_FLIP(u_dut.u_ctl.u_lockstep.g_copy[1].u_wseq.rd_ptr_q, 0)
+      UpsetRecordValid: `MNC_TB_FLIP(u_dut.u_ctl.u_look.u_tables.rec_valid_q, 5)
+      UpsetIterCount: `MNC_TB_FLIP(u_dut.u_ctl.u_lockstep.g_copy[0].u_iter.iter_q, 0)
+      UpsetStage: `MNC_TB_FLIP(u_dut.u_ctl.s3_q, 10)
+      UpsetForward: `MNC_TB_FLIP(u_dut.u_dp.fwd_q, 0)
+      UpsetHeldRecord: `MNC_TB_FLIP(u_dut.u_dp.hold_n1_q, 0)
+      UpsetNormRecord: `MNC_TB_FLIP(u_dut.u_dp.n1_q, 0)
+      UpsetCheckNode: `MNC_TB_FLIP(u_dut.u_dp.min1_q, 0)
+      UpsetResidueShift: `MNC_TB_FLIP(u_dut.u_dp.u_res_shift.data_q[0], 0)
+      UpsetResidueHalves: `MNC_TB_FLIP(u_dut.u_dp.res_wrote_q, 0)
+      UpsetReadoutColumn: `MNC_TB_FLIP(u_dut.u_ctl.u_readout.col_q, 0)
+      UpsetBlockState: `MNC_TB_FLIP(u_dut.u_ctl.u_block.u_control.u_copy1.value_q, 0)
+      default: $fatal(1, "no upset case %0d", kind);
+    endcase
+  endtask
+
+  // Each case flips one bit some cycles into a BG1 decode, at the first cycle in which the flop
+  // is used. Every case but the outvoted block state must end in a retry, and the block state
+  // must give the model's result and one corrected event. The assertions of the decoder are off
+  // meanwhile, because an upset breaks their invariants on purpose.
+  task automatic run_upsets();
+    dec_item     item;
+    upset_case_e kind;
+    int unsigned waited;
+    drain();
+    for (int k = 0; k < NumUpsetCases; k++) begin
+      kind = upset_case_e'(k);
+      item = make_item($sformatf("upset of %s", kind.name()), ModelBg1, 64, 4, 1'b0,
+                       random_slot(ModelBg1, 64, ColsBg1));
+      item.upset = (kind != UpsetBlockState);
+      tmr_events = 0;
+      fault_events = 0;
+      fault_window = 1'b1;
+      $assertoff(0, u_dut);
+      issue(item);
+      repeat (200) @(posedge clk);
+      waited = 0;
+      @(negedge clk);
+      while (!upset_ready(kind) && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited == 4000) begin
+        $error("upset of %s: the flop was not used within 4000 cycles", kind.name());
+        errors++;
+      end
+      flip_upset(kind);
+      drain();
+      repeat (5) @(posedge clk);
+      fault_window = 1'b0;
+      $asserton(0, u_dut);
+      if (kind == UpsetBlockState && tmr_events != 1) begin
+        $error("upset of %s: %0d corrected events, expected 1", kind.name(), tmr_events);
+        errors++;
+      end
+      if (fault_events != 0) begin
+        $error("upset of %s: %0d memory error events, expected none", kind.name(), fault_events);
+        errors++;
+      end
+    end
+    issue(make_item("first block after the upsets", ModelBg2, 52, 8, 1'b1,
+                    zero_codeword(ModelBg2, 52, 0, 2600, 0, 0, 2, 8, 4)));
+    drain();
+  endtask
+`undef MNC_TB_FLIP
+
   // every column active, no early termination, for the iteration time
   task automatic run_measure(bit bg);
     dec_item item;
@@ -833,6 +1301,11 @@ module tb;
     next_cb            = 0;
     slot_busy          = '{default: 1'b0};
     iter_measured      = '{default: 1'b0};
+    path_seen          = '{default: '{default: 0}};
+    paths_compared     = 0;
+    fault_window       = 1'b0;
+    tmr_events         = 0;
+    more_uncorrectable = 0;
     cmd_valid          = 1'b0;
     cmd                = '0;
     ch_active          = '0;
@@ -854,6 +1327,22 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+
+    if ($test$plusargs("upsets")) begin
+      set_ctrl(random_ctrl());
+      run_upsets();
+      if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
+      $display("PASS dec");
+      $finish;
+    end
+
+    if ($test$plusargs("paths")) begin
+      run_paths();
+      check_done_paths();
+      if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
+      $display("PASS dec");
+      $finish;
+    end
 
     // first block after reset, whatever the RAMs hold
     issue(make_item(
@@ -877,6 +1366,8 @@ module tb;
 
     run_strong_parity(ModelBg2, 52, 40);
     run_strong_parity(ModelBg1, 384, 60);
+    run_parity_only(ModelBg2, 40);
+    run_parity_only(ModelBg1, 64);
 
     // generated transport blocks, back to back
     run_cases(cases, (quick != 0) ? 3 : 64);
@@ -899,6 +1390,14 @@ module tb;
       run_dual(ModelBg1, zcs[i]);
     end
 
+    // directed read paths
+    set_ctrl(random_ctrl());
+    run_directed();
+
+    // parity fault in mid-decode
+    set_ctrl(random_ctrl());
+    run_fault();
+
     // resets under traffic
     set_ctrl(random_ctrl());
     run_reset(40);
@@ -920,6 +1419,8 @@ module tb;
                  iter_cycles[bg], target, verdict);
       end
     end
+    check_paths();
+    check_done_paths();
     if (readouts.size() != 0) begin
       $error("%0d read-outs without a done record", readouts.size());
       errors++;

@@ -567,6 +567,181 @@ module tb;
     end
   endtask
 
+  // single upsets in one copy of the triplicated control state, one class after another
+  bit          state_upsets_on = 1'b0;
+  int unsigned state_flips = 0;
+  logic [4095:0] state_value;
+
+`define DMA_TB_COPY(path) \
+  begin \
+    state_value = 4096'(path.value_q); \
+    state_value[$urandom_range($bits(path.value_q) - 1, 0)] ^= 1'b1; \
+    force path.value_q = type(path.value_q)'(state_value); \
+    release path.value_q; \
+  end
+
+`define DMA_TB_TMR(path) \
+  case ($urandom_range(2, 0)) \
+    0: `DMA_TB_COPY(path.u_copy0) \
+    1: `DMA_TB_COPY(path.u_copy1) \
+    default: `DMA_TB_COPY(path.u_copy2) \
+  endcase
+
+  localparam int unsigned StateClasses = 30;
+
+  task automatic state_flip(input int unsigned index);
+    case (index)
+      0: `DMA_TB_TMR(u_dut.u_rd.u_slots)
+      1: `DMA_TB_TMR(u_dut.u_rd.u_channel)
+      2: `DMA_TB_TMR(u_dut.u_rd.u_streams)
+      3: `DMA_TB_TMR(u_dut.u_rd.u_new.u_ptr)
+      4: `DMA_TB_TMR(u_dut.u_rd.u_new.g_tmr_data.u_storage)
+      5: `DMA_TB_TMR(u_dut.u_rd.g_split[0].u_split.u_state)
+      6: `DMA_TB_TMR(u_dut.u_rd.g_split[1].u_split.u_state)
+      7: `DMA_TB_TMR(u_dut.u_rd.g_split[2].u_split.u_queue.u_ptr)
+      8: `DMA_TB_TMR(u_dut.u_rd.g_split[3].u_split.u_queue.g_tmr_data.u_storage)
+      9: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_clients)
+      10: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_queue)
+      11: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_check)
+      12: `DMA_TB_TMR(u_dut.u_rd.u_deliver.g_out[0].u_out.u_ptr)
+      13: `DMA_TB_TMR(u_dut.u_rd.u_deliver.g_out[1].u_out.u_ptr)
+      14: `DMA_TB_TMR(u_dut.u_rd.u_deliver.g_out[2].u_out.u_ptr)
+      15: `DMA_TB_TMR(u_dut.u_rd.u_deliver.g_out[3].u_out.u_ptr)
+      16: `DMA_TB_TMR(u_dut.u_wr.u_requests)
+      17: `DMA_TB_TMR(u_dut.u_wr.u_clients)
+      18: `DMA_TB_TMR(u_dut.u_wr.u_slots)
+      19: `DMA_TB_TMR(u_dut.u_wr.u_channel)
+      20: `DMA_TB_TMR(u_dut.u_wr.u_full.u_ptr)
+      21: `DMA_TB_TMR(u_dut.u_wr.u_full.g_tmr_data.u_storage)
+      22: `DMA_TB_TMR(u_dut.u_wr.u_wq.u_ptr)
+      23: `DMA_TB_TMR(u_dut.u_wr.u_wq.g_tmr_data.u_storage)
+      24: `DMA_TB_TMR(u_dut.u_wr.u_wout.u_ptr)
+      25: `DMA_TB_TMR(u_dut.u_rd_err.u_ptr)
+      26: `DMA_TB_TMR(u_dut.u_rd_err.g_tmr_data.u_storage)
+      27: `DMA_TB_TMR(u_dut.u_wr_err.u_ptr)
+      28: `DMA_TB_TMR(u_dut.u_wr_err.g_tmr_data.u_storage)
+      default: `DMA_TB_TMR(u_dut.u_rd.g_split[0].u_split.u_queue.g_tmr_data.u_storage)
+    endcase
+  endtask
+
+`undef DMA_TB_COPY
+`undef DMA_TB_TMR
+
+  initial begin
+    forever begin
+      repeat ($urandom_range(60, 20)) @(negedge clk);
+      if (!state_upsets_on) continue;
+      state_flip(state_flips % StateClasses);
+      state_flips++;
+    end
+  end
+
+  // single upsets in the client output queues and the realign residue, which carry check bits
+  bit          queue_upsets_on = 1'b0;
+  int unsigned queue_flips = 0;
+
+`define DMA_TB_FLIP(path) \
+  begin \
+    state_value = 4096'(path); \
+    state_value[$urandom_range($bits(path) - 1, 0)] ^= 1'b1; \
+    force path = type(path)'(state_value); \
+    release path; \
+  end
+
+`define DMA_TB_CLIENT(c) \
+  case ($urandom_range(3, 0)) \
+    0: `DMA_TB_FLIP(u_dut.u_rd.u_deliver.g_out[c].u_out.g_plain_data.storage_q) \
+    1: `DMA_TB_FLIP(u_dut.u_rd.u_deliver.residue_q[c]) \
+    2: `DMA_TB_FLIP(u_dut.u_rd.u_deliver.residue_par_q[c]) \
+    default: `DMA_TB_FLIP(u_dut.u_rd.u_deliver.residue_check_q[c]) \
+  endcase
+
+  task automatic queue_flip(input int unsigned client);
+    case (client)
+      0: `DMA_TB_CLIENT(0)
+      1: `DMA_TB_CLIENT(1)
+      2: `DMA_TB_CLIENT(2)
+      default: `DMA_TB_CLIENT(3)
+    endcase
+  endtask
+
+`undef DMA_TB_FLIP
+`undef DMA_TB_CLIENT
+
+  // The head entry is left alone, because a change of the W payload during a stall
+  // is itself a protocol error that the memory model reports.
+  task automatic wout_flip();
+    int unsigned depth;
+    int unsigned entry_bits;
+    int unsigned entry;
+    depth      = mnc_dma_pkg::WrOutDepth;
+    entry_bits = $bits(u_dut.u_wr.u_wout.g_plain_data.storage_q) / depth;
+    entry      = (int'(u_dut.u_wr.u_wout.pointers.rd_ptr) + $urandom_range(depth - 1, 1)) % depth;
+    state_value = 4096'(u_dut.u_wr.u_wout.g_plain_data.storage_q);
+    state_value[entry * entry_bits + $urandom_range(entry_bits - 1, 0)] ^= 1'b1;
+    force u_dut.u_wr.u_wout.g_plain_data.storage_q =
+        type(u_dut.u_wr.u_wout.g_plain_data.storage_q)'(state_value);
+    release u_dut.u_wr.u_wout.g_plain_data.storage_q;
+  endtask
+
+  // A queue is hit again only after it has taken every entry anew, so no word holds
+  // two upsets.
+  bit queue_armed[NumRdClients] = '{default: 1'b1};
+  bit wout_armed = 1'b1;
+  int unsigned wout_flips = 0;
+
+  // A spoilt burst is sent once more, so the W queue is hit again only after the resend
+  // of its burst has surely ended.
+  task automatic wout_rearm();
+    int unsigned pushes;
+    pushes = 0;
+    repeat (600) begin
+      @(posedge clk);
+      if (u_dut.u_wr.u_wout.push === 1'b1) pushes++;
+    end
+    while (pushes <= 4 * mnc_dma_pkg::WrOutDepth) begin
+      @(posedge clk);
+      if (u_dut.u_wr.u_wout.push === 1'b1) pushes++;
+    end
+    wout_armed = 1'b1;
+  endtask
+
+  task automatic queue_rearm(input int unsigned client);
+    int unsigned pushes;
+    pushes = 0;
+    while (pushes <= mnc_dma_pkg::RdOutDepth) begin
+      @(posedge clk);
+      if (u_dut.u_rd.u_deliver.out_push[client] === 1'b1) pushes++;
+    end
+    queue_armed[client] = 1'b1;
+  endtask
+
+  initial begin
+    forever begin
+      int unsigned client;
+      repeat ($urandom_range(12, 4)) @(negedge clk);
+      if (!queue_upsets_on) continue;
+      if ($urandom_range(3, 0) == 0) begin
+        if (!wout_armed) continue;
+        wout_flip();
+        wout_flips++;
+        wout_armed = 1'b0;
+        fork
+          wout_rearm();
+        join_none
+        continue;
+      end
+      client = $urandom_range(NumRdClients - 1, 0);
+      if (!queue_armed[client]) continue;
+      queue_flip(client);
+      queue_flips++;
+      queue_armed[client] = 1'b0;
+      fork
+        queue_rearm(client);
+      join_none
+    end
+  end
+
   // stuck bits: the word is upset again after every write into it
   always @(posedge clk) begin
     if (rd_stuck_on && u_dut.u_rd.u_buffer.wr_en_i &&
@@ -1015,6 +1190,52 @@ module tb;
     $display("upsets: %0d read buffer upsets in all, %0d corrected, %0d uncorrectable events",
              upsets_rd, corrected_events, uncorrectable_events);
     if (uncorrectable_events != 0) fail("uncorrectable buffer event from single-bit upsets");
+
+    // single upsets in the triplicated control state change nothing that leaves the unit
+    begin
+      int unsigned corrected_before;
+      int unsigned uncorrectable_before;
+      corrected_before     = corrected_events;
+      uncorrectable_before = uncorrectable_events;
+      state_upsets_on      = 1'b1;
+      run_traffic(24, 16, 8000, 1'b0, 1'b1, 3);
+      state_upsets_on = 1'b0;
+      $display("state: %0d upsets of the triplicated control state", state_flips);
+      if (state_flips < 2 * StateClasses) fail($sformatf("only %0d state upsets", state_flips));
+      if (corrected_events != corrected_before || uncorrectable_events != uncorrectable_before)
+        fail("buffer events during the state upsets");
+    end
+
+    // single upsets in the output queues and the residue are corrected
+    begin
+      int unsigned corrected_before;
+      int unsigned uncorrectable_before;
+      corrected_before     = corrected_events;
+      uncorrectable_before = uncorrectable_events;
+      // a flipped queue word breaks the queue's own stability rule on purpose
+      $assertoff(0, u_dut.u_rd.u_deliver.g_out[0].u_out);
+      $assertoff(0, u_dut.u_rd.u_deliver.g_out[1].u_out);
+      $assertoff(0, u_dut.u_rd.u_deliver.g_out[2].u_out);
+      $assertoff(0, u_dut.u_rd.u_deliver.g_out[3].u_out);
+      $assertoff(0, u_dut.u_wr.u_wout);
+      queue_upsets_on = 1'b1;
+      run_traffic(24, 16, 8000, 1'b0, 1'b0, 8);
+      queue_upsets_on = 1'b0;
+      repeat (4) @(negedge clk);
+      $asserton(0, u_dut.u_rd.u_deliver.g_out[0].u_out);
+      $asserton(0, u_dut.u_rd.u_deliver.g_out[1].u_out);
+      $asserton(0, u_dut.u_rd.u_deliver.g_out[2].u_out);
+      $asserton(0, u_dut.u_rd.u_deliver.g_out[3].u_out);
+      $asserton(0, u_dut.u_wr.u_wout);
+      $display("queues: %0d upsets of the read output queues and the realign residue, %0d of the W queue",
+               queue_flips, wout_flips);
+      if (queue_flips < 200) fail($sformatf("only %0d read queue upsets", queue_flips));
+      if (wout_flips < 10) fail($sformatf("only %0d W queue upsets", wout_flips));
+      $display("queues: %0d corrected events", corrected_events - corrected_before);
+      if (corrected_events == corrected_before) fail("no corrected event from the queue upsets");
+      if (uncorrectable_events != uncorrectable_before)
+        fail("uncorrectable event during the queue upsets");
+    end
 
     // stuck bits in both buffers
     run_parity_directed();

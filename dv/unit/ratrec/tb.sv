@@ -199,6 +199,9 @@ module tb;
   stream_t         expect_harq        [$];
   stream_t         harq_streams       [$];
   bit              harq_busy = 1'b0;
+  // the boundary slice and the split stage take three beats before the engines start, so the
+  // rate is timed from the fourth beat
+  localparam int unsigned EarlyBeats = 3;
   longint unsigned first_beat_cycle;
   longint unsigned last_beat_cycle;
   longint unsigned cmd_cycle;
@@ -260,7 +263,7 @@ module tb;
             llr_data_valid = 1'b0;
             break;
           end
-          if (b == 0) first_beat_cycle = cycle;
+          if (b == EarlyBeats) first_beat_cycle = cycle;
           last_beat_cycle = cycle;
           beats_sent++;
           @(negedge clk);
@@ -343,9 +346,9 @@ module tb;
     if (cycle > WatchdogCycles) begin
       $display("unit state %s, request %b, streams %0d, done %0d, stream busy %b",
                u_dut.state_q.name(), llr_req_valid, streams.size(), dones.size(), stream_busy);
-      $display("beats %0d, engines done %b ready %b empty %b, stream open %b, eq %0d m0 %0d m1 %0d",
-               beats_sent, u_dut.done, u_dut.ready, u_dut.empty, u_dut.stream_open_q, u_dut.eq_q,
-               u_dut.g_stream[0].u_stream.m_q, u_dut.g_stream[1].u_stream.m_q);
+      $display("beats %0d, engines done %b ready %b, stream open %b, eq %0d m0 %0d m1 %0d",
+               beats_sent, u_dut.engines_done, u_dut.engines_ready, u_dut.stream_open_q, u_dut.eq_q,
+               u_dut.u_engines.g_stream[0].u_stream.m_q, u_dut.u_engines.g_stream[1].u_stream.m_q);
       $fatal(1, "watchdog: ratrec test did not finish");
     end
   end
@@ -851,6 +854,215 @@ module tb;
     end
   endtask
 
+  // One upset in the read-modify-write of a load. The corrected word and the adder give a RETRY
+  // before the slot is used, one copy of a triplicated register changes nothing.
+  typedef enum {
+    UpsetBase,
+    UpsetAdder,
+    UpsetStage,
+    UpsetClear,
+    UpsetActivity
+  } load_upset_e;
+
+  typedef logic [31:0][7:0] gran_t;
+
+  gran_t                                         flip_gran;
+  var type(u_dut.u_buf.u_stage.u_copy1.value_q)  flip_stage;
+  var type(u_dut.u_buf.u_clear.u_copy2.value_q)  flip_clear;
+  var type(u_dut.u_buf.u_activity.u_copy0.value_q) flip_activity;
+  logic [127:0]                                  flip_beat;
+
+  task automatic upset_load(load_upset_e kind);
+    int unsigned    index;
+    bit             want_retry;
+    mnc_load_done_t done;
+    logic [1:0][1:0][NumColsMax-1:0] active_before;
+    index      = groups[4][0];
+    want_retry = kind inside {UpsetBase, UpsetAdder};
+    @(negedge clk);
+    fork
+      start_load(index, 1'b0, 1'b0);
+      begin
+        if (kind == UpsetClear) begin
+          while (!u_dut.u_buf.clr_busy_q) @(negedge clk);
+          repeat (3) @(negedge clk);
+        end else begin
+          repeat (30) @(negedge clk);
+          while (!u_dut.u_buf.w_valid_q) @(negedge clk);
+        end
+        unique case (kind)
+          UpsetBase: begin
+            flip_gran = u_dut.u_buf.w_base_q ^ (gran_t'(1) << 26);
+            force u_dut.u_buf.w_base_q = flip_gran;
+          end
+          UpsetAdder: begin
+            flip_gran = u_dut.u_buf.w_gran_copy ^ (gran_t'(1) << 77);
+            force u_dut.u_buf.w_gran_copy = flip_gran;
+          end
+          UpsetStage: begin
+            flip_stage = ~u_dut.u_buf.u_stage.u_copy1.value_q;
+            force u_dut.u_buf.u_stage.u_copy1.value_q = flip_stage;
+          end
+          UpsetClear: begin
+            flip_clear = u_dut.u_buf.u_clear.u_copy2.value_q ^ (1 << 20);
+            force u_dut.u_buf.u_clear.u_copy2.value_q = flip_clear;
+          end
+          UpsetActivity: begin
+            while (dones.size() == 0) @(negedge clk);
+            active_before = ch_active;
+            flip_activity = u_dut.u_buf.u_activity.u_copy0.value_q ^ (1 << 40);
+            force u_dut.u_buf.u_activity.u_copy0.value_q = flip_activity;
+          end
+        endcase
+        @(posedge clk);
+        #1;
+        if (kind == UpsetActivity && ch_active !== active_before) begin
+          errors++;
+          $error("a flipped activity copy changed the column activity");
+        end
+        release u_dut.u_buf.w_base_q;
+        release u_dut.u_buf.w_gran_copy;
+        release u_dut.u_buf.u_stage.u_copy1.value_q;
+        release u_dut.u_buf.u_clear.u_copy2.value_q;
+        release u_dut.u_buf.u_activity.u_copy0.value_q;
+      end
+    join
+    while (dones.size() == 0) @(negedge clk);
+    done = dones.pop_front();
+    if (want_retry && (done.status != StageRetry || done.kind != FaultEccUncorr)) begin
+      errors++;
+      $error("%s upset: load_done %s/%s, expected a RETRY", kind.name(), done.status.name(),
+             done.kind.name());
+    end
+    if (!want_retry && done.status != StageOk) begin
+      errors++;
+      $error("%s upset: load_done %s", kind.name(), done.status.name());
+    end
+    if (want_retry) load_case(index, 1'b0, 1'b0);
+    check_group(group_ids[4], 1'b0, groups[4]);
+  endtask
+
+  // one upset in the write-back funnel bytes gives a RETRY of the write-back
+  typedef enum {
+    UpsetOut,
+    UpsetCur,
+    UpsetAcc
+  } wb_upset_e;
+
+  task automatic upset_wb(wb_upset_e kind);
+    mnc_addr_t   addr;
+    int unsigned index;
+    index = groups[4][0];
+    fork
+      wb_start(index, 1'b0, 1'b0, addr);
+      begin
+        repeat (5) @(negedge clk);
+        unique case (kind)
+          UpsetOut: begin
+            while (!u_dut.u_wb.out_valid_q) @(negedge clk);
+            flip_beat = u_dut.u_wb.out_data_q ^ (128'(1) << 45);
+            force u_dut.u_wb.out_data_q = flip_beat;
+          end
+          UpsetCur: begin
+            while (u_dut.u_wb.cur_left_q < 2) @(negedge clk);
+            flip_gran = u_dut.u_wb.cur_q ^ gran_t'(8'h10);
+            force u_dut.u_wb.cur_q = flip_gran;
+          end
+          UpsetAcc: begin
+            while (u_dut.u_wb.fill_q == 0) @(negedge clk);
+            flip_beat = u_dut.u_wb.acc_q ^ 128'(8'h02);
+            force u_dut.u_wb.acc_q = flip_beat;
+          end
+        endcase
+        @(posedge clk);
+        #1;
+        release u_dut.u_wb.out_data_q;
+        release u_dut.u_wb.cur_q;
+        release u_dut.u_wb.acc_q;
+      end
+    join
+    wb_check(index, 1'b0, 1'b0, addr, StageRetry, FaultParity);
+    wb_start(index, 1'b0, 1'b0, addr);
+    wb_check(index, 1'b0, 1'b0, addr, StageOk, FaultNone);
+  endtask
+
+  // Chunk-write events in two cycles in a row while the decoder's go out. The second finds its
+  // register full and is counted in the event sent with it. The forced decoder flags hold for a
+  // third cycle, because a register keeps a released value until its next clock.
+  int unsigned more_corrected_seen = 0;
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && err.valid) more_corrected_seen += int'(err.more_corrected);
+  end
+
+  task automatic more_events();
+    int unsigned corrected_before;
+    int unsigned more_before;
+    corrected_before = corrected_events;
+    more_before      = more_corrected_seen;
+    @(negedge clk);
+    force u_dut.u_buf.out_valid_q = 1'b1;
+    force u_dut.u_buf.out_corrected_q = 1'b1;
+    force u_dut.u_buf.load_corrected = 1'b1;
+    repeat (2) @(negedge clk);
+    release u_dut.u_buf.out_valid_q;
+    release u_dut.u_buf.out_corrected_q;
+    release u_dut.u_buf.load_corrected;
+    repeat (4) @(negedge clk);
+    if (corrected_events - corrected_before != 4 || more_corrected_seen - more_before != 1) begin
+      errors++;
+      $error("five events in three cycles: %0d sent and %0d counted, expected 4 and 1",
+             corrected_events - corrected_before, more_corrected_seen - more_before);
+    end
+  endtask
+
+  // The forwarded sum is upset in the cycle a chunk reads it. Case 23 has chunks that read the
+  // word written just before them. The load ends RETRY and the group is loaded again.
+  localparam int unsigned ForwardCase = 23;
+
+  task automatic upset_forward();
+    int unsigned    g;
+    bit             flipped;
+    mnc_load_done_t done;
+    g       = field(ForwardCase, FGroup);
+    flipped = 1'b0;
+    foreach (groups[g][i]) begin
+      if (groups[g][i] != ForwardCase) begin
+        load_case(groups[g][i], 1'b1, 1'b0);
+        continue;
+      end
+      @(negedge clk);
+      fork
+        start_load(ForwardCase, 1'b1, 1'b0);
+        begin
+          while (!(u_dut.u_buf.r_valid_q && u_dut.u_buf.r_from_last_q) && dones.size() == 0)
+            @(negedge clk);
+          if (dones.size() == 0) begin
+            flip_gran = u_dut.u_buf.last_gran_q ^ (gran_t'(1) << 100);
+            force u_dut.u_buf.last_gran_q = flip_gran;
+            flipped = 1'b1;
+            @(posedge clk);
+            #1;
+            release u_dut.u_buf.last_gran_q;
+          end
+        end
+      join
+      while (dones.size() == 0) @(negedge clk);
+      done = dones.pop_front();
+      if (!flipped) begin
+        errors++;
+        $error("case %0d: no chunk read the forwarded sum", ForwardCase);
+      end else if (done.status != StageRetry || done.kind != FaultEccUncorr) begin
+        errors++;
+        $error("forwarded sum upset: load_done %s/%s, expected a RETRY", done.status.name(),
+               done.kind.name());
+      end
+      load_case(ForwardCase, 1'b1, 1'b0);
+    end
+    check_group(group_ids[g], 1'b1, groups[g]);
+  endtask
+
   initial begin
     int unsigned ids[$];
     int unsigned last_index;
@@ -1037,6 +1249,18 @@ module tb;
       check_group(group_ids[9], 1'b1, groups[9]);
     end
 
+    // directed register upsets
+    upset_load(UpsetBase);
+    upset_load(UpsetAdder);
+    upset_load(UpsetStage);
+    upset_load(UpsetClear);
+    upset_load(UpsetActivity);
+    upset_forward();
+    upset_wb(UpsetOut);
+    upset_wb(UpsetCur);
+    upset_wb(UpsetAcc);
+    more_events();
+
     // full rate, no gaps and no backpressure
     gap_percent   = 0;
     ready_percent = 100;
@@ -1053,7 +1277,7 @@ module tb;
         string           note;
         one = '{g};
         run_groups(one, 0);
-        beats  = (field(index, FE) + 15) / 16;
+        beats  = (field(index, FE) + 15) / 16 - EarlyBeats;
         cycles = last_beat_cycle - first_beat_cycle + 1;
         rate   = 16.0 * real'(beats) / real'(cycles);
         note   = "";

@@ -1,0 +1,2 @@
+-f dv/unit/crcattach/lint.f
+dv/unit/crcattach/tb.sv

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/shift/shift.f
+-f rtl/enc/enc.f

@@ -1,0 +1,535 @@
+module tb;
+  import mnc_pkg::*;
+
+  localparam mnc_cfg_t Cfg = MncCfgCodec;
+  localparam int unsigned ZMax = Cfg.ZMax;
+  localparam int unsigned EncFields = 8;
+  localparam int unsigned MaxCases = 32;
+  localparam int unsigned MaxCw = NumColsMax - 2;
+  localparam int unsigned ImageWords = 1024;
+  localparam int unsigned SetBits = 12;
+  localparam longint unsigned WatchdogCycles = 100_000;
+  localparam string CaseDir = "dv/tests/cases/enc";
+  localparam string ImageFile = "dv/tests/cases/sched/sched_image.hex";
+
+  typedef logic [ZMax-1:0] col_bits_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  // random gaps for the stimulus processes, drawn once a cycle here, because the Verilator
+  // build stalled in waiting loops that drew their own values
+  logic [4:0] gap = '0;
+
+  always @(posedge clk) begin
+    gap <= 5'($urandom_range(0, 31));
+  end
+
+  // reset falls after time zero so that it is an edge also from a random start state
+  initial #1 rst_n = 1'b0;
+
+  // unit ports
+  logic           cmd_valid;
+  logic           cmd_ready;
+  mnc_blk_cmd_t   cmd;
+  logic           done_valid;
+  logic           done_ready;
+  mnc_load_done_t done;
+  logic           info_valid;
+  logic           info_ready;
+  mnc_col_t       info_col;
+  col_bits_t      info_bits;
+  logic           cw_valid;
+  logic           cw_ready;
+  mnc_col_t       cw_col;
+  col_bits_t      cw_bits;
+  logic           sched_cmd_valid;
+  logic           sched_cmd_ready;
+  mnc_sched_cmd_t sched_cmd;
+  logic           edge_valid;
+  logic           edge_ready;
+  mnc_edge_t      edge_out;
+  logic [1:0]     abort_job;
+  logic [1:0]     idle_job;
+  mnc_err_t       err;
+
+  mnc_enc #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cmd_valid_i      (cmd_valid),
+    .cmd_ready_o      (cmd_ready),
+    .cmd_i            (cmd),
+    .done_valid_o     (done_valid),
+    .done_ready_i     (done_ready),
+    .done_o           (done),
+    .info_valid_i     (info_valid),
+    .info_ready_o     (info_ready),
+    .info_col_i       (info_col),
+    .info_bits_i      (info_bits),
+    .cw_valid_o       (cw_valid),
+    .cw_ready_i       (cw_ready),
+    .cw_col_o         (cw_col),
+    .cw_bits_o        (cw_bits),
+    .sched_cmd_valid_o(sched_cmd_valid),
+    .sched_cmd_ready_i(sched_cmd_ready),
+    .sched_cmd_o      (sched_cmd),
+    .edge_valid_i     (edge_valid),
+    .edge_ready_o     (edge_ready),
+    .edge_i           (edge_out),
+    .abort_job_i      (abort_job),
+    .idle_job_o       (idle_job),
+    .err_o            (err)
+  );
+
+  // cases and schedule image
+  logic [31:0]  fields[MaxCases*EncFields];
+  logic [127:0] image[ImageWords];
+  col_bits_t    info_cols[MaxCases][InfoColsBg1];
+  col_bits_t    exp_cw[MaxCases][MaxCw];
+  int unsigned  num_cases;
+  int unsigned  section_base[2];
+  int unsigned  num_layers[2];
+  int unsigned  sched_err_case;
+  int unsigned  upset_cases;
+  bit           upsets;
+  bit           perf;
+  bit           selfcheck;
+
+  function automatic int unsigned field(int unsigned index, int unsigned name);
+    return fields[index*EncFields+name];
+  endfunction
+
+  function automatic int unsigned bg_of(int unsigned index);
+    return field(index, 0) - 1;
+  endfunction
+
+  function automatic int unsigned kb_of(int unsigned index);
+    return bg_of(index) ? InfoColsBg2 : InfoColsBg1;
+  endfunction
+
+  function automatic int unsigned cols_of(int unsigned index);
+    return bg_of(index) ? ColsBg2 : ColsBg1;
+  endfunction
+
+  initial begin
+    col_bits_t cols[NumColsMax];
+    for (int i = 0; i < MaxCases * EncFields; i++) begin
+      fields[i] = '0;
+    end
+    $readmemh({CaseDir, "/enc_cases.hex"}, fields);
+    num_cases = 0;
+    while (num_cases < MaxCases && fields[num_cases*EncFields] inside {1, 2}) begin
+      num_cases++;
+    end
+    if (num_cases == 0) begin
+      $fatal(1, "no cases read from %s", CaseDir);
+    end
+    for (int i = 0; i < num_cases; i++) begin
+      $readmemh($sformatf("%s/enc_info_%02d.hex", CaseDir, i), cols, 0, kb_of(i) - 1);
+      for (int c = 0; c < kb_of(i); c++) begin
+        info_cols[i][c] = cols[c];
+      end
+      $readmemh($sformatf("%s/enc_cw_%02d.hex", CaseDir, i), cols, 0, cols_of(i) - 3);
+      for (int c = 0; c < cols_of(i) - 2; c++) begin
+        exp_cw[i][c] = cols[c];
+      end
+    end
+    $readmemh(ImageFile, image);
+    if (image[0][31:0] != 32'h5343_4E4D) begin
+      $fatal(1, "schedule image has no magic word");
+    end
+    num_layers[0]   = image[0][71:64];
+    num_layers[1]   = image[0][79:72];
+    section_base[0] = 1;
+    section_base[1] = 1 + image[0][71:64] + image[0][95:80];
+    if (!$value$plusargs("sched_err=%d", sched_err_case)) begin
+      sched_err_case = MaxCases;
+    end
+    upsets = $test$plusargs("upsets");
+    perf      = $test$plusargs("perf");
+    selfcheck = $test$plusargs("selfcheck");
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == 3) begin
+      rst_n <= 1'b1;
+    end
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: encoder test did not finish");
+    end
+  end
+
+  // schedule model, one pass of the image per command
+  int unsigned pass_count = 0;
+
+  // valid falls only in a gap, never by a second assignment in the cycle that raises it again
+  task automatic send_edge(mnc_edge_t value);
+    while (!perf && gap[2:0] == 0) begin
+      edge_valid <= 1'b0;
+      @(posedge clk);
+    end
+    edge_valid <= 1'b1;
+    edge_out   <= value;
+    do begin
+      @(negedge clk);
+    end while (!edge_ready);
+    @(posedge clk);
+  endtask
+
+  initial begin
+    sched_cmd_ready = 1'b0;
+    edge_valid      = 1'b0;
+    edge_out        = 'x;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    forever begin
+      mnc_sched_cmd_t pass_cmd;
+      int unsigned    bg;
+      int unsigned    ils;
+      bit             inject;
+      @(posedge clk);
+      sched_cmd_ready <= perf || gap[3:2] == 0;
+      @(negedge clk);
+      if (!(sched_cmd_valid && sched_cmd_ready)) begin
+        continue;
+      end
+      pass_cmd = sched_cmd;
+      @(posedge clk);
+      sched_cmd_ready <= 1'b0;
+      bg       = pass_cmd.bg;
+      ils      = zc_lift_set(pass_cmd.zc);
+      inject   = sched_err_case < num_cases && pass_count == 2 * sched_err_case;
+      pass_count++;
+      for (int l = 0; l < num_layers[bg]; l++) begin
+        logic [127:0] layer_word;
+        int unsigned  degree;
+        int unsigned  first;
+        layer_word = image[section_base[bg]+l];
+        degree     = layer_word[15:8];
+        first      = layer_word[63:32];
+        for (int k = 0; k < degree; k++) begin
+          logic [127:0] edge_word;
+          mnc_edge_t    value;
+          edge_word         = image[section_base[bg]+num_layers[bg]+first+k];
+          value             = '0;
+          value.col         = edge_word[6:0];
+          value.layer       = edge_word[13:8];
+          value.shift       = ShiftWidth'(int'(edge_word[32+SetBits*ils+:SetBits]) % pass_cmd.zc);
+          value.layer_first = k == 0;
+          value.layer_last  = k == degree - 1;
+          value.iter_last   = l == num_layers[bg] - 1 && k == degree - 1;
+          // an uncorrectable schedule word ends the pass early
+          if (inject && l == 6 && k == 1) begin
+            value.err = 1'b1;
+            send_edge(value);
+            break;
+          end
+          send_edge(value);
+        end
+        if (inject && l == 6) begin
+          break;
+        end
+      end
+      edge_valid <= 1'b0;
+      edge_out   <= 'x;
+    end
+  end
+
+  // information columns, blocks back to back
+  initial begin
+    info_valid = 1'b0;
+    info_col   = 'x;
+    info_bits  = 'x;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    @(posedge clk);
+    for (int i = 0; i < num_cases; i++) begin
+      // blocks of a copy with a planted fault are loaded one at a time, each dropped by an abort
+      if (selfcheck) begin
+        info_valid <= 1'b0;
+        wait (cw_case == i);
+        @(posedge clk);
+      end
+      for (int c = 0; c < kb_of(i); c++) begin
+        while (!perf && gap[1:0] == 0) begin
+          info_valid <= 1'b0;
+          @(posedge clk);
+        end
+        info_valid    <= 1'b1;
+        info_col      <= '0;
+        info_col.job  <= 1'(i % 2);
+        info_col.cb   <= CbWidth'(i);
+        info_col.col  <= ColWidth'(c);
+        info_col.last <= c == kb_of(i) - 1;
+        info_bits     <= info_cols[i][c];
+        do begin
+          @(negedge clk);
+        end while (!info_ready);
+        @(posedge clk);
+      end
+    end
+    info_valid <= 1'b0;
+    info_col   <= 'x;
+    info_bits  <= 'x;
+  end
+
+  // single upsets in the loaded buffers, which the buffer code must correct
+  int unsigned flips = 0;
+
+  always @(posedge clk) begin
+    if (upsets && rst_n && $urandom_range(0, 199) == 0) begin
+      int unsigned buffer;
+      int unsigned word;
+      buffer = $urandom_range(0, 1);
+      word   = $urandom_range(0, NumColsMax - 1);
+      if (u_dut.entry[buffer].state != 0) begin
+        if (buffer == 0) begin
+          u_dut.g_buf[0].u_ram.flip_bit(word, $urandom_range(0, ZMax - 1));
+        end else begin
+          u_dut.g_buf[1].u_ram.flip_bit(word, $urandom_range(0, ZMax - 1));
+        end
+        flips++;
+        // let the read correct it before the next flip can land in the same word
+        repeat (400) @(posedge clk);
+      end
+    end
+  end
+
+  // upsets in one copy of the voted buffer table, forced and released so the copy holds the
+  // flipped value until its next clock edge
+  int unsigned tmr_flips = 0;
+  int unsigned tmr_events = 0;
+
+  always @(negedge clk) begin
+    if (upsets && rst_n && $urandom_range(0, 299) == 0) begin
+      logic [15:0] value;
+      int unsigned bit_index;
+      bit_index = $urandom_range(0, $bits(u_dut.entry[0]) - 1);
+      case ($urandom_range(0, 2))
+        0: begin
+          value = 16'(u_dut.g_table[0].u_entry.u_copy0.value_q);
+          value[bit_index] = ~value[bit_index];
+          force u_dut.g_table[0].u_entry.u_copy0.value_q = value;
+          release u_dut.g_table[0].u_entry.u_copy0.value_q;
+        end
+        1: begin
+          value = 16'(u_dut.g_table[1].u_entry.u_copy1.value_q);
+          value[bit_index] = ~value[bit_index];
+          force u_dut.g_table[1].u_entry.u_copy1.value_q = value;
+          release u_dut.g_table[1].u_entry.u_copy1.value_q;
+        end
+        default: begin
+          value = 16'(u_dut.g_table[0].u_entry.u_copy2.value_q);
+          value[bit_index] = ~value[bit_index];
+          force u_dut.g_table[0].u_entry.u_copy2.value_q = value;
+          release u_dut.g_table[0].u_entry.u_copy2.value_q;
+        end
+      endcase
+      tmr_flips++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid && err.kind == FaultTmr) begin
+      tmr_events++;
+    end
+  end
+
+  // commands, in block order, again after a retry
+  int unsigned retried = 0;
+
+  initial begin
+    cmd_valid = 1'b0;
+    cmd       = 'x;
+    abort_job = '0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    @(posedge clk);
+    for (int i = 0; i < num_cases; i++) begin
+      for (int attempt = 0; attempt < 2; attempt++) begin
+        repeat (perf ? 0 : gap) @(posedge clk);
+        cmd_valid  <= 1'b1;
+        cmd        <= '0;
+        cmd.job    <= 1'(i % 2);
+        cmd.cb     <= CbWidth'(i);
+        cmd.bg     <= 1'(bg_of(i));
+        cmd.zc     <= ZcWidth'(field(i, 1));
+        cmd.ils    <= 3'(field(i, 2));
+        cmd.kprime <= KWidth'(field(i, 3));
+        cmd.filler <= KWidth'(field(i, 4));
+        do begin
+          @(negedge clk);
+        end while (!cmd_ready);
+        @(posedge clk);
+        cmd_valid <= 1'b0;
+        cmd       <= 'x;
+        // the done record decides whether the block is sent again
+        do begin
+          @(negedge clk);
+        end while (!(done_valid && done_ready));
+        @(posedge clk);
+        if (done.status != StageRetry) begin
+          break;
+        end
+        retried++;
+        // a copy with a planted fault fails every attempt, so the limit of two ends the block
+        if (selfcheck && attempt == 1) begin
+          abort_job[i%2] <= 1'b1;
+          repeat (8) @(posedge clk);
+          wait (idle_job[i%2]);
+          abort_job[i%2] <= 1'b0;
+          break;
+        end
+      end
+    end
+  end
+
+  // cycles from command to done record, reported for the throughput figure
+  longint unsigned cmd_cycle[MaxCases];
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      cmd_cycle[cmd.cb] = cycle;
+    end
+    if (perf && rst_n && done_valid && done_ready) begin
+      $display("encode cycles, bg%0d zc %0d: %0d", bg_of(done.cb) + 1, field(done.cb, 1),
+               cycle - cmd_cycle[done.cb]);
+    end
+  end
+
+  // codeword columns and done records
+  int unsigned checked_cols = 0;
+  int unsigned done_count = 0;
+  int unsigned cw_case = 0;
+  int unsigned cw_next = 2;
+  int unsigned corrected = 0;
+  bit          sched_err_seen = 1'b0;
+  int unsigned selfcheck_done = 0;
+
+  always @(posedge clk) begin
+    cw_ready   <= perf || $urandom_range(0, 3) != 0;
+    done_ready <= perf || $urandom_range(0, 1) != 0;
+    if (!rst_n) begin
+      cw_ready   <= 1'b0;
+      done_ready <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      if (err.uncorrectable) begin
+        $error("uncorrectable buffer read from single upsets");
+        errors++;
+      end
+      if (err.corrected) begin
+        corrected++;
+      end
+    end
+    if (selfcheck && rst_n && cw_valid) begin
+      $error("a column of case %0d left although its check cannot pass", cw_case);
+      errors++;
+    end
+    if (rst_n && cw_valid && cw_ready) begin
+      if (cw_col.cb != CbWidth'(cw_case) || cw_col.col != ColWidth'(cw_next) ||
+          cw_col.job != 1'(cw_case % 2)) begin
+        $error("case %0d: column header cb %0d col %0d, expected col %0d", cw_case, cw_col.cb,
+               cw_col.col, cw_next);
+        errors++;
+      end else if (cw_bits !== exp_cw[cw_case][cw_next-2]) begin
+        $error("case %0d (bg%0d zc %0d): column %0d differs\n seen     %h\n expected %h",
+               cw_case, bg_of(cw_case) + 1, field(cw_case, 1), cw_next, cw_bits,
+               exp_cw[cw_case][cw_next-2]);
+        errors++;
+      end
+      if (cw_col.last != (cw_next == cols_of(cw_case) - 1)) begin
+        $error("case %0d: last flag wrong on column %0d", cw_case, cw_next);
+        errors++;
+      end
+      checked_cols++;
+      cw_next++;
+      if (cw_next == cols_of(cw_case)) begin
+        cw_next = 2;
+      end
+    end
+    if (rst_n && done_valid && done_ready) begin
+      done_count++;
+      if (done.cb != CbWidth'(cw_case)) begin
+        $error("done for cb %0d, expected %0d", done.cb, cw_case);
+        errors++;
+      end
+      if (selfcheck) begin
+        if (done.status != StageRetry || done.kind != FaultSelfCheck) begin
+          $error("case %0d: status %0d kind %0d with a planted parity fault", cw_case,
+                 done.status, done.kind);
+          errors++;
+        end
+        selfcheck_done++;
+        if (selfcheck_done % 2 == 0) begin
+          cw_case++;
+        end
+      end else if (cw_case == sched_err_case && !sched_err_seen) begin
+        sched_err_seen = 1'b1;
+        if (done.status != StageRetry || done.kind != FaultSchedErr) begin
+          $error("case %0d: schedule error gave status %0d kind %0d", cw_case, done.status,
+                 done.kind);
+          errors++;
+        end
+        if (cw_next != 2) begin
+          $error("case %0d: columns left before the check", cw_case);
+          errors++;
+        end
+      end else begin
+        if (done.status != StageOk) begin
+          $error("case %0d: status %0d kind %0d", cw_case, done.status, done.kind);
+          errors++;
+        end
+        if (cw_next != 2) begin
+          $error("case %0d: done before the last column", cw_case);
+          errors++;
+        end
+        cw_case++;
+      end
+    end
+  end
+
+  initial begin
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    wait (cw_case == num_cases);
+    repeat (20) @(posedge clk);
+    if (idle_job != 2'b11) begin
+      $error("unit not idle at the end");
+      errors++;
+    end
+    if (selfcheck && selfcheck_done != 2 * num_cases) begin
+      $error("planted parity fault: %0d failed checks, expected %0d", selfcheck_done,
+             2 * num_cases);
+      errors++;
+    end
+    if (sched_err_case < num_cases && retried != 1) begin
+      $error("expected one retry, saw %0d", retried);
+      errors++;
+    end
+    if (upsets && (flips == 0 || corrected == 0 || tmr_flips == 0 || tmr_events == 0)) begin
+      $error("upset run: %0d flips, %0d corrected reads, %0d table flips, %0d voting events",
+             flips, corrected, tmr_flips, tmr_events);
+      errors++;
+    end
+    $display("%0d cases, %0d columns checked, %0d retries, %0d flips, %0d corrected, %0d table flips, %0d cycles",
+             num_cases, checked_cols, retried, flips, corrected, tmr_flips, cycle);
+    if (errors == 0) begin
+      $display("PASS enc");
+    end else begin
+      $fatal(1, "FAIL enc: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/ratmatch/ratmatch.f
+dv/unit/ratmatch/tb.sv

@@ -1,0 +1,714 @@
+module tb;
+  import mnc_pkg::*;
+
+  localparam mnc_cfg_t Cfg = MncCfgCodec;
+  localparam int unsigned ZMax = Cfg.ZMax;
+  localparam int unsigned RmFields = 16;
+  localparam int unsigned MaxJobs = 32;
+  localparam int unsigned MaxBlocks = 4;
+  localparam int unsigned MaxCw = NumColsMax - 2;
+  localparam int unsigned MaxBeats = 2048;
+  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam string CaseDir = "dv/tests/cases/enc";
+  localparam logic [7:0] Untouched = 8'hA5;
+
+  typedef logic [ZMax-1:0] col_bits_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  // random gaps for the stimulus processes, drawn once a cycle here, because the Verilator
+  // build stalled in waiting loops that drew their own values
+  logic [4:0] gap = '0;
+
+  always @(posedge clk) begin
+    gap <= 5'($urandom_range(0, 31));
+  end
+
+  // reset falls after time zero so that it is an edge also from a random start state
+  initial #1 rst_n = 1'b0;
+
+  // unit ports
+  logic             cmd_valid;
+  logic             cmd_ready;
+  mnc_blk_cmd_t     cmd;
+  logic             done_valid;
+  logic             done_ready;
+  mnc_unload_done_t done;
+  logic             cw_valid;
+  logic             cw_ready;
+  mnc_col_t         cw_col;
+  col_bits_t        cw_bits;
+  logic             req_valid;
+  logic             req_ready;
+  mnc_dma_req_t     req;
+  logic             data_valid;
+  logic             data_ready;
+  mnc_dma_wdata_t   data;
+  logic             resp_valid;
+  logic             resp_ready;
+  mnc_dma_wresp_t   resp;
+  logic [1:0]       abort_job;
+  logic [1:0]       idle_job;
+  mnc_err_t         err;
+
+  mnc_ratmatch #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .cmd_valid_i     (cmd_valid),
+    .cmd_ready_o     (cmd_ready),
+    .cmd_i           (cmd),
+    .done_valid_o    (done_valid),
+    .done_ready_i    (done_ready),
+    .done_o          (done),
+    .cw_valid_i      (cw_valid),
+    .cw_ready_o      (cw_ready),
+    .cw_col_i        (cw_col),
+    .cw_bits_i       (cw_bits),
+    .out_req_valid_o (req_valid),
+    .out_req_ready_i (req_ready),
+    .out_req_o       (req),
+    .out_data_valid_o(data_valid),
+    .out_data_ready_i(data_ready),
+    .out_data_o      (data),
+    .out_resp_valid_i(resp_valid),
+    .out_resp_ready_o(resp_ready),
+    .out_resp_i      (resp),
+    .abort_job_i     (abort_job),
+    .idle_job_o      (idle_job),
+    .err_o           (err)
+  );
+
+  // cases
+  logic [31:0]  fields[MaxJobs*RmFields];
+  int unsigned  num_jobs;
+  int unsigned  slverr_job;
+  bit           upsets;
+  bit           upset_state;
+  bit           perf;
+
+  function automatic int unsigned field(int unsigned index, int unsigned name);
+    return fields[index*RmFields+name];
+  endfunction
+
+  function automatic int unsigned cols_of(int unsigned index);
+    return field(index, 0) == 2 ? ColsBg2 : ColsBg1;
+  endfunction
+
+  function automatic mnc_addr_t base_of(int unsigned index);
+    return mnc_addr_t'(40'h10_0000_0000) + mnc_addr_t'(index) * mnc_addr_t'(40'h100_0000);
+  endfunction
+
+  initial begin
+    for (int i = 0; i < MaxJobs * RmFields; i++) begin
+      fields[i] = '0;
+    end
+    $readmemh({CaseDir, "/rm_cases.hex"}, fields);
+    num_jobs = 0;
+    while (num_jobs < MaxJobs && fields[num_jobs*RmFields] inside {1, 2}) begin
+      num_jobs++;
+    end
+    if (num_jobs == 0) begin
+      $fatal(1, "no cases read from %s", CaseDir);
+    end
+    if (!$value$plusargs("slverr=%d", slverr_job)) begin
+      slverr_job = MaxJobs;
+    end
+    upsets = $test$plusargs("upsets");
+    upset_state = $test$plusargs("upset_state");
+    // the copies' own invariants break under a forced flip, the unit's checks stay on
+    if (upset_state) begin
+      $assertoff(0, u_dut.g_fill[0].u_fill, u_dut.g_fill[1].u_fill);
+      $assertoff(0, u_dut.g_div[0].u_div, u_dut.g_div[1].u_div);
+      $assertoff(0, u_dut.u_stream.g_copy[0].u_read, u_dut.u_stream.g_copy[1].u_read);
+      $assertoff(0, u_dut.u_stream.g_copy[0].u_pack, u_dut.u_stream.g_copy[1].u_pack);
+    end
+    perf   = $test$plusargs("perf");
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == 3) begin
+      rst_n <= 1'b1;
+    end
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: rate matcher test did not finish");
+    end
+  end
+
+  // memory behind the write client
+  logic [7:0]  memory[mnc_addr_t];
+  mnc_dma_req_t pending[$];
+  int unsigned responses_due[$];
+  int unsigned beat_in_req = 0;
+  int unsigned requests = 0;
+  int unsigned slverr_sent = 0;
+  longint unsigned last_beat_cycle = 0;
+  longint unsigned last_col_cycle = 0;
+
+  always @(posedge clk) begin
+    req_ready  <= rst_n && (perf || $urandom_range(0, 3) != 0);
+    data_ready <= rst_n && (perf || $urandom_range(0, 4) != 0);
+    if (rst_n && req_valid && req_ready) begin
+      pending.push_back(req);
+      requests++;
+    end
+    if (rst_n && data_valid && data_ready) begin
+      mnc_dma_req_t head;
+      if (pending.size() == 0) begin
+        $error("data beat without a request");
+        errors++;
+      end else begin
+        head = pending[0];
+        for (int b = 0; b < 16; b++) begin
+          longint unsigned offset;
+          offset = longint'(beat_in_req) * 16 + b;
+          if (offset < head.len) begin
+            memory[head.addr+mnc_addr_t'(offset)] = data.data[b*8+:8];
+          end
+        end
+        beat_in_req++;
+        if (data.last != (beat_in_req * 16 >= head.len)) begin
+          $error("last flag wrong on beat %0d of a %0d byte request", beat_in_req, head.len);
+          errors++;
+        end
+        if (beat_in_req * 16 >= head.len) begin
+          void'(pending.pop_front());
+          beat_in_req = 0;
+          // the write response follows the last beat after the memory latency
+          responses_due.push_back(perf ? 100 : $urandom_range(2, 60));
+          last_beat_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  int unsigned current_job = 0;
+
+  initial begin
+    resp_valid = 1'b0;
+    resp       = '0;
+    forever begin
+      @(posedge clk);
+      if (responses_due.size() != 0) begin
+        int unsigned delay;
+        delay = responses_due.pop_front();
+        repeat (delay) @(posedge clk);
+        resp_valid <= 1'b1;
+        resp.job   <= 1'(current_job % 2);
+        resp.err   <= current_job == slverr_job && slverr_sent == 0;
+        if (current_job == slverr_job && slverr_sent == 0) begin
+          slverr_sent++;
+        end
+        do begin
+          @(negedge clk);
+        end while (!resp_ready);
+        @(posedge clk);
+        resp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // single upsets in the packed buffer, which its code must correct
+  int unsigned flips = 0;
+  int unsigned corrected = 0;
+  bit          flipped_in_division = 1'b0;
+  bit          fresh_fill = 1'b0;
+
+  always @(posedge clk) begin
+    // a flip lands between fill and read-out, in the division by Qm, in a word the block uses
+    if (rst_n && cw_valid && cw_ready && cw_col.last) begin
+      fresh_fill = 1'b1;
+    end
+    // a repeated block keeps its earlier flip, so it gets no second one
+    if (upsets && rst_n && u_dut.div_busy && u_dut.div_den <= 8 && !flipped_in_division &&
+        fresh_fill) begin
+      int unsigned word;
+      fresh_fill = 1'b0;
+      word = $urandom_range(0, (u_dut.length_q - 1) / 256);
+      if ($urandom_range(0, 1) == 0) begin
+        u_dut.g_bank[0].u_ram.flip_bit(word, $urandom_range(0, 127));
+      end else begin
+        u_dut.g_bank[1].u_ram.flip_bit(word, $urandom_range(0, 127));
+      end
+      flips++;
+    end
+    flipped_in_division = u_dut.div_busy;
+    if (rst_n && err.valid) begin
+      if (err.uncorrectable && err.kind != FaultSelfCheck) begin
+        $error("uncorrectable buffer read from single upsets");
+        errors++;
+      end
+      if (err.corrected) begin
+        corrected++;
+      end
+    end
+  end
+
+
+  // single upsets in the unit's own state, one a block, the class changing from block to block;
+  // a flip is forced at the falling edge so that the next rising edge works from it
+  localparam int unsigned UpsetClasses = 17;
+  localparam int unsigned UpsetVoted = 10;
+  localparam int unsigned UpsetIdleReader = 11;
+  localparam string UpsetNames[UpsetClasses] = '{"stream position", "stream share",
+      "stream queue", "queue fill level", "funnel chunk", "packer accumulator", "packer count",
+      "write beat", "divider", "fill accumulator", "voted state", "idle reader", "stream turn",
+      "read words", "beat buffer count", "fill word count", "divider step count"};
+
+  logic [1023:0] flip_value;
+
+`define FLIP(path, index) \
+  begin \
+    flip_value = 1024'(path); \
+    flip_value[index] = ~flip_value[index]; \
+    force path = flip_value; \
+    release path; \
+  end
+
+  int unsigned upset_class = 0;
+  bit          upset_armed = 1'b0;
+  int unsigned upset_delay = 0;
+  int          block_upset = -1;
+  int unsigned injected[UpsetClasses];
+  int unsigned flagged[UpsetClasses];
+  int unsigned fatal[UpsetClasses];
+  int unsigned missed[UpsetClasses];
+  int unsigned self_check_events = 0;
+  int unsigned idle_events = 0;
+  int unsigned vote_events = 0;
+
+  initial begin
+    for (int c = 0; c < UpsetClasses; c++) begin
+      injected[c] = 0;
+      flagged[c]  = 0;
+      fatal[c]    = 0;
+      missed[c]   = 0;
+    end
+  end
+
+  function automatic bit upset_ready(int unsigned kind);
+    case (kind)
+      0, 1: return u_dut.state_q == 4'd6 && u_dut.run_started_q &&
+          u_dut.u_stream.g_copy[0].u_read.state_q == 2'd2 && u_dut.u_stream.g_copy[0].u_read.to_read_sel_q > 8;
+      2, 3: return u_dut.state_q == 4'd6 && u_dut.run_started_q &&
+          u_dut.u_stream.g_copy[0].u_read.state_q == 2'd2 && u_dut.u_stream.g_copy[0].u_read.fill_q[0] > 2;
+      4: return u_dut.state_q == 4'd6 && u_dut.u_stream.g_copy[0].u_read.r3_q.valid &&
+          u_dut.u_stream.g_copy[0].u_read.r3_q.count > 2;
+      5, 6: return u_dut.state_q == 4'd6 && u_dut.u_stream.g_copy[0].u_pack.state_q == 2'd1 &&
+          u_dut.u_stream.g_copy[0].u_pack.count_q > 8;
+      7: return u_dut.state_q inside {4'd6, 4'd7} && u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q != 0;
+      8: return u_dut.state_q inside {4'd3, 4'd4} && u_dut.div_busy;
+      9: return u_dut.state_q == 4'd1 && u_dut.g_fill[0].u_fill.count_q > 8;
+      10: return u_dut.state_q == 4'd6;
+      11: return u_dut.state_q == 4'd1;
+      12: return u_dut.state_q == 4'd6 && u_dut.run_started_q &&
+          u_dut.u_stream.g_copy[0].u_read.state_q == 2'd2 && u_dut.u_stream.g_copy[0].u_read.to_read_sel_q > 8;
+      13: return u_dut.state_q == 4'd6 && u_dut.u_stream.g_copy[0].u_read.r2_q.valid &&
+          u_dut.u_stream.g_copy[0].u_read.r2_q.count > 2;
+      14: return u_dut.state_q inside {4'd6, 4'd7} && u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q != 0;
+      15: return u_dut.state_q == 4'd1 && u_dut.g_fill[0].u_fill.count_q > 8;
+      default: return u_dut.state_q inside {4'd3, 4'd4} && u_dut.g_div[0].u_div.busy_q &&
+          u_dut.g_div[0].u_div.count_q > 2;
+    endcase
+  endfunction
+
+  task automatic inject(int unsigned kind);
+    int unsigned copy;
+    int unsigned bit_index;
+    copy = $urandom_range(0, 1);
+    case (kind)
+      0: begin
+        bit_index = $urandom_range(0, 4);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.pos_sel_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.pos_sel_q, bit_index)
+      end
+      1: begin
+        bit_index = $urandom_range(0, 3);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.to_read_sel_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.to_read_sel_q, bit_index)
+      end
+      2: begin
+        bit_index = $urandom_range(0, u_dut.u_stream.g_copy[0].u_read.fill_q[0] - 1);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.queue_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.queue_q, bit_index)
+      end
+      3: begin
+        bit_index = $urandom_range(0, 1);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.fill_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.fill_q, bit_index)
+      end
+      4: begin
+        bit_index = $urandom_range(0, u_dut.u_stream.g_copy[0].u_read.r3_q.count - 1);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.chunk_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.chunk_q, bit_index)
+      end
+      5: begin
+        bit_index = $urandom_range(0, u_dut.u_stream.g_copy[0].u_pack.count_q - 1);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_pack.acc_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_pack.acc_q, bit_index)
+      end
+      6: begin
+        bit_index = $urandom_range(0, 2);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_pack.count_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_pack.count_q, bit_index)
+      end
+      7: begin
+        // the beat at the head of the driving packer's buffer, the one leaving next
+        bit_index = $urandom_range(1, 128);
+        if (u_dut.u_stream.g_copy[0].u_pack.u_fifo.rd_ptr_q == 0) begin
+          `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.storage_q[0], bit_index)
+        end else begin
+          `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.storage_q[1], bit_index)
+        end
+      end
+      8: begin
+        bit_index = $urandom_range(0, 3);
+        if (copy == 0) `FLIP(u_dut.g_div[0].u_div.rem_q, bit_index)
+        else `FLIP(u_dut.g_div[1].u_div.rem_q, bit_index)
+      end
+      9: begin
+        bit_index = $urandom_range(0, u_dut.g_fill[0].u_fill.count_q - 1);
+        if (copy == 0) `FLIP(u_dut.g_fill[0].u_fill.acc_q, bit_index)
+        else `FLIP(u_dut.g_fill[1].u_fill.acc_q, bit_index)
+      end
+      10: begin
+        // one copy of the sequencing state or of the start state
+        if (copy == 0) begin
+          bit_index = $urandom_range(0, $bits(u_dut.ctrl) - 1);
+          `FLIP(u_dut.u_ctrl.u_copy1.value_q, bit_index)
+        end else begin
+          bit_index = $urandom_range(0, $bits(u_dut.start_state) - 1);
+          `FLIP(u_dut.u_start.u_copy2.value_q, bit_index)
+        end
+      end
+      12: begin
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.turn_q, 0)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.turn_q, 0)
+      end
+      13: begin
+        // a bit of the two read words that the chunk in flight takes
+        bit_index = u_dut.u_stream.g_copy[0].u_read.r2_q.offset +
+            $urandom_range(0, u_dut.u_stream.g_copy[0].u_read.r2_q.count - 1);
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.words_q, bit_index)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_read.words_q, bit_index)
+      end
+      14: begin
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q, 0)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_pack.u_fifo.count_q, 0)
+      end
+      15: begin
+        if (copy == 0) `FLIP(u_dut.g_fill[0].u_fill.word_q, 0)
+        else `FLIP(u_dut.g_fill[1].u_fill.word_q, 0)
+      end
+      16: begin
+        if (copy == 0) `FLIP(u_dut.g_div[0].u_div.count_q, 0)
+        else `FLIP(u_dut.g_div[1].u_div.count_q, 0)
+      end
+      default: begin
+        // the checking reader starts running on its own while the block is filled
+        if (copy == 0) begin
+          force u_dut.u_stream.g_copy[1].u_read.state_q = type(u_dut.u_stream.g_copy[1].u_read.state_q)'(2);
+        end else begin
+          force u_dut.u_stream.g_copy[1].u_read.state_q = type(u_dut.u_stream.g_copy[1].u_read.state_q)'(1);
+        end
+        release u_dut.u_stream.g_copy[1].u_read.state_q;
+      end
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (upset_state && rst_n && upset_armed && upset_ready(upset_class)) begin
+      if (upset_delay != 0) begin
+        upset_delay--;
+      end else begin
+        inject(upset_class);
+        injected[upset_class]++;
+        block_upset = int'(upset_class);
+        upset_armed = 1'b0;
+        upset_class = (upset_class + 1) % UpsetClasses;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (upset_state && rst_n && err.valid) begin
+      if (err.kind == FaultSelfCheck) begin
+        self_check_events++;
+        if (block_upset == UpsetIdleReader) begin
+          idle_events++;
+        end
+      end
+      if (err.kind == FaultTmr) begin
+        vote_events++;
+      end
+    end
+  end
+
+  // a fresh block gets an upset, a block written again after a flag gets none
+  task automatic arm_upset();
+    if (upset_state) begin
+      if (upset_armed) begin
+        missed[upset_class]++;
+      end
+      upset_armed = 1'b1;
+      upset_delay = $urandom_range(0, 24);
+      block_upset = -1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    done_ready <= rst_n && (perf || $urandom_range(0, 1) != 0);
+    if (rst_n && cw_valid && cw_ready && cw_col.last) begin
+      last_col_cycle = cycle;
+    end
+    if (perf && rst_n && done_valid && done_ready) begin
+      $display("rate matching cycles, job %0d block %0d: %0d to the last beat, %0d to done",
+               current_job, done.cb, last_beat_cycle - last_col_cycle, cycle - last_col_cycle);
+    end
+  end
+
+  // one block: command, then its columns unless the block is held for a repeat
+  task automatic send_cmd(int unsigned index, int unsigned block);
+    cmd_valid      <= 1'b1;
+    cmd            <= '0;
+    cmd.job        <= 1'(index % 2);
+    cmd.cb         <= CbWidth'(block);
+    cmd.num_cb     <= CbWidth'(field(index, 8));
+    cmd.last_cb    <= block == field(index, 8) - 1;
+    cmd.bg         <= field(index, 0) == 2;
+    cmd.zc         <= ZcWidth'(field(index, 1));
+    cmd.ils        <= 3'(field(index, 2));
+    cmd.kprime     <= KWidth'(field(index, 3));
+    cmd.filler     <= KWidth'(field(index, 4));
+    cmd.ncb        <= NcbWidth'(field(index, 5));
+    cmd.k0         <= NcbWidth'(field(index, 6));
+    cmd.qm         <= 4'(field(index, 7));
+    cmd.e          <= EWidth'(field(index, 10 + block));
+    cmd.out_addr   <= base_of(index);
+    do begin
+      @(negedge clk);
+    end while (!cmd_ready);
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    cmd       <= 'x;
+  endtask
+
+  task automatic send_cols(int unsigned index, int unsigned block, bit restart, bit cut = 1'b0);
+    col_bits_t cols[MaxCw];
+    $readmemh($sformatf("%s/rm_cw_%02d_%0d.hex", CaseDir, index, block), cols, 0,
+              cols_of(index) - 3);
+    for (int c = 2; c < cols_of(index); c++) begin
+      while (!perf && gap[1:0] == 0) begin
+        cw_valid <= 1'b0;
+        @(posedge clk);
+      end
+      cw_valid    <= 1'b1;
+      cw_col      <= '0;
+      cw_col.job  <= 1'(index % 2);
+      cw_col.cb   <= CbWidth'(block);
+      cw_col.col  <= ColWidth'(c);
+      cw_col.last <= c == cols_of(index) - 1;
+      cw_bits     <= cols[c-2];
+      // a first delivery cut short and marked, as after an uncorrectable encoder read
+      if (restart && c == 5) begin
+        cw_col.err  <= 1'b1;
+        cw_bits     <= ~cols[c-2];
+      end
+      do begin
+        @(negedge clk);
+      end while (!cw_ready);
+      @(posedge clk);
+      // a delivery cut short and started again from column 2
+      if (cut && c == 6) begin
+        break;
+      end
+    end
+    cw_valid <= 1'b0;
+    cw_col   <= 'x;
+    cw_bits  <= 'x;
+  endtask
+
+  int unsigned retries = 0;
+  int unsigned blocks = 0;
+  bit          all_sent = 1'b0;
+
+  initial begin
+    cmd_valid = 1'b0;
+    cmd       = 'x;
+    cw_valid  = 1'b0;
+    cw_col    = 'x;
+    cw_bits   = 'x;
+    abort_job = '0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    @(posedge clk);
+    for (int i = 0; i < num_jobs; i++) begin
+      current_job = i;
+      for (int k = 0; k < field(i, 8); k++) begin
+        bit restart_job;
+        restart_job = 1'b0;
+        arm_upset();
+        send_cmd(i, k);
+        if (i == 3 && k == 0) begin
+          send_cols(i, k, 1'b1);
+          @(posedge clk);
+        end
+        if (i == 6 && k == 1) begin
+          send_cols(i, k, 1'b0, 1'b1);
+          @(posedge clk);
+        end
+        send_cols(i, k, 1'b0);
+        forever begin
+          do begin
+            @(negedge clk);
+          end while (!(done_valid && done_ready));
+          @(posedge clk);
+          if (done.cb != CbWidth'(k) || done.job != 1'(i % 2)) begin
+            $error("job %0d: done for cb %0d, expected %0d", i, done.cb, k);
+            errors++;
+          end
+          if (done.status == StageRetry && i == slverr_job && done.kind == FaultSlvErr) begin
+            retries++;
+            send_cmd(i, k);
+            continue;
+          end
+          if (upset_state && done.status != StageOk) begin
+            $display("job %0d block %0d: status %0d kind %0d after an upset of class %0d", i, k,
+                     done.status, done.kind, block_upset);
+          end
+          // a flagged block is written again from the held block, a lost fill restarts the job
+          if (upset_state && done.kind == FaultSelfCheck && block_upset >= 0) begin
+            upset_armed = 1'b0;
+            if (done.status == StageRetry) begin
+              flagged[block_upset]++;
+              retries++;
+              send_cmd(i, k);
+              continue;
+            end
+            if (done.status == StageFatal) begin
+              fatal[block_upset]++;
+              restart_job = 1'b1;
+              break;
+            end
+          end
+          if (done.status != StageOk) begin
+            $error("job %0d block %0d: status %0d kind %0d", i, k, done.status, done.kind);
+            errors++;
+          end
+          break;
+        end
+        if (upset_armed) begin
+          missed[upset_class]++;
+          upset_armed = 1'b0;
+        end
+        if (restart_job) begin
+          k = -1;
+          continue;
+        end
+        blocks++;
+      end
+      repeat (4) @(posedge clk);
+      check_job(i);
+    end
+    all_sent = 1'b1;
+  end
+
+  // every byte of the stream as expected, and nothing written past it
+  int unsigned checked_bytes = 0;
+
+  task automatic check_job(int unsigned index);
+    logic [127:0] beats[MaxBeats];
+    int unsigned  bits;
+    int unsigned  bytes;
+    int unsigned  bad;
+    bits  = field(index, 14);
+    bytes = (bits + 7) / 8;
+    $readmemh($sformatf("%s/rm_out_%02d.hex", CaseDir, index), beats, 0, (bytes + 15) / 16 - 1);
+    bad = 0;
+    for (int unsigned b = 0; b < bytes + 16; b++) begin
+      mnc_addr_t  addr;
+      logic [7:0] seen;
+      logic [7:0] expected;
+      addr     = base_of(index) + mnc_addr_t'(b);
+      seen     = memory.exists(addr) ? memory[addr] : Untouched;
+      expected = (b < bytes) ? beats[b/16][(b%16)*8+:8] : Untouched;
+      if (b >= bytes && memory.exists(addr)) begin
+        expected = 8'hxx;
+        if (bad < 4) begin
+          $error("job %0d: byte %0d written past the stream of %0d bytes", index, b, bytes);
+        end
+        bad++;
+      end else if (seen !== expected) begin
+        if (bad < 4) begin
+          $error("job %0d (bg%0d zc %0d qm %0d): byte %0d is %h, expected %h", index,
+                 field(index, 0), field(index, 1), field(index, 7), b, seen, expected);
+        end
+        bad++;
+      end
+    end
+    errors += bad;
+    checked_bytes += bytes;
+  endtask
+
+  initial begin
+    wait (all_sent);
+    repeat (20) @(posedge clk);
+    if (idle_job != 2'b11) begin
+      $error("unit not idle at the end");
+      errors++;
+    end
+    if (upset_state) begin
+      for (int c = 0; c < UpsetClasses; c++) begin
+        $display("upset class %-20s %0d injected, %0d rewritten, %0d lost, %0d not placed",
+                 UpsetNames[c], injected[c], flagged[c], fatal[c], missed[c]);
+        if (injected[c] == 0) begin
+          $error("upset class %s was never injected", UpsetNames[c]);
+          errors++;
+        end
+        // the voted state corrects its upsets, the idle reader is cleared by the next start,
+        // and every other class must be caught at least once
+        if (c inside {UpsetVoted, UpsetIdleReader} && (flagged[c] != 0 || fatal[c] != 0)) begin
+          $error("an upset of class %s flagged its block", UpsetNames[c]);
+          errors++;
+        end
+        if (!(c inside {UpsetVoted, UpsetIdleReader}) && flagged[c] + fatal[c] == 0) begin
+          $error("no upset of class %s was flagged", UpsetNames[c]);
+          errors++;
+        end
+        if (c inside {9, 15} && flagged[c] != 0) begin
+          $error("an upset of the fill was flagged for a rewrite, which repeats its bad fill");
+          errors++;
+        end
+      end
+      if (self_check_events == 0 || vote_events == 0 || idle_events == 0) begin
+        $error("upset run: %0d self-check events (%0d of the idle reader), %0d voting events",
+               self_check_events, idle_events, vote_events);
+        errors++;
+      end
+    end
+    if (slverr_job < num_jobs && retries != 1 && !upset_state) begin
+      $error("expected one repeated block after the write error, saw %0d", retries);
+      errors++;
+    end
+    if (upsets && (flips == 0 || corrected == 0)) begin
+      $error("upset run: %0d flips, %0d corrected reads", flips, corrected);
+      errors++;
+    end
+    $display("%0d jobs, %0d blocks, %0d bytes checked, %0d requests, %0d repeats, %0d flips, %0d corrected, %0d cycles",
+             num_jobs, blocks, checked_bytes, requests, retries, flips, corrected, cycle);
+    if (errors == 0) begin
+      $display("PASS ratmatch");
+    end else begin
+      $fatal(1, "FAIL ratmatch: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

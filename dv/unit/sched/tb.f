@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/sched/sched.f
+dv/unit/sched/tb.sv
