@@ -17,7 +17,7 @@ import numpy as np
 import mnc_vectors as mv
 
 NO_EXT_COL = 127
-DEFAULT_ALPHA = 0xCCCCCCCC
+DEFAULT_ALPHA = 0xEEEEEEEE
 DEFAULT_THRESH = 0x00602008
 
 
@@ -100,31 +100,147 @@ def recover(p, llr):
     return ch
 
 
-def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
+FRESH, FORWARD, RESIDUE, STALL = range(4)
+CLASS_NAMES = ("fresh", "forward", "residue", "stalled")
+
+
+def classify(t, k, last_edge, newest, before, split=False):
+    """Class of a read at candidate cycle t, the decoder chapter's rules in their order.
+
+    split is set when the newest write's layer is active in one half only of a dual-mode pair.
+    """
+    if before is not None and before > t:
+        return STALL
+    if newest is None or newest <= t:
+        return FRESH
+    if newest == t + 1 and split:
+        return STALL
+    if newest <= t + 2:
+        return FORWARD
+    if not last_edge or t >= newest - k:
+        return RESIDUE
+    return STALL
+
+
+def stream_timing(stream, iterations, one_half=None, core_end=-1):
+    """Issue cycle and read class of every edge of a stream of layers repeated per iteration.
+
+    stream holds the columns of every layer in processing order. Edges are at the head of the
+    buffer in every cycle and the first edge issues at cycle 0. Returns, per iteration, the
+    classes and stall flags per layer and edge, and the counts of the iteration. one_half marks
+    the layers of a dual-mode stream that are active in one half only. core_end is the
+    position of the last core layer, after which the iteration rule holds the next layer too.
+    """
+    one_half = one_half or [False] * len(stream)
+    landing = {}
+    issue = -1
+    prev_last = None
+    prev_degree = 0
+    prev_ends_iteration = False
+    start = 0
+    result = []
+    for _ in range(iterations):
+        classes = []
+        stalls = []
+        counts = {"fresh": 0, "forward": 0, "residue": 0, "stalled": 0}
+        for index, cols in enumerate(stream):
+            d = len(cols)
+            layer_classes = []
+            layer_stalls = []
+            need = 0
+            if prev_last is not None:
+                need = prev_last + prev_degree + (2 if prev_ends_iteration else 0)
+            for k, c in enumerate(cols):
+                newest, before, split = landing.get(c, (None, None, False))
+                t = issue + 1
+                stalled = False
+                while True:
+                    kind = classify(t, k, k == d - 1, newest, before, split)
+                    if kind == STALL:
+                        stalled = True
+                    elif k == d - 1 and t < need:
+                        pass
+                    else:
+                        break
+                    t += 1
+                if kind == RESIDUE:
+                    need = max(need, newest - k)
+                issue = t
+                layer_classes.append(kind)
+                layer_stalls.append(stalled)
+                counts[CLASS_NAMES[kind]] += 1
+                if stalled:
+                    counts["stalled"] += 1
+            for k, c in enumerate(cols):
+                landing[c] = (issue + 4 + k, landing.get(c, (None, None, False))[0], one_half[index])
+            prev_last = issue
+            prev_degree = d
+            prev_ends_iteration = index in (len(stream) - 1, core_end)
+            classes.append(layer_classes)
+            stalls.append(layer_stalls)
+        counts["cycles"] = issue - start
+        start = issue
+        result.append((classes, stalls, counts))
+    return result
+
+
+def decode(layers, ch, zc, alpha, thresh, max_iter, early_term, counts=None):
     ils = mv.lift_set(zc)
     cols = ch.shape[0]
+    info = mv.INFO_COLS[1 if cols == 68 else 2]
+    core_cols = info + 4
     values = np.zeros((cols, zc), dtype=np.int64)
     written = np.zeros(cols, dtype=bool)
     active = [ext == NO_EXT_COL or bool(np.any(ch[ext] != 0)) for (_, _, ext, _) in layers]
     total = sum(active) * zc
+    stream = [l for l in range(len(layers)) if active[l]]
+    core_end = -1
+    for position, l in enumerate(stream):
+        if layers[l][2] != NO_EXT_COL:
+            break
+        core_end = position
+    timing = stream_timing([[c for c, _ in layers[l][3]] for l in stream], max_iter,
+                           core_end=core_end)
+
+    # the value before the newest write and the residue of that write, per column
+    before_values = np.zeros((cols, zc), dtype=np.int64)
+    before_written = np.zeros(cols, dtype=bool)
+    residue = np.zeros((cols, zc), dtype=np.int64)
+    writer = np.full(cols, -1)
+    step = 0
+
     records = {}
     lanes = np.arange(zc)
     bin_index = 3
     fails = []
     converged = False
+    stopped = False
+    ext_clean = False
     for t in range(1, max_iter + 1):
         failed = 0
         core_failed = 0
-        flipped = False
-        for l, (_, deg_class, ext, edges) in enumerate(layers):
-            if not active[l]:
-                continue
+        core_flipped = False
+        ext_failed = False
+        ext_flipped = False
+        classes = timing[t - 1][0]
+        for position, l in enumerate(stream):
+            _, deg_class, ext, edges = layers[l]
             d = len(edges)
             col = np.array([c for c, _ in edges])
             shift = np.array([v[ils] % zc for _, v in edges])
             pos = (lanes[None, :] + shift[:, None]) % zc
-            read = np.array([values[col[e], pos[e]] if written[col[e]] else ch[col[e], pos[e]]
-                             for e in range(d)])
+            read = np.zeros((d, zc), dtype=np.int64)
+            extra = np.zeros((d, zc), dtype=np.int64)
+            for e in range(d):
+                c = col[e]
+                if classes[position][e] == RESIDUE:
+                    if writer[c] != step - 1:
+                        raise RuntimeError(f"residue read of column {c} without a write by the layer before")
+                    source = before_values[c] if before_written[c] else ch[c]
+                    extra[e] = residue[c, pos[e]]
+                else:
+                    source = values[c] if written[c] else ch[c]
+                read[e] = source[pos[e]]
             if t == 1:
                 old = np.zeros((d, zc), dtype=np.int64)
             else:
@@ -141,27 +257,56 @@ def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
             signs = q < 0
             s = np.logical_xor.reduce(signs, axis=0)
             a = (alpha >> (4 * (4 * deg_class + bin_index))) & 0xF
-            n1 = (m1 * a + 8) >> 4
-            n2 = (m2 * a + 8) >> 4
+            n1 = np.maximum((m1 * a >> 4) - 1, 0)
+            n2 = np.maximum((m2 * a >> 4) - 1, 0)
             g = np.logical_xor(s[None, :], signs)
             new = np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :])
             new = np.where(g, -new, new)
-            result = np.clip(q + new, -127, 127)
+            result = np.clip(q + new + extra, -127, 127)
+            replaced = np.array([(values[col[e]] if written[col[e]] else ch[col[e]])[pos[e]]
+                                 for e in range(d)])
+
+            # a lane whose extension column got the layer's largest message takes its bit from the
+            # core, and flips count on core columns only
+            top = max((31 * a >> 4) - 1, 0)
+            magnitude = np.abs(np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :]))
+            sure = np.any((col[:, None] >= core_cols) & (magnitude == top), axis=0)
+            core_edges = col < core_cols
+            layer_flipped = bool(np.any((result[core_edges] < 0) != (replaced[core_edges] < 0)))
             for e in range(d):
-                values[col[e], pos[e]] = result[e]
-            layer_failed = int(np.logical_xor.reduce(result < 0, axis=0).sum())
+                c = col[e]
+                before_values[c] = values[c]
+                before_written[c] = written[c]
+                values[c, pos[e]] = result[e]
+                residue[c, pos[e]] = new[e] - old[e]
+                writer[c] = step
+            parity = np.logical_xor.reduce(result < 0, axis=0)
+            layer_failed = int(parity.sum())
             failed += layer_failed
             if ext == NO_EXT_COL:
                 core_failed += layer_failed
-            flipped |= bool(np.any((result < 0) != (read < 0)))
+                core_flipped |= layer_flipped
+            else:
+                ext_failed |= bool(np.any(parity & ~sure))
+                ext_flipped |= layer_flipped
             written[col] = True
             records[l] = (n1, n2, idx, g)
+            step += 1
+            if position == core_end:
+                converged = core_failed == 0 and not core_flipped and ext_clean
+                if converged and (early_term or t == max_iter):
+                    stopped = True
+                    break
         fails.append(failed)
-        converged = core_failed == 0 and not flipped
-        if converged and early_term:
+        if counts is not None:
+            counts.append(timing[t - 1][2])
+        if stopped:
+            break
+        converged = core_failed == 0 and not core_flipped and not ext_failed and not ext_flipped
+        ext_clean = not ext_failed and not ext_flipped
+        if t == max_iter or (converged and early_term):
             break
         bin_index = sum(int(256 * failed >= ((thresh >> (8 * b)) & 0xFF) * total) for b in range(3))
-    info = mv.INFO_COLS[1 if cols == 68 else 2]
     hard = np.concatenate([(np.where(written[c], values[c], ch[c]) < 0) for c in range(info)])
     return len(fails), converged, fails, hard.astype(np.uint8)
 

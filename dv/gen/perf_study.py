@@ -3,11 +3,13 @@
 layered sum-product decoder, QPSK over AWGN.
 
 Both decoders take the layer order of the schedule image and the same
-maximum iteration count. The floating-point decoder stops on a zero full
-syndrome. The fixed-point decoder is the one of the decoder arithmetic
-chapter, run on blocks in parallel, and is checked against the per-block
-implementation of gen_dec_ref.py on the first blocks of every curve.
-Codewords come from py3gpp's encoder and rate matcher.
+maximum iteration count. One general layered decoder runs every setting,
+from sum-product in double precision to the fixed-point arithmetic, so that
+the quantization steps can be added one at a time (--ladder). The
+fixed-point setting is checked against the per-block implementation of
+gen_dec_ref.py on the first blocks of every point when that implementation
+holds the same arithmetic. Codewords come from py3gpp's encoder and rate
+matcher.
 """
 
 import argparse
@@ -17,6 +19,7 @@ import time
 from multiprocessing import Pool
 
 import numpy as np
+from py3gpp.nrLDPCEncode import _check_cw, _load_basegraph
 from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 from py3gpp.nrSymbolModulate import nrSymbolModulate
 
@@ -27,6 +30,49 @@ CURVES = {
     "bg1_z384_r13": dict(bg=1, zc=384, e=25344),
     "bg2_z52_r15": dict(bg=2, zc=52, e=2600),
 }
+
+# decoder settings, from sum-product to the fixed-point arithmetic
+RESET_ALPHA = 0xCCCCCCCCCCCCCCCC
+RESET_THRESH = 0x00602008
+PROPOSED_ALPHA = 0xEEEEEEEEEEEEEEEE
+PROPOSED_THRESH = 0x00602008
+
+SUM_PRODUCT = dict(kind="spa", channel=False, mag_sat=None, soft_sat=None, alpha_mode="exact", rule="syndrome")
+MIN_SUM = dict(SUM_PRODUCT, kind="nms")
+CHANNEL = dict(MIN_SUM, channel=True)
+MESSAGE = dict(CHANNEL, mag_sat=31)
+P_LIMIT = dict(MESSAGE, soft_sat=127)
+NEAREST = dict(P_LIMIT, alpha_mode="nearest")
+CHAPTER = dict(NEAREST, rule="core")
+FLOOR = dict(P_LIMIT, alpha_mode="floor", rule="core")
+CORE_COLUMNS = dict(FLOOR, rule="core-columns")
+OFFSET = dict(FLOOR, offset=1, alpha=PROPOSED_ALPHA, thresh=PROPOSED_THRESH)
+CORE_EARLY = dict(OFFSET, rule="core-early")
+PROPOSED = dict(OFFSET, rule="window")
+
+ARITHMETIC = {"chapter": CHAPTER, "core-early": CORE_EARLY, "proposed": PROPOSED}
+
+# arithmetic of gen_dec_ref.decode, the only setting it can check. Once it
+# models residue reads its values depend on the stream timing, which this
+# decoder leaves out, so it checks none.
+REF_ARITHMETIC = None if hasattr(ref, "stream_timing") else "chapter"
+
+LADDER = [
+    ("sum-product", "layered sum-product, floating point, zero-syndrome stop", SUM_PRODUCT),
+    ("min-sum", "normalized min-sum, floating point, same α table and bins", MIN_SUM),
+    ("min-sum-core", "as min-sum, stop on core checks and no sign flip", dict(MIN_SUM, rule="core")),
+    ("channel", "+ channel scale and 6-bit saturation", CHANNEL),
+    ("message", "+ message magnitude limit 31", MESSAGE),
+    ("p-limit", "+ P limit 127", P_LIMIT),
+    ("nearest", "+ α rounding to nearest, (m a + 8) >> 4", NEAREST),
+    ("chapter", "+ core checks and no sign flip (the chapter)", CHAPTER),
+    ("floor", "chapter with α rounding down, (m a) >> 4", FLOOR),
+    ("core-columns", "+ flips counted on core columns only", CORE_COLUMNS),
+    ("offset", "floor, minus 1 and at least 0, tuned α table", OFFSET),
+    ("core-early", "+ decision after the core layers of an iteration", CORE_EARLY),
+    ("proposed", "+ extension checks in use, decisions after the core layers and at the end", PROPOSED),
+]
+
 
 
 def layer_tables(layers, zc):
@@ -65,72 +111,160 @@ def recover_batch(values, target, cols, zc, limit, sat):
     return flat.reshape(cols, zc, -1)
 
 
-def decode_fixed(tables, ch, alpha, thresh, max_iter, mag_sat=31, soft_sat=127):
-    """Fixed-point decoder of the arithmetic chapter on a batch (cols, zc, B).
+def phi(x):
+    x = np.clip(x, 1e-12, 50.0)
+    return -np.log(np.tanh(x / 2))
+
+
+def decode(tables, ch, setting, alpha, thresh, max_iter):
+    """Layered decoder on a batch of channel slots (cols, zc, B).
 
     Returns the iteration count, the converged flag and the final values of
-    every block. mag_sat and soft_sat other than 31 and 127 depart from the
-    chapter and serve the width study only.
+    every block, and counts of how often each limit changed a value.
     """
     cols, zc, blocks = ch.shape
-    values = ch.astype(np.int32)
+    spa = setting["kind"] == "spa"
+    mag_sat = setting["mag_sat"]
+    soft_sat = setting["soft_sat"]
+    mode = setting["alpha_mode"]
+    rule = setting["rule"]
+    alpha = setting.get("alpha", alpha)
+    thresh = setting.get("thresh", thresh)
+    values = ch.astype(np.float64)
     final = np.zeros_like(values)
     active = np.array([[ext == ref.NO_EXT_COL or bool(np.any(ch[ext, :, b] != 0)) for b in range(blocks)]
                        for (_, ext, _, _) in tables])
     total = active.sum(axis=0) * zc
-    alpha_codes = np.array([[(alpha >> (4 * (4 * d + b))) & 0xF for b in range(4)] for d in range(4)])
+    codes = np.array([[(alpha >> (4 * (4 * d + b))) & 0xF for b in range(4)] for d in range(4)])
     bounds = np.array([(thresh >> (8 * b)) & 0xFF for b in range(3)])
+    core_cols = np.zeros(cols, dtype=bool)
+    for (_, ext, col, _) in tables:
+        if ext == ref.NO_EXT_COL:
+            core_cols[col] = True
     bins = np.full(blocks, 3)
-    records = [None] * len(tables)
+    messages = [None] * len(tables)
     live = np.arange(blocks)
     iters = np.zeros(blocks, dtype=int)
     converged = np.zeros(blocks, dtype=bool)
+    counts = dict(message_limit=0, q_limit=0, p_limit=0)
+    core_layers = [l for l, (_, ext, _, _) in enumerate(tables) if ext == ref.NO_EXT_COL]
+    early = rule in ("core-early", "window")
+    if early and core_layers != list(range(len(core_layers))):
+        raise ValueError("the core layers must lead the layer order")
+    edges = np.cumsum([len(col) for (_, _, col, _) in tables])
+    work = np.zeros(blocks)
+    ext_clean = np.zeros(blocks, dtype=bool)
     for t in range(1, max_iter + 1):
         failed = np.zeros(len(live), dtype=np.int64)
         core_failed = np.zeros(len(live), dtype=np.int64)
         flipped = np.zeros(len(live), dtype=bool)
+        ext_failed = np.zeros(len(live), dtype=bool)
+        ext_flipped = np.zeros(len(live), dtype=bool)
         for l, (deg_class, ext, col, pos) in enumerate(tables):
+            if early and l == len(core_layers):
+                # the core layers wrote no flip and left no failed lane, so the core checks hold,
+                # and under the window rule the extension layers before them held too
+                stop = (core_failed == 0) & ~flipped
+                if rule == "window":
+                    stop &= ext_clean[live]
+                if stop.any():
+                    iters[live[stop]] = t
+                    converged[live[stop]] = True
+                    work[live[stop]] = t - 1 + edges[l - 1] / edges[-1]
+                    final[:, :, live[stop]] = values[:, :, stop]
+                    keep = ~stop
+                    live = live[keep]
+                    values = values[:, :, keep]
+                    messages = [None if m is None else m[:, :, keep] for m in messages]
+                    failed, core_failed, flipped = failed[keep], core_failed[keep], flipped[keep]
+                    ext_failed, ext_flipped = ext_failed[keep], ext_flipped[keep]
+                    if len(live) == 0:
+                        break
             act = active[l, live]
             if not act.any():
                 continue
             d = len(col)
-            edge = np.arange(d)[:, None, None]
             read = values[col[:, None], pos]
-            if t == 1:
-                old = np.zeros_like(read)
-            else:
-                n1, n2, idx, g = records[l]
-                mag = np.where(edge == idx[None], n2[None], n1[None])
-                old = np.where(g, -mag, mag)
-            q = np.clip(read - old, -soft_sat, soft_sat)
-            mags = np.minimum(np.abs(q), mag_sat)
-            idx = np.argmin(mags, axis=0)
-            first = np.take_along_axis(mags, idx[None], axis=0)[0]
-            others = mags.copy()
-            np.put_along_axis(others, idx[None], mag_sat + 1, axis=0)
-            second = others.min(axis=0)
+            old = 0.0 if messages[l] is None else messages[l]
+            q = read - old
+            if soft_sat is not None:
+                counts["q_limit"] += int(np.count_nonzero(np.abs(q) > soft_sat))
+                q = np.clip(q, -soft_sat, soft_sat)
             signs = q < 0
-            s = np.logical_xor.reduce(signs, axis=0)
-            a = alpha_codes[deg_class][bins[live]]
-            n1 = (first * a[None, :] + 8) >> 4
-            n2 = (second * a[None, :] + 8) >> 4
-            g = np.logical_xor(s[None], signs)
-            new = np.where(edge == idx[None], n2[None], n1[None])
-            new = np.where(g, -new, new)
-            result = np.clip(q + new, -soft_sat, soft_sat)
+            if spa:
+                p = phi(np.abs(q))
+                new = phi(p.sum(axis=0)[None] - p)
+                new = np.where(np.logical_xor(np.logical_xor.reduce(signs, axis=0)[None], signs), -new, new)
+            else:
+                mags = np.abs(q)
+                if mag_sat is not None:
+                    # a limit that changes a message leaves at most one edge at or below it
+                    counts["message_limit"] += int(np.count_nonzero((mags <= mag_sat).sum(axis=0) <= 1))
+                    mags = np.minimum(mags, mag_sat)
+                idx = np.argmin(mags, axis=0)
+                first = np.take_along_axis(mags, idx[None], axis=0)[0]
+                others = mags.copy()
+                np.put_along_axis(others, idx[None], np.inf, axis=0)
+                second = others.min(axis=0)
+                a = codes[deg_class][bins[live]][None, :]
+                if mode == "exact":
+                    n1, n2 = first * a / 16, second * a / 16
+                elif mode == "nearest":
+                    n1, n2 = np.floor((first * a + 8) / 16), np.floor((second * a + 8) / 16)
+                else:
+                    n1, n2 = np.floor(first * a / 16), np.floor(second * a / 16)
+                if setting.get("offset"):
+                    n1, n2 = np.maximum(n1 - setting["offset"], 0), np.maximum(n2 - setting["offset"], 0)
+                g = np.logical_xor(np.logical_xor.reduce(signs, axis=0)[None], signs)
+                new = np.where(np.arange(d)[:, None, None] == idx[None], n2[None], n1[None])
+                if rule == "window":
+                    # largest message of the layer, which settles the bit of its extension column
+                    top = np.floor(mag_sat * a / 16)
+                    if setting.get("offset"):
+                        top = np.maximum(top - setting["offset"], 0)
+                    sure = np.any((new == top[None]) & ~core_cols[col][:, None, None], axis=0)
+                new = np.where(g, -new, new)
+            result = q + new
+            if soft_sat is not None:
+                counts["p_limit"] += int(np.count_nonzero(np.abs(result) > soft_sat))
+                result = np.clip(result, -soft_sat, soft_sat)
 
             # an inactive layer of a block writes nothing and counts nothing
             result = np.where(act[None, None, :], result, read)
             values[col[:, None], pos] = result
-            lane_fail = np.logical_xor.reduce(result < 0, axis=0).sum(axis=0) * act
+            parity = np.logical_xor.reduce(result < 0, axis=0)
+            lane_fail = parity.sum(axis=0) * act
             failed += lane_fail
             if ext == ref.NO_EXT_COL:
                 core_failed += lane_fail
-            flipped |= np.any((result < 0) != (read < 0), axis=(0, 1))
-            records[l] = (n1, n2, idx, g)
+            flips = (result < 0) != (read < 0)
+            if rule in ("core-columns", "window"):
+                flips = flips[core_cols[col]]
+            if rule == "window" and ext != ref.NO_EXT_COL:
+                ext_failed |= np.any(parity & ~sure, axis=0) & act
+                ext_flipped |= np.any(flips, axis=(0, 1))
+            else:
+                flipped |= np.any(flips, axis=(0, 1))
+            messages[l] = np.where(act[None, None, :], new, 0.0 if messages[l] is None else messages[l])
 
-        conv = (core_failed == 0) & ~flipped
+        if len(live) == 0:
+            break
+        if rule == "syndrome":
+            hard = values < 0
+            syndrome = np.zeros(len(live), dtype=bool)
+            for l, (_, _, col, pos) in enumerate(tables):
+                lane = np.logical_xor.reduce(hard[col[:, None], pos], axis=0).any(axis=0)
+                syndrome |= lane & active[l, live]
+            conv = ~syndrome
+        elif rule == "core-early":
+            conv = np.zeros(len(live), dtype=bool)
+        elif rule == "window":
+            conv = (core_failed == 0) & ~flipped & ~ext_failed & ~ext_flipped
+            ext_clean[live] = ~ext_failed & ~ext_flipped
+        else:
+            conv = (core_failed == 0) & ~flipped
         iters[live] = t
+        work[live] = t
         converged[live] = conv
         bins[live] = (256 * failed[:, None] >= bounds[None, :] * total[live][:, None]).sum(axis=1)
         stop = conv if t < max_iter else np.ones(len(live), dtype=bool)
@@ -139,72 +273,38 @@ def decode_fixed(tables, ch, alpha, thresh, max_iter, mag_sat=31, soft_sat=127):
             keep = ~stop
             live = live[keep]
             values = values[:, :, keep]
-            records = [None if r is None else (r[0][:, keep], r[1][:, keep], r[2][:, keep], r[3][:, :, keep])
-                       for r in records]
-            if len(live) == 0:
-                break
-    return iters, converged, final
-
-
-def phi(x):
-    x = np.clip(x, 1e-12, 50.0)
-    return -np.log(np.tanh(x / 2))
-
-
-def decode_float(tables, ch, max_iter):
-    """Layered sum-product decoder on a batch (cols, zc, B), full-syndrome stop."""
-    cols, zc, blocks = ch.shape
-    values = ch.astype(np.float64)
-    messages = [None] * len(tables)
-    live = np.arange(blocks)
-    done = np.zeros((cols, zc, blocks))
-    iters = np.zeros(blocks, dtype=int)
-    for t in range(1, max_iter + 1):
-        for l, (_, _, col, pos) in enumerate(tables):
-            read = values[col[:, None], pos]
-            old = 0.0 if messages[l] is None else messages[l]
-            q = read - old
-            p = phi(np.abs(q))
-            total = p.sum(axis=0)
-            sign = np.where(q < 0, -1.0, 1.0)
-            prod = np.prod(sign, axis=0)
-            new = prod[None] * sign * phi(total[None] - p)
-            values[col[:, None], pos] = q + new
-            messages[l] = new
-        hard = values < 0
-        syndrome = np.zeros(len(live), dtype=bool)
-        for (_, _, col, pos) in tables:
-            syndrome |= np.logical_xor.reduce(hard[col[:, None], pos], axis=0).any(axis=0)
-        iters[live] = t
-        stop = ~syndrome if t < max_iter else np.ones(len(live), dtype=bool)
-        if stop.any():
-            done[:, :, live[stop]] = values[:, :, stop]
-            keep = ~stop
-            live = live[keep]
-            values = values[:, :, keep]
             messages = [None if m is None else m[:, :, keep] for m in messages]
             if len(live) == 0:
                 break
-    return iters, done
+    counts["work"] = float(work.sum())
+    return iters, converged, final, counts
 
 
-def run_batch(job):
-    name, esn0, seed, blocks, opts = job
+def qpsk(bits):
+    """QPSK symbols of TS 38.211, section 5.1.3, from bits (blocks, e)."""
+    return ((1 - 2 * bits[:, 0::2]) + 1j * (1 - 2 * bits[:, 1::2])) / np.sqrt(2)
+
+
+def make_batch(name, esn0, seed, blocks, opts):
+    """Information bits, exact bit LLRs (e, B) and the received values of the fixed-point decoder."""
     curve = CURVES[name]
     bg, zc, e = curve["bg"], curve["zc"], curve["e"]
     rng = np.random.default_rng(seed)
-    layers = ref.read_schedule(opts["sched"])[bg - 1]
-    tables = layer_tables(layers, zc)
     k_bits = mv.INFO_COLS[bg] * zc
-    cols = mv.COLS[bg] + 2
-
-    # codewords and rate matching by py3gpp
     info = rng.integers(0, 2, (k_bits, blocks)).astype(np.int8)
-    coded = mv.encode_blocks(info, bg, zc)
-    bits = np.stack([nrRateMatchLDPC(coded[:, b:b + 1], e, 0, "QPSK", 1) for b in range(blocks)], axis=1)
+    coded = encode_fast(info, bg, zc)
+
+    # rate matching by py3gpp: a fixed permutation at rv 0 with the full buffer, checked on block 0
+    n = coded.shape[0]
+    perm = np.asarray(nrRateMatchLDPC(np.arange(n).reshape(-1, 1), e, 0, "QPSK", 1)).astype(np.int64).reshape(-1)
+    bits = coded[perm]
+    if not np.array_equal(bits[:, 0], np.asarray(nrRateMatchLDPC(coded[:, 0:1], e, 0, "QPSK", 1)).reshape(-1)):
+        raise RuntimeError(f"{name}: rate matching permutation differs from py3gpp")
 
     # QPSK over AWGN at Es/N0, exact bit LLRs, positive for 0
-    symbols = np.asarray(nrSymbolModulate(bits.T.reshape(-1).astype(int), "QPSK")).reshape(blocks, -1)
+    symbols = qpsk(bits.T.astype(np.int64))
+    if not np.allclose(symbols[0, :64], np.asarray(nrSymbolModulate(bits[:128, 0].astype(int), "QPSK"))):
+        raise RuntimeError(f"{name}: QPSK mapping differs from py3gpp")
     n0 = 10.0 ** (-esn0 / 10.0)
     noise = np.sqrt(n0 / 2) * (rng.standard_normal(symbols.shape) + 1j * rng.standard_normal(symbols.shape))
     received = symbols + noise
@@ -212,58 +312,91 @@ def run_batch(job):
     llr[:, 0::2] = 2 * np.sqrt(2) * received.real / n0
     llr[:, 1::2] = 2 * np.sqrt(2) * received.imag / n0
     llr = llr.T
-
-    target = recover_map(bg, zc, e)
     quant = np.clip(np.rint(llr * opts["scale"]), -127, 127).astype(np.int64)
-    ch_fixed = recover_batch(quant, target, cols, zc, 31, opts["soft_sat"])
-    ch_float = recover_batch(llr, target, cols, zc, None, None)
+    return info, llr, quant
 
-    checked = 0
-    if opts["check"]:
-        # the batched model against the per-block implementation
-        fixed_iters, fixed_conv, fixed_values = decode_fixed(tables, ch_fixed, opts["alpha"], opts["thresh"],
-                                                             opts["max_iter"], opts["mag_sat"], opts["soft_sat"])
-        for b in range(min(opts["check"], blocks)):
-            block = dict(bg=bg, zc=zc, kprime=k_bits, filler=0, ncb=(cols - 2) * zc, qm=2, e=e, rv=0)
-            slot = ref.recover(block, quant[:, b].astype(np.int8).view(np.uint8))
-            if not np.array_equal(slot, ch_fixed[:, :, b]):
-                raise RuntimeError(f"{name}: batched rate recovery differs from gen_dec_ref.py")
-            it, conv, _, hard = ref.decode(layers, slot, zc, opts["alpha"], opts["thresh"], opts["max_iter"], True)
-            mine = (fixed_values[:mv.INFO_COLS[bg], :, b].reshape(-1) < 0).astype(np.uint8)
-            if fixed_iters[b] != it or bool(fixed_conv[b]) != bool(conv) or not np.array_equal(mine, hard):
-                raise RuntimeError(f"{name}: batched decoder differs from gen_dec_ref.py")
-            checked += 1
+
+_GENERATORS = {}
+
+
+def encode_fast(info, bg, zc):
+    """Codewords of py3gpp's encoder, H c = 0 checked on the first block only to save time.
+
+    BG1 blocks go through nrLDPCEncode. BG2 blocks are sums of the codewords
+    of the unit vectors, which py3gpp's encoder core gives once per process.
+    """
+    k_bits = info.shape[0]
+    if bg == 1:
+        from py3gpp.nrLDPCEncode import nrLDPCEncode
+        coded = nrLDPCEncode(info.copy(), bg).astype(np.int8)
     else:
-        fixed_iters, fixed_conv, fixed_values = decode_fixed(tables, ch_fixed, opts["alpha"], opts["thresh"],
-                                                             opts["max_iter"], opts["mag_sat"], opts["soft_sat"])
-    float_iters, float_values = decode_float(tables, ch_float, opts["max_iter"])
+        if (bg, zc) not in _GENERATORS:
+            _GENERATORS[(bg, zc)] = mv.encode_blocks(np.eye(k_bits, dtype=np.int8), bg, zc).astype(np.int32)
+        coded = ((_GENERATORS[(bg, zc)] @ info.astype(np.int32)) % 2).astype(np.int8)
+    base = _load_basegraph(mv.lift_set(zc), bg)
+    full = np.concatenate([info[:2 * zc, 0], coded[:, 0]])
+    if not _check_cw(base, zc, full) or not np.array_equal(coded[:k_bits - 2 * zc, 0], info[2 * zc:, 0]):
+        raise RuntimeError("block 0: codeword fails H c = 0")
+    return coded
 
+
+def run_batch(job):
+    name, esn0, seed, blocks, opts = job
+    curve = CURVES[name]
+    bg, zc, e = curve["bg"], curve["zc"], curve["e"]
+    layers = ref.read_schedule(opts["sched"])[bg - 1]
+    tables = layer_tables(layers, zc)
+    k_bits = mv.INFO_COLS[bg] * zc
+    cols = mv.COLS[bg] + 2
+    info, llr, quant = make_batch(name, esn0, seed, blocks, opts)
+    target = recover_map(bg, zc, e)
+    ch_fixed = recover_batch(quant, target, cols, zc, 31, 127)
+    ch_float = recover_batch(llr, target, cols, zc, None, None)
+    ch_scaled = recover_batch(llr * opts["scale"], target, cols, zc, None, None)
+
+    out = dict(curve=name, esn0=esn0, seed=seed, blocks=blocks, channel_limit=int(np.count_nonzero(np.abs(quant) > 31)),
+               checked=0, results={})
     ref_bits = info.astype(bool)
-    fixed_hard = fixed_values[:mv.INFO_COLS[bg]].reshape(k_bits, blocks) < 0
-    fixed_err = np.any(fixed_hard != ref_bits, axis=0)
-    float_hard = float_values[:mv.INFO_COLS[bg]].reshape(k_bits, blocks) < 0
-    float_err = np.any(float_hard != ref_bits, axis=0)
-    return dict(curve=name, esn0=esn0, blocks=blocks, fixed_errors=int(fixed_err.sum()),
-                float_errors=int(float_err.sum()), fixed_iters=int(fixed_iters.sum()),
-                float_iters=int(float_iters.sum()),
-                fixed_wrong_converged=int((fixed_conv & fixed_err).sum()),
-                fixed_right_unconverged=int((~fixed_conv & ~fixed_err).sum()), checked=checked)
+    for label, setting in opts["settings"]:
+        if setting["kind"] == "spa":
+            ch = ch_float
+        else:
+            ch = ch_fixed if setting["channel"] else ch_scaled
+        iters, conv, final, counts = decode(tables, ch, setting, opts["alpha"], opts["thresh"], opts["max_iter"])
+        hard = final[:mv.INFO_COLS[bg]].reshape(k_bits, blocks) < 0
+        err = np.any(hard != ref_bits, axis=0)
+        out["results"][label] = dict(blocks=blocks, errors=int(err.sum()), iters=int(iters.sum()),
+                                     converged=int(conv.sum()), wrong_converged=int((conv & err).sum()),
+                                     right_unconverged=int((~conv & ~err).sum()), **counts)
+        if opts["check"] and REF_ARITHMETIC is not None and setting == ARITHMETIC[REF_ARITHMETIC]:
+            # the batched decoder against the per-block implementation
+            for b in range(min(opts["check"], blocks)):
+                block = dict(bg=bg, zc=zc, kprime=k_bits, filler=0, ncb=(cols - 2) * zc, qm=2, e=e, rv=0)
+                slot = ref.recover(block, quant[:, b].astype(np.int8).view(np.uint8))
+                if not np.array_equal(slot, ch_fixed[:, :, b]):
+                    raise RuntimeError(f"{name}: batched rate recovery differs from gen_dec_ref.py")
+                it, cv, _, bits = ref.decode(layers, slot, zc, opts["alpha"], opts["thresh"], opts["max_iter"], True)
+                mine = (final[:mv.INFO_COLS[bg], :, b].reshape(-1) < 0).astype(np.uint8)
+                if iters[b] != it or bool(conv[b]) != bool(cv) or not np.array_equal(mine, bits):
+                    raise RuntimeError(f"{name}: batched decoder differs from gen_dec_ref.py")
+                out["checked"] += 1
+    return out
 
 
-def crossing(points, key, target=1e-2):
+def crossing(points, target=1e-2):
     """Es/N0 where log BLER crosses the target, linear between the bracketing points."""
-    rows = sorted((p["esn0"], p[key] / p["blocks"]) for p in points)
+    rows = sorted((p["esn0"], p["errors"] / p["blocks"]) for p in points)
     for (x0, y0), (x1, y1) in zip(rows, rows[1:]):
         if y0 >= target > y1:
             if y1 == 0:
-                return None
-            return x0 + (np.log10(target) - np.log10(y0)) * (x1 - x0) / (np.log10(y1) - np.log10(y0))
-    return None
+                return None, None
+            return x0 + (np.log10(target) - np.log10(y0)) * (x1 - x0) / (np.log10(y1) - np.log10(y0)), (x0, x1)
+    return None, None
 
 
-def fitted(points, key, target=1e-2, top=0.3):
+def fitted(points, target=1e-2, top=0.3):
     """Es/N0 at the target from a straight line through log BLER of the points with 0 < BLER <= top."""
-    rows = [(p["esn0"], p[key] / p["blocks"]) for p in points if 0 < p[key] <= top * p["blocks"]]
+    rows = [(p["esn0"], p["errors"] / p["blocks"]) for p in points if 0 < p["errors"] <= top * p["blocks"]]
     if len(rows) < 2:
         return None
     slope, offset = np.polyfit([x for x, _ in rows], np.log10([y for _, y in rows]), 1)
@@ -272,32 +405,196 @@ def fitted(points, key, target=1e-2, top=0.3):
     return (np.log10(target) - offset) / slope
 
 
+def tune(args, opts):
+    """Coordinate search of the α codes and thresholds on training blocks, fixed-point errors only."""
+    grids = {"bg1_z384_r13": args.bg1_esn0, "bg2_z52_r15": args.bg2_esn0}
+    jobs = []
+    for name, grid in grids.items():
+        for i, esn0 in enumerate(float(v) for v in grid.split(",") if v):
+            blocks = args.blocks * (args.tune_bg2_factor if CURVES[name]["bg"] == 2 else 1)
+            for b in range(0, blocks, args.batch):
+                jobs.append((name, esn0, args.seed * 1000003 + 7919 * i + b, min(args.batch, blocks - b)))
+    own = ARITHMETIC[args.fixed]
+    setting = {key: value for key, value in own.items() if key not in ("alpha", "thresh")}
+    with Pool(args.workers) as pool:
+        cache = pool.map(tune_prepare, [(job, opts) for job in jobs])
+
+        def score(alpha, thresh):
+            res = pool.map(tune_run, [(c, setting, alpha, thresh, opts["max_iter"]) for c in cache])
+            return sum(r[0] for r in res), sum(r[1] for r in res)
+
+        alpha = own.get("alpha", RESET_ALPHA) if args.alpha is None else args.alpha
+        thresh = own.get("thresh", RESET_THRESH) if args.thresh is None else args.thresh
+        best = score(alpha, thresh)
+        print(f"start alpha {alpha:#018x} thresh {thresh:#08x} errors {best[0]} iterations {best[1]}", flush=True)
+        for sweep in range(args.tune_sweeps):
+            for d in (int(v) for v in args.tune_classes.split(",")):
+                for b in range(4):
+                    shift = 4 * (4 * d + b)
+                    for step in (-1, 1):
+                        while True:
+                            code = ((alpha >> shift) & 0xF) + step
+                            if not 1 <= code <= 15:
+                                break
+                            trial = (alpha & ~(0xF << shift)) | (code << shift)
+                            s = score(trial, thresh)
+                            if s >= best:
+                                break
+                            alpha, best = trial, s
+                            print(f"class {d} bin {b} code {code}: errors {s[0]} iterations {s[1]}", flush=True)
+            for b in range(3):
+                shift = 8 * b
+                for step in (-8, 8, -2, 2):
+                    while True:
+                        value = ((thresh >> shift) & 0xFF) + step
+                        trial = (thresh & ~(0xFF << shift)) | (value << shift)
+                        levels = [(trial >> (8 * i)) & 0xFF for i in range(3)]
+                        if not 0 <= value <= 255 or levels != sorted(levels):
+                            break
+                        s = score(alpha, trial)
+                        if s >= best:
+                            break
+                        thresh, best = trial, s
+                        print(f"threshold {b} value {value}: errors {s[0]} iterations {s[1]}", flush=True)
+            print(f"sweep {sweep}: alpha {alpha:#018x} thresh {thresh:#08x} errors {best[0]} "
+                  f"iterations {best[1]}", flush=True)
+    return alpha, thresh
+
+
+def tune_prepare(item):
+    (name, esn0, seed, blocks), opts = item
+    curve = CURVES[name]
+    bg, zc, e = curve["bg"], curve["zc"], curve["e"]
+    info, _, quant = make_batch(name, esn0, seed, blocks, opts)
+    ch = recover_batch(quant, recover_map(bg, zc, e), mv.COLS[bg] + 2, zc, 31, 127)
+    tables = layer_tables(ref.read_schedule(opts["sched"])[bg - 1], zc)
+    return bg, tables, info, ch
+
+
+def tune_run(item):
+    (bg, tables, info, ch), setting, alpha, thresh, max_iter = item
+    iters, _, final, _ = decode(tables, ch, setting, alpha, thresh, max_iter)
+    hard = final[:mv.INFO_COLS[bg]].reshape(info.shape[0], -1) < 0
+    return int(np.any(hard != info.astype(bool), axis=0).sum()), int(iters.sum())
+
+
+def summarize(results, grids, labels, reference, lines):
+    curves = {}
+    for name in grids:
+        rows = [r for r in results if r["curve"] == name]
+        if not rows:
+            continue
+        curve = CURVES[name]
+        rate = mv.INFO_COLS[curve["bg"]] * curve["zc"] / curve["e"]
+        offset = -10 * np.log10(2 * rate)
+        lines.append(f"{name}: rate {rate:.4f}, Eb/N0 = Es/N0 + {offset:.3f} dB")
+        summary = dict(rate=rate, ebn0_offset_db=offset, decoders={})
+        for label in labels:
+            points = {}
+            for r in rows:
+                res = r["results"].get(label)
+                if res is None:
+                    continue
+                res = dict(res, work=res.get("work", res["iters"]))
+                point = points.setdefault(r["esn0"], dict(esn0=r["esn0"], **{k: 0 for k in res}))
+                for key, value in res.items():
+                    point[key] += value
+            points = [points[k] for k in sorted(points)]
+            if not points:
+                continue
+            cross, bracket = crossing(points)
+            summary["decoders"][label] = dict(points=points, esn0_db=cross, bracket=bracket, fit_esn0_db=fitted(points))
+        lines.append("  decoder        Es/N0 dB  blocks  errors  iterations  work  converged  right, not converged  "
+                     "message limit  Q limit  P limit")
+        for label, dec in summary["decoders"].items():
+            for p in dec["points"]:
+                lines.append(f"  {label:13s}  {p['esn0']:8.3f}  {p['blocks']:6d}  {p['errors']:6d}  "
+                             f"{p['iters'] / p['blocks']:10.2f}  {p.get('work', p['iters']) / p['blocks']:4.2f}  {p['converged']:9d}  {p['right_unconverged']:20d}  "
+                             f"{p['message_limit']:13d}  {p['q_limit']:7d}  {p['p_limit']:7d}")
+        base = summary["decoders"].get(reference)
+        for label, dec in summary["decoders"].items():
+            def show(v):
+                return "not found" if v is None else f"{v:.3f} dB ({v + offset:.3f} dB Eb/N0)"
+            text = f"  {label}: BLER 1e-2 at Es/N0 {show(dec['esn0_db'])}, fit {show(dec['fit_esn0_db'])}"
+            if dec["bracket"] is not None:
+                low, high = dec["bracket"]
+                counts = [(p["blocks"], p["errors"]) for p in dec["points"] if p["esn0"] in (low, high)]
+                text += f", bracketing points {low} and {high} dB with " + " and ".join(
+                    f"{e} errors in {b} blocks" for b, e in counts)
+            lines.append(text)
+            if base is not None and label != reference:
+                gap = None if dec["esn0_db"] is None or base["esn0_db"] is None else dec["esn0_db"] - base["esn0_db"]
+                gap_fit = (None if dec["fit_esn0_db"] is None or base["fit_esn0_db"] is None
+                           else dec["fit_esn0_db"] - base["fit_esn0_db"])
+                dec["gap_db"], dec["gap_fit_db"] = gap, gap_fit
+                for kind, value in (("bracketing points", gap), ("fit", gap_fit)):
+                    verdict = "not measured" if value is None else ("met" if value <= 0.3 else "missed")
+                    lines.append(f"    gap to {reference} from {kind}: "
+                                 + ("not measured" if value is None else f"{value:.3f} dB")
+                                 + f", target 0.3 dB, {verdict}")
+        curves[name] = summary
+    return curves
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--sched", default="dv/tests/cases/sched/sched_image.hex")
     parser.add_argument("--out", default="build/perf")
     parser.add_argument("--blocks", type=int, default=1000, help="blocks per Es/N0 point")
     parser.add_argument("--batch", type=int, default=50)
-    parser.add_argument("--workers", type=int, default=4)
+    parser.add_argument("--workers", type=int, default=3)
     parser.add_argument("--scale", type=float, default=4.0, help="int8 steps per unit of LLR")
-    parser.add_argument("--alpha", type=lambda v: int(v, 0), default=0xCCCCCCCCCCCCCCCC)
-    parser.add_argument("--thresh", type=lambda v: int(v, 0), default=0x00602008)
+    parser.add_argument("--alpha", type=lambda v: int(v, 0), default=None,
+                        help="α codes of every setting, instead of each setting's own")
+    parser.add_argument("--thresh", type=lambda v: int(v, 0), default=None,
+                        help="bin thresholds of every setting, instead of each setting's own")
+    parser.add_argument("--rows", default="", help="ladder rows to run, all when empty")
     parser.add_argument("--max-iter", type=int, default=8)
+    parser.add_argument("--fixed", choices=sorted(ARITHMETIC), default="proposed",
+                        help="fixed-point arithmetic: the chapter's or the proposed change")
+    parser.add_argument("--decoders", default="float,fixed", help="decoders to run: float, fixed or both")
+    parser.add_argument("--ladder", action="store_true", help="run every step from sum-product to fixed point")
+    parser.add_argument("--tune", action="store_true", help="search the α codes and thresholds on these blocks")
+    parser.add_argument("--tune-sweeps", type=int, default=2)
+    parser.add_argument("--tune-classes", default="0,1,2,3", help="degree classes whose codes are searched")
+    parser.add_argument("--tune-bg2-factor", type=int, default=8, help="BG2 blocks per BG1 block in the search")
     parser.add_argument("--check", type=int, default=2, help="blocks per point checked against gen_dec_ref.py")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--summary-only", action="store_true", help="summarize the batches already written")
     parser.add_argument("--merge", nargs="*", default=[], help="batch files of other runs to add to the summary")
-    parser.add_argument("--mag-sat", type=int, default=31, help="message magnitude limit, 31 in the decoder")
-    parser.add_argument("--soft-sat", type=int, default=127, help="soft value limit, 127 in the decoder")
-    parser.add_argument("--bg1-esn0", default="-0.95,-0.9,-0.85,-0.8,-0.35,-0.3,-0.25,-0.2,-0.1")
-    parser.add_argument("--bg2-esn0", default="-3.2,-3.1,-3.0,-2.9,-2.8,-2.3,-2.15,-2.0,-1.85")
+    parser.add_argument("--bg1-esn0", default="-0.9,-0.85,-0.8,-0.65,-0.6,-0.55,-0.5")
+    parser.add_argument("--bg2-esn0", default="-3.0,-2.9,-2.8,-2.7,-2.65,-2.6,-2.55,-2.5")
     args = parser.parse_args()
-    opts = dict(sched=args.sched, scale=args.scale, alpha=args.alpha, thresh=args.thresh, max_iter=args.max_iter,
-                mag_sat=args.mag_sat, soft_sat=args.soft_sat)
-    if (args.mag_sat, args.soft_sat) != (31, 127):
-        # the per-block implementation knows only the decoder's widths
-        args.check = 0
+    opts = dict(sched=args.sched, scale=args.scale, max_iter=args.max_iter, check=args.check,
+                alpha=RESET_ALPHA if args.alpha is None else args.alpha,
+                thresh=RESET_THRESH if args.thresh is None else args.thresh)
+    for _, _, setting in LADDER:
+        for key in ("alpha", "thresh"):
+            if getattr(args, key) is not None:
+                setting.pop(key, None)
     grids = {"bg1_z384_r13": args.bg1_esn0, "bg2_z52_r15": args.bg2_esn0}
+
+    if args.tune:
+        alpha, thresh = tune(args, opts)
+        print(f"tuned alpha {alpha:#018x} thresh {thresh:#08x}")
+        return
+
+    if args.ladder:
+        settings = [(label, setting) for label, _, setting in LADDER
+                    if not args.rows or label in args.rows.split(",")]
+        reference = "sum-product"
+    else:
+        wanted = args.decoders.split(",")
+        settings = [(label, setting) for label, setting in (("float", SUM_PRODUCT), ("fixed", ARITHMETIC[args.fixed]))
+                    if label in wanted]
+        reference = "float"
+    labels = [label for label, _ in settings]
+    if REF_ARITHMETIC is None:
+        print("note: gen_dec_ref.py models residue reads, which this study leaves out, so no setting is "
+              "compared with it")
+    elif args.check and not args.ladder and ARITHMETIC[args.fixed] != ARITHMETIC[REF_ARITHMETIC]:
+        print(f"note: gen_dec_ref.py holds the {REF_ARITHMETIC} arithmetic, so the {args.fixed} arithmetic "
+              f"is not compared with it")
 
     os.makedirs(args.out, exist_ok=True)
     batches = os.path.join(args.out, "batches.jsonl")
@@ -307,7 +604,8 @@ def main():
             done = 0
             while done < args.blocks:
                 count = min(args.batch, args.blocks - done)
-                jobs.append((done, name, esn0, count, dict(opts, check=args.check if done == 0 else 0)))
+                jobs.append((done, name, esn0, count, dict(opts, settings=settings,
+                                                           check=args.check if done == 0 else 0)))
                 done += count
 
     # every point gets its batches in turn, so that a run cut short stays balanced
@@ -324,61 +622,24 @@ def main():
     for path in [batches] + args.merge:
         with open(path) as handle:
             results += [json.loads(line) for line in handle if line.strip()]
+    for r in results:
+        for label in r["results"]:
+            if label not in labels:
+                labels.append(label)
 
-    summary = {"settings": dict(vars(args), alpha=hex(args.alpha), thresh=hex(args.thresh)), "curves": {}}
     lines = []
-    for name in grids:
-        points = {}
-        for r in results:
-            if r["curve"] != name:
-                continue
-            point = points.setdefault(r["esn0"], dict(esn0=r["esn0"], blocks=0, fixed_errors=0, float_errors=0,
-                                                      fixed_iters=0, float_iters=0, fixed_wrong_converged=0,
-                                                      fixed_right_unconverged=0, checked=0))
-            for key in point:
-                if key != "esn0":
-                    point[key] += r[key]
-        if not points:
-            continue
-        points = [points[k] for k in sorted(points)]
-        rate = mv.INFO_COLS[CURVES[name]["bg"]] * CURVES[name]["zc"] / CURVES[name]["e"]
-        ebn0_offset = -10 * np.log10(2 * rate)
-        fixed = crossing(points, "fixed_errors")
-        ideal = crossing(points, "float_errors")
-        fixed_fit = fitted(points, "fixed_errors")
-        ideal_fit = fitted(points, "float_errors")
-        gap = None if fixed is None or ideal is None else fixed - ideal
-        gap_fit = None if fixed_fit is None or ideal_fit is None else fixed_fit - ideal_fit
-        summary["curves"][name] = dict(points=points, rate=rate, ebn0_offset_db=ebn0_offset,
-                                       float_esn0_db=ideal, fixed_esn0_db=fixed, gap_db=gap,
-                                       float_fit_esn0_db=ideal_fit, fixed_fit_esn0_db=fixed_fit, gap_fit_db=gap_fit)
-        lines.append(f"{name}: rate {rate:.4f}, Eb/N0 = Es/N0 + {ebn0_offset:.3f} dB")
-        lines.append("  Es/N0 dB  blocks  float errors  fixed errors  float iters  fixed iters  checked")
-        for p in points:
-            lines.append(f"  {p['esn0']:7.2f}  {p['blocks']:6d}  {p['float_errors']:12d}  {p['fixed_errors']:12d}  "
-                         f"{p['float_iters'] / p['blocks']:11.2f}  {p['fixed_iters'] / p['blocks']:11.2f}  "
-                         f"{p['checked']:7d}")
-        def show(v):
-            return "not found" if v is None else f"Es/N0 {v:.3f} dB, Eb/N0 {v + ebn0_offset:.3f} dB"
-        lines.append(f"  block errors over all points: floating point {sum(p['float_errors'] for p in points)}, "
-                     f"fixed point {sum(p['fixed_errors'] for p in points)}, converged with errors "
-                     f"{sum(p['fixed_wrong_converged'] for p in points)}, correct but not converged "
-                     f"{sum(p['fixed_right_unconverged'] for p in points)}")
-        lines.append(f"  BLER 1e-2 floating point: {show(ideal)}")
-        lines.append(f"  BLER 1e-2 fixed point:    {show(fixed)}")
-        lines.append(f"  BLER 1e-2 floating point, fit: {show(ideal_fit)}")
-        lines.append(f"  BLER 1e-2 fixed point, fit:    {show(fixed_fit)}")
-        for label, value in (("bracketing points", gap), ("fit", gap_fit)):
-            verdict = "not measured" if value is None else ("met" if value <= 0.3 else "missed")
-            lines.append(f"  gap from {label}: " + ("not measured" if value is None else f"{value:.3f} dB")
-                         + f", target 0.3 dB, {verdict}")
+    curves = summarize(results, grids, labels, reference, lines)
+    checked = sum(r["checked"] for r in results)
+    lines.append(f"blocks compared with gen_dec_ref.py: {checked}")
     lines.append(f"{len(results)} batches summarized, {len(jobs)} planned in this run, {time.time() - start:.0f} s")
+    summary = {"settings": dict(vars(args), alpha=hex(opts["alpha"]), thresh=hex(opts["thresh"])), "curves": curves}
     with open(os.path.join(args.out, "perf.json"), "w") as handle:
         json.dump(summary, handle, indent=1)
     with open(os.path.join(args.out, "perf.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
-    if any(c["gap_db"] is None or c["gap_fit_db"] is None for c in summary["curves"].values()):
+    if not args.ladder and any(c["decoders"].get(label, {}).get("esn0_db") is None
+                               for c in curves.values() for label in ("float", "fixed")):
         raise SystemExit("a curve does not bracket BLER 1e-2")
 
 
