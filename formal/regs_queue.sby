@@ -31,11 +31,13 @@ cover: read_slang -DFORMAL -G Depth=2 -G FreeBits=4 -f rtl/common/common.f forma
 control_kind: read_slang -DFORMAL -G Depth=2 -G FreeBits=0 -G DataChecks=0 -G Helpers=1 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
 control_kind: hierarchy -top mnc_regs_queue_prove
 control_kind: flatten
-control_kind: delete -port mnc_regs_queue_prove/pop_state_i mnc_regs_queue_prove/taken_i mnc_regs_queue_prove/reading_i mnc_regs_queue_prove/expected_queue_i
+control_kind: delete -port mnc_regs_queue_prove/pop_state_i mnc_regs_queue_prove/taken_i mnc_regs_queue_prove/reading_i mnc_regs_queue_prove/presenting_i mnc_regs_queue_prove/expected_queue_i mnc_regs_queue_prove/expected_seq_i
 control_kind: connect -set pop_state_i u_dut.pop_state
 control_kind: connect -set taken_i u_check.taken_q
 control_kind: connect -set reading_i u_check.reading_q
+control_kind: connect -set presenting_i u_check.presenting_q
 control_kind: connect -set expected_queue_i u_check.expected_queue_q
+control_kind: connect -set expected_seq_i u_check.expected_seq_q
 prep -top mnc_regs_queue_prove
 
 [files]

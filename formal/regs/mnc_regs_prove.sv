@@ -4,7 +4,7 @@ module mnc_regs_prove
   input logic                           clk_i,
   input logic                           rst_ni,
   input mnc_apb_req_t                   apb_req_i,
-  input logic                           desc_ready_i,
+  input logic                           desc_req_i,
   input logic                           record_valid_i,
   input mnc_record_t                    record_i,
   input logic                           log_valid_i,
@@ -22,6 +22,7 @@ module mnc_regs_prove
 
   mnc_apb_resp_t   apb_resp;
   mnc_ctrl_t       ctrl;
+  logic            desc_pending;
   logic            desc_valid;
   mnc_desc_entry_t desc;
   logic            record_ready;
@@ -36,9 +37,26 @@ module mnc_regs_prove
     initial_q <= 1'b0;
   end
 
+  // job control requests again only after the answer
+  logic req_busy_q;
+  logic req_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_busy_q <= 1'b0;
+      req_wait_q <= 1'b0;
+    end else begin
+      req_busy_q <= desc_req_i;
+      req_wait_q <= req_busy_q;
+    end
+  end
+
   always_comb begin
     if (initial_q) begin
       assume (!rst_ni);
+    end
+    if (rst_ni && desc_req_i) begin
+      assume (!req_busy_q && !req_wait_q);
     end
   end
 
@@ -50,8 +68,9 @@ module mnc_regs_prove
     .apb_req_i       (apb_req_i),
     .apb_resp_o      (apb_resp),
     .ctrl_o          (ctrl),
+    .desc_pending_o  (desc_pending),
+    .desc_req_i      (desc_req_i),
     .desc_valid_o    (desc_valid),
-    .desc_ready_i    (desc_ready_i),
     .desc_o          (desc),
     .record_valid_i  (record_valid_i),
     .record_ready_o  (record_ready),

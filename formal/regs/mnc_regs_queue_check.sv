@@ -14,8 +14,8 @@ module mnc_regs_queue_check
   input logic            [ NumQueues-1:0][LevelWidth-1:0] level_o,
   input logic            [ NumQueues-1:0][  SeqWidth-1:0] next_seq_o,
   input logic                                             pending_o,
+  input logic                                             desc_req_i,
   input logic                                             desc_valid_o,
-  input logic                                             desc_ready_i,
   input mnc_desc_entry_t                                  desc_o,
   input logic                                             corrected_o,
   input logic                                             uncorrectable_o
@@ -23,14 +23,10 @@ module mnc_regs_queue_check
 
   typedef logic [NumQueues-1:0][SeqWidth-1:0] counters_t;
 
-  logic take;
-
-  assign take = desc_valid_o && desc_ready_i;
-
-  // reference counts of pushes and takes per queue
-  counters_t pushed_q;
-  counters_t taken_q;
-  counters_t level;
+  // reference counts of pushes and reads per queue
+  counters_t            pushed_q;
+  counters_t            taken_q;
+  counters_t            level;
   logic [NumQueues-1:0] nonempty;
 
   always_comb begin
@@ -40,26 +36,13 @@ module mnc_regs_queue_check
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pushed_q <= '0;
-      taken_q  <= '0;
-    end else begin
-      if (push_i) begin
-        pushed_q[push_queue_i] <= pushed_q[push_queue_i] + 1'b1;
-      end
-      if (take) begin
-        taken_q[desc_o.queue] <= taken_q[desc_o.queue] + 1'b1;
-      end
-    end
-  end
-
-  // a read starts once nothing is presented or on its way, and its entry is presented two
-  // cycles later from the highest priority queue that held one at the start
+  // a request reads the head of the highest priority queue that holds an entry at the start of
+  // its cycle, and the entry is answered two cycles later
   logic                  read;
   logic                  reading_q;
   logic                  presenting_q;
   logic [QueueWidth-1:0] expected_queue_q;
+  logic [  SeqWidth-1:0] expected_seq_q;
   logic [QueueWidth-1:0] first_nonempty;
 
   always_comb begin
@@ -71,22 +54,26 @@ module mnc_regs_queue_check
     end
   end
 
-  assign read = !reading_q && !presenting_q && |nonempty;
+  assign read = desc_req_i && |nonempty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pushed_q         <= '0;
+      taken_q          <= '0;
       reading_q        <= 1'b0;
       presenting_q     <= 1'b0;
       expected_queue_q <= '0;
+      expected_seq_q   <= '0;
     end else begin
-      reading_q <= read;
-      if (read) begin
-        expected_queue_q <= first_nonempty;
+      if (push_i) begin
+        pushed_q[push_queue_i] <= pushed_q[push_queue_i] + 1'b1;
       end
-      if (reading_q) begin
-        presenting_q <= 1'b1;
-      end else if (take) begin
-        presenting_q <= 1'b0;
+      reading_q    <= read;
+      presenting_q <= reading_q;
+      if (read) begin
+        taken_q[first_nonempty] <= taken_q[first_nonempty] + 1'b1;
+        expected_queue_q        <= first_nonempty;
+        expected_seq_q          <= taken_q[first_nonempty];
       end
     end
   end
@@ -111,26 +98,35 @@ module mnc_regs_queue_check
   logic      [QueueWidth-1:0] tracked_queue_q;
   logic      [  SeqWidth-1:0] tracked_seq_q;
   mnc_desc_t                  tracked_desc_q;
+  logic                       tracked_read_q;
   logic                       track_start;
+  logic                       track_read;
   logic                       track_out;
   logic      [  SeqWidth-1:0] tracked_ahead;
 
-  assign track_start = pick && push_i && !tracking_q;
-  assign track_out     = tracking_q && take && desc_o.queue == tracked_queue_q
+  assign track_start   = pick && push_i && !tracking_q;
+  assign track_read    = tracking_q && !tracked_read_q && read && first_nonempty == tracked_queue_q
+                      && taken_q[tracked_queue_q] == tracked_seq_q;
+  assign track_out     = tracking_q && desc_valid_o && desc_o.queue == tracked_queue_q
                       && desc_o.seq == tracked_seq_q;
   assign tracked_ahead = tracked_seq_q - taken_q[tracked_queue_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tracking_q      <= 1'b0;
+      tracked_read_q  <= 1'b0;
       tracked_queue_q <= '0;
       tracked_seq_q   <= '0;
     end else if (track_start) begin
       tracking_q      <= 1'b1;
+      tracked_read_q  <= 1'b0;
       tracked_queue_q <= push_queue_i;
       tracked_seq_q   <= pushed_q[push_queue_i];
     end else if (track_out) begin
-      tracking_q <= 1'b0;
+      tracking_q     <= 1'b0;
+      tracked_read_q <= 1'b0;
+    end else if (track_read) begin
+      tracked_read_q <= 1'b1;
     end
   end
 
@@ -155,14 +151,12 @@ module mnc_regs_queue_check
   a_full_3: assert property (@(posedge clk_i) !rst_ni || full_o[3] == (level[3] == SeqWidth'(Cfg.QueueDepth)));
   a_next_seq: assert property (@(posedge clk_i) !rst_ni || next_seq_o == pushed_q);
   a_pending: assert property (@(posedge clk_i) !rst_ni || pending_o == (|nonempty));
-  a_presented_in_time: assert property (@(posedge clk_i) !rst_ni || desc_valid_o == presenting_q);
+  a_answered_in_time: assert property (@(posedge clk_i) !rst_ni || desc_valid_o == presenting_q);
   a_strict_priority: assert property (@(posedge clk_i) !rst_ni || !desc_valid_o
     || desc_o.queue == expected_queue_q);
-  a_presented_counted: assert property (@(posedge clk_i) !rst_ni || !desc_valid_o
-    || nonempty[desc_o.queue]);
   a_queue_order: assert property (@(posedge clk_i) !rst_ni || !desc_valid_o
-    || desc_o.seq == taken_q[desc_o.queue]);
-  a_tracked_inside: assert property (@(posedge clk_i) !rst_ni || !tracking_q
+    || desc_o.seq == expected_seq_q);
+  a_tracked_inside: assert property (@(posedge clk_i) !rst_ni || !tracking_q || tracked_read_q
     || tracked_ahead < level[tracked_queue_q]);
 
   // the control proof leaves out the checks that need the contents of the queue RAM
@@ -188,18 +182,16 @@ module mnc_regs_queue_check
     next_seq_o == pushed_q);
   a_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)
     pending_o == (|nonempty));
-  a_presented_in_time: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_answered_in_time: assert property (@(posedge clk_i) disable iff (!rst_ni)
     read |-> ##2 desc_valid_o);
-  a_presented_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_answer_only_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_valid_o == presenting_q);
   a_strict_priority: assert property (@(posedge clk_i) disable iff (!rst_ni)
     desc_valid_o |-> desc_o.queue == expected_queue_q);
-  a_presented_counted: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_valid_o |-> nonempty[desc_o.queue]);
   a_queue_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_valid_o |-> desc_o.seq == taken_q[desc_o.queue]);
+    desc_valid_o |-> desc_o.seq == expected_seq_q);
   a_tracked_inside: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tracking_q |-> tracked_ahead < level[tracked_queue_q]);
+    tracking_q && !tracked_read_q |-> tracked_ahead < level[tracked_queue_q]);
   a_tracked_intact: assert property (@(posedge clk_i) disable iff (!rst_ni)
     track_out && !desc_o.lost |-> desc_o.desc == tracked_desc_q);
   a_tracked_once: assert property (@(posedge clk_i) disable iff (!rst_ni)

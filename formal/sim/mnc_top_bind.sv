@@ -15,8 +15,8 @@ bind mnc_regs_queue mnc_regs_queue_check #(
   .level_o        (level_o),
   .next_seq_o     (next_seq_o),
   .pending_o      (pending_o),
+  .desc_req_i     (desc_req_i),
   .desc_valid_o   (desc_valid_o),
-  .desc_ready_i   (desc_ready_i),
   .desc_o         (desc_o),
   .corrected_o    (corrected_o),
   .uncorrectable_o(uncorrectable_o)

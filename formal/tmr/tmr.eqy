@@ -17,14 +17,31 @@ prep -flatten -top @TOP@
 nodefault
 gold-match /^[a-z0-9_]+_[io](\[[0-9]+\])?$/
 gold-match /^(.*\.)?u_copy[0-2]\.value_q(\[[0-9]+\])?$/
+gold-match /^(.*\.)?u_copy0\.d_i(\[[0-9]+\])?$/
 
-# one partition for each copy and one for the outputs; merging partitions would
-# hide the copies again and must not be added
+# one partition for each copy of each register and one for the outputs; merging
+# partitions would hide the copies again and must not be added
 [collect *]
-group /^(.*\.)?u_copy0\.value_q.*/
-group /^(.*\.)?u_copy1\.value_q.*/
-group /^(.*\.)?u_copy2\.value_q.*/
+group /^((.*\.)?u_copy[0-2])\.value_q(\[0\])?$/ /^\1\.value_q(\[[0-9]+\])?$/
+group /^((.*\.)?u_copy0)\.d_i(\[0\])?$/ /^\1\.d_i(\[[0-9]+\])?$/
 group /^[a-z0-9_]+_o(\[[0-9]+\])?$/
+
+# an output that equals part of the voted state is a cut point in the RTL's copy
+# partitions but need not be one in the netlist, so those partitions take the
+# output's definition from the RTL instead of a free input
+[partition *]
+amend /^[a-z0-9_]+_o(\[[0-9]+\])?$/
+
+# the partitions between the copies are combinational, which abc proves quickly
+# even through adders and comparators, where the sat strategy ran for minutes
+[strategy pdr]
+use sby
+engine abc dc2; fraig; pdr
+# a counterexample is kept as a witness (trace.yw) and not replayed into a
+# VCD, because on mnc_fault the replay ran far longer than the proof
+option vcd off
+depth 5
+timeout 1800
 
 [strategy sat]
 use sat
