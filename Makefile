@@ -5,20 +5,32 @@ FILELIST   ?= rtl/mnc_decoder.f
 TOP        ?= mnc_top
 TESTS      ?= dv/tests.list
 ONLY       ?=
+TEST_TIMES ?= dv/tests.times
+UPSETS_DIVIDE ?= 1
 JOBS       ?= $(shell nproc)
 PYTHON     ?= python3
+
+# the 96-lane build that the layout flow runs
+ZMAX96_FILELIST ?= rtl/mnc_decoder96.f
+ZMAX96_TOP      ?= mnc_top_zmax96
+
+# the codec build, and its encode units on their own
+CODEC_FILELIST ?= rtl/mnc_codec.f
+CODEC_TOP      ?= mnc_top_codec
+CODEC_UNITS    ?= dv/unit/enc/lint.f:mnc_enc dv/unit/ratmatch/lint.f:mnc_ratmatch dv/unit/crcattach/lint.f:mnc_crc_attach
 
 export SIM_TEMPLATE SIM_RANDOM SIM_LINT_TEMPLATE
 
 .DEFAULT_GOAL := all
 
--include $(wildcard tools/synth.mk mk/*.mk)
+-include $(wildcard tools/synth.mk tools/pnr.mk mk/*.mk)
+include tools/equiv.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test vectors mutants mutants-equiv ci clean
+.PHONY: all lint lint-verilator lint-slang lint-zmax96 lint-codec lint-codec-units elab elab-build elab-zmax96 elab-codec test test-times campaigns vectors mutants mutants-equiv $(addprefix mutants-equiv-,$(EQUIV_ROWS)) ci clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-zmax96 lint-codec lint-codec-units
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST) --top-module $(TOP)
@@ -26,48 +38,82 @@ lint-verilator:
 lint-slang:
 	slang -q -f $(FILELIST) --top $(TOP)
 
-elab:
+lint-zmax96:
+	$(MAKE) --no-print-directory lint-verilator lint-slang FILELIST=$(ZMAX96_FILELIST) TOP=$(ZMAX96_TOP)
+
+elab: elab-build elab-zmax96 elab-codec
+
+elab-build:
 	$(ELAB_CMD) -f $(FILELIST)
+
+elab-zmax96:
+	$(MAKE) --no-print-directory elab-build FILELIST=$(ZMAX96_FILELIST) TOP=$(ZMAX96_TOP)
+
+lint-codec:
+	$(MAKE) --no-print-directory lint-verilator lint-slang FILELIST=$(CODEC_FILELIST) TOP=$(CODEC_TOP)
+
+lint-codec-units:
+	@set -e; for unit in $(CODEC_UNITS); do \
+	  $(MAKE) --no-print-directory lint-verilator lint-slang FILELIST=$${unit%%:*} TOP=$${unit##*:}; \
+	done
+
+elab-codec:
+	$(MAKE) --no-print-directory elab-build FILELIST=$(CODEC_FILELIST) TOP=$(CODEC_TOP)
 
 vectors:
 	mkdir -p $(BUILD)
 	$(PYTHON) dv/gen/gen_ratrec_check.py --out $(BUILD)/vectors/ratrec > $(BUILD)/vectors.log
 
 test: vectors
-	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)"
+	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" \
+	  --times $(TEST_TIMES) --upsets-divide $(UPSETS_DIVIDE)
+
+# the upset campaigns alone, with every upset that the list gives them
+campaigns: vectors
+	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/campaigns --jobs $(JOBS) --only "$(ONLY)" \
+	  --times $(TEST_TIMES) --campaigns
+
+# enter the CPU times of the last test run into the start order table
+test-times:
+	$(PYTHON) scripts/run_tests.py --merge $(BUILD)/test/times.txt --times $(TEST_TIMES)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS) \
 	  --elab "slang -q -f $(FILELIST) --top $(TOP)" --elab "$(ELAB_CMD) -f $(FILELIST)"
 
+# lint, elab and formal run on one core beside the tests, and a step without its verdict fails.
+# CI runs each upset campaign with half of its upsets, make campaigns runs them whole.
+CI_SIDE ?= lint elab formal
+CI_UPSETS_DIVIDE ?= 2
+
 ci:
-	@mkdir -p $(BUILD)/ci; passed=0; failed=0; \
-	for step in lint elab; do \
-	  if $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; then \
-	    passed=$$((passed + 1)); echo "pass $$step"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$step, see $(BUILD)/ci/$$step.log"; tail -n 30 $(BUILD)/ci/$$step.log; \
-	  fi; \
-	done; \
-	for step in formal coverage; do \
-	  $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; code=$$?; \
-	  if [ $$code -eq 0 ]; then \
-	    passed=$$((passed + 1)); echo "pass $$step"; \
-	  elif [ $$step = coverage ] && grep -q "^coverage goal missed" $(BUILD)/ci/$$step.log; then \
-	    echo "known issue: $$step below its goal, see doc/known_issues.rst"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$step, see $(BUILD)/ci/$$step.log"; \
-	  fi; \
-	  tail -n 25 $(BUILD)/ci/$$step.log; \
-	done; \
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*.status; passed=0; failed=0; \
+	( for step in $(CI_SIDE); do \
+	    start=$$(date +%s); \
+	    $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; code=$$?; \
+	    echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.status; \
+	  done ) & side=$$!; \
 	for step in test mutants; do \
-	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/ci/$$step.log; \
+	  start=$$(date +%s); \
+	  if [ $$step = mutants ]; then setting="SIM_CACHE="; else setting="UPSETS_DIVIDE=$(CI_UPSETS_DIVIDE)"; fi; \
+	  $(MAKE) --no-print-directory $$step $$setting 2>&1 | tee $(BUILD)/ci/$$step.log; \
 	  tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -n 1); \
 	  if [ -z "$$tally" ]; then \
 	    failed=$$((failed + 1)); echo "FAIL $$step, no tally"; \
 	  else \
 	    passed=$$((passed + $${tally%% passed*})); rest=$${tally#*, }; failed=$$((failed + $${rest%% failed*})); \
 	  fi; \
+	  echo "$$step took $$(( $$(date +%s) - start )) s"; \
+	done; \
+	wait $$side; \
+	for step in $(CI_SIDE); do \
+	  status=$$(cat $(BUILD)/ci/$$step.status 2>/dev/null); \
+	  if [ "$${status%% *}" = 0 ]; then \
+	    passed=$$((passed + 1)); echo "pass $$step, $${status#* } s"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$step, see $(BUILD)/ci/$$step.log"; tail -n 30 $(BUILD)/ci/$$step.log; \
+	  fi; \
+	  if [ $$step = formal ]; then tail -n 15 $(BUILD)/ci/formal.log; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
@@ -75,8 +121,22 @@ ci:
 clean:
 	rm -rf $(BUILD)
 
-mutants-equiv:
+EQUIV_ROWS ?= 16 29 51 59
+
+mutants-equiv: $(addprefix mutants-equiv-,$(EQUIV_ROWS))
+
+mutants-equiv-16:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 16 --module mnc_dma_wr \
-	  --lists rtl/common/common.f,rtl/dma/dma.f --workdir $(BUILD)/mutants
-	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 29 --module mnc_ratrec \
-	  --lists rtl/common/common.f,rtl/ratrec/ratrec.f --workdir $(BUILD)/mutants
+	  --lists rtl/common/common.f,rtl/dma/dma.f --workdir $(BUILD)/mutants --checker yosys --cut mnc_ram_1r1w
+
+mutants-equiv-29:
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 29 --module mnc_ratrec_buf --within mnc_ratrec.u_buf \
+	  --lists rtl/common/common.f,rtl/ratrec/ratrec.f --workdir $(BUILD)/mutants --checker yosys --cut mnc_ram_1r1w
+
+mutants-equiv-51:
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 51 --module mnc_ratrec_fifo \
+	  --lists rtl/common/common.f,rtl/ratrec/ratrec.f --workdir $(BUILD)/mutants --nomatch 'u_ptr.*' --nomatch ptr_d
+
+mutants-equiv-59:
+	$(EQUIV_ENV) $(PYTHON) scripts/mutants.py equiv --table dv/mutants.tsv --id 59 --module mnc_fault \
+	  --lists rtl/common/common.f,rtl/fault/fault.f --workdir $(BUILD)/mutants --checker netlist

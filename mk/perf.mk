@@ -1,6 +1,6 @@
 PERF_BLOCKS  ?= 1000
 PERF_BATCH   ?= 50
-PERF_WORKERS ?= 4
+PERF_WORKERS ?= 3
 PERF_OUT     ?= $(BUILD)/perf
 PERF_ARGS    ?=
 

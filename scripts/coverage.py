@@ -9,35 +9,119 @@ import glob
 import os
 import re
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_tests import parse_list  # noqa: E402
 
 Point = collections.namedtuple("Point", "file line column kind label lines count")
+Measure = collections.namedtuple("Measure", "code wall cpu memory")
+SOURCE_ROOTS = ("rtl", "dv", "formal")
+# every command runs in a session of its own, so a stopped run must end them itself
+ACTIVE = set()
+SOURCE_TYPES = (".sv", ".svh", ".v", ".vh", ".f", ".vlt")
 
 
-def run_command(command, log, timeout=None):
+def run_measured(command, log, timeout=None):
+    """Run a command into a log, return its exit code, wall and CPU seconds and peak memory."""
+    start = time.time()
     with open(log, "w") as out:
         try:
-            return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+            process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        except OSError as error:
+            out.write(f"{error}\n")
+            return Measure(f"not started, {error.strerror}", time.time() - start, 0.0, 0.0)
+        ACTIVE.add(process.pid)
+        timer = None
+        expired = threading.Event()
+        if timeout:
+            def expire():
+                expired.set()
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            timer = threading.Timer(timeout, expire)
+            timer.start()
+        # wait4 gives the CPU time of the whole tree and the peak memory of its largest process
+        _, status, usage = os.wait4(process.pid, 0)
+        ACTIVE.discard(process.pid)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+        if expired.is_set():
             out.write(f"\ntime-out after {timeout} s\n")
-            return "timeout"
+    code = "timeout" if expired.is_set() else process.returncode
+    return Measure(code, time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1e6)
 
 
-def build_one(key, template, workdir, jobs):
+def split_files(folder, size):
+    # a function that Verilator could not split, such as the coroutine of a large initial block,
+    # is compiled with the options of the cold code, because the compiler's time grows fast with
+    # the size of a function at higher levels
+    return sorted(os.path.basename(path)[:-4] for path in glob.glob(os.path.join(folder, "*.cpp"))
+                  if os.path.getsize(path) > size and not path.endswith("__Slow.cpp"))
+
+
+def build(key, templates, workdir, jobs, reuse):
     filelist, top = key
     name = os.path.basename(os.path.dirname(filelist)) or "tb"
-    folder = os.path.join(workdir, "obj", f"{name}_{top}")
+    stem = os.path.splitext(os.path.basename(filelist))[0]
+    folder = os.path.join(workdir, "obj", f"{name}_{stem}_{top}")
     waivers = " ".join(sorted(glob.glob(os.path.join(os.path.dirname(filelist), "*.vlt"))))
-    command = template.format(filelist=filelist, top=top, dir=folder, waivers=waivers, jobs=jobs)
-    os.makedirs(folder, exist_ok=True)
-    start = time.time()
-    code = run_command(shlex.split(command), folder + ".log")
-    return key, folder, code, time.time() - start
+    fields = dict(filelist=filelist, top=top, dir=folder, waivers=waivers, jobs=jobs)
+    recipe = templates["verilate"].format(**fields) + "\n" + templates["compile"] + "\n"
+    if reuse and up_to_date(folder, recipe):
+        return key, folder, None, None, []
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    verilate = run_measured(shlex.split(templates["verilate"].format(**fields)), folder + ".verilate.log")
+    if verilate.code != 0:
+        return key, folder, verilate, None, []
+    large = split_files(folder, int(templates["large_size"]))
+    extra = os.path.join(folder, "coverage_opt.mk")
+    with open(extra, "w") as handle:
+        # the precompiled header must be built with the same options as the file that takes it
+        for object_name in large:
+            handle.write(f"{object_name}.o: V{top}__pch.h.slow.gch\n"
+                         f"{object_name}.o: override OPT_FAST = $(OPT_SLOW)\n"
+                         f"{object_name}.o: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n")
+    compile_ = run_measured(shlex.split(templates["compile"].format(extra=os.path.abspath(extra), **fields)),
+                            folder + ".compile.log")
+    if compile_.code == 0:
+        with open(os.path.join(folder, "recipe.txt"), "w") as handle:
+            handle.write(recipe)
+    return key, folder, verilate, compile_, large
+
+
+def up_to_date(folder, recipe):
+    # a build is kept when its commands are the same and no source is newer than its binary
+    binary = os.path.join(folder, "sim")
+    try:
+        with open(os.path.join(folder, "recipe.txt")) as handle:
+            if handle.read() != recipe:
+                return False
+        built = os.path.getmtime(binary)
+    except OSError:
+        return False
+    for root in SOURCE_ROOTS:
+        for path in glob.glob(os.path.join(root, "**", "*"), recursive=True):
+            if path.endswith(SOURCE_TYPES) and os.path.getmtime(path) > built:
+                return False
+    return True
+
+
+def test_kind(test):
+    for word in test["args"]:
+        if word.startswith("+test="):
+            return word.split("=", 1)[1]
+    return ""
 
 
 def run_one(test, folder, templates, workdir, timeout):
@@ -47,57 +131,77 @@ def run_one(test, folder, templates, workdir, timeout):
     words = shlex.split(command) + list(test["args"])
     if test["random"]:
         words += shlex.split(templates["random"])
-    start = time.time()
-    code = run_command(words, log, timeout)
+    measure = run_measured(words, log, timeout)
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = code == 0 and f"PASS {test['name'].split('@')[0]}" in text and os.path.exists(data)
+    passed = measure.code == 0 and f"PASS {test['name'].split('@')[0]}" in text and os.path.exists(data)
     if not passed and os.path.exists(data):
         # a failed test adds nothing to the coverage
         os.remove(data)
-    return test, passed, code, time.time() - start, log
+    first = next((line for line in text.splitlines() if "%Error" in line or "%Fatal" in line), "")
+    return test, passed, measure, log, first
 
 
 def build_and_run(arguments, templates, tests):
     os.makedirs(os.path.join(arguments.workdir, "data"), exist_ok=True)
     os.makedirs(os.path.join(arguments.workdir, "log"), exist_ok=True)
-    for stale in glob.glob(os.path.join(arguments.workdir, "data", "*.dat")):
-        os.remove(stale)
+    if not arguments.keep:
+        for stale in glob.glob(os.path.join(arguments.workdir, "data", "*.dat")):
+            os.remove(stale)
     keys = sorted({(test["filelist"], test["top"]) for test in tests})
     failures = 0
+    totals = collections.Counter()
 
-    # builds in parallel, each test as soon as its testbench is built
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(keys)) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as runners:
-        pending = {builders.submit(build_one, key, templates["build"], arguments.workdir,
-                                   arguments.jobs) for key in keys}
-        while pending:
-            done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                result = future.result()
-                if len(result) == 4:
-                    key, folder, code, seconds = result
-                    print(f"{'built' if code == 0 else 'BUILD FAILED':14s} {key[0]:30s} {seconds:7.1f} s  "
-                          f"{folder}.log", flush=True)
-                    for test in tests:
-                        if (test["filelist"], test["top"]) != key:
-                            continue
-                        if code != 0:
-                            failures += 1
-                            print(f"{'not built':14s} {test['name']}", flush=True)
-                        else:
-                            pending.add(runners.submit(run_one, test, folder, templates,
-                                                       arguments.workdir, arguments.timeout))
-                    continue
-                test, passed, code, seconds, log = result
-                if passed:
-                    verdict = "pass"
-                elif test["known"]:
-                    verdict = "fail (known issue)"
-                else:
-                    verdict = f"FAIL (exit {code})"
-                    failures += 1
-                print(f"{verdict:14s} {test['name']:30s} {seconds:7.1f} s  {log}", flush=True)
+    # One testbench is built at a time with every job, and the tests run after the last build.
+    # Builds beside tests would need more processes than the job count allows.
+    folders = {}
+    for key in keys:
+        key, folder, verilate, compile_, large = build(key, templates, arguments.workdir, arguments.jobs,
+                                                       arguments.reuse)
+        if verilate is None:
+            print(f"{'kept':14s} {key[0]:28s} the build is newer than every source  {folder}", flush=True)
+            folders[key] = folder
+            continue
+        totals["build wall"] += verilate.wall + (compile_.wall if compile_ else 0)
+        totals["build cpu"] += verilate.cpu + (compile_.cpu if compile_ else 0)
+        built = compile_ is not None and compile_.code == 0
+        stage = "built" if built else "BUILD FAILED"
+        text = f"{stage:14s} {key[0]:28s} verilate {verilate.wall:6.0f} s {verilate.memory:5.1f} GB"
+        if compile_:
+            text += (f", compile {compile_.wall:6.0f} s wall {compile_.cpu:6.0f} s CPU "
+                     f"{compile_.memory:5.1f} GB")
+        if large:
+            text += f", {len(large)} large file(s) as cold code"
+        print(f"{text}  {folder}", flush=True)
+        if built:
+            folders[key] = folder
+            continue
+        for test in tests:
+            if (test["filelist"], test["top"]) == key:
+                failures += 1
+                print(f"{'not built':14s} {test['name']}", flush=True)
+
+    runnable = [test for test in tests if (test["filelist"], test["top"]) in folders]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as runners:
+        futures = [runners.submit(run_one, test, folders[(test["filelist"], test["top"])], templates,
+                                  arguments.workdir, arguments.timeout) for test in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            test, passed, measure, log, first = future.result()
+            totals["test wall"] += measure.wall
+            totals["test cpu"] += measure.cpu
+            if passed:
+                verdict = "pass"
+            elif test["known"]:
+                verdict = "fail (known issue)"
+            else:
+                verdict = f"FAIL (exit {measure.code})"
+                failures += 1
+            print(f"{verdict:20s} {test['name']:30s} {measure.wall:7.1f} s {measure.cpu:7.1f} s CPU  {log}",
+                  flush=True)
+            if not passed and first:
+                print(f"{'':20s} {first.strip()[:150]}", flush=True)
+    print(f"builds {totals['build wall'] / 60:.1f} min wall, {totals['build cpu'] / 60:.1f} min CPU; "
+          f"tests {totals['test cpu'] / 60:.1f} min CPU", flush=True)
     return failures
 
 
@@ -298,7 +402,18 @@ def report(arguments):
     return 1 if stale else 3
 
 
+def stop(number, _frame):
+    for pid in list(ACTIVE):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + number)
+
+
 def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--workdir", default="build/cov")
@@ -310,11 +425,16 @@ def main():
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--worst", type=int, default=15)
     parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--reuse", action="store_true", help="keep a build that is newer than its sources")
+    parser.add_argument("--keep", action="store_true", help="add to the data of earlier runs")
+    parser.add_argument("--flop-tests", default="",
+                        help="top-level tests (+test= names) that need flop upsets and are not run")
     arguments = parser.parse_args()
     arguments.data = os.path.join(arguments.workdir, "merged.dat")
 
     templates = {name: os.environ.get(variable, "") for name, variable in (
-        ("build", "COV_BUILD"), ("run", "COV_RUN"), ("random", "COV_RANDOM"),
+        ("verilate", "COV_VERILATE"), ("compile", "COV_COMPILE"), ("large_size", "COV_LARGE_SIZE"),
+        ("run", "COV_RUN"), ("random", "COV_RANDOM"),
         ("merge", "COV_MERGE"), ("annotate", "COV_ANNOTATE"))}
     start = time.time()
     failures = 0
@@ -325,12 +445,11 @@ def main():
         tests = parse_list(arguments.list)
         if arguments.only:
             tests = [test for test in tests if arguments.only in test["name"]]
-        # random start states stop on a RAM address assertion in this build only, a listed issue
-        skipped = [test["name"] for test in tests if test["random"]]
-        tests = [test for test in tests if not test["random"]]
-        if skipped:
-            print(f"skipped in the coverage build: {len(skipped)} tests from a random start state "
-                  f"(doc/known_issues.rst)")
+        flop_tests = set(arguments.flop_tests.split())
+        left_out = [test for test in tests if test_kind(test) in flop_tests]
+        tests = [test for test in tests if test not in left_out]
+        for test in left_out:
+            print(f"{'not run':14s} {test['name']:30s} flop upsets, which this build leaves out", flush=True)
         if not tests:
             sys.exit("no test selected")
         failures = build_and_run(arguments, templates, tests)
@@ -344,7 +463,7 @@ def main():
         subprocess.run(shlex.split(templates["annotate"].format(
             dir=os.path.join(arguments.workdir, "annotated"), data=arguments.data)),
             stdout=subprocess.DEVNULL)
-        print(f"{len(tests)} tests, {failures} failed, in {time.time() - start:.0f} s")
+        print(f"{len(tests)} tests, {failures} failed, {len(left_out)} not run, in {time.time() - start:.0f} s")
 
     code = report(arguments)
     if failures:

@@ -93,7 +93,15 @@ def conflicts(order, edges, latency):
 
 
 def choose_layer_order(rows, window):
-    """Core rows first, then extension rows close to row order."""
+    """Core rows first, then extension rows close to row order.
+
+    The core rows connect every information column, so they lead every
+    iteration for convergence. Each later slot takes, among the next
+    `window` extension rows, the one that shares the fewest columns with
+    the layer before it, which avoids read-after-write conflicts, but no row
+    moves more than window - 1 places from its own, so short transmissions
+    still see their active rows in about row order.
+    """
     cols = {row: set(rows[row]) for row in rows}
     best_core = None
     for perm in itertools.permutations(range(CORE_LAYERS)):

@@ -5,7 +5,10 @@ draw: picks lines with shuf from the units' RTL, half of them control lines,
 and takes each line's fault from a fixed list of operators. Later draws only
 add rows. run: applies each mutant of an active unit to a copy of rtl/ and
 runs the row's test there. A mutant that does not build is reported, never
-counted as killed; a wall-clock time-out is not a kill either.
+counted as killed; a wall-clock time-out is not a kill either. equiv: proves
+one mutant equal to the original RTL, with eqy, with the equivalence passes of
+Yosys, or by synthesizing the mutated module and checking that netlist against
+the original. Only a finished proof passes.
 """
 
 import argparse
@@ -147,8 +150,7 @@ def draw(arguments):
     return 0
 
 
-def run_one(row, arguments, template, lint_template, tests):
-    workdir = os.path.join(arguments.workdir, f"m{int(row['id']):03d}")
+def make_copy(row, workdir):
     shutil.rmtree(workdir, ignore_errors=True)
     os.makedirs(workdir)
     shutil.copytree("rtl", os.path.join(workdir, "rtl"))
@@ -162,12 +164,19 @@ def run_one(row, arguments, template, lint_template, tests):
         # the line may have moved since the draw; follow it only when its text is unique
         places = [index + 1 for index, text in enumerate(lines) if row["old"] in text]
         if len(places) != 1:
-            return row, "line gone"
+            return None
         number = places[0]
     shutil.copyfile(path, path + ".orig")
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
+    return path
+
+
+def run_one(row, arguments, template, lint_template, tests):
+    workdir = os.path.join(arguments.workdir, f"m{int(row['id']):03d}")
+    if make_copy(row, workdir) is None:
+        return row, "line gone"
 
     test = tests.get(row["test"])
     if test is None:
@@ -254,13 +263,49 @@ depth 5
 """
 
 
+# each side is elaborated by slang and reduced to the proved module, with its RAMs cut out
+YOSYS_SIDE = """read_slang {files} --top {top} -DSYNTHESIS --keep-hierarchy
+hierarchy -top {module}
+setattr -mod -unset keep_hierarchy
+proc
+{cut}flatten
+{expose}async2sync
+opt_clean
+tee -q -o {side}.outputs select -list o:*
+rename {module} {side}
+write_rtlil {side}.il
+design -reset
+"""
+
+# a cut RAM keeps only its pins, so its read data become inputs shared by both sides and every
+# other pin, tied ones included, an output to compare
+YOSYS_CUT = """setattr -set keep 1 -set mnc_cut_in 1 {box}*/i:*
+setattr -set keep 1 -set mnc_cut_out 1 {box}*/o:*
+delete {box}*/c:* {box}*/m:*
+"""
+
+YOSYS_EXPOSE = """expose -input a:mnc_cut_out
+expose a:mnc_cut_in
+"""
+
+YOSYS_PROOF = """read_rtlil gold.il
+read_rtlil gate.il
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct -icells
+equiv_induct
+equiv_simple
+equiv_status -assert
+"""
+
+
 def equiv(arguments):
     rows = {row["id"]: row for row in read_table(arguments.table)}
     row = rows[str(arguments.id)]
-    mutated = os.path.abspath(os.path.join(arguments.workdir, f"m{int(row['id']):03d}", row["file"]))
-    if not os.path.exists(mutated):
-        sys.exit(f"{mutated} is missing, run the mutants first")
-    copy = os.path.abspath(os.path.join(arguments.workdir, f"m{int(row['id']):03d}"))
+    copy = os.path.abspath(os.path.join(arguments.workdir, f"e{int(row['id']):03d}"))
+    mutated = make_copy(row, copy)
+    if mutated is None:
+        sys.exit(f"mutant {row['id']}: line gone")
     gate = []
     for filelist in arguments.lists.split(","):
         with open(filelist) as handle:
@@ -269,13 +314,89 @@ def equiv(arguments):
     folder = os.path.abspath(os.path.join(arguments.workdir, f"equiv{int(row['id']):03d}"))
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
+    if arguments.checker == "netlist":
+        result = prove_netlist(arguments, folder, files, gate)
+    elif arguments.checker == "yosys":
+        if any(os.path.basename(mutated) == box + ".sv" for box in arguments.cut):
+            sys.exit(f"mutant {row['id']}: a RAM that is cut out cannot hold the mutant")
+        result = prove_yosys(arguments, folder, files, gate)
+    else:
+        result = prove_eqy(arguments, folder, files, gate)
+    verdict = "equivalent" if result.returncode == 0 else f"not proved (exit {result.returncode})"
+    print(f"mutant {row['id']}: {verdict}", flush=True)
+    return 0 if result.returncode == 0 else 1
+
+
+def prove_eqy(arguments, folder, files, gate):
     config = os.path.join(folder, "proof.eqy")
     with open(config, "w") as handle:
         handle.write(EQUIV_TEMPLATE.format(gold=" ".join(files), gate=" ".join(gate), module=arguments.module))
-    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=folder, capture_output=True, text=True)
-    verdict = "equivalent" if result.returncode == 0 else f"not proved (exit {result.returncode})"
-    print(f"mutant {row['id']}: {verdict}")
-    return 0 if result.returncode == 0 else 1
+        # nets whose width the mutant changed cannot be matched by name, so they are left to the outputs
+        if arguments.nomatch:
+            handle.write(f"\n[match {arguments.module}]\n")
+            for pattern in arguments.nomatch:
+                handle.write(f"gold-nomatch {pattern}\ngate-nomatch {pattern}\n")
+    result = subprocess.run(["eqy", "-f", "-j", str(arguments.jobs), "proof.eqy"], cwd=folder,
+                            capture_output=True, text=True)
+    with open(os.path.join(folder, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    return result
+
+
+def prove_yosys(arguments, folder, files, gate):
+    # a module below the top is named by slang after its instance path, for example u_buf of mnc_ratrec
+    top = arguments.within.split(".")[0] if arguments.within else arguments.module
+    module = f"{arguments.module}${arguments.within}" if arguments.within else arguments.module
+    cut = "".join(YOSYS_CUT.format(box=box) for box in arguments.cut)
+    expose = YOSYS_EXPOSE if arguments.cut else ""
+    with open(os.path.join(folder, "sides.ys"), "w") as handle:
+        for side, paths in (("gold", files), ("gate", gate)):
+            handle.write(YOSYS_SIDE.format(files=" ".join(paths), top=top, module=module, side=side, cut=cut,
+                                           expose=expose))
+    with open(os.path.join(folder, "proof.ys"), "w") as handle:
+        handle.write(YOSYS_PROOF)
+    result = subprocess.run(["yosys", "-q", "-l", "sides.log", "sides.ys"], cwd=folder, capture_output=True,
+                            text=True)
+    if result.returncode == 0:
+        result = subprocess.run(["yosys", "-q", "-l", "proof.log", "proof.ys"], cwd=folder, capture_output=True,
+                                text=True)
+    with open(os.path.join(folder, "yosys.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    if result.returncode != 0:
+        print((result.stdout + result.stderr)[-3000:], end="")
+        return result
+    # an output bit that equiv_make skips as undriven would go unchecked
+    with open(os.path.join(folder, "gold.outputs")) as handle:
+        outputs = {line.strip().split("/", 1)[-1] for line in handle if line.strip()}
+    with open(os.path.join(folder, "proof.log")) as handle:
+        log = handle.read()
+    skipped = set(re.findall(r"Skipping signal bit (\S+?)_g(?:old|ate)(?=[\s:\[])", log))
+    if skipped & outputs or "Equivalence successfully proven!" not in log:
+        print(f"outputs left unchecked or no proof: {sorted(skipped & outputs)}")
+        result.returncode = 1
+    else:
+        print("\n".join(line.strip() for line in log.splitlines()
+                        if line.strip().startswith(("Found", "Proved", "Of those", "Equivalence"))))
+    return result
+
+
+def prove_netlist(arguments, folder, files, gate):
+    # the mutated module is synthesized and proved equal to the original RTL of the same module
+    template = os.environ.get("EQUIV_TEMPLATE")
+    if not template:
+        sys.exit("EQUIV_TEMPLATE must be set")
+    lists = {}
+    for name, paths in (("gold", files), ("gate", gate)):
+        lists[name] = os.path.join(folder, f"{name}.f")
+        with open(lists[name], "w") as handle:
+            handle.write("\n".join(paths) + "\n")
+    command = template.format(folder=os.path.join(folder, "run"), module=arguments.module,
+                              gold=lists["gold"], gate=lists["gate"])
+    result = subprocess.run(shlex.split(command), capture_output=True, text=True)
+    with open(os.path.join(folder, "proof.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    print(result.stdout + result.stderr, end="")
+    return result
 
 
 def main():
@@ -305,6 +426,16 @@ def main():
     equiv_parser.add_argument("--module", required=True)
     equiv_parser.add_argument("--lists", required=True, help="file lists, comma separated")
     equiv_parser.add_argument("--workdir", required=True)
+    equiv_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    equiv_parser.add_argument("--checker", choices=["eqy", "yosys", "netlist"], default="eqy",
+                              help="eqy or the equivalence passes of Yosys on the RTL, or the synthesized "
+                              "mutant against the original RTL")
+    equiv_parser.add_argument("--within", default="",
+                              help="instance path of the module below the elaborated top, for example mnc_ratrec.u_buf")
+    equiv_parser.add_argument("--cut", action="append", default=[],
+                              help="RAM wrapper whose instances are cut out of a Yosys proof")
+    equiv_parser.add_argument("--nomatch", action="append", default=[],
+                              help="net pattern left unmatched, for a mutant that changes a width")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         return draw(arguments)
