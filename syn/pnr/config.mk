@@ -1,0 +1,36 @@
+# layout of the 96-lane decode-only build on the stock flow, read as its DESIGN_CONFIG
+MNC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export DESIGN_NAME     ?= mnc_top_zmax96
+export DESIGN_NICKNAME ?= mnc_zmax96
+export PLATFORM         = ihp-sg13g2
+
+export SDC_FILE = $(MNC_ROOT)/syn/mnc.sdc
+export CORNERS  = slow fast
+
+# sram macros that the ram wrappers may map to
+MNC_SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+MNC_SRAM_MACROS = RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_256x32_c2_bm_bist \
+                  RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_1024x32_c2_bm_bist \
+                  RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist \
+                  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 10 10
+export PDN_TCL           = $(MNC_ROOT)/syn/pnr/pdn.tcl
+
+# hold is repaired with a margin at the fast corner
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT   = 100
+
+# decap cells break the kit's metal-1 spacing rule, so only fillers are inserted
+export USE_FILL   = 1
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
