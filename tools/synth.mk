@@ -3,7 +3,7 @@
 SYNTH_DIR      ?= $(BUILD)/synth
 SYNTH_TOP      ?= mnc_top
 SYNTH_LISTS    ?= $(FILELIST) rtl/common/macros.f
-SYNTH_KEEP     ?= mnc_regs mnc_fault mnc_dma mnc_ratrec mnc_sched mnc_dec mnc_crc
+SYNTH_KEEP     ?= mnc_regs mnc_fault mnc_dma mnc_ratrec mnc_sched mnc_dec mnc_crc mnc_crc_check
 SYNTH_PARAMS   ?=
 SYNTH_THREADS  ?= $(JOBS)
 SYNTH_MEM_MAX_BITS ?= 65536
@@ -19,7 +19,11 @@ SYNTH_LEFS     ?= $(IHP_LIBS_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
                   $(IHP_LIBS_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
                   $(foreach m,$(SYNTH_MACROS),$(IHP_LIBS_REF)/sg13g2_sram/lef/$(m).lef)
 
-.PHONY: synth
+.PHONY: synth synth-codec
+
+# the codec build keeps its encode units as well, so its summary splits them out
+SYNTH_CODEC_DIR  ?= $(BUILD)/synth_codec
+SYNTH_CODEC_KEEP ?= $(SYNTH_KEEP) mnc_crc_attach mnc_enc mnc_ratmatch mnc_fault_enc
 
 synth:
 	mkdir -p $(SYNTH_DIR)
@@ -28,5 +32,9 @@ synth:
 	  gatesyn tools/synth.tcl $(SYNTH_DIR) $(SYNTH_TOP) $(SYNTH_LISTS) -- $(SYNTH_KEEP) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	cat $(SYNTH_DIR)/results.rpt
-	$(PYTHON) tools/synth_summary.py $(SYNTH_DIR) > $(SYNTH_DIR)/summary.txt
+	$(PYTHON) tools/synth_summary.py $(SYNTH_DIR) $(SYNTH_TOP) > $(SYNTH_DIR)/summary.txt
 	cat $(SYNTH_DIR)/summary.txt
+
+synth-codec:
+	$(MAKE) --no-print-directory synth FILELIST=$(CODEC_FILELIST) SYNTH_TOP=$(CODEC_TOP) \
+	  SYNTH_DIR=$(SYNTH_CODEC_DIR) SYNTH_KEEP="$(SYNTH_CODEC_KEEP)"
