@@ -9,20 +9,28 @@ are defined in the decoder arithmetic chapter.
 
 ``mnc_dec`` contains three blocks:
 
-=============== ===========================================================
-block           contents
-=============== ===========================================================
-``mnc_dec_ctl`` command and done handshakes, edge issue, the hazard
-                scoreboard (``mnc_dec_sb``), the offset tables and record
-                valid bits (``mnc_dec_tables``), the write sequencer
-                (``mnc_dec_wseq``), the iteration results and termination
-                (``mnc_dec_iter``), the read-out and the fault handling
-``mnc_dec_dp``  the lanes: P RAM, check-node record RAM, sign RAM, Q FIFO
-                RAM, source select, old and new messages, the serial
-                check-node update, normalization, row parity and flips
-``mnc_shift``   the cyclic shifter on the read side, in split mode for
-                dual-block decodes
-=============== ===========================================================
+==================== ==========================================================
+block                contents
+==================== ==========================================================
+``mnc_dec_ctl``      the read pipeline stages, the read classification
+                     (``mnc_dec_look``, with two copies of the scoreboard
+                     ``mnc_dec_sb`` and the offset tables and record valid bits
+                     ``mnc_dec_tables``), the read-out, and the two blocks
+                     below
+``mnc_dec_block``    the command and done handshakes, the triplicated block
+                     state, the cycle counter, the fault handling and the error
+                     events
+``mnc_dec_lockstep`` two copies each of the edge buffer and issue rules
+                     (``mnc_dec_issue``), the write sequencer
+                     (``mnc_dec_wseq``) and the iteration results and
+                     termination (``mnc_dec_iter``), compared in every cycle
+``mnc_dec_dp``       the lanes: P RAM, check-node record RAM, sign RAM, Q FIFO
+                     RAM, residue RAM and residue shifter, source select with
+                     forwarding, old and new messages, the serial check-node
+                     update, normalization, row parity and flips
+``mnc_shift``        the cyclic shifter on the read side, in split mode for
+                     dual-block decodes
+==================== ==========================================================
 
 Ports
 -----
@@ -57,9 +65,12 @@ port                   use
                        ``hd_ready`` is high
 ``idle_job``           bit ``j`` low from the acceptance of a command of job
                        ``j`` until its done handshake or its abort
-``err``                one event per parity error of the decoder's own
-                       memories (``uncorrectable`` set, kind
-                       ``FaultParity``)
+``err``                one event per cycle in which a read of the decoder's
+                       own memories fails its parity (``uncorrectable`` set,
+                       kind ``FaultParity``, further failing reads of the
+                       cycle in ``more_uncorrectable``), and one per cycle
+                       in which a copy of the block state is outvoted
+                       (``corrected`` set, kind ``FaultTmr``)
 ====================== ====================================================
 
 Channel-buffer errors are counted by the unit that owns the buffer, so the
@@ -99,18 +110,19 @@ the issue cycle ``I`` of an edge.
 ======= ===================================================================
 cycle   action
 ======= ===================================================================
-``I``   scoreboard check, offset and written lookup, rotation, channel
-        request
+``I``   scoreboard check and read class, offset and written lookup,
+        rotation, channel request
 ``I+1`` P RAM read, if a half reads P
-``I+2`` source select per half (P, channel value or zero), P parity check,
-        shifter input, record and sign RAM read
+``I+2`` source select per half (P, forwarded value, channel value or
+        zero), P parity check, shifter input, record and sign RAM read
 ``I+3`` old message from the record and sign, checked against their parity
 ``I+4`` shifter output ``r``, ``Q = sat(r - L_old)``, check-node update,
         push of ``Q``, the old message sign and ``sgn(r)`` into the Q FIFO
 ======= ===================================================================
 
 The Q FIFO entry keeps ``sgn(r)`` because a saturated ``Q`` no longer
-gives the sign of the value read, which the flip flag needs.
+gives the sign of the value read, which the flip flag needs. It keeps the
+old message sign for the residue of the layer's own writes.
 
 Write pipeline
 --------------
@@ -123,54 +135,120 @@ written in its landing cycle ``W = T + 4 + k``.
 cycle       action
 =========== ===============================================================
 ``T+3``     ``α`` of the layer registered, from its degree class and the
-            bin that holds at ``T+4``
-``T+3+k``   Q FIFO read of edge ``k``
+            bin that holds at ``T+4``, and the layer's old record (``n1``,
+            ``n2``, ``idx`` per lane, zero while its record valid bit is
+            clear) held for its writes
+``T+3+k``   Q FIFO read of edge ``k``, and residue RAM read if the edge was
+            read by residue
 ``T+4``     normalization of the layer's minima by ``α``, record RAM write,
             record valid bit set
-``T+4+k``   new message and ``P = sat(Q + L_new)``, P RAM and sign RAM
-            write, offset table and written bit update, row parity and flip
-            accumulation
-``T+4+d``   failed lanes of the layer added to the iteration count
-``T+5+d``   end-of-iteration decision, if the layer ends an iteration
+``T+4+k``   new message and ``P = sat(Q + L_new + D)``, P RAM and sign RAM
+            write, offset table and written bit update, row parity, settled
+            lanes and flip accumulation, residue ``L_new - L_old`` of the edge and the
+            sign it writes into the residue shifter if a later read of its
+            column went ahead
+``T+5+k``   the written value held in the forward register
+``T+6+k``   rotated residue written into the residue RAM
+``T+4+d``   failed lanes and extension check of the layer added to the
+            iteration results
+``T+5+d``   core decision, if the layer is the last core layer of an
+            iteration, and end decision, if the layer ends an iteration
+            (core decision first when both fall together)
 =========== ===============================================================
+
+``D`` is zero except for an edge read by residue (see below). The old
+record is held in registers because the record RAM takes the layer's new
+record at ``T+4``, before the layer's writes. One set of registers is
+enough, because the next layer's last edge issues at ``T + d`` or later and
+so loads them in or after the cycle of this layer's last write.
 
 Normalization and the first write use the check-node state of the last
 edge in the cycle of its update. To keep the multiplication off this path,
 each lane scales ``|Q|`` of the last edge and both registered minima by
 ``α`` beside the compare, which then only selects two of the three scaled
-values. Because ``(m * a + 8) >> 4`` is computed on the same operands, the
-record is the same as when the minima are selected first. The remaining
-path (old message register, ``Q``, compare, select, new message, add,
-saturation, P parity, P RAM) is one of the longest of the decoder. The
+values. Because ``max(((m * a) >> 4) - 1, 0)`` is computed on the same
+operands, the record is the same as when the minima are selected first. The
+remaining path (old message register, ``Q``, compare, select, new message,
+add, saturation, P parity, P RAM) is one of the longest of the decoder. The
 paths that start at a RAM macro output are as long, because the macros'
 read access at the slow corner takes 5 to 7 ns of the cycle: the Q FIFO
-read through the new P value into the P RAM, and the sign and record
-parity checks through the fault flush into the scoreboard.
+read through the new P value into the P RAM and into the source select of
+a forwarded read, and the sign and record parity checks through the fault
+flush into the scoreboard. ``Q + D`` is added beside the new message, so
+the residue adds one adder to the P path, not two.
 
 Every write of a half that has stopped, or of a layer inactive for the
 half, is masked: P, sign and record RAM, offset table, written and record
-valid bits, failed-lane count and flip flag. In full mode half 0 decides
-the mask of both halves.
+valid bits, failed-lane count, flip flag and residue (which is then zero).
+In full mode half 0 decides the mask of both halves.
 
-Conflict rule
--------------
+Conflict resolution
+-------------------
 
-All conflicts are resolved by holding the edge at the head of the buffer,
-so the results are exactly those of layered decoding in stream order. An
-edge issues in the first cycle, after the previous edge's issue, in which
-all of the following hold.
+A read of column ``c`` conflicts with the writes of ``c`` by earlier edges
+of the stream that have not yet landed. The sequencer classifies every read
+in the cycle it would issue, from the landing cycles of those writes alone,
+and resolves the conflict by forwarding, by residue update or, when
+neither applies, by holding the edge at the head of the buffer (a stall).
+The classification uses the stream as a whole, so in dual-block mode it
+does not depend on the half.
 
-1. Column rule. Every write of the edge's column by an earlier edge has a
-   landing cycle ``W <= I``. A read issued in the landing cycle is
-   allowed, because the P RAM is read at ``I + 1`` and the offset lookup
-   takes the landing write through a bypass.
-2. Write-order rule. The last edge of a layer issues at ``T >= T_p + d_p``,
+Let ``W`` be the landing cycle of the newest earlier write of ``c`` (none
+if ``c`` has not been written in this decode) and ``W'`` that of the write
+of ``c`` before it. Both are known when the read is classified, because
+every earlier layer has issued its last edge. The read of an edge at
+position ``k`` in its layer is classified in a candidate cycle ``t`` as
+follows, in this order:
+
+1. Stall, if ``W' > t``.
+2. Fresh, if there is no such write or ``W <= t``. The P RAM is read at
+   ``t + 1`` and so sees every write landed up to ``t``. The offset lookup
+   takes a write landing at ``t`` through a bypass.
+3. Forwarded, if ``W = t + 1`` or ``W = t + 2``. The value that the write
+   stores is taken into the source select at ``t + 2``, from the write
+   stage itself (``W = t + 2``) or from the forward register that holds it
+   for one cycle (``W = t + 1``). In dual-block mode, a read with
+   ``W = t + 1`` whose writing layer is inactive in one half is a stall
+   instead, because that half would read the P RAM in the cycle of the
+   write, which the RAM macros do not allow.
+4. Residue, if ``W >= t + 3`` and the edge is not its layer's last edge or
+   ``t >= W - k``. The read takes the P value that the RAM holds, which is
+   the value before the newest write.
+5. Stall otherwise.
+
+A stalled edge is classified again in the next cycle. Rule 1 holds a read
+for at most two cycles, because the write before the newest one always
+lands by the third cycle after the last edge of the reader's previous
+layer. A residue read always has the layer just before its own in the
+stream as its intervening layer, because a write by an earlier layer lands
+at most two cycles after the first possible read of the reader's layer.
+
+A forwarded half is rotated by ``s - s_w``, plus ``Zc`` when negative,
+where ``s_w`` is the shift of the writing edge, because the forwarded word
+is in the order in which the write stores it. A half that the writer does
+not write (its layer inactive for the half in dual-block mode) reads P or
+the channel with its own offset as a fresh read does. A half that stopped
+may read a forwarded value that it never stored, which is harmless because
+it writes nothing further.
+
+An edge issues in the first cycle, after the previous edge's issue, in
+which its read is not a stall and all of the following hold.
+
+1. Write-order rule. The last edge of a layer issues at ``T >= T_p + d_p``,
    where ``T_p`` and ``d_p`` are the last-edge issue cycle and degree of
    the layer before it in the stream, so each layer starts writing after
    the previous one has finished.
-3. Iteration rule. If the layer before ended an iteration, the last edge
-   issues at ``T >= T_p + d_p + 2``, so the first normalization of an
-   iteration follows the decision on the previous one.
+2. Iteration rule. If the layer before ended an iteration or is the last
+   core layer of an iteration, the last edge issues at
+   ``T >= T_p + d_p + 2``, so the first normalization after it follows the
+   decision on the previous layers. The last core layer is the fourth layer
+   of base-graph rows 0 to 3 in the iteration, and the schedule must place
+   the four core layers first in every iteration.
+3. Residue rule. The last edge of a layer issues at ``T >= W_r - k_r`` for
+   every edge of the layer read by residue, with ``W_r`` its intervening
+   write and ``k_r`` its position. The edge's own write then lands at
+   ``W_r + 4`` or later, after the rotated residue has been stored. Rule 4
+   of the classification is the same condition for the last edge itself.
 4. Capacity rule. Fewer than ``QFifoDepth`` edges are issued and not yet
    read from the Q FIFO. With the standard's graphs (degree at most 19)
    this rule never holds an edge.
@@ -179,20 +257,69 @@ The schedule must give every layer at least three edges and each column
 at most once per layer. The base graphs of TS 38.212, section 5.3.2, meet
 both.
 
-A cycle model reproduces the decoder's timing from these rules alone,
-given the cycles in which edges reach the head of the buffer. With an
-edge presented in every cycle, the generated schedule image and every
-layer active at ``Zc = 384``, the decoder takes 382 cycles per iteration
-for BG1 and 243 for BG2, measured in the unit testbench and reproduced by
-such a model. The limits are 395 and 246.
+Residue update
+--------------
+
+When edge ``e`` of layer ``B`` reads column ``c`` by residue, layer ``A``
+before it writes ``c`` with its edge ``e_A`` (shift ``s_A``) after the
+read. ``e_A`` computes, at its own write, the residue ``D = L_new - L_old``
+of its messages per lane, with ``L_old`` from the held old record and the
+old sign of its Q FIFO entry. The residue of a half whose write is masked
+is zero. The residue and the sign that ``e_A`` writes are rotated by
+``s_e - s_A`` in a second instance of the shifter and stored in the
+residue RAM at the Q FIFO address of ``e``, and the two write enables of
+``e_A`` are kept beside it. When ``e`` is written, its residue is read with
+its Q FIFO entry and added, ``P = sat(Q + L_new + D)``, and its flip flag
+compares with the stored sign in each half that ``e_A`` wrote. The exact
+values are in the decoder arithmetic chapter.
 
 The scoreboard keeps, for each column, a pending bit, the position ``k``
-of the pending write in its layer and one of four layer slots. The slot
-holds ``T + 4`` of its layer once the last edge has issued, so the landing
-cycle of any pending write is ``base + k``. The column rule compares it
-with a free-running cycle counter. Forwarding can be added on the same
-landing cycle: a read of ``I`` with ``W`` in ``I + 1`` to ``I + 2`` could
-take the write data into the source select at ``I + 2``.
+of the pending write in its layer, one of four layer slots, the shift and
+the two half write enables of the writing edge, the landing cycle of the
+write before it and its pending bit, and a residue mark with the Q FIFO
+address and rotation of the reader. A slot holds ``T + 4`` of its layer
+once the last edge has issued, so the landing cycle of any pending write
+is ``base + k``. The classification compares it with a free-running cycle
+counter. When a write of a marked column lands, its residue goes to the
+residue shifter and the mark is cleared. The Q FIFO address of an edge is
+known at issue, because it is the number of edges issued since the last
+flush, modulo ``QFifoDepth``.
+
+Timing and path counts
+----------------------
+
+A cycle model reproduces the decoder's timing and the class of every read
+from these rules alone, given the cycles in which edges reach the head of
+the buffer. Behind ``mnc_sched`` an edge is at the head in every cycle
+from the first edge of a decode on, so the timing and the classes are a
+function of the schedule, the lifting size and the active layers of the
+stream. An edge that reaches the head late can change the class of later
+reads and so, through the residue, the decoded values. The unit testbench
+presents an edge in every cycle.
+
+The read classes of each iteration are counted by ``mnc_dec_paths``
+(instance ``u_paths`` of ``mnc_dec_ctl``), a monitor that exists for the
+testbench only and is left out of synthesis. Every issued read of a decode counts once under its class, and
+a read that was stalled in at least one cycle before it issued counts
+under ``stalled`` as well.
+
+=================== =======================================================
+counter             reads of the iteration
+=================== =======================================================
+``path_fresh``      issued fresh
+``path_forward``    issued forwarded, from either stage
+``path_residue``    issued by residue
+``path_stalled``    held by a stall in at least one cycle
+``path_cycles``     cycles from the issue of the previous iteration's last
+                    edge (or the first issue) to that of this iteration's
+                    last edge
+=================== =======================================================
+
+The counts of an iteration are copied into ``path_last`` when its last edge
+issues, and with the plusarg ``+dec_paths`` (test ``dec@paths``) the simulator prints one line
+per iteration. The limits at ``Zc = 384`` with every layer active are 395
+cycles per iteration for BG1 and 246 for BG2. The measured figures are in
+the performance chapter.
 
 Cycles per block
 ----------------
@@ -205,9 +332,10 @@ cycle from the first, a block takes
 cycles from the command handshake to the done handshake, one of them
 spent in the edge buffer. ``L`` is the number of cycles from the
 ``sched_cmd`` handshake to the first edge (1 in the unit testbench, about
-22 behind ``mnc_sched``), ``T_end`` the issue cycle of the last edge of
-the last iteration counted from the first issue, ``d_end`` the degree of
-that layer and ``K_b`` the number of information columns (22 for BG1, 10
+22 behind ``mnc_sched``), ``T_end`` the issue cycle, counted from the
+first issue, of the last edge of the layer whose decision stops the block
+(the last core layer of the iteration or its last layer), ``d_end`` the
+degree of that layer and ``K_b`` the number of information columns (22 for BG1, 10
 for BG2). The next command is accepted in the
 cycle after the done handshake.
 
@@ -216,7 +344,7 @@ Iterations and termination
 
 The decoder counts the active layers of each half during the first
 iteration and multiplies the thresholds by ``N`` once. During an iteration
-each half keeps three results, cleared at the decision:
+each half keeps these results, cleared at the end decision:
 
 ================ ==========================================================
 result           contents
@@ -226,18 +354,34 @@ failed lanes     ``F_t``, the sum of the failed lanes of every layer the
 core failure     set when a layer of base-graph row 0 to 3 (a core layer)
                  has a failed lane in the half, so it is clear when
                  ``G_t = 0``
-flip             set when a write of the half flips a sign
+core flip        set when a write of a core layer of the half flips a sign
+extension        set when a lane of an extension layer of the half fails
+failure          and is not settled (``E_t``)
+extension flip   set when a write of a core column by an extension layer of
+                 the half flips a sign (``X_t``)
 ================ ==========================================================
 
-The half converged when its core failure and flip bits are both clear.
-The failed-lane sum only chooses the next bin. After the last write of an
-iteration each running half stops when it converged with early
-termination enabled or when its iteration count equals ``max_iter``.
-Otherwise it takes the next bin and counts on. A stopped half keeps its P
-and offsets for the read-out. When no half runs, ``sched_stop`` is raised,
-the edges already issued or buffered for the next iteration are dropped
-(they have written nothing yet) and the read-out starts in the next
-cycle.
+A lane is settled when the write of the layer's extension-parity column
+gives it a message of the largest magnitude for the layer's ``α``. The
+datapath keeps a settled bit per lane beside the row parity, and an
+extension-parity column is recognized by its index (26 and above for BG1,
+14 and above for BG2), which is also how its flips are left out. At the end
+decision the half also keeps whether its extension results were clear, for
+the core decision of the next iteration.
+
+At the core decision the half converged when its core failure and core
+flip are clear and the extension results of the previous iteration were
+clear, which never holds in the first iteration. At the end decision it
+converged when all four bits are clear. A running half that converged at
+the core decision stops there when early termination is enabled or its
+iteration count equals ``max_iter``. At the end decision a running half
+stops when it converged and early termination is enabled, or when its
+iteration count equals ``max_iter``, and otherwise takes the next bin from
+the failed-lane sum and counts on. A stopped half keeps its P and offsets
+for the read-out, and its writes of the rest of the stream are masked. When
+no half runs, ``sched_stop`` is raised, the edges already issued or
+buffered are dropped (their layers have written nothing yet) and the
+read-out starts in the next cycle.
 
 Read-out
 --------
@@ -256,9 +400,16 @@ Dual-block mode
 With ``dual`` set the shifter runs in split mode, each half selects its
 own source and rotation, and each half keeps its own offsets, written and
 record valid bits, bin, iteration count and result. The stream carries
-every layer active in either half, and the conflict rules apply to the
-stream as a whole, so each half gets exactly the values of its block
-decoded alone.
+every layer active in either half, and the reads are classified on the
+stream as a whole. A half therefore gets the values of its block decoded
+with the pair's stream, which can differ from the same block decoded alone
+where a read goes by residue. A forwarded read takes the forwarded value
+in each half that the writer writes, rotated by the writer's shift, and
+reads the other half with that half's own offset.
+
+When one half stops, the other runs on with the same stream. The stopped
+half's writes are masked, so its P, offsets and record stay as they were
+at its last iteration, and its done fields are those of that iteration.
 
 Memories and protection
 -----------------------
@@ -277,13 +428,127 @@ sign RAM          316     2 × (192 + 12 parity)            parity per 16
                                                            lanes
 Q FIFO RAM        32      384 × 10 + 48 parity             parity per 8
                           (``Q``, old sign, ``sgn(r)``)    lanes
+residue RAM       32      2 × (192 × 8 + 24 parity)        parity per 8
+                                                           lanes
 offset tables     2 × 68  written bit and 9-bit offset     parity per entry
 ================= ======= ================================ ================
 
-The sign RAM is addressed by the edge's position in the iteration. A
-parity error in a memory read that is used (P for a half reading P, record
-and sign for a half with a valid record, every Q FIFO entry and the
-looked-up offset entry) ends the decode.
+The sign RAM is addressed by the edge's position in the iteration, and the
+residue RAM by the Q FIFO address of the residue read. A parity error in a
+memory read that is used (P for a half reading P, record and sign for a
+half with a valid record, every Q FIFO entry, the residue of an edge read by
+residue and the looked-up offset entry) ends the decode.
+
+Upsets in flops
+---------------
+
+The flops whose upset can change the decoded word, the done record or the
+progress of a decode are checked, except for the few listed at the end of
+this section. Control state with few bits is kept in two
+copies that are compared in every cycle, because a parity bit for each of
+its many small registers would cost about as much. Wide datapath registers
+carry parity per group of lanes, usually the check bits that the RAM they
+came from or go to already computes, because a copy would double them. The
+block state, which the done record is read from, is triplicated so that it
+never has to be withdrawn.
+
+Each copy of a controller is a kept instance, so that synthesis cannot
+merge the pair, and copy 0 drives the outputs. The copies see the same
+inputs, so they disagree only after an upset, in the first cycle in which
+the upset reaches one of the compared outputs. Fields that have no meaning
+in a cycle (the side data of an idle write, the landing cycle of a column
+with no pending write, the address of an absent residue) are cleared before
+the compare. An empty edge buffer presents a zero edge and a read pipeline
+stage without an edge is zero, so that the compare and the stage parity see
+defined values.
+
+A disagreement or a failed register check sets a hold flag one cycle
+later. The flag is cleared at block start. While it is set, the decode ends
+with ``StageRetry`` and kind ``FaultSelfCheck`` as a memory parity error
+does, and a done record that is already presented changes to the same
+status, so the block is never reported good. Job control then decodes the
+block again from its slot. A check that fails while no block is decoded is
+forgotten at the next block start. An upset that leaves the copies
+different in a register that block start does not clear (the held layer of
+the write sequencer, for example) can make them disagree in the next block,
+which then costs one retry. The unit test ``dec@upsets`` flips one flop of
+each class in a decode, and the top-level runs ``upset_dec_lockstep``,
+``upset_dec_look``, ``upset_dec_registers`` and ``upset_dec_block`` draw
+upsets among them.
+
+============================== ============================== ================ ======================
+state                          protection                     effect           case in ``dec@upsets``
+============================== ============================== ================ ======================
+scoreboard (pending, based,    two copies (``g_sb``),         block retried    ``UpsetPending``
+slot, position, shift, half    compared at every lookup and
+enables, layer bases, earlier  landing
+write)
+residue marks (mark, Q FIFO    in the scoreboard copies,      block retried    ``UpsetMark``
+address, rotation) and residue compared at the landing write
+write pipeline
+edge buffer, issue rules, edge two copies (``mnc_dec_issue``) block retried    ``UpsetIssueAddr``
+positions, layer slot, Q FIFO
+address
+write sequencer (Q FIFO        two copies (``mnc_dec_wseq``)  block retried    ``UpsetPopPointer``
+pointers, side data, layer,
+count and decision strobes)
+iteration state (running,      two copies (``mnc_dec_iter``)  block retried    ``UpsetIterCount``
+count, bin, failed lanes, core
+and extension results,
+thresholds)
+read pipeline stages           one parity bit per stage,      block retried    ``UpsetStage``
+                               checked in every cycle
+record valid bits              one parity bit per layer over  block retried    ``UpsetRecordValid``
+                               both halves, checked at the
+                               record read and update
+forward register               P RAM check bits, checked at a block retried    ``UpsetForward``
+                               read from the register
+held old record                record RAM check bits held     block retried    ``UpsetHeldRecord``
+                               with it, checked at a write
+                               whose residue is stored
+normalized record (``n1``,     record RAM write check bits    block retried    ``UpsetNormRecord``
+``n2``, ``idx``, product sign) and sign parity per 16 lanes,
+                               checked at every write after
+                               the first
+check-node update registers    record RAM layout check bits   block retried    ``UpsetCheckNode``
+(``min1``, ``min2``, ``idx``,  and sign parity per 16 lanes,
+product sign)                  checked at every update after
+                               the first
+residue shifter                sum of the used lanes before   block retried    ``UpsetResidueShift``
+                               and after the rotation
+residue write enables          one parity bit, checked where  block retried    ``UpsetResidueHalves``
+                               the residue is read
+read-out column counter,       one parity bit on the counter  block retried    ``UpsetReadoutColumn``
+output FIFO data and pointers  and on each entry, columns
+                               checked in order and counted
+block state, command, cycle    triplicated (``u_control``)    masked, one      ``UpsetBlockState``
+counter, alpha, done record                                   ``FaultTmr``
+                                                              event
+============================== ============================== ================ ======================
+
+The sum check of the residue shifter relies on a rotation within the first
+``Zc`` lanes of each half keeping the exclusive-or of those lanes, so it
+finds every single upset in a used lane of the shifter's data registers and
+every upset of a lane mask that changes a stored value. It is made in the
+cycles in which the residue RAM is written, so an upset of the shifter's
+own valid bits is found too. The sum before the shifter is registered per
+group of four lanes, because the shifter's input is computed late in its
+cycle. Lanes at or above ``Zc`` are cleared at the
+output and never reach a stored value. An upset of a registered shift
+amount scrambles the lanes of a half, and the sum of the scrambled lanes
+then matches by chance in about one case in 256.
+
+The following flops are not checked. An upset there can change the
+values of one edge or one layer, which later iterations may repair, and
+the delivered word can differ from an upset-free decode without a flag:
+the old message registers, the row parity and settled bits of the written
+layer, the registered largest message of each half and the registers of the
+read shifter. An upset of a settled bit or of the largest message can also
+let a block converge one decision early, which its CRC still checks. A
+check of the old message registers and of the row parity would add a parity tree to paths that start at a RAM
+macro output or end at the P RAM, which are the longest of the decoder, and
+the sum check is not applied to the read shifter for the same reason,
+because its input is the end of the forwarded read path.
 
 Faults and abort
 ----------------
@@ -296,9 +561,13 @@ decodes the block again from its slot.
 cause                                        kind
 ============================================ ==================
 parity error in a decoder memory             ``FaultParity``
-``ch_rd_err`` on a channel read in use       ``FaultEccUncorr``
+failed check of a decoder flop               ``FaultSelfCheck``
 edge with ``err`` set                        ``FaultSchedErr``
+``ch_rd_err`` on a channel read in use       ``FaultEccUncorr``
 ============================================ ==================
+
+When several causes meet in one cycle, the kind is the first of the table
+that applies.
 
 ``abort_job[j]`` for the job of the current command stops the stream and
 returns the decoder to idle without a done record, dropping any read-out

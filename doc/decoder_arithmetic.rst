@@ -70,47 +70,135 @@ order, and for every lane ``j < Zc`` (row ``j`` of the layer):
    the first edge in processing order that attains it, and ``m2`` the
    smallest ``mag_e`` over the other edges (so ``m2 = m1`` when two edges
    share the minimum). ``S`` is the XOR of ``sgn(Q_e)`` over all edges.
-5. With ``a = a[dc(l)][bin]``: ``n1 = (m1 * a + 8) >> 4`` and
-   ``n2 = (m2 * a + 8) >> 4``.
+5. With ``a = a[dc(l)][bin]``: ``n1 = max(((m1 * a) >> 4) - 1, 0)`` and
+   ``n2 = max(((m2 * a) >> 4) - 1, 0)``. The scaled minima are rounded
+   down and then reduced by one step, so the update is an offset min-sum
+   as well as a normalized one. Rounding to nearest would keep minima of 1
+   and 2 at full size, so the least reliable messages would not be
+   attenuated at all.
 6. ``g[e][j] = S xor sgn(Q_e)``. The new message ``L_new_e`` has magnitude
    ``n2`` if ``e = idx`` else ``n1``, negated when ``g[e][j] = 1``.
-7. ``V[c_e][(j + s_e) mod Zc] = sat(Q_e + L_new_e, 127)`` and ``w[c_e]`` is
-   set. The record of the layer is replaced by ``n1``, ``n2``, ``idx`` and
-   ``g``.
+7. ``V[c_e][(j + s_e) mod Zc] = sat(Q_e + L_new_e + D_e[j], 127)`` and
+   ``w[c_e]`` is set. ``D_e`` is zero except for an edge read by residue
+   (below). The sum is formed exactly (it lies in ``[-211, 211]``) and
+   saturated once. The record of the layer is replaced by ``n1``, ``n2``,
+   ``idx`` and ``g``.
 
-Every read of a layer sees the writes of all earlier layers. Pipeline
-conflicts are resolved so that this holds exactly (see the conflict rule in
-the decoder chapter), so the edge order inside a layer only decides
-``idx``, which never changes a value.
+The decoder chapter classifies every read of the stream as fresh,
+forwarded, residue or stalled, from the schedule, the lifting size and the
+active layers. A fresh, forwarded or stalled read sees the writes of all
+earlier layers. A residue read sees the writes of all earlier layers except
+the write of its column by the layer just before it in the stream.
+
+Residue reads
+-------------
+
+Let edge ``e`` of layer ``B`` (column ``c``, shift ``s_e``) be read by
+residue, and let edge ``a`` of layer ``A``, the layer before ``B`` in the
+stream, write ``c`` with shift ``s_a``. Then:
+
+1. ``r_e`` is read from ``V[c]`` as it was before ``A`` wrote ``c`` (the
+   channel value if ``w[c]`` was clear then).
+2. When ``A`` is written, lane ``j`` of edge ``a`` gives
+   ``R[j] = L_new_a[j] - L_old_a[j]``, with ``L_old_a`` the old message of
+   step 2 (zero while ``A`` has no record) and ``L_new_a`` its new message
+   of step 6. ``R[j]`` lies in ``[-56, 56]``, because a message magnitude
+   is at most 28, and is not saturated. It is zero in every lane when the
+   write of ``A`` is masked for the half (the layer inactive for the half,
+   or the half stopped).
+3. ``D_e[j] = R[(j + s_e - s_a) mod Zc]``, which is ``R`` of the row of
+   ``A`` that holds the same bit of ``c`` as row ``j`` of ``B``. The sign
+   that ``A`` wrote to that bit is carried with it for the flip flag of
+   ``e`` (see below).
+
+Steps 3 to 6 and the checks use ``r_e`` as read. The result differs from
+strictly sequential layered decoding in three ways:
+
+* The check-node update of ``B`` sees ``Q_e`` formed from the value before
+  ``A``'s update, so its minima, ``idx`` and signs can differ.
+* ``A``'s update enters through its message change ``R`` and not through
+  the value it wrote, so a saturation in ``A``'s write (of ``Q_a`` or of
+  ``Q_a + L_new_a``) is not seen by ``B``.
+* ``B``'s write is saturated once, over the three terms.
+
+``A``'s own write of ``c`` is unchanged, and ``B``'s write replaces it. A
+forwarded read gives exactly the value of a fresh read.
 
 Checks and termination
 ----------------------
 
 While a layer is written, lane ``j`` of the layer fails when the XOR of
 ``sgn`` of the values written by its edges is 1. A write flips a sign when
-``sgn`` of the written value differs from ``sgn(r_e)``. At the end of
-iteration ``t``:
+``sgn`` of the written value differs from ``sgn`` of the column's value
+just before the write. For a fresh or forwarded read this is ``sgn(r_e)``.
+For a residue read it is ``sgn`` of the value that ``A`` wrote to the same
+bit of ``c``, or ``sgn(r_e)`` in a half where the write of ``A`` is
+masked. Only flips of core columns (``c < K_b + 4``) are counted.
 
-* ``F_t`` is the number of failed lanes over all active layers,
-* ``G_t`` is the number of failed lanes over the core layers (the layers
-  without an extension-parity column),
-* ``flip_t`` is set when any write of the iteration flipped a sign,
-* the iteration converged when ``G_t = 0`` and ``flip_t`` is clear.
+In an extension layer, lane ``j`` is settled when the new message of the
+layer's extension-parity column has the largest magnitude that the layer
+can give, ``top = max(((31 * a) >> 4) - 1, 0)`` with the layer's ``a``. A
+lane of an extension layer fails its extension check when it fails and is
+not settled.
 
-Convergence looks at the core layers only. Every extension-parity column
-has degree 1, so once the information and core parity bits satisfy the
-core checks, they are a codeword whose extension parity bits follow from
-them, and its syndrome is zero. The decoder's own hard decision of a
-degree-1 column is not used for this, because a channel value larger than
-the largest check message (31 at α = 1) could never change sign and the
-block would never be reported as converged. Because no sign flipped during
-the iteration, the core checks computed at write time still hold for the
-final hard decisions.
+The core layers (the layers without an extension-parity column) lead every
+iteration in the schedule's layer order. Over iteration ``t``:
 
-The block stops after iteration ``t`` when it converged and early
-termination is enabled, or when ``t`` equals the maximum iteration count.
-The block reports ``t`` as its iteration count and converged as the result
-of its last iteration.
+* ``G_t`` is the number of failed lanes over the core layers,
+* ``flip_t`` is set when a write of a core layer flipped a sign,
+* ``E_t`` is set when a lane of an active extension layer fails its
+  extension check,
+* ``X_t`` is set when a write of an active extension layer flipped a sign.
+
+The block is decided twice in every iteration:
+
+==================== ===================================== ==================
+decision             the block converged when              window
+==================== ===================================== ==================
+core decision, after ``G_t = 0``, ``flip_t`` clear, and    extension layers
+the last core layer  ``t > 1`` with ``E_(t-1)`` and        of ``t - 1``, core
+                     ``X_(t-1)`` clear                     layers of ``t``
+end decision, after  ``G_t = 0`` with ``flip_t``, ``E_t``  every layer of
+the last layer       and ``X_t`` clear                     ``t``
+==================== ===================================== ==================
+
+A block that converged at the core decision of iteration ``t`` stops there
+when early termination is enabled or ``t`` equals the maximum iteration
+count. Its extension layers of iteration ``t`` are not processed and write
+nothing, and it reports ``t`` and converged. Otherwise the iteration goes
+on. At the end decision a block stops when it converged and early
+termination is enabled, or when ``t`` equals the maximum iteration count,
+and reports ``t`` and the result of this decision. A block that goes on
+takes its next bin from ``F_t``, the number of failed lanes over all active
+layers of the iteration. When no extension layer is active, both decisions
+fall on the last core layer, and the core decision is taken first.
+
+Each window holds every active layer once, and within it no layer wrote a
+failed lane that was not settled and no write flipped a core column. A check computed at a write
+therefore still holds at the stop, so every core row and every extension
+row in use is satisfied by the hard decisions, apart from the settled
+lanes. The rule differs from a strictly sequential check of the full
+syndrome in three ways:
+
+* A settled lane is taken as satisfied although the sign of its extension
+  column may disagree. The column has degree 1, and a settled lane fails
+  only when its channel value is at least the layer's largest message and
+  of the other sign, so no iteration could change that sign. The bit is
+  then taken as the parity of the row's core columns, which are as
+  reliable as the layer can express.
+* A check may be judged up to one iteration before the stop, because the
+  window of the core decision starts with the extension layers of the
+  iteration before.
+* A flip of an extension-parity column is not counted, because the only
+  check of the column is the one computed at the same write.
+
+The extension checks are what keep an unfounded word from converging. When
+the received bits of a block hold extension parity only, every core column
+stays at zero, the core checks hold at once, and the all-zero word would
+otherwise be reported converged. Every extension message is then zero, so
+no lane is settled (for α codes of 2 and above, which give ``top > 0``),
+and any received parity bit of value 1 fails its extension check in every
+iteration.
 
 Adaptive normalization
 ----------------------
@@ -134,5 +222,8 @@ Dual-block mode
 
 In dual-block mode each half of the lanes decodes its own block with its
 own active layers, bin, iteration count and termination. A half that has
-stopped writes nothing further. Because every conflict is resolved exactly,
-each block's values equal those of the same block decoded alone.
+stopped writes nothing further. The reads are classified on the pair's
+stream, which holds every layer active in either half, so a half's values
+equal those of its block decoded alone only where no read of the block
+goes by residue. A layer inactive for a half is skipped by that half as
+above, and its residue for that half is zero.

@@ -34,7 +34,7 @@ so.
      - Two edges a schedule word. The decoder reads through a prefetch
        FIFO with first priority and uses at most half of the slots. The
        scrubber is guaranteed a slot in every 64 cycles.
-     - the schedule unit's assertion that the scrubber reads a word at least every 64 cycles, in every top-level test; the decode and encode overlap is not covered yet because the encoder is not built
+     - the schedule unit's assertion that the scrubber reads a word at least every 64 cycles, in every top-level test; ``sched@1`` and ``sched@2`` (the decoder stream keeps one edge a cycle while an encode pass reads beside it); ``codec_mixed`` runs encode jobs beside a decode job at the top level and compares the decoder's cycles per iteration with the same decode alone
    * - R3
      - A dual-block pair across the E0/E1 switch has one more active layer
        in the second block, which changes the first block's conflicts.
@@ -74,14 +74,14 @@ so.
      - medium
      - Validation checks Zc <= ZMax, the operation against the build,
        E >= Qm and K - 2 Zc <= Ncb <= N.
-     - ``invalid`` (one descriptor per validation rule, each INVALID with no AXI traffic); the ZMax 96 build is not tested yet
+     - ``invalid`` (one descriptor per validation rule, each INVALID with no AXI traffic), ``zmax96`` (the ZMax 96 build decodes Zc 96 and completes Zc 104 as INVALID) and ``invalid_zmax96``
    * - R8
      - An upset in a parity-protected codeword buffer leaves a valid
        codeword of wrong data that the H·c check passes.
      - high
      - SECDED on codeword and rate-matching buffers, and stream state
        checkpointed in TMR at each block start.
-     - not built yet (encoder)
+     - ``enc@retry_upset`` (upsets in both codeword buffers and in TMR copies, codewords against py3gpp) and ``ratmatch@slverr_upset`` (upsets in the rate-matching buffer, output against py3gpp); ``codec_cases`` (encode jobs with up to eight blocks against py3gpp) and ``codec_upset`` (single upsets in the encode buffers at the top level)
    * - R9
      - A double-bit error in the descriptor word that holds the tag makes
        the error record name another job.
@@ -103,7 +103,7 @@ so.
      - medium
      - Each Q FIFO entry carries the old sign, and the old record of every
        layer in the write pipeline is held in registers.
-     - not built yet (residue replay)
+     - ``dec@1`` (a directed schedule that forces forwarded, residue and stalled reads in full and dual mode, bit-exact against the model) and ``dec@paths``
    * - R12
      - Four outstanding writes carry about 0.55 beats a cycle at 100 cycles
        of latency, so HARQ store takes most of the block time.
@@ -111,7 +111,7 @@ so.
      - None at the interface, because four writes are required. The
        throughput figure without HARQ is the target, and the figure with
        HARQ store is reported beside it.
-     - ``throughput`` reports the figure without HARQ; the figure with HARQ store is not measured yet
+     - ``throughput`` and ``throughput_steady`` report the figure without HARQ, ``throughput_store`` the figure with HARQ store and ``throughput_combine`` the figure with HARQ combine
    * - R13
      - P (68 words) and the channel slots (66 words) do not fit 64-word
        macros.
@@ -135,7 +135,7 @@ so.
      - high
      - Parity carried through moving registers, and duplicate-and-compare
        on transforming stages, with a retry before data is committed.
-     - still open
+     - parity from the DMA read path through rate recovery to the channel buffer, on the write-back funnel and on the DMA output queues, a duplicated HARQ combining adder, duplicated stages of the rate matcher, a duplicated block CRC and an emit-pass parity check in the output stage, and parity on the decoder read-out; ``upset_ratrec_data``, ``upset_ratrec_dup``, ``upset_rmw_word``, ``upset_wb_funnel``, ``upset_dma_deliver``, ``upset_dec_registers`` and ``ratmatch@upset_state`` inject upsets there; the rate-recovery split's value path and the decoder's read shifter are not covered (listed as known issues)
    * - S3
      - The hard-decision buffer is released at the CRC verdict while its
        payload still waits for the write path, so a later block overwrites

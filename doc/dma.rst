@@ -127,6 +127,7 @@ read DECERR                                  the stream ends with ``err`` and ``
 parity error on delivery                     the burst is sent again, beats already delivered stay
 fourth parity error in one burst             the stream ends with ``err`` and ``last``
 write SLVERR, first time for the burst       AW and all W beats of the burst are sent again
+W beat spoilt in the W output queue          the same as a first SLVERR, once the BRESP is in
 write SLVERR twice, or DECERR                the request's response has ``err`` set
 SECDED single error on a W beat              corrected, the beat is written
 SECDED double error on a W beat              the beat is sent with WSTRB zero, the response has ``err``
@@ -138,12 +139,23 @@ received and dropped, and bursts not yet issued are never issued. The
 client's later streams continue normally.
 
 ``err_o`` carries one event a cycle from two four-entry queues, one per
-engine, served in turn. A parity error that leads to a re-issue is reported
-as corrected, and the fourth one of a burst as uncorrectable, both with
-kind ``FaultParity``. A SECDED error on a W beat is reported as corrected
-(kind ``FaultNone``) or uncorrectable (kind ``FaultEccUncorr``). AXI errors
-are not reported on ``err_o``. Job control sees them through the ``err``
-flag of the stream or of the write response.
+engine, served in turn. The read engine can see a parity error on delivery
+and errors at the client output queues in one cycle. Output-queue
+errors wait, counted per job, and join the next event of their job, which
+carries them in ``more_corrected`` and ``more_uncorrectable``. A parity
+error that leads to a re-issue is reported as corrected, and the fourth one
+of a burst as uncorrectable, both with kind ``FaultParity``. A corrected
+word of an output queue or of the realign residue is reported as
+corrected, and an output beat that still fails its parity as
+uncorrectable, both with kind ``FaultParity``. A SECDED error on a W beat
+is reported as corrected (kind ``FaultNone``) or uncorrectable (kind
+``FaultEccUncorr``), and a W beat spoilt in the W output queue as
+corrected with kind ``FaultParity``, because its burst is sent again. A W
+queue event in the same cycle as a W buffer event of the other job is not
+reported. AXI errors are not reported on ``err_o``. Job control sees them
+through the ``err`` flag of the stream or of the write response. The
+registered event is held twice, and an event whose copies differ leaves
+as one uncorrectable event of kind ``FaultParity``.
 
 Abort and idle
 --------------
@@ -203,6 +215,89 @@ the model changed to return the oldest due burst first, the same step gave
 warning when the read rate is below 1.0. As a guard against regressions it
 fails below 0.95 reads or 0.5 writes a cycle.
 
+Upset protection
+----------------
+
+The data on its way through the DMA is protected end to end between the
+protected buffers. The table lists each class of state and what one upset
+there does.
+
+======================================== ============================== ==============================
+state                                    protection                     result of one upset
+======================================== ============================== ==============================
+reassembly buffer                        parity per byte                burst sent again, or the
+                                                                        stream ends with ``err``
+realign residue (``residue_q``) and      SECDED over the data and the   corrected and counted; the
+client output queues (``u_out``)         buffer's byte parity, which    flags outvoted
+                                         still travels to the client
+                                         port; ``last``, ``err`` and
+                                         the job bit held three times
+                                         and voted
+write buffer                             SECDED                         corrected, or WSTRB zero and a
+                                                                        response with ``err``
+W output queue (``u_wout``)              parity per byte and strobe,    the beat goes out with WSTRB
+                                         WLAST and slot number held     zero, and the burst is sent
+                                         three times                    again from its slot after its
+                                                                        BRESP; counted; WLAST and slot
+                                                                        outvoted
+registered ``err_o`` events of the       two copies                     one uncorrectable
+engines and of the unit                                                 ``FaultParity`` event instead
+read slot table (state, counts, retry    triplicated                    corrected
+flags, burst address)
+read splitters and their request queues  triplicated                    corrected
+queue of new read bursts (``u_new``)     triplicated                    corrected
+AR stage, RREADY, open stream counts     triplicated                    corrected
+order queues and delivery state per      triplicated                    corrected
+client, check stage of the delivery
+pointers of the client output queues     triplicated                    corrected
+(``u_out``)
+write request tables, splitters and      triplicated                    corrected
+fill pointers
+write slot table (state, burst details)  triplicated                    corrected
+queues of filled bursts and of W slots   triplicated                    corrected
+(``u_full``, ``u_wq``)
+AW stage, W beat count, W check stage,   triplicated                    corrected
+BREADY
+pointers of the W output queue           triplicated                    corrected
+error event queues of ``err_o``          triplicated                    corrected
+======================================== ============================== ==============================
+
+The triplicated registers are voted every cycle and each copy reloads from
+the vote. The port list has no count of masked upsets, so a corrected
+upset of the DMA leaves no trace in a record or register.
+
+Some flops remain without a check: the round-robin pointers of the
+arbiters (an upset changes only the order of service), the ready that is
+held low in the first cycle after reset, and the pending parity-event
+counts of the read engine (an upset there adds or drops one error count of
+a job but changes no data). A spoilt W beat is sent once more, so a second
+upset in the W queue on the same burst, or an upset after a first SLVERR
+of the burst, gives a response with ``err``. An upset in the head of the
+W queue while its beat waits for WREADY changes WDATA or WSTRB during the
+handshake, which AXI does not allow. The beat is still caught by its
+parity and the burst is sent again.
+
+Timing
+------
+
+A synthesis of the unit alone at the slow corner
+(``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``) meets 15.625 ns with
+0.21 ns of slack at worst, with ideal clocks and before repair, on the path
+from the reassembly buffer read through the parity check into the
+triplicated delivery state of a client. The unit has 15,933 flops and
+65,381 cells in that run. The slack of this path varies by some tenths of
+a nanosecond from run to run of synthesis (0.40 ns on the unit without the
+output-queue SECDED, 0.75 ns on an earlier run with it). The corrected events of the output queues and the residue are
+counted one cycle after their handshake, because counting them in the
+same cycle put the decoders on the paths into the delivery state and the
+event register (-1.07 ns). The client handshakes of rate recovery are
+registered on the rate-recovery side, so no path runs from one unit into
+the other.
+
+A read splitter advances its burst address to the next 16-beat boundary
+after every burst that is not its last, instead of adding the burst
+length, which keeps the length compare out of the address adder.
+
 Assertions
 ----------
 
@@ -233,6 +328,13 @@ random     48 read streams per client and 32 write requests per client, both job
            single-bit upsets in both buffers
 upsets     24 read streams per client with a single-bit upset in the reassembly
            buffer about every 120 cycles
+queues     24 read streams and 16 write requests per client with single-bit upsets
+           in the client output queues, the realign residue and the entries of the
+           W output queue behind its head, about one every 8 cycles; a queue is hit
+           again only after it has taken every entry anew, and the W queue only
+           600 cycles after its last upset, so that the resend of a spoilt burst
+           has ended; no stream or response may carry ``err``, and at least one
+           corrected event must be seen
 directed   a stuck bit in one read beat (three re-issues, then ``err`` after five
            beats, three corrected and one uncorrectable event), one and two
            stuck bits in one write buffer word, and a read burst with SLVERR
@@ -250,3 +352,8 @@ Read data is compared byte for byte with the model's memory, including the
 number of good beats before an expected error beat. Write data is compared
 after each response, and bytes past the request length must stay
 unwritten. A test passes with the line ``PASS dma``.
+
+The queue step was also run on two copies of the unit, one with the
+output-queue and residue correction removed and one that ends a burst with
+a spoilt W beat with ``err`` as before. Both failed ``dma@1`` (a read stream
+with ``err``, and a write response with ``err``).

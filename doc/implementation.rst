@@ -1,9 +1,30 @@
 Implementation
 ==============
 
-The decode-only build (``rtl/mnc_decoder.f`` with ``MncCfgDefault``, so
-ZMax = 384) is synthesized whole and timed against ``syn/mnc.sdc`` at 64 MHz
-(15.625 ns). The slow corner is used throughout: the standard cells at
+Three builds are shipped. Two are decode-only and differ in the number of
+lanes only. The codec build adds the CRC attach stage, the encoder and the
+rate matcher to the 384-lane build, and encode jobs to job control, the
+schedule unit and the DMA.
+
+============================ ======================== ================== ==================
+build                        file list                top                configuration
+============================ ======================== ================== ==================
+384 lanes (``make synth``)   ``rtl/mnc_decoder.f``    ``mnc_top``        ``MncCfgDefault``
+96 lanes (``make pnr``)      ``rtl/mnc_decoder96.f``  ``mnc_top_zmax96`` ``MncCfgZMax96``
+codec (``make synth-codec``) ``rtl/mnc_codec.f``      ``mnc_top_codec``  ``MncCfgCodec``
+============================ ======================== ================== ==================
+
+``mnc_top_zmax96`` only sets the configuration of ``mnc_top`` and has the
+same ports. ``make lint`` and ``make elab`` check the three builds. The top-level
+testbench is built with 96 lanes from ``dv/tb/tb_zmax96.f``, which defines
+``MNC_TB_ZMAX96``, and the test list runs a decode at ``Zc`` = 96 on both
+base graphs, the refusal of ``Zc`` = 104 as an invalid descriptor, the
+invalid-descriptor test and a job from a random start state in that build
+(the tests whose names end in ``zmax96``). In the 96-lane build the dual-block
+mode pairs blocks of ``Zc`` up to 48.
+
+The 384-lane build is synthesized whole and timed against ``syn/mnc.sdc``
+at 64 MHz (15.625 ns). The slow corner is used throughout: the standard cells at
 1.08 V and 125 C and the SRAM macros at the same corner, with the technology
 and cell LEF for the wire estimate. ``rtl/common/macros.f`` is added to the
 file list, so every RAM wrapper above 4,096 bits is mapped onto the IHP SG13G2
@@ -31,45 +52,151 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       22,553      966,525     11      578,830     -2.991       759
-mnc_fault      42,841      645,062      0            0    -12.323     3,042
-mnc_dma        31,676    1,496,084     10      962,666    -11.751       161
-mnc_ratrec    277,093   15,342,862    216   11,366,111    -12.176    18,178
-mnc_sched      17,104      727,577      3      450,307     -4.746        36
-mnc_dec       488,775   29,535,062    416   23,164,668     -8.927    17,006
-mnc_crc        22,548    1,020,012     13      684,071      0.588         0
-ports                                                      -2.881        33
-total         902,961   49,736,253    669   37,206,653    -12.323    39,215
+mnc_regs       26,034    1,018,192     11      578,830      0.335         0
+mnc_fault      53,941      816,249      0            0     -4.235     2,430
+mnc_dma        57,969    2,114,656     10      962,666     -2.221       246
+mnc_ratrec    329,743   16,421,208    216   11,366,111     -3.514     7,244
+mnc_sched      34,079      997,899      3      450,307     -0.081         3
+mnc_dec       787,471   38,557,618    514   28,321,514     -4.649    24,821
+mnc_crc        27,467    1,090,254     13      684,071     -0.683         1
+ports                                                      -0.304         1
+total       1,317,065   61,019,127    767   42,363,499     -4.649
 =========== ========= ============ ====== ============ ========== =========
 
-The build holds 101,677 registers. The timing does not close. The estimate of
-the layout (wires, clock tree and port buffers) puts the worst path 6.54 ns
-past the clock. Because the worst path misses by far, synthesis stops
-optimizing for the clock and aims at what is in reach, so the slack of every
-other unit is pessimistic until the worst paths are mended in the RTL.
+The decode-only build holds 154,872 registers (135,840 before the upset
+protection of the decoder control, the register unit, the DMA, rate
+recovery and the schedule unit). The timing does not close with ideal
+clocks before repair. The estimate of the layout (wires, clock tree and
+port buffers) meets the 15.62 ns clock with 0.11 ns to spare, on a path
+from the decoder's shifter output into the iteration state of its
+lockstep sequencer. The table records the run of ``make synth`` on the
+RTL of this release. The run before it, on the previous release, gave
+-4.742 ns, and the one before that -13.09 ns. The codec build is given in
+its own section below.
 
 Worst paths
 -----------
 
-=========== ========== ============================================ =====================================================
-unit        slack (ns) from                                         to
-=========== ========== ============================================ =====================================================
-mnc_fault      -12.323 ``apb_req_i``, through ``u_regs``            ``u_fault`` TMR state (``u_state`` copies)
-mnc_ratrec     -12.176 ``g_stream[7].u_stream.pos_q``               ``g_stream[3].u_stream.vals_q``
-mnc_dma        -11.751 ``u_ratrec/g_stream[7].u_stream.pos_q``      ``u_rd.streams_q``
-mnc_dec         -8.927 ``u_dp.old_sign_q``                          flop bank of the P RAM (``u_dp.u_p_ram``)
-mnc_sched       -4.746 ``u_stream.zc_q``                            ``g_edge[0].u_mod.stage1_q``
-mnc_regs        -2.991 ``apb_req_i``                                ``ecc_ring_corrected_q``
-ports           -2.881 ``apb_req_i``                                ``apb_resp_o``
-=========== ========== ============================================ =====================================================
+=========== ========== ============================================== =====================================================
+unit        slack (ns) from                                           to
+=========== ========== ============================================== =====================================================
+mnc_dec         -4.649 ``u_dp.old_sign_q``                            flop bank of the P RAM (``u_dp.u_p_ram``)
+mnc_fault       -4.235 ``u_state`` copy 2                             ``u_state`` copy 1 (the sequencing state)
+mnc_ratrec      -3.514 read pointer of the decoder's edge buffer      a channel-buffer read register (``u_buf``)
+mnc_dma         -2.221 read of the reassembly buffer macro            ``u_rd.u_deliver.u_clients`` copy 2
+mnc_crc         -0.683 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+ports           -0.304 ``apb_req_i``                                  ``apb_resp_o``
+mnc_sched       -0.081 DMA output-queue pointer copy                  loader control copy (``u_load.u_ctl``)
+=========== ========== ============================================== =====================================================
 
-The path into ``mnc_fault`` starts at an APB input, passes the descriptor
-queue of ``mnc_regs`` without a register and ends in the dispatch and
-validation logic of the job state. It is about 21 ns of logic behind a 6 ns
-input delay. The ``mnc_dma`` path starts in ``mnc_ratrec``, so the stream
-handshake between the two units is combinational. The APB read path from
-``apb_req_i`` to ``apb_resp_o`` is combinational. It needs 6.2 ns, where the
-6 ns input and output delays and the clock uncertainty leave 3.3 ns.
+The decoder path writes the 65th to 68th words of the P RAM, which sit in
+a flop bank beside the macros. The job-control path is the next-state
+function of the block sequencing state, which takes the stage reports of
+the same cycle. The rate-recovery path starts in the decoder, because the
+channel-buffer read port of the decoder has no register at the unit
+boundary. The APB path from ``apb_req_i`` to ``apb_resp_o`` is the write
+response, which has no wait state.
+
+A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
+SYNTH_KEEP=``, and the same for the other units, with the unit test file
+list for the encode units) gave these worst slacks on this release:
+-1.12 ns for job control, -4.77 ns for the decoder, -1.23 ns for the rate
+recovery, +0.58 ns for the DMA, +0.46 ns for the register unit, +1.29 ns
+for the schedule unit, +1.59 ns for the CRC attach stage, +0.76 ns for the
+encode sequencer, +1.34 ns for the rate matcher and +3.07 ns for the
+encoder (the encode units on the RTL of the codec build below). The output
+stage gave +0.76 ns on the previous release and was not run again alone.
+
+Codec build
+-----------
+
+The codec build is synthesized with the script, libraries and constraints
+of ``make synth``. The CRC attach stage, the encoder, the rate matcher and
+the encode sequencer inside job control are kept as modules as well, so
+that the summary lists them.
+
+.. code-block:: sh
+
+   make synth-codec
+
+The netlist and the reports are written to ``build/synth_codec``. The table
+records one run on the RTL of this release, and its columns are those of
+the decode-only table. The encode sequencer's figures are also counted in
+job control.
+
+================= ========= ============ ====== ============ ========== =========
+unit              cells     area (um2)   macros macro area   worst      failing
+                                                (um2)        slack (ns) endpoints
+================= ========= ============ ====== ============ ========== =========
+mnc_regs             25,790    1,017,959     11      578,830      0.650         0
+mnc_fault            59,919      907,146      0            0     -4.476     2,514
+mnc_dma              59,506    2,127,323     10      962,666     -0.802       180
+mnc_ratrec          329,870   16,408,291    216   11,366,111     -3.394     6,931
+mnc_sched            58,922    1,389,717      3      450,307     -0.877         9
+mnc_dec             787,392   38,560,855    514   28,321,514     -4.328    23,642
+mnc_crc              27,439    1,091,320     13      684,071      0.608         0
+mnc_crc_attach       37,318      757,019      5      263,104      0.379         0
+mnc_enc              70,305    2,405,309     26    1,368,143      3.089         0
+mnc_ratmatch         83,891    2,099,609     10      962,666      0.403         0
+mnc_fault_enc         2,729       38,455      0            0      3.331         0
+ports                                                            -0.011         1
+total             1,540,747   66,767,824    808   44,957,413     -4.476
+================= ========= ============ ====== ============ ========== =========
+
+The build holds 181,924 registers, and 33,277 endpoints fail with a total
+negative slack of -42,417 ns. The layout estimate of synthesis meets the
+clock with 0.02 ns to spare. The encode path adds 31 macros of 64 words
+(26 for the encoder's codeword buffers and 5 for the CRC attach stage's
+beat buffer) and the rate matcher's 10 macros of 256 words to the macros
+of the decode-only build. The run took 14.4 CPU minutes and 4.2 GB.
+
+Every unit of the encode path meets the clock. The failing paths are in the
+units that the decode-only build shares, and their worst paths are those of
+the decode-only table: the block sequencing state of job control, the
+decoder's P RAM flop bank, the decoder's read port into the channel buffer
+of rate recovery, the DMA reassembly buffer into its voted client state and
+the APB write response. The schedule unit's worst path runs from a DMA
+output-queue pointer into its loader control, as in the decode-only build.
+
+The slacks of the units that the two builds share differ by up to 1.2 ns
+between runs whose RTL differs only in the encode units. The schedule unit
+gave +0.32 ns and the DMA -1.32 ns in the run before this one, and job
+control -5.02 ns in the first run.
+
+The first run of the codec build failed in every encode unit. Each path
+was mended in the RTL, and the encode units now meet the clock:
+
+=============== =========== ================================================ ===============================================
+unit            first run   failing path                                     change
+                slack (ns)
+=============== =========== ================================================ ===============================================
+mnc_crc_attach  -0.728      40-bit sum of the read address in one setup      the sum is split into two 20-bit halves over two
+                            step                                             setup steps
+mnc_crc_attach  -0.641      beat buffer read into the word parity            the parity of a memory word is folded one cycle
+                                                                             later from registered 4-bit partial sums
+mnc_crc_attach  -0.425      packer room into the beat buffer read enable     the room and the next read are compared for both
+                                                                             outcomes of the consume ahead of the select
+mnc_ratmatch    -0.650      reader's pop decision into its stream queues     group and pop share kept in registers, chunk
+                                                                             placed ahead of the pop shift
+mnc_ratmatch    -0.048      reader's share decrement                         split at the chunk width with the borrow
+                                                                             selecting a decremented high part
+mnc_enc         -0.536      schedule unit's edge handshake into the codeword the buffer read is issued from the registered
+                            buffer read enable                               edge, one cycle later
+=============== =========== ================================================ ===============================================
+
+The second run showed two more paths just short of the clock, the CRC
+attach stage's held beat (-0.030 ns, the beat buffer read through the
+SECDED decoder and a new encode of the check bits) and the rate matcher
+fill's next take (-0.023 ns). The held beat is now kept as read, with the
+errors already reported for it, and the next take is selected by compares
+against twice ``Zc`` beside the subtractions. The encoder's registered read
+adds one cycle to each pass (725 cycles for a BG1 block, see the encoder
+chapter).
+
+A path inside a unit can be slower in the whole build than in a synthesis
+of the unit alone. The CRC attach stage's word parity path had +0.75 ns in
+the unit alone and -0.64 ns in the first run of the whole build, so a unit
+figure alone does not show that the build meets the clock.
 
 RAM macros
 ----------
@@ -82,7 +209,7 @@ the whole build.
 =================================== ====== =========== =============
 macro                               count  area (um2)  total (um2)
 =================================== ====== =========== =============
-RM_IHPSG13_2P_64x32_c2                643       52,621    33,835,228
+RM_IHPSG13_2P_64x32_c2                741       52,621    38,992,074
 RM_IHPSG13_2P_512x32_c2_bm_bist        13      150,650     1,958,452
 RM_IHPSG13_2P_256x32_c2_bm_bist        10       96,267       962,666
 RM_IHPSG13_1P_512x64_c2_bm_bist         3      150,102       450,307
@@ -99,13 +226,78 @@ channel slots (``u_buf``)           ratrec     216  11,366,110 24 x 2 x 266 bits
 check-node records (``u_rec_ram``)  dec        183   9,629,621
 Q FIFO (``u_q_ram``)                dec        122   6,419,747
 P RAM (``u_p_ram``)                 dec         98   5,156,846 4 x 3,120 bits
+residue RAM (``u_res_ram``)         dec         98   5,156,846
 hard-decision buffer                crc         13     684,071
 descriptor queues                   regs        11     578,830
 =================================== ====== ======= =========== ==================
 
-The 64-word macros take 33.8 mm2 of the 49.7 mm2. Such a macro holds 2,048
+The 64-word macros take 39.0 mm2 of the 58.9 mm2. Such a macro holds 2,048
 bits in 52,621 um2, where the 512-word two-port macro holds 16,384 bits in
 150,650 um2.
+
+Layout
+------
+
+``make pnr`` takes the 96-lane build to a layout. Synthesis writes a flat
+netlist of ``mnc_top_zmax96`` with the same script, libraries and
+constraints as ``make synth``, and the stock OpenROAD flow for IHP SG13G2
+then starts from that netlist. The flow settings are in
+``syn/pnr/config.mk``:
+
+========================== ====================================================
+setting                    value
+========================== ====================================================
+corners                    slow (1.08 V, 125 C) and fast (1.32 V, -40 C) for the
+                           cells, the macros' slow (1.08 V, 125 C) and fast
+                           (1.32 V, -55 C) Liberty with them
+constraints                ``syn/mnc.sdc``, minimum and maximum delays on every
+                           port
+floorplan                  35 % core utilization, placement density 0.55
+macros                     every SRAM macro the RAM wrappers may map to, placed
+                           by the flow with a 10 um halo
+power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with
+                           the macros' ``VDD!``, ``VDDARRAY!`` and ``VSS!``
+                           joined to VDD and VSS by Metal5 stripes over their
+                           Metal4 pins
+hold                       repaired with a 0.2 ns margin
+fill                       filler cells only, because the decap cells break the
+                           kit's Metal1 spacing rule
+========================== ====================================================
+
+.. code-block:: sh
+
+   make pnr PNR_CORES=2
+
+The results are written to ``build/pnr``. The run below is the only one so
+far. It used one thread on a shared machine and had not reached the end
+when these figures were taken from the flow's reports.
+
+=============================== ====================================================
+step                            result
+=============================== ====================================================
+synthesis                       438,575 cells, 55,857 registers, 206 SRAM macros,
+                                worst slack -11.748 ns with ideal clocks
+floorplan                       die of 7,262.5 um square, core area 52.2 mm2,
+                                worst slack -3.50 ns
+detailed placement              worst slack -6.97 ns, total negative slack
+                                -26,967 ns
+clock tree and its repair       setup: worst slack -2.34 ns and total negative
+                                slack -2,706.89 ns at the slow corner (shortest
+                                period 17.96 ns); hold: worst slack 0.01 ns at
+                                the fast corner
+global routing                  the incremental route after the first repair left
+                                13 gcell edges with more wires than free tracks,
+                                and the timing repair after routing was still
+                                running when this was written
+=============================== ====================================================
+
+The design does not meet the clock at this size either, so the layout
+cannot pass until the long paths of the synthesis results are mended. The
+requirement allows a block of over 40,000 cells to be laid out at reduced
+size or unit by unit. The 96-lane build is still far above that size, and
+a run per unit is not set up. The equivalence check of the routed netlist,
+the gate-level test and the start from unknown values are not yet part of
+``make pnr``.
 
 TMR survival
 ------------
@@ -120,8 +312,9 @@ own.
 
 .. code-block:: sh
 
-   make formal-tmr          # kept netlist, must prove equal
-   make formal-tmr-merged   # flattened netlist, must fail
+   make formal-tmr                                  # every unit, both checks
+   make formal-tmr-kept TMR_TOP=mnc_fault_stats     # kept netlist, must prove equal
+   make formal-tmr-merged TMR_TOP=mnc_fault_stats   # flattened netlist, must fail
 
 Both targets synthesize the unit with Yosys (``read_slang`` and
 ``synth -flatten``) and run eqy between the RTL and the netlist. They differ
@@ -130,58 +323,142 @@ only in how the RTL is read for synthesis:
 ===================== ============================ ===============================
 target                synthesis reads the RTL      expected eqy result
 ===================== ============================ ===============================
-``formal-tmr``        with ``--keep-hierarchy``    PASS, each copy in a partition
+``formal-tmr-kept``   with ``--keep-hierarchy``    PASS, each copy in a partition
                                                    of its own
-``formal-tmr-merged`` without kept hierarchy       FAIL on the copies' partitions
+``formal-tmr-merged`` without kept hierarchy       FAIL on a copy partition
 ===================== ============================ ===============================
 
 ``read_slang`` keeps the module boundary only with ``--keep-hierarchy``.
 Without it the copies reach ``synth`` as plain registers in one module, and
 ``opt_merge`` folds them.
 
-The unit is ``formal/tmr/mnc_tmr_probe.sv`` by default, a wrapper around an
-8-bit ``mnc_tmr_reg``. ``TMR_TOP=mnc_fault TMR_FILES='-f rtl/common/common.f
--f rtl/fault/fault.f'`` runs the job-control unit instead, but that run does
-not yet give a result (see below).
+``make formal-tmr`` runs both checks on every unit of ``TMR_UNITS`` in
+``mk/formal_tmr.mk`` and stops at the first failure. The units are
+``formal/tmr/mnc_tmr_probe.sv`` (a wrapper around an 8-bit ``mnc_tmr_reg``),
+the job-control controllers ``mnc_fault_wdog``, ``mnc_fault_log``,
+``mnc_fault_stats`` and ``mnc_fault_dispatch``, the encode sequencer
+``mnc_fault_enc``, and ``mnc_fault``, which holds the controllers together
+with the block sequencing state. ``TMR_TOP=<unit>`` with ``formal-tmr-kept``
+or ``formal-tmr-merged`` runs one check on one unit. The encode sequencer is
+read with the codec build's file list (``rtl/mnc_codec.f``, chosen by
+``TMR_CODEC_UNITS``), the other units with ``rtl/common/common.f`` and
+``rtl/fault/fault.f``. ``mnc_fault`` is elaborated with its default
+configuration, which has no encoder. Job control of the codec build, with
+``mnc_fault_enc`` inside it, is therefore not proved as a whole, and only
+the run on ``mnc_fault_enc`` itself covers the encode sequencer.
+
+The merged check lets eqy only build the partitions (``eqy -m``) and then
+runs eqy's partition makefile itself, with the copy partitions (named
+``u_copyN.value_q``) ahead of the others. It stops as soon as a strategy
+reports FAIL for a copy partition, and passes with that partition's name.
+A FAIL of a next-state or output partition does not count. If the run ends
+without such a verdict, the check fails, whether every partition was
+proved or the run stopped on an error. In eqy's own order the joined output
+partition of ``mnc_fault`` (see below) comes first and takes most of the
+run.
+
+pdr keeps a counterexample as a witness file (``trace.yw`` in the
+partition's engine folder) and does not replay it into a VCD, because an
+earlier merged run on ``mnc_fault`` was still replaying a counterexample
+when it was stopped.
 
 The eqy setup is ``formal/tmr/tmr.eqy``. Its rules must be kept as they are:
 
-* Only the ports and the copies' ``value_q`` bits are matched. The default
-  matching also pairs combinational nets whose names survive in the netlist
-  (``u_state.q_o``, ``u_state.vote``), and these need not carry the same
-  function there, so the default run fails on the kept netlist as well.
-* Each copy is collected into a partition of its own. A merged copy then
-  shows as a next-state function that differs from the RTL, because the
-  three matched copies are free inputs to each partition.
+* Only the ports, the copies' ``value_q`` bits and the ``d_i`` bits of copy
+  0 are matched. The default matching also pairs combinational nets whose
+  names survive in the netlist (``u_state.q_o``, ``u_state.vote``), and
+  these need not carry the same function there, so the default run fails on
+  the kept netlist as well.
+* ``d_i`` of copy 0 is the next state that all three copies load, so it is
+  a cut point between the next-state logic and the copies. The ``d_i`` of
+  copies 1 and 2 are the same net and are not matched again, because a
+  second name for a matched net left partitions with no driver.
+* Each copy of each register is collected into a partition of its own, and
+  the next state of each register into one more. A copy partition then only
+  shows that the copy loads the next state, and the next-state partition
+  shows that the next state reads the three copies through the vote. In a
+  merged netlist both fail. ``formal-tmr`` fails unless every copy that was
+  matched has a partition of its own, and reports the number of copies.
 * Partitions must not be merged. With ``merge *`` the copies become internal
   state of one partition again, and the merged netlist passed in a trial.
-  ``formal-tmr`` therefore fails unless each copy has a partition of its own.
+* Outputs are amended. An output that is a slice of the voted word (for
+  example ``stats_o`` or ``job_o``) is a matched net, and in the RTL the copy
+  partitions read the slice through that net, while in the netlist they read
+  the vote directly. Without ``amend`` the output became a free input on the
+  RTL side only, and the copy partitions of ``mnc_fault_stats`` and
+  ``mnc_fault_dispatch`` failed on the kept netlist with a counterexample that
+  no design can produce. With ``amend`` those partitions take the output's
+  RTL definition, and the output itself is still proved in its own partition.
+* The partitions are proved by ABC's ``pdr`` after ``dc2`` and ``fraig``.
+  Both steps only rewrite the AIG of the partition into an equivalent one,
+  the second by merging nodes that SAT shows to be equal. Without them the
+  product of NUM_CB and the rounded Ncb stride in the dispatch next state
+  was not decided: a test module holding only that sum and product was not
+  proved in 300 seconds, and was proved in 15 seconds with them.
+
+Before the ``d_i`` match, each copy partition held its own copy as a
+register whose next state read that copy again through the vote, so pdr
+had to find an invariant that pairs every bit of the RTL copy with the same
+bit of the netlist copy. On ``mnc_fault_dispatch`` (512 state bits) no
+output of the copy partition was decided in the first passes, and the sby
+time-out of 600 seconds also covers the model build, which took more than
+five minutes of it on the loaded machine. With the ``d_i`` match every
+partition is combinational, and 486 of the 512 next-state bits were proved
+within 600 seconds by pdr alone. The remaining bits were decided only with
+``dc2`` and ``fraig``.
 
 Results
 -------
 
-=================== ========= ================================ ==========================
-unit                netlist   copies in the netlist            eqy
-=================== ========= ================================ ==========================
-``mnc_tmr_probe``   kept      three registers of 8 bits        PASS
-``mnc_tmr_probe``   merged    ``u_copy1`` only, the others     FAIL on ``u_copy0``,
-                              are wires                        ``u_copy2`` and the outputs
-``mnc_fault``       kept      three registers of 1,882 bits    no result
-``mnc_fault``       merged    ``u_copy2`` only (1,812 bits)    no result
-=================== ========= ================================ ==========================
+The figures below come from ``make formal-tmr-kept`` and
+``make formal-tmr-merged`` with ``TMR_TOP`` set to each unit, with one eqy
+job each (two for the kept run of ``mnc_fault``), on a heavily loaded
+machine (wall-clock time). The merged figures were taken with the merged
+check described above, which stops at the first failing copy partition.
 
-For ``mnc_fault`` the merge is visible in the netlists, but eqy does not
-decide it. Yosys reports combinational loops in ``mnc_fault`` as read by
-``read_slang`` (in the dispatch and upset handling of the job state), and eqy
-puts all outputs and all three copies into one partition whose only inputs
-are the ports. The loops are the likely cause, which has not been confirmed,
-and ``make elab``, which refuses combinational loops, passes on the same
-RTL. In that form the copies are internal state again, as with ``merge *``,
-so even a pass would not show that the copies survived. The SAT run on that
-partition used more than 12 GB and did not finish in either case. Matching
-the next-state and voted words of the unit (``d`` and ``q``) as well was
-tried on the kept netlist. The outputs still pulled the ``d`` bits into one
-partition, and the partition step was killed after ten minutes. So
-``formal-tmr`` is not yet a proof for ``mnc_fault``, and the probe shows only
-that ``mnc_tmr_reg`` and ``mnc_tmr_copy`` keep their copies when read with
-``--keep-hierarchy``.
+======================= ========= ========================================= ========
+unit                    netlist   result                                    time
+======================= ========= ========================================= ========
+``mnc_tmr_probe``       kept      PASS, 3 copies                            9 s
+``mnc_tmr_probe``       merged    FAIL on ``u_state.u_copy0``               5 s
+``mnc_fault_wdog``      kept      PASS, 3 copies                            12 s
+``mnc_fault_wdog``      merged    FAIL on ``u_state.u_copy0``               6 s
+``mnc_fault_log``       kept      PASS, 3 copies                            48 s
+``mnc_fault_log``       merged    FAIL on ``u_state.u_copy0``               16 s
+``mnc_fault_stats``     kept      PASS, 3 copies                            20 s
+``mnc_fault_stats``     merged    FAIL on ``u_state.u_copy0``               8 s
+``mnc_fault_dispatch``  kept      PASS, 3 copies                            103 s
+``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               29 s
+``mnc_fault_enc``       kept      PASS, 6 copies                            109 s
+``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               9 s
+``mnc_fault``           kept      PASS, 15 copies                           1,667 s
+``mnc_fault``           merged    FAIL on ``u_log.u_state.u_copy0``         141 s
+======================= ========= ========================================= ========
+
+The kept times include the Yosys synthesis of the unit, except for
+``mnc_fault``. The merged times exclude it. The synthesis took less than 7
+seconds for every unit but ``mnc_fault``, whose kept netlist took 218
+seconds and merged netlist 170 seconds. Each check was run on its own, and
+``make formal-tmr`` has not been run as a whole.
+
+On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
+``u_log`` and ``u_stats`` with the partition of the outputs, because they
+share logic, so that partition holds most of job control (3,245 outputs).
+Each of the 15 copies still has a partition of its own, and the kept run
+has 18 partitions. The sby run of the joined partition spends much of its
+time on building the model (Yosys, ``xprop`` and the AIGER file). In the
+kept run above it took nearly 18 minutes, 14.7 of them in the model build,
+well inside the sby time-out of 1800 seconds. The next state of ``u_wdog``,
+the last partition to start, took 7 minutes. On the AIG of an earlier run,
+``dc2`` and ``fraig`` reduced the joined partition from 517,348 to 54,087
+AND nodes.
+
+In the merged netlist of ``mnc_fault`` the copies of ``u_state`` and
+``u_dispatch`` are gone by name, so only the copies of ``u_log``,
+``u_stats`` and ``u_wdog`` are matched, and the run has 10 partitions. Of
+its 141 seconds, 134 went into reading both designs and building the
+partitions, and the first copy partition (``u_log.u_state.u_copy0``) then
+failed within seconds. An earlier merged run on ``mnc_fault``, which ran
+the partitions in eqy's own order and replayed counterexamples into a VCD,
+found a difference in the joined partition and was still replaying it when
+it was stopped.

@@ -55,7 +55,9 @@ Reset
 
 ``rst_ni`` resets the whole block at once. Its assertion takes effect
 asynchronously, and its release is synchronized inside the block, which
-leaves reset on the second rising clock edge after ``rst_ni`` rises.
+leaves reset on the second rising clock edge after ``rst_ni`` rises. The
+synchronizer is built three times and its release is voted, so an upset of
+one of its flops does not reset the block.
 While ``rst_ni`` is low and until that release, PREADY is low, every AXI
 VALID and READY driven by the block is low, and no APB or AXI transfer is
 accepted. An APB access that starts before the release waits in its access
@@ -121,6 +123,53 @@ word bits    field        meaning
 9    23:16   harq_addr    bits 39:32
 ==== ======= ============ ====================================================
 
+Encode jobs
+-----------
+
+In the codec build (``Cfg.HasEncoder`` set) a descriptor with OP 1 is an
+encode job. It reads a transport block of ``A`` bits from IN_ADDR, attaches
+the TB CRC, segments it into NUM_CB code blocks with a CRC24B each when
+NUM_CB is above 1, inserts FILLER zero bits per block, encodes every block
+and writes the rate-matched bits of all blocks to OUT_ADDR. The fields
+BG, CRC16, RV, QM, TAG, ZC, KPRIME, FILLER, NCB, NUM_CB, E1_FIRST, E0, E1,
+FENCE, IN_ADDR and OUT_ADDR are used as for a decode job. MAX_ITER,
+EARLY_TERM, DUAL_ALLOWED and HARQ_ADDR are ignored, and HARQ_COMBINE and
+HARQ_STORE must be zero.
+
+With ``L_TB`` 16 when CRC16 is set and 24 otherwise, and ``L_CB`` 24 when
+NUM_CB is above 1 and 0 otherwise, the transport block has
+``A = NUM_CB (K' - L_CB) - L_TB`` bits. Its bit ``b`` is bit ``b mod 8`` of
+byte ``b / 8`` from IN_ADDR, the bit order of the decoded output, and
+exactly ``A / 8`` bytes are read. Block ``r`` takes bits
+``r (K' - L_CB)`` to ``(r + 1)(K' - L_CB) - 1`` of the transport block
+followed by its TB CRC, in the order and with the CRC polynomials of
+TS 38.212 sections 5.1 and 5.2.2. The CRC24B of a block follows its
+payload, and the ``F`` filler bits follow at positions ``K'`` to
+``K - 1``.
+
+Block ``r`` is encoded as in TS 38.212 section 5.3.2 and rate-matched to
+``E_r`` bits (E0 below E1_FIRST, E1 from it on) from ``k0`` of RV with
+bit interleaving for QM, as in section 5.4.2. The output is one bit
+stream of ``E_0 + ... + E_(C-1)`` bits in block order. Stream bit ``b`` is
+bit ``b mod 8`` of byte ``b / 8`` from OUT_ADDR. Exactly
+``ceil((E_0 + ... + E_(C-1)) / 8)`` bytes are written, and the unused bits
+of the last byte are zero.
+
+Every codeword is checked against the loaded schedule (H·c = 0) before
+any of its bits is written. A failed check encodes the block again from
+the information bits that the encoder holds, under RETRY_LIMIT, and a
+codeword that fails its check is never written. In the decode-only build an
+encode descriptor completes as INVALID.
+
+The record of an encode job has ``op`` 1. Its status is OK when every block
+passed its check and every write had its response, and FAULT, INVALID,
+ABORTED or DESC_LOST under the same rules as a decode job. FAIL is not
+used. ``tb_crc_ok`` is 1 when the status is OK. ``corrected``,
+``uncorrectable`` and ``retries`` count as for a decode job, and
+``first_fail_cb`` is the block that ended the job with FAULT, or 255.
+``max_iter_used``, ``total_iter``, ``cb_crc_fail`` and ``unconverged`` are
+zero and ``harq_incomplete`` is 255.
+
 Completion record
 -----------------
 
@@ -174,6 +223,10 @@ case                                   outcome
 push and dispatch on one queue in      both happen; the dispatched descriptor is the oldest,
 one cycle                              and a push to a queue that is full at the start of the
                                        cycle is refused with PSLVERR
+push of a higher-priority descriptor   the higher-priority descriptor is dispatched first when
+while a lower-priority one waits       its DESC_PUSH access phase ends at least one cycle
+                                       before job control requests the next descriptor (see
+                                       job control, dispatch)
 ring read while a record is posted     the read returns the record at the address read;
                                        RING_HEAD moves after the posted record is complete
 ring full                              posting stalls and no record is dropped; jobs finish
@@ -189,6 +242,9 @@ earlier job's HARQ store               reserved, not yet acknowledged store rang
                                        earlier job
 job with fence                         waits until every write of every earlier job has its
                                        response
+encode job and decode job in the two   both run; the decoder's schedule reads come first, so
+job contexts                           its cycles per iteration do not change, and records are
+                                       posted in dispatch order
 register write while jobs run          the α table and thresholds are read while blocks
                                        decode, so a write takes effect at a layer boundary
                                        that is free; other fields are read per job at

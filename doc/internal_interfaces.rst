@@ -11,7 +11,11 @@ travels on its own port beside the struct, sized by ``Cfg.ZMax``.
 All units take ``Cfg`` (``mnc_pkg::mnc_cfg_t``), ``clk_i`` and ``rst_ni``,
 and the register state ``ctrl_i`` (``mnc_ctrl_t``) where they need it.
 Every unit reports counted memory errors on an ``err_o`` port
-(``mnc_err_t``, one event a cycle).
+(``mnc_err_t``, one event a cycle). The event names its job and carries
+one error of each kind in ``corrected`` and ``uncorrectable``, and the
+further errors of the same cycle in the counts ``more_corrected`` and
+``more_uncorrectable`` (0 to 3 each), which are zero in a unit that sees at
+most one error a cycle.
 
 Job control and stages
 ----------------------
@@ -24,7 +28,8 @@ buffers and names them in each command.
 ================= ============== ======================== =====================================
 stream            from → to      struct                   meaning
 ================= ============== ======================== =====================================
-desc              regs → fault   ``mnc_desc_entry_t``     next descriptor by queue priority
+desc              regs → fault   ``mnc_desc_entry_t``     head of the highest-priority queue,
+                                                          answered to a request (see below)
 record            fault → regs   ``mnc_record_t``         completion record, ready low on a full ring
 log               fault → regs   ``mnc_log_entry_t``      fault log entry (valid only, never dropped)
 load_cmd          fault → ratrec ``mnc_blk_cmd_t``        load block ``cb`` into ``slot``/``half``
@@ -41,6 +46,15 @@ unload_done       crc → fault    ``mnc_unload_done_t``    block left its buffe
                                                           of a job, every output write has its
                                                           BRESP and ``tb_crc_ok`` is final
 ================= ============== ======================== =====================================
+
+The desc stream is a request and an answer rather than a valid and ready
+pair. Job control raises ``desc_req`` for one cycle when it can take a
+descriptor and ``desc_pending`` shows that a queue holds one. In that cycle
+the register unit pops the head of the highest-priority queue that holds an
+entry, and exactly two cycles later it raises ``desc_valid`` for one cycle
+with the entry, which job control must take. Job control sends no further
+request until the answer has arrived. Both ``desc_req`` and ``desc_valid``
+come from registers.
 
 A stage that answers with status ``StageRetry`` is given the same command
 again. A discarded block gets no unload_done, and an unload_done with
@@ -60,6 +74,47 @@ safe point, and the unit reports ``idle_job_o[j]`` once it holds no state
 and no outstanding memory access for the job. The abort is a level, held
 until every unit reports idle. A write client still sends every data beat
 of each request that the DMA accepted, also after an abort.
+
+Encode path
+-----------
+
+The codec build adds three stages for encode jobs. Each takes the block
+command of job control on its own stream and answers with a done record,
+under the same retry rule as the decode stages.
+
+================= =============== ======================== ===================================
+stream            from → to       struct                   meaning
+================= =============== ======================== ===================================
+tbin_cmd          fault → crc     ``mnc_blk_cmd_t``        read, attach CRCs to and segment
+                                                           block ``cb`` of the transport block
+tbin_done         crc → fault     ``mnc_load_done_t``      every information column of the
+                                                           block has been passed to the encoder
+enc_cmd           fault → enc     ``mnc_blk_cmd_t``        encode block ``cb``
+enc_done          enc → fault     ``mnc_load_done_t``      codeword checked and passed to the
+                                                           rate matcher
+rm_cmd            fault → ratmatch ``mnc_blk_cmd_t``       select, interleave and write block
+                                                           ``cb``
+rm_done           ratmatch → fault ``mnc_unload_done_t``   block written; on the last block of
+                                                           a job every write has its BRESP
+info_col          crc → enc       ``mnc_col_t``            information column ``col`` of the
+                                                           block, ``ZMax`` bits beside it
+cw_col            enc → ratmatch  ``mnc_col_t``            codeword column ``col`` from 2 to
+                                                           ``C_bg - 1``, ``ZMax`` bits beside it
+enc_sched_cmd     enc → sched     ``mnc_sched_cmd_t``      one pass over every layer of ``bg``
+enc_edge          sched → enc     ``mnc_edge_t``           edges of that pass in image order,
+                                                           ``iter_last`` on the final edge
+================= =============== ======================== ===================================
+
+Lane ``j`` of column ``c`` carries bit ``c * Zc + j`` of the block, and lanes
+at or above ``Zc`` are zero. Filler bits enter the encoder as zero. An
+encoder done record with ``StageRetry`` reports a failed H·c check. The
+command is then sent again, and the encoder encodes the block again from
+the information bits it still holds, so the CRC stage is not repeated.
+A column read with an uncorrectable error carries ``err``, and the
+receiving stage drops that delivery. Job control sends ``rm_cmd`` for a
+block before or while the encoder delivers the block's columns, never after
+its ``enc_done``. ``enc_stop`` from the encoder closes an open schedule pass
+at once.
 
 DMA client ports
 ----------------
@@ -87,7 +142,9 @@ Decoder ports
 -------------
 
 ``mnc_dec_ctl`` sends ``mnc_sched`` one ``mnc_sched_cmd_t`` per decode,
-with the slot's column activity of both halves beside it. ``mnc_sched``
+with the slot's column activity of both halves beside it. Its ``job``
+field names the job whose decode reads the schedule, so that a schedule
+error is charged to that job. ``mnc_sched``
 then streams the edges (``mnc_edge_t``) of every layer active in either
 half, iteration after iteration, until the decoder raises ``sched_stop``.
 The edge's shift is already reduced modulo ``Zc``, ``layer`` is the

@@ -12,19 +12,45 @@ job. All of its control state is held in triplicated registers that are
 voted every cycle, and each copy is reloaded from the vote, so a single
 upset is masked and counted.
 
+Job control is built from small controllers, each with its own
+triplicated state register.
+
+======================== ==================================================
+module                   function
+======================== ==================================================
+``mnc_fault_dispatch``   descriptor request, answer, checks and job setup
+``mnc_fault``            job contexts, slots, block sequencing and aborts
+``mnc_fault_events``     the stage reports of a cycle (combinational)
+``mnc_fault_issue``      slot allocation and command issue (combinational)
+``mnc_fault_wdog``       the four stage watchdogs
+``mnc_fault_enc``        encode jobs in the codec build, with their three
+                         stage watchdogs
+``mnc_fault_stats``      the counts and results of each job for its record
+``mnc_fault_log``        one waiting fault log entry per event source
+======================== ==================================================
+
 Dispatch
 --------
 
-A descriptor is dispatched when CTRL.ENABLE is set, no configuration
-register has a parity error, a schedule is loaded (SCHED_LOAD.READY) and
-one of the two job contexts is free. Queue 0 has the highest priority. The
-register unit presents one entry ahead, which stays counted in its queue
-until it is dispatched, so an entry that is already presented is
-dispatched before a higher-priority entry pushed after it. Jobs take the
-job numbers 0 and 1 in turn.
+Dispatch runs as a short pipeline of four cycles. Job control requests a
+descriptor in cycle ``t`` when, in cycle ``t - 1``, CTRL.ENABLE was set, no
+configuration register had a parity error, a schedule was loaded
+(SCHED_LOAD.READY), a queue held an entry, the next job context was free and
+no earlier request was still in the pipeline. The register unit pops the
+head of the highest-priority queue in cycle ``t``, with queue 0 the
+highest, and answers in cycle ``t + 2``. The descriptor is checked in that
+cycle and dispatched in cycle ``t + 3``. A descriptor whose DESC_PUSH
+access phase ends in cycle ``t - 1`` or earlier therefore takes part in the
+choice of cycle ``t``, and a descriptor pushed in cycle ``t`` or later waits
+for the next request. Jobs take the job numbers 0 and 1 in turn.
 
 CTRL.OVERLAP, CTRL.DUAL_EN, RETRY_LIMIT and WDOG_LIMIT are sampled per job
-at dispatch. Changing them affects only later jobs.
+in cycle ``t + 2``. Changing them affects only later jobs. When a
+configuration register has a parity error in cycle ``t + 2``, the
+descriptor is held, and the four settings are sampled again in the first
+cycle without a parity error, which is then cycle ``t + 2`` for the rest of
+the pipeline. A setting that an upset changed between the check in cycle
+``t - 1`` and the sample therefore never reaches the job.
 
 At dispatch each descriptor gets exactly one of these outcomes, in this
 order of precedence:
@@ -65,6 +91,19 @@ NUM_CB                            1 to 254
 MAX_ITER                          not zero
 OUT_ADDR, HARQ_ADDR               multiples of 16
 IN_ADDR, OUT_ADDR, HARQ_ADDR      below ``2^Cfg.AddrWidth``
+================================= ================================================
+
+An encode job is checked by the same table, except that MAX_ITER and
+HARQ_ADDR are not checked, and by these rules:
+
+================================= ================================================
+field                             rule
+================================= ================================================
+HARQ_COMBINE, HARQ_STORE          zero
+CRC16                             set only when NUM_CB is 1
+KPRIME, NUM_CB, CRC16             ``A = NUM_CB (K' - L_CB) - L_TB`` (interface
+                                  chapter, encode jobs) is above zero and a
+                                  multiple of 8
 ================================= ================================================
 
 Block parameters
@@ -113,6 +152,14 @@ is between its unload command and its commit at any time. A slot whose
 blocks are all committed but still wait for their write-back does not hold
 up the unload of the next slot.
 
+Slot release, slot allocation and the choice of the next command of each
+stage are made on the voted state, so a stage report takes effect on the
+commands one cycle after it is received. A choice is applied only if the
+reports of the same cycle leave it valid (the block still waits for that
+command, the slot is still in the same phase), and otherwise it is made
+again in the next cycle. This keeps the command search out of the path
+from the stage reports to the state register.
+
 With CTRL.OVERLAP set, the stages run at once on consecutive blocks: the
 next block is loaded into the free slot while the other slot decodes, and
 a block is unloaded while the next one decodes into the other
@@ -122,6 +169,99 @@ blocks) is loaded only after the previous one has its ``unload_done``.
 Up to two jobs are in flight. The later job starts its loads once every
 load of the earlier job is done, so its first blocks fill the slots that
 the earlier job releases.
+
+Encode jobs
+-----------
+
+An encode job sends every block through three stages of its own, in block
+order: TB input (``tbin_cmd`` to the CRC attach stage, which reads the
+block's part of the transport block, attaches the CRCs and fillers and
+passes the information columns to the encoder), encode (``enc_cmd``) and
+rate matching (``rm_cmd``). The commands and done records are those of the
+internal interfaces chapter. ``tbin_cmd`` carries the job's IN_ADDR in
+``llr_addr`` and ``rm_cmd`` carries OUT_ADDR in ``out_addr``, ``k0`` and
+``e`` of the block. A block's ``rm_cmd`` is sent no later than its
+``enc_cmd``, because the rate matcher must hold the command before the
+encoder delivers the columns.
+
+The encode stages are separate from the decode stages, so an encode job in
+one job context runs while a decode job runs in the other. Only the
+schedule read port and the DMA are shared, and the decoder's schedule reads
+come first. A second encode job waits until every block of the first has
+its ``rm_done``. Records are posted in dispatch order.
+
+A done record with ``StageRetry`` sends the same command again and counts a
+retry, except that ``StageRetry`` with kind ``FaultSlvErr`` from
+``tbin_done`` or ``rm_done`` faults the job, because the DMA has already
+retried the burst once. For ``enc_done`` the encoder encodes again from the information it
+holds, for ``rm_done`` the rate matcher writes the block again from its
+saved stream state, and for ``tbin_done`` the CRC attach stage reads the
+block again from its checkpoint. Past RETRY_LIMIT retries of the job, or
+after a ``StageFatal``, the job ends with FAULT: the encode stages are
+aborted for the job and the record is posted after they report idle.
+Each encode stage has its own watchdog under WDOG_LIMIT, as the decode
+stages have.
+
+The encode sequencer (``mnc_fault_enc``) takes one encode job at a time,
+the oldest running one first, and a job with FENCE only once the earlier
+job in flight has its record ready to post. Each stage has at most one
+command presented or outstanding, and a stage's next block waits for the
+``StageOk`` done record of its previous block:
+
+=========== ================================================================
+command     presented when
+=========== ================================================================
+``tbin``    the previous block has its ``tbin_done``
+``rm``      the previous block has its ``rm_done`` and the block's ``tbin``
+            command has been accepted
+``enc``     the previous block has its ``enc_done`` and the block's ``rm``
+            command has been accepted
+=========== ================================================================
+
+A job is finished when every block has all three done records, and its
+record is then posted in dispatch order. Retries of an encode job are
+counted per job, not per block. A done record with ``StageRetry`` and a
+watchdog trip each count one, and the job faults when the count passes
+RETRY_LIMIT. A trip leaves the command with the stage. When a job faults or
+is aborted, the sequencer drops its commands one cycle after
+``abort_job_o`` rises, like the decode stages, and job control waits for
+``idle_job_i`` of every unit, the three encode units included, before it
+posts the record. FIRST_FAIL_CB names the block of the stage report that
+ended the job, and for the retry limit the block of the last retry.
+
+The watchdog of an encode stage runs while the stage has a command
+presented or outstanding and restarts on every handshake of the stage. It
+uses the WDOG_LIMIT of the running encode job. A trip is counted in the
+cycle after the timer reaches WDOG_LIMIT, and only if the stage still has
+its command presented or outstanding. That cycle restarts all three
+timers, and when several stages trip in one cycle only the first of
+``tbin``, ``enc`` and ``rm`` is counted and logged. The stages of a block
+wait on one another (a slow transport block read also holds the encoder
+and the rate matcher), so one stall counts one retry per WDOG_LIMIT
+rather than one per stage. Decode and encode stages have separate timers,
+so the watchdog bound of a decode job does not count the cycles of an
+encode job in the other job context, and an unload-stage trip is never
+charged to an encode job.
+
+While the sequencer holds a job, at least one encode stage has a command
+presented or outstanding, so no more than WDOG_LIMIT + 1 cycles pass
+without a handshake or a counted trip. A block takes six handshakes, a retry from a done
+record adds two, and the retry that passes RETRY_LIMIT faults the job. An
+encode job with ``C`` blocks therefore finishes or faults within
+
+    T_enc = (6 C + 3 RETRY_LIMIT + 1) (WDOG_LIMIT + 1)
+
+cycles of the cycle in which the sequencer takes it, and a fault posts the
+record within the abort bound given below. The test ``codec_watchdog``
+checks this bound for one stalled job of three blocks.
+
+The encode sequencer alone, synthesized at the slow corner with
+``make synth SYNTH_TOP=mnc_fault_enc SYNTH_KEEP= FILELIST=rtl/mnc_codec.f``,
+has 3,401 cells and a worst slack of +0.76 ns, on a path from its state to
+the fault output, with the ports' 6 ns budget of the SDC. Job control of
+the decode-only build alone (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``)
+has a worst slack of -1.12 ns inside the sequencing state. Job control of
+the codec build has not been synthesized alone.
 
 Dual-block mode
 ---------------
@@ -199,7 +339,10 @@ stage, while a committed block waits for its ``unload_done``. It restarts
 on every handshake of the stage. When it reaches WDOG_LIMIT, it trips: a
 retry is counted on the oldest block waiting in the load, decode or
 write-back stage, or on the oldest running job for the unload stage, and
-a fault log entry with kind WATCHDOG is written. The stage keeps its
+a fault log entry with kind WATCHDOG is written. The block is found in the
+voted state and is charged only if the stage reports of the same cycle
+leave it waiting, so a trip in the cycle of that block's own report counts
+nothing. The stage keeps its
 command. A WDOG_LIMIT of 0 turns the watchdog off. The oldest running
 job's WDOG_LIMIT applies. A load that waits on the HARQ ordering has no
 command presented and runs no timer, but the earlier job's write-back
@@ -219,8 +362,9 @@ log entry within
 
 of the cycle in which it becomes the oldest job in flight, where ``H`` is
 10 when either job has HARQ_STORE and 8 otherwise. The bound does
-not include cycles in which the ring is full, nor the wait after an abort
-until every unit reports idle for the job.
+not include cycles in which the ring is full. A job that faults or is
+aborted posts its record at most ``8 + WDOG_LIMIT`` cycles after its
+abort begins (see below).
 
 Faults and halt
 ---------------
@@ -237,6 +381,19 @@ control then:
 4. holds ``abort_job_o`` for at least eight cycles and until
    ``idle_job_i`` is high for the job, and then posts the record with
    status FAULT.
+
+The wait in step 4 is bounded by the job's WDOG_LIMIT ``L``. If
+``abort_job_o`` rises in cycle ``a`` and ``idle_job_i`` is still low for
+the job in cycle ``a + 7 + L``, job control drops ``abort_job_o``, writes a
+fault log entry with unit FAULT and kind WATCHDOG, and posts the record
+anyway. The record is therefore presented to the ring by cycle
+
+    a + 8 + L
+
+when ``L`` is not zero. With ``L = 0`` the wait has no bound. A unit that
+missed the bound may still hold work or outstanding accesses of the job
+when the job number is reused, so software should treat this log entry
+like a fatal error of the block and reset it.
 
 An earlier job in flight continues. A later job in flight that has
 HARQ_COMBINE or FENCE is aborted in the same cycle, because it may be
@@ -256,9 +413,13 @@ Records are posted in dispatch order. Status OK requires that every block
 converged, that every CB CRC passed and that the TB CRC passed
 (``tb_crc_ok`` of the last ``unload_done``). Otherwise a job that ran to
 the end has status FAIL. The counts are taken from the final decode of
-each block. CORRECTED and UNCORRECTABLE count the ``err_i`` events that
-name the job, and CORRECTED also counts masked upsets of the job-control
-state while the job is the oldest in flight. FIRST_FAIL_CB is the first
+each block. CORRECTED and UNCORRECTABLE count the memory errors that the
+``err_i`` events name for the job. An event carries one error of a kind in
+``corrected`` or ``uncorrectable`` and the further errors of that cycle in
+``more_corrected`` and ``more_uncorrectable``, and every source is counted
+in the same cycle, so the counts are exact up to saturation. CORRECTED also
+counts masked upsets of the job-control state while the job is the oldest
+in flight, one per cycle with a mismatch. FIRST_FAIL_CB is the first
 block that failed its CRC or did not converge.
 
 HARQ_INCOMPLETE names the first block of a job with HARQ_STORE that has
@@ -283,14 +444,24 @@ watchdog trip, load or write-back         RATREC       WATCHDOG            the b
 watchdog trip, decode                     DEC          WATCHDOG            the block
 watchdog trip, unload                     CRC          WATCHDOG            255
 retry limit exceeded                      FAULT        RETRIES             the block
-uncorrectable ``err_i`` event             DMA to CRC   from the event      255
+uncorrectable ``err_i`` event             the source   from the event      255
 lost descriptor                           REGS         DESC_LOST           255
 masked upset of job-control state         FAULT        TMR                 255
+no idle report within the abort bound     FAULT        WATCHDOG            255
+``tbin_done`` RETRY or FATAL              CRC          from the record     the block
+``enc_done`` RETRY or FATAL               ENC          from the record     the block
+``rm_done`` RETRY or FATAL                RATMATCH     from the record     the block
+watchdog trip, ``tbin``, ``enc``, ``rm``  CRC, ENC,    WATCHDOG            the block
+                                          RATMATCH
 ========================================= ============ =================== ==========
 
 Events wait in one entry per stage (load, decode, unload and write-back),
-one for the job events (retry limit, lost descriptor and upsets) and one
-per error source, and one entry is written per cycle in that order. An event
+one for the job events (retry limit, lost descriptor and upsets), one
+per error source and, in the codec build, one per encode stage (``tbin``,
+``enc``, ``rm``), and one entry is written per cycle in that order. The
+error sources are, in order, the DMA, rate recovery, the schedule unit,
+the decoder and the CRC unit, followed in the codec build by the encoder,
+the rate matcher and the CRC attach stage, whose entries name unit CRC. An event
 that finds its entry still waiting is counted in the record but not
 logged.
 
@@ -304,7 +475,7 @@ by block from the bottom. Its held part starts at the region of the
 lowest block of the job that has no ``wb_done`` with status OK, or at the
 end of the range when every block has one. A block counts as unwritten
 from dispatch until its ``wb_done``, whether or not it has been loaded.
-The held part follows a ``wb_done`` one cycle later. When a job faults or
+The held part follows a ``wb_done`` two cycles later. When a job faults or
 is aborted, its held part stays where it is until every unit reports idle
 for the job, which includes every write response, and the reservation
 ends when the record is ready to post.

@@ -2,57 +2,85 @@ Known issues
 ============
 
 This list holds every failing test, missed target, feature not yet built
-and known weakness of the decode-only build, a line and a reason each. No
-test of ``dv/tests.list`` is known to fail.
+and known weakness of the block, a line and a reason each. The tests of
+``dv/tests.list`` marked ``known`` fail and are listed under failing tests.
+They do not fail ``make test``.
 
 Features not built
 ------------------
 
-* The codec variant (TB CRC attach and segmentation, ``mnc_enc``,
-  ``mnc_ratmatch``) is not built. Encode descriptors complete INVALID in
-  this build.
-* Forwarding and residue replay are not built. Every pipeline conflict
-  stalls, which keeps results exactly those of layered decoding and still
-  meets the per-iteration targets at Zc 384.
-* A parity or one-hot check on the unit state machines and counters is not
-  built (decoder scoreboard and record valid bits, schedule sequencer,
-  rate-recovery stream engines). An upset there gives a wrong block that
-  the syndrome check and the CRCs report as a failure, not a retry.
-* Registers that only move or transform data between protected buffers
-  (packers, the combining adder, the CRC path) carry no parity and no
-  duplicate, so an upset there is not detected before the data is
-  protected again.
-* ``make pnr`` has not been run. The package has no ZMax 96 configuration
-  yet, and the design does not meet timing in synthesis.
-* The TMR survival proof (``make formal-tmr``) runs on a wrapper of one
-  TMR register. On ``mnc_fault`` the proof puts everything into one
-  partition and gives no result in the memory of this machine.
+* The encode of a block does not overlap the rate matching of the previous
+  block, because the rate matcher takes one block at a time and its
+  command must precede the encoder's. No top-level encode throughput
+  figure has been measured.
+* Some registers still have no check: the decoder's read shifter, old
+  message registers, row parity, settled bits (``ext_sure_q``) and
+  largest-message register (``top_q``), the value path of the
+  rate-recovery split, and the DMA's arbiter pointers, first-cycle ready
+  and pending parity counts. The fault-tolerance chapter lists the
+  protected classes.
+* An uncorrectable buffer word in the output stage's emit pass ends the
+  job with FAULT instead of decoding the block again, because job control
+  releases the block's slot at its commit. A decode again would need the
+  slot held until the unload is done.
+* ``make pnr`` has not completed. Its only run of the 96-lane build
+  (438,575 cells, 206 macros) reached global routing after the clock tree,
+  with -2.34 ns setup slack at the slow corner and +0.01 ns hold slack at
+  the fast corner. The routed-netlist equivalence check, the gate-level test
+  and the start from X are not yet part of ``make pnr``.
+* The TMR survival proof (``make formal-tmr-kept`` and
+  ``make formal-tmr-merged`` per unit, outside CI) passes on every
+  job-control controller, each check run on its own, including
+  ``mnc_fault`` (kept run 1,667 s) and ``mnc_fault_enc``. ``make
+  formal-tmr`` has not been run as a whole, job control in the codec
+  configuration is proved only through ``mnc_fault_enc`` on its own, and
+  the voted registers of the other units (CRC attach stage, rate matcher,
+  DMA, register unit, decoder block state) are not in the proof. The CRC
+  attach stage cannot be read by the proof flow, because of its beat
+  buffer RAM.
 * No formal proof covers the DMA read reassembly, because its slot and
   burst sizes are package constants, so no small instance can be built.
-  The descriptor data through the queues is checked to a depth of 8
-  cycles only (``make formal``).
-* The throughput with HARQ store is not measured.
-* The equivalence proof of mutant row 29 (``make mutants-equiv``) did not
-  finish on the whole rate-recovery unit, so that survivor rests on the
-  reasoning in its note until the proof completes.
-
+  The descriptor data through the queues is checked to a depth of 8 cycles
+  only (``make formal``).
 Missed targets
 --------------
 
-* Fixed-point loss at BLER 10^-2 against a floating-point layered
-  sum-product decoder is 0.70 dB for BG1 Zc 384 at rate 1/3 and 0.82 dB
-  for BG2 Zc 52 at rate 1/5, target 0.3 dB (``make perf``). Near the
-  crossing many correct blocks end their 8 iterations without meeting the
-  convergence rule, and α codes of 10 or 11 gain about 0.2 dB in the model.
-* Timing at 64 MHz is not met in synthesis of the whole build at ZMax 384
-  (``make synth``, before the decoder changes of this release). Worst
-  setup slack per unit: ``mnc_fault`` -12.32 ns (APB inputs through the
-  descriptor queue into dispatch and validation without a register),
-  ``mnc_ratrec`` -12.18 ns (stream engine position to value select),
-  ``mnc_dma`` -11.75 ns (combinational handshake from rate recovery),
-  ``mnc_sched`` -4.75 ns (V mod Zc pipeline), ``mnc_regs`` -2.99 ns, the
-  APB read path -2.88 ns. The decoder was -8.93 ns in that run and meets
-  15.625 ns in a synthesis of the decoder alone after its changes.
+* Timing at 64 MHz is not met in synthesis of the 384-lane build
+  (``make synth``, after the second attempt at every failing path). Worst
+  setup slack with ideal clocks before repair is -4.65 ns, although the
+  layout estimate of synthesis meets the clock by 0.11 ns. The worst paths
+  per unit are in the implementation chapter: ``mnc_dec`` -4.65 ns (P RAM
+  flop bank write), ``mnc_fault`` -4.24 ns (block sequencing state), the
+  rate recovery -3.51 ns (decoder edge buffer into a channel-buffer read
+  register), ``mnc_dma`` -2.22 ns (reassembly buffer into its voted client
+  state), the output stage -0.68 ns, the APB write response -0.30 ns and
+  the schedule unit -0.08 ns. These figures are from the previous
+  release, and the decode-only build was not synthesized whole again after
+  this release's changes. Alone, the decoder gives -4.77 ns with its
+  changed convergence logic (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
+  the same P RAM flop bank path, not on the new logic) and the rate
+  recovery -2.96 ns (``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from
+  write-back control into ``u_wb.acc_q``, -1.23 ns on the previous RTL in
+  the same flow).
+* The codec build (``make synth-codec``) does not meet 64 MHz either:
+  worst -4.48 ns (``mnc_fault``) with ideal clocks before repair and 33,277
+  failing endpoints, all in units it shares with the decode-only build
+  (decoder -4.33 ns, rate recovery -3.39 ns, schedule unit -0.88 ns, DMA
+  -0.80 ns, APB write response -0.01 ns). Every encode unit meets the
+  clock in the whole build, the closest being the CRC attach stage
+  (+0.38 ns) and the rate matcher (+0.40 ns). The layout estimate of
+  synthesis meets the clock by 0.02 ns.
+* Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.38 dB,
+  target 0.3 dB (``make perf``), after two fixes (rounding down with a
+  one-step offset and α code 14, the convergence decision after the core
+  layers). α variants, LLR scales 3 and 5 and a partial search of the α
+  table gave no further gain. BG1 Zc 384 at rate 1/3 is 0.29 dB, within
+  the target by less than the accuracy of the crossings. Both figures were
+  measured with the convergence decision after the core layers alone. The
+  decoder now also needs the extension checks before it stops. A paired
+  probe of 200 BG2 blocks at -2.6 and -2.5 dB gave the same block errors
+  with both rules, but the crossings were not measured again, and BG1 was
+  not run with the new rule.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
   (target one beat a cycle, ``make test ONLY=dma``). A burst that returns
   early waits in its slot until the earlier bursts of its stream have been
@@ -60,44 +88,219 @@ Missed targets
 * DMA write rate at 100 cycles of latency is 0.53 beats a cycle
   (``make test ONLY=dma``). Four outstanding bursts of 16 beats cannot
   cover the latency. The interface fixes four writes.
-* Rate recovery misses 16 LLRs a cycle by 1 to 3 % in four of its cases
-  at Zc of 16 and more, all at block start where the slot clear ends a few
-  cycles after the stream starts (``make test ONLY=ratrec``). Below Zc 16
-  the rate is about Zc LLRs a cycle.
+* Rate recovery misses 16 LLRs a cycle by 1.1 % at Zc 36 and Qm 1 (185
+  beats in 187 cycles, ``make test ONLY=ratrec``). Below Zc 16 the rate is
+  about Zc LLRs a cycle.
 
-Failing checks
---------------
+Failing tests
+-------------
 
-* In the Verilator coverage build, every top-level test from a random
-  start state stops at the first clock edge on the read-address assertion
-  of the decoder's P RAM (``mnc_ram_1r1w``), although the same tests pass
-  from a random start state in the team's simulator. The cause is not yet
-  found, so ``make coverage`` leaves these tests out and says so.
+* ``upset_class_dma_deliver``: none of its 8 upsets in the DMA read
+  delivery was detected or counted on the merged RTL of this release. The
+  read output queues now correct a single upset and count it, so only an
+  upset in a word that is read later can show, and the draws of the merged
+  flop list landed in queue entries and residue words that were not read
+  again, or in voted pointer copies whose masked upsets the DMA does not
+  count. The same class passed on the branch that added the correction,
+  with other draws. The class needs the live rule of the rate-recovery
+  classes.
+
+The coverage build's own failures are listed below.
+
+Other checks not met
+--------------------
+
+* ``make coverage`` has not run over the whole test list. Two runs into
+  one folder gave 94.4 % of lines and 91.4 % of branches of ``rtl/``,
+  meeting the goal of 90 %. They covered the decode-only and codec
+  top-level tests, the model check and the common, CRC attach, decoder and
+  DMA unit testbenches. Job control (89.0 % and 85.2 %) and the schedule
+  unit (89.5 % and 84.3 %) stay below 90 % on their own. The 96-lane and
+  formal top-level testbenches, the encoder, encoder chain, rate matcher,
+  rate recovery, schedule and shifter unit testbenches and
+  ``formal/sim/common.f`` were not run in that build.
+* ``dec@1`` and ``dec@2`` stop in the coverage build with a null pointer in
+  ``add_layer`` of the decoder unit testbench, after about 1,257,000 cycles
+  with no mismatch. They pass in the simulator. The cause is not known.
+* The flop-upset tests, the ``upset_class_*`` runs, ``upset_cfg``,
+  ``upset_desc_answer`` and ``upset_regs_tmr`` do not run in the coverage
+  build, because they need the flop table that the build leaves out.
+* Coverage costs about 15 CPU minutes for each top-level build and about
+  70 CPU minutes for the two runs above, so it is not part of ``make ci``.
+* ``make ci`` is not shown to meet its aim of half an hour on the two
+  cores of the CI machine, because no full ``make ci JOBS=2`` was run. The
+  previous release's ``.ci/run`` took 140 CPU minutes. This release halves
+  the campaigns in CI and runs lint, elab and formal beside the tests, but
+  adds new tests, among them the codec tests (about 18 minutes of
+  simulation on a loaded machine) and the two live class runs (about 7.5
+  minutes each). ``.ci/run`` on a fresh clone of this release with an
+  empty HOME, on 8 cores beside a full ``make test`` at low priority, took
+  27 minutes (161 CPU minutes) and ended 245 passed, 0 failed.
+* ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
+  places for its live upsets on the merged flop list and hit the runner's
+  limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
+  priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
+  above). At half size in ``make ci`` it passed in 234 s.
+* In CI each upset campaign runs with half of its upsets, rounded up
+  (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
+  instead of 8), so there each campaign's 99 % rule rests on half the
+  draws. ``make test`` and ``make campaigns`` run them at full size.
 
 Weaknesses
 ----------
 
-* The upset campaign draws places with equal weight, so most RAM upsets
-  land in words a job does not use. Its figure is not a per-bit failure
-  rate. The injector reaches RAM models and TMR copies only.
-* Yosys reports about 107 combinational loops in ``mnc_fault`` as its
-  SystemVerilog reader elaborates it, although the synthesis read of
-  ``make elab`` finds none.
-* Schedule errors are counted against job 0, because the schedule command
-  carries no job.
-* When several memory-error events of one unit fall in one cycle, only one
-  reaches job control's counters.
-* The watchdog has one timer per stage, not one per block.
-* After an abort, the record waits for every unit to report idle with no
-  time limit. The fault is already in the fault log by then.
-* One descriptor is presented to job control ahead of time, so it is
-  dispatched before a higher-priority descriptor pushed after it.
-* An uncorrectable error in a hard-decision buffer during the CRC check is
-  fatal for the job, although the block could be decoded again from its
-  held slot.
-* After an uncorrectable read in write-back, the corrupted word is still
-  written to the HARQ region. Only the status reports the fault.
+* Residue reads make decoded values differ from strictly sequential layered
+  decoding, and in dual-block mode a half's values depend on the pair's
+  stream. The read classes assume an edge at the head of the decoder's
+  stream in every cycle after the first. A late edge from the schedule unit
+  would make the hardware differ from the model. ``dec_paths`` saw no late
+  edge in four jobs, but this was not checked during schedule RAM repair or
+  scrubbing.
+* The loss study (``make perf``) decodes strictly in sequence and leaves out
+  residue reads, so its figures may differ a little from the decoder's. It
+  is not compared with ``gen_dec_ref.py`` for the present arithmetic, and
+  its table of loss sources was run on BG2 only.
+* At the BG1 crossing the fixed-point decoder runs to 8 iterations in
+  nearly every block, and about a third of its correct blocks end without
+  converging. The α table is one code (14) everywhere, and the search by
+  degree class and bin was not finished.
+* In an extension layer, a lane whose extension column receives the
+  layer's largest message is taken as satisfied, because a degree-1
+  extension bit with a strong wrong channel value could otherwise never
+  settle. The hard-decision syndrome of such a lane can be nonzero in a
+  converged block. Its extension bit is not delivered. With an α code
+  below 2 every lane is settled.
+* Early-terminated blocks always run the extension layers of iteration 1
+  before they can stop. In the BG2 probe of the loss study the iterations
+  processed rose by about 0.25.
+* A residue read can leave a block reported converged whose CRC fails. Job
+  control then decodes it again, which costs a retry (seen in
+  ``lift_sizes``).
+* The decoder's Python reference (``gen_dec_ref.py``) models single blocks.
+  Dual pairs are modelled by the SystemVerilog model only.
+* A transient in the output stage's shared CRC engines while they advance
+  the TB CRC fails the job's TB check instead of retrying the block. The
+  emit-pass parity catches an odd number of wrong bits only. An upset of a
+  hard-decision input parity flop costs one retry that was not needed.
+* An upset in the head of the DMA's W output queue while its beat waits for
+  WREADY changes WDATA or WSTRB during the handshake. The beat is still
+  caught and its burst sent again. A second upset on the same write burst,
+  or one after a first SLVERR of it, ends the request with an error. Two
+  wrong bits in one word of the read realign residue are not seen.
+* On the RTL before the W output queue was checked, ``make
+  seu-codec-flops`` (run 2, upset 115, a flip of
+  ``u_dma.u_wr.u_wout.g_plain_data.storage_q`` bit 92) ended a HARQ
+  combine job with FAULT, and the next job of the same kind without an
+  upset was also wrong until the block was reset. That upset is now caught
+  and its burst sent again, but the wrong second job was not explained,
+  and the case was not run again on this release.
+* An upset in a registered error event is flagged as one uncorrectable
+  parity event, so the job's uncorrectable count is one above the memory
+  errors seen.
+* An upset in the rate matcher's fill ends the block with StageFatal and
+  the job with FAULT, because the encoder does not deliver the columns
+  again. An upset in the checking copy of a duplicated stage flags a block
+  whose data were right and costs a retry, and a pair disagreement seen
+  between blocks is charged to the last block's job. The duplication
+  doubles the rate matcher (83,397 cells, ``make synth SYNTH_TOP=mnc_ratmatch
+  SYNTH_KEEP= FILELIST=dv/unit/ratmatch/lint.f``). ``ratmatch@upset_state``
+  requires each class to be flagged at least once, not every injection,
+  and does not inject the saved stream state, the geometry, request, end
+  and abort copies. The rate matcher's abort has no unit test.
+* In the CRC attach stage an even number of wrong bits in the word
+  register, accumulator or column register within one block is not found
+  by the block parity. ``crcattach@upset`` turns off the assertions
+  ``a_info_stable`` and ``a_column_lanes``, because a planted flip breaks
+  them on purpose. The stage takes one block at a time, so the memory
+  latency adds to every block (183 cycles for a Zc 384 block at latency
+  100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
+  as read, so a beat that had a corrected buffer error and then takes an
+  upset while held becomes uncorrectable and costs a retry.
+* The decoder's read shifter, old message registers and row parity have no
+  check, and an upset there can change the output of a failing block with
+  nothing counted. An upset of a settled bit or of the largest-message
+  register can let a block converge one decision early, which its CRCs
+  still check. Bit 0 of ``top_q`` is constant and removed by synthesis, but
+  the flop list still holds it. These were the only misses of the upset campaigns (for
+  example ``u_dec.u_shift.data_o`` and ``u_dec.u_dp.old_mag_q``). A check
+  would lengthen the forwarded read path. An upset of a registered shift
+  amount of the residue shifter escapes its lane-sum check in about 1 of
+  256 cases. A flop check that fails while the decoder's done record is
+  presented changes the record to a retry, which breaks the done stability
+  rule under an upset. An upset in the second lockstep copy or a check flop
+  costs a retry that was not needed. One flip of the decoder's issue copy
+  (``last_earliest_q``) was seen to give FAULT with three retries, after
+  which the block stayed wrong until reset.
+* ALPHA0, ALPHA1 and THRESH are read by the decoder while it runs. After
+  an upset the register is flagged and dispatch is held, but the job in
+  flight decodes with the upset value until software rewrites it. Its
+  blocks are still checked by CRC.
+* Masked upsets of the DMA's triplicated control state leave no count in
+  any record or register, because the DMA has no port for the count. The
+  DMA state-upset tests were not run against a copy without the vote.
+* The rate-recovery split's value path (gather and ingress saturation) is
+  not duplicated, so a transient there is not caught. A combining load
+  waits one DMA latency between its HARQ preload and its LLR stream,
+  because LLR bursts that nobody reads could otherwise take every
+  reassembly slot. An upset of a staged word of the schedule loader costs
+  a second full image read.
+* While encode jobs run, the schedule unit serves its scrubber ahead of
+  the encoder, which slows a BG2 encode pass beside a decode from 288 to
+  316 cycles.
+* After the abort bound expires, a unit that is still busy may hold work or
+  accesses of the job when its job number is used again. This is logged as
+  a watchdog fault only. The abort time-out log entry shares the job-event
+  log slot, so it is dropped while a retry-limit entry waits in that slot.
+* Yosys's reading of an indexed write into a packed struct array did not
+  prove equal to its own synthesized netlist in ``mnc_fault_log`` (since
+  rewritten). ``mnc_fault``, ``mnc_fault_events`` and ``mnc_fault_issue``
+  still use such writes.
+* Masked upsets in the TMR registers of the output stage leave no count in
+  any record or register.
+* The upset campaign draws places by bit count, so only about 7 % of its
+  upsets land in flops. An upset that hits a flop bit still unknown in the
+  simulator is drawn again, so bits that stay unknown through a job are
+  never sampled. Except the two rate-recovery classes under the live rule,
+  the class runs call a class detected when at least one of its eight
+  upsets is flagged. The live rule decides liveness by the spread of an
+  unknown value in the simulator, so a bit whose unknown value a condition
+  drops (an if on an unknown value takes its else branch) looks dead and is
+  drawn again, not tested. The live class runs take about 7.5 minutes each,
+  two runs from reset for every upset that lands. The injector works on one generated flop list per build, and
+  a list that is stale after an RTL change breaks the testbench build until
+  ``make upset-places`` is run.
+* The reference model is fixed at 384 lanes, so dual-block mode in the
+  96-lane build (Zc of 48 and less) is not tested. The coverage exclusion
+  of the padding branch of ``mnc_ratrec_buf`` assumes 384 lanes.
+* The lockstep schedule streams nearly double the schedule unit (33,992
+  cells, ``make synth SYNTH_TOP=mnc_sched SYNTH_KEEP=``).
 * Jobs with HARQ store hold each slot until its write-back is done, which
   reduces the overlap between blocks.
-* ``mnc_fault.sv`` and ``mnc_ratrec.sv`` hold about 710 and 770 lines,
-  above the 600-line split guide.
+* ``mnc_dec_dp.sv`` (863 lines), ``mnc_crc.sv`` (840), ``mnc_ratmatch.sv``
+  (836), ``mnc_dma_wr.sv`` (791), ``mnc_ratrec_buf.sv`` (723) and
+  ``mnc_fault.sv`` (721) are above the 600-line split guide. The RTL of
+  both builds holds 25,035 lines, 21,773 without blank and comment lines,
+  above the expected 15,000 to 20,000.
+* The record of an encode job with a single SLVERR on a burst counts
+  nothing, because the DMA sends the burst again on its own.
+* Mutant rows 16 and 29 are proved equivalent with Yosys's equivalence
+  passes (``make mutants-equiv-16``, ``make mutants-equiv-29``), not with
+  the team's equivalence checker, which gave no answer on row 16 after 17.9
+  minutes. The proofs cut the RAM wrappers out, so a mutant inside a
+  wrapper cannot be proved this way, and row 29 is proved in the 384-lane
+  configuration only. Row 29's text occurs twice in ``mnc_ratrec_buf.sv``,
+  and rows whose text is not unique in their file are found by line number.
+* Unit slacks in the whole-build synthesis move by up to 1.2 ns between
+  runs whose RTL differs only in other units (the schedule unit gave
+  +0.32 ns in one run and -0.88 ns in the next).
+* The codec upset campaign runs one job at a time, so no upset meets an
+  encode job and a decode job side by side. Its four encode cases are small
+  (Zc 44 to 104, at most three blocks).
+* ``codec_tbin_retry`` and ``codec_enc_retry`` time their flips by watching
+  the design (a beat-buffer word being written, the encoder's core row sums
+  changing). If the encode path's timing changes, a flip can land where it
+  has no effect, and the test then fails on its retry count.
+* Every upset campaign first measures the five job kinds without an upset,
+  the same figures each time, which costs about 25 CPU seconds a campaign.
+  Parallel simulator runs share one compile cache, so the run that ends
+  last replaces what the others added.

@@ -2,43 +2,70 @@ Decoding performance
 ====================
 
 The error rate of the fixed-point decoder is measured against a
-floating-point layered sum-product decoder on the same blocks. The target
-is a loss of at most 0.3 dB at a block error rate (BLER) of 10^-2 for
-BG1 Zc = 384 at rate 1/3 and for BG2 Zc = 52 at rate 1/5, QPSK over AWGN.
+floating-point layered sum-product decoder. The target is a loss of at most
+0.3 dB at a block error rate (BLER) of 10^-2 for BG1 Zc = 384 at rate 1/3
+and for BG2 Zc = 52 at rate 1/5, QPSK over AWGN.
 
 Study
 -----
 
-The study is ``dv/gen/perf_study.py``, run by ``make perf`` (``mk/perf.mk``).
-It is not part of the regression. Every block is decoded by both decoders:
+The study is ``dv/gen/perf_study.py``, run by ``make perf``
+(``mk/perf.mk``). It is not part of the regression. One layered decoder,
+vectorized over blocks, runs every setting in the table below with the
+layer order of the schedule image ``dv/tests/cases/sched/sched_image.hex``
+and the same maximum iteration count. A setting differs from the one above
+it in the table by the step named, unless the table says otherwise.
 
-* The fixed-point decoder is the one of the decoder arithmetic chapter,
-  vectorized over blocks. On the first batch of every point it is compared
-  with the per-block implementation ``dv/gen/gen_dec_ref.py`` (iteration
-  count, converged flag and information bits of two blocks), which is
-  itself compared with the SystemVerilog model by the model check. The run
-  stops with an error on any difference.
-* The floating-point decoder is a layered sum-product decoder in double
-  precision with the same layer order (the schedule image
-  ``dv/tests/cases/sched/sched_image.hex``), every layer processed in every
-  iteration, exact check-node updates and the same maximum iteration
-  count. It stops when the hard decisions of all columns satisfy every
-  check of the base graph.
+================ ===========================================================
+setting          decoder
+================ ===========================================================
+``sum-product``  exact check-node update in double precision, stop when the
+                 hard decisions of all columns satisfy every check
+``min-sum``      normalized min-sum in double precision, minima multiplied by
+                 ``a/16`` from the same α table, bins and thresholds as the
+                 fixed-point decoder, same stop as ``sum-product``
+``min-sum-core`` ``min-sum`` with the stop rule of the arithmetic chapter
+                 (core checks and no sign flip in the iteration)
+``channel``      ``min-sum`` on the received values of the fixed-point
+                 decoder: scaled, rounded, saturated to 6 bits
+``message``      minima limited to 31
+``p-limit``      ``Q`` and ``P`` saturated to 127
+``nearest``      ``(m * a + 8) >> 4``, rounding to nearest
+``chapter``      stop rule of the arithmetic chapter, which makes this
+                 the fixed-point decoder as the chapter stood
+``floor``        ``chapter`` with ``(m * a) >> 4``, rounding down
+``core-columns`` ``floor`` with flips counted on core columns only
+``offset``       ``floor`` with ``max(((m * a) >> 4) - 1, 0)`` and the
+                 proposed α table
+``core-early``   ``offset`` with the convergence decision after the core
+                 layers (see below)
+``proposed``     ``core-early`` with the extension checks and the second
+                 decision at the end of the iteration, the rule of the
+                 decoder arithmetic chapter
+================ ===========================================================
 
-Information bits are random. Codewords and rate matching (rv 0, full
-buffer) are py3gpp's, QPSK symbols come from its modulator, and the
-channel adds complex Gaussian noise at the given Es/N0. The exact bit LLR
-of QPSK is used by the floating-point decoder. The fixed-point decoder gets
-``round(LLR * scale)`` clamped to int8, followed by the rate recovery of the
-rate recovery chapter, which saturates every received value to 6 bits. A
-block is in error when any information bit differs, so a block that
+Information bits are random. Codewords come from py3gpp's encoder (for BG2
+as sums of the codewords of the unit vectors, which its encoder gives once
+per process), and every batch checks ``H c = 0`` and the systematic bits
+of its first block. Rate matching at rv 0 with the full buffer is one
+permutation, taken from py3gpp's rate matcher and checked against it on
+the first block of every batch. QPSK symbols follow TS 38.211, section
+5.1.3, and are checked against py3gpp's modulator. The channel adds
+complex Gaussian noise at the given Es/N0, and the exact bit LLR of QPSK is
+used. The fixed-point settings get ``round(LLR * 4)`` clamped to int8,
+followed by the rate recovery of the rate recovery chapter, which saturates
+every received value to 6 bits. The settings in double precision before
+``channel`` get ``4 * LLR`` without rounding or saturation, so their
+magnitudes are in the same units.
+
+A block is in error when any information bit differs, so a block that
 converged with errors counts as an error, and a correct block that did not
-converge does not.
-
-Each curve is interpolated linearly in log10(BLER) between the two points
-that bracket 10^-2, and the gap is the difference of the two interpolated
-Es/N0 values. Eb/N0 is Es/N0 - 10 log10(2 R), with R = K / E, so the gap is
-the same on both scales.
+converge does not. Each curve is interpolated linearly in log10(BLER)
+between the two points that bracket 10^-2, and as a check a straight line
+is fitted to log10(BLER) over the points with BLER between 0 and 0.3. The
+gap is the difference of the two Es/N0 values. Eb/N0 is
+Es/N0 - 10 log10(2 R), with R = K / E, so the gap is the same on both
+scales.
 
 ========================= =================== ===================
 setting                   BG1 Zc = 384        BG2 Zc = 52
@@ -46,127 +73,321 @@ setting                   BG1 Zc = 384        BG2 Zc = 52
 K, E, rate                8448, 25344, 1/3    520, 2600, 1/5
 maximum iterations        8                   8
 early termination         on                  on
+LLR scale                 4 steps per unit    4 steps per unit
 ========================= =================== ===================
 
-The fixed-point settings are the reset values of the registers: every α code
-12 (0.75) and thresholds 8, 32 and 96 in units of 1/256. They were not
-tuned. The LLR scale of 4 int8 steps per unit of LLR was chosen from a probe
-of 30 blocks at one point of each curve with scales 1, 2 and 4, in which 4
-gave the fewest errors. Eight iterations is the operating point of the
-throughput requirement.
+While the per-block implementation ``dv/gen/gen_dec_ref.py`` held the
+chapter's arithmetic without residue reads, the ``chapter`` setting was
+compared with it on two blocks of every point (iteration count, converged
+flag and information bits), and the run stopped with an error on any
+difference. ``gen_dec_ref.py`` is itself compared with the SystemVerilog
+model by the model check. It now models residue reads, so its values
+depend on the timing of the edge stream, which the study leaves out, and
+no setting is compared. The study prints a note when it compares none. The study's decoder is strictly
+sequential layered decoding, so the residue reads of the decoder can move
+the figures a little. Every fixed-point setting counts how often each limit changed
+a value: lanes in which the message limit changed a message (at most one
+edge at or below the limit), and values of ``Q`` and ``P`` that were
+saturated. A setting that never changes a value shows zero there.
+
+Sources of the loss
+-------------------
+
+The table gives the Es/N0 at BLER 10^-2 of every setting on BG2, all
+settings decoding the same 600 blocks at each of eleven points from -3.0 to
+-2.0 dB (seed 201, ``make perf`` with ``--ladder``). The iteration count is
+the mean at -2.5 dB, and for the decision after the core layers the
+iterations processed (in parentheses the iterations started).
+
+================= ============= ========= ========= ===========
+setting           BLER 10^-2    gap       gap (fit) iterations
+                  Es/N0 dB
+================= ============= ========= ========= ===========
+``sum-product``   -2.99         \-        \-        4.95
+``min-sum``       -2.30         0.69 dB   0.71 dB   6.28
+``min-sum-core``  -2.30         0.69 dB   0.71 dB   7.13
+``channel``       -2.33         0.65 dB   0.69 dB   6.30
+``message``       -2.33         0.65 dB   0.69 dB   6.31
+``p-limit``       -2.33         0.65 dB   0.69 dB   6.31
+``nearest``       -2.08         0.91 dB   0.95 dB   6.80
+``chapter``       -2.08         0.91 dB   0.95 dB   7.50
+``floor``         -2.45         0.53 dB   0.53 dB   6.95
+``core-columns``  -2.45         0.53 dB   0.53 dB   6.62
+floor, decision   -2.45         0.53 dB   0.53 dB   5.85 (6.62)
+after core layers
+================= ============= ========= ========= ===========
+
+The same table was not run on BG1, because its blocks cost about ten
+times as much; the BG1 probe below compares only ``chapter``, ``floor`` and
+the offset. The sum-product crossing of this run rests on 7 and 2 errors at
+the bracketing points. The larger run of the results below puts it at
+-2.92 dB.
+
+The quantization itself costs little. The channel scale and 6-bit
+saturation, the message limit of 31 and the P limit of 127 leave the
+crossing within the spread of the run, although the limits act often: at
+-2.5 dB the message limit changed messages in 1.9 million lanes of the 600
+blocks, and 31 658 values of ``Q`` and 33 200 of ``P`` were saturated. An earlier probe found the same
+results with a message limit of 63 and suspected that the option did not
+reach the decoder. It does: on 300 blocks at -2.6 and -2.3 dB the limit of
+63 changed the final values of 294 and 300 blocks and the hard decisions
+(parity columns included) of 2 and 3, but the decoded information bits and
+iteration counts of none.
+
+The defect is the rounding of the normalization. With ``(m * a + 8) >> 4``
+and ``a = 12`` a minimum of 1 gives a message of 1 and a minimum of 2 gives
+2, so the smallest and least reliable messages are not attenuated at all.
+It costs 0.25 dB against the unrounded product, and rounding down instead
+gains 0.12 dB on it, because the rounding then acts as a small offset.
+
+The rest of the gap is normalized min-sum with the α of 0.75. A sweep of
+one α code for every class and bin on training blocks (BG2, seeds 5550 and
+5551 of 500 blocks each at -2.7 and at -2.55 dB, with the decision after
+the core layers) gave these block errors:
+
+=============================================== ===== ===== ===== ===== =====
+normalization                                   a=11  a=12  a=13  a=14  a=15
+=============================================== ===== ===== ===== ===== =====
+``m * a / 16`` unrounded                        \-    186   414   811   \-
+``(m * a) >> 4``                                60    67    91    179   230
+``max(((m * a) >> 4) - 1, 0)``                  \-    171   73    38    37
+``max(((m * a) >> 4) - 2, 0)``                  \-    \-    \-    583   359
+=============================================== ===== ===== ===== ===== =====
+
+An offset of one step with a code of 14 or 15 halves the errors of the best
+pure normalization. On BG1 (seeds 7770 and 7771, 100 blocks each at -0.6
+and -0.5 dB) the ``chapter`` setting failed 99 and 89 blocks, ``floor``
+with code 12 failed 18 and 4, and the offset of one step with code 14
+failed 3 and 0 (code 15: 5 and 0). The proposed table is therefore code 14
+(0.875) in every class and bin, with the thresholds kept at 8, 32 and 96.
+Two coordinate searches of single codes per class and bin (``--tune``)
+were run on training seeds before the offset was found. They were stopped
+for time after the first classes, and their gains on the training blocks
+(97 to 73 errors on 200 BG1 and 1600 BG2 blocks, 126 to 117 on 3000 BG2
+blocks) were not measured on other seeds, so the table is not refined by
+class or bin. A check on other training blocks (BG2, seeds 9000 to 9003 of 500 blocks
+each at -2.6 and at -2.5 dB) found the variants within the spread of the
+run: code 14 everywhere gave 25 and 9 errors, code 15 everywhere 20 and 8,
+code 15 in class 0 25 and 7, code 12 in class 1 23 and 11, and code 12 in
+bin 3 20 and 10. With code 14 an LLR scale of 3 gave 119 and 48 errors and
+a scale of 5 gave 23 and 15, so the scale stays at 4. The degree classes,
+the α resolution and the bins were not changed.
+
+Convergence decision
+--------------------
+
+The chapter's rule needs one whole iteration in which no write flips a
+sign. Flips of degree-1 columns count as well, although they cannot change
+a core check, and the iteration in which the decisions settle is never
+accepted by itself. On BG2 at -2.5 dB this raised the mean iteration count
+from 6.28 (``min-sum``, zero-syndrome stop) to 7.13 (``min-sum-core``) on
+the same blocks, and on BG1 at -0.35 dB, 7 of 20 blocks converged within 8
+iterations against 18 of 20 with the zero-syndrome stop.
+
+The decision of ``core-early`` is taken after the core layers, which lead every
+iteration. The block converged in iteration ``t`` when no lane of a core
+layer failed and no write of a core layer flipped a sign in that
+iteration. It then stops without processing the extension layers. The core
+checks computed at write time hold for the values at the stop, because no
+later write changed a sign, so the information and core parity bits form a
+codeword. A block that has not converged by the core layers of the last
+iteration finishes it and reports that it did not converge. After the hard decisions settle, the decision costs the core layers' share
+of an iteration (76 of 316 edges in BG1, 36 of 197 in BG2) instead of a
+whole one. On BG2 at -2.5 dB it lowered the iterations processed from 6.95
+to 5.85 on the same blocks (``floor`` against the last row of the table
+above). The ``work`` column of the study gives the
+iterations processed, counting a stop after the core layers as the core
+layers' share of the edges.
+
+The decision of ``core-early`` accepts a core word that no received bit
+supports, such as the all-zero word of a block whose received bits hold
+extension parity only. The ``proposed`` setting, which the decoder
+arithmetic chapter specifies, also needs the extension checks in use, over
+the extension layers of the previous iteration or at a second decision at
+the end of the iteration. On 200 BG2 blocks at each of -2.6 and -2.5 dB
+(``make perf`` with ``PERF_ARGS="--ladder --rows core-early,proposed
+--bg1-esn0= --bg2-esn0=-2.6,-2.5" PERF_BLOCKS=200 PERF_WORKERS=1``, seed 1)
+both settings gave the same errors (2 and 0), iterations (6.84 and 6.51)
+and converged blocks (187 and 197). The iterations processed rose from
+6.08 to 6.34 and from 5.71 to 5.93. The crossings of the results below were
+not measured again with ``proposed``, and BG1 was not run with it.
 
 Results
 -------
 
-The figures below were measured with the settings above. BLER 10^-2 is
-read where each curve crosses it, by linear interpolation between the two
-bracketing points and, as a check, by a straight-line fit of log10(BLER)
-over the points with BLER between 0 and 0.3.
+The figures below were measured with the ``core-early`` arithmetic (then
+named ``proposed``), α code
+14 in every class and bin and thresholds 8, 32 and 96. The floating-point
+and the fixed-point curves were run on separate blocks (``--decoders``),
+so that each run could be spent on the points that bracket its own
+crossing.
 
 =========================== ============== ============== =========== ===========
 curve                       floating point fixed point    gap         gap (fit)
                             Es/N0 (Eb/N0)  Es/N0 (Eb/N0)
 =========================== ============== ============== =========== ===========
-BG1 Zc = 384, rate 1/3      -0.85 (0.91)   -0.15 (1.61)   0.70 dB     0.68 dB
-BG2 Zc = 52, rate 1/5       -2.91 (1.07)   -2.09 (1.89)   0.82 dB     0.77 dB
+BG1 Zc = 384, rate 1/3      -0.83 (0.93)   -0.55 (1.22)   0.29 dB     0.29 dB
+BG2 Zc = 52, rate 1/5       -2.92 (1.06)   -2.54 (1.44)   0.38 dB     0.37 dB
 =========================== ============== ============== =========== ===========
 
-The target of 0.3 dB is missed on both curves.
+The target of 0.3 dB is met on BG1, by a margin smaller than the accuracy
+of the crossings, and missed on BG2. Before the change the gaps were 0.70
+and 0.82 dB.
 
-The run size was 600 blocks at each point near the crossings of BG1 and
-2000 blocks at each point near the crossings of BG2, with further points of
-100 to 220 blocks from earlier runs of the same settings and other seeds.
-Over all points, BG1 gave 453 block errors of the floating-point decoder and
-3680 of the fixed-point decoder, and BG2 gave 447 and 7182. At the points
-that bracket 10^-2 the floating-point decoder had 34 and 6 errors in 600
-blocks (BG1) and 35 and 19 errors in 2000 blocks (BG2), and the fixed-point
-decoder 15 of 800 and 1 of 200 (BG1) and 25 and 14 of 2000 (BG2). These
-few errors limit the accuracy of the BG1 crossings in particular. No
-fixed-point block converged with errors.
+====== ========== ======== ======= ======== =============== ==========
+curve  decoder    Es/N0    blocks  errors   mean iterations right, not
+                                            (processed)     converged
+====== ========== ======== ======= ======== =============== ==========
+BG1    float      -0.90    6000    260      7.66            107
+BG1    float      -0.85    6000    97       7.47            35
+BG1    float      -0.80    14450   59       7.27            52
+BG1    fixed      -0.65    300     23       8.00 (7.83)     211
+BG1    fixed      -0.60    1900    80       8.00 (7.72)     1126
+BG1    fixed      -0.575   1600    35       7.99 (7.63)     804
+BG1    fixed      -0.55    4900    61       7.99 (7.55)     2040
+BG1    fixed      -0.525   11550   53       7.98 (7.47)     3791
+BG1    fixed      -0.50    250     1        7.95 (7.38)     62
+BG2    float      -3.00    6000    106      5.96            21
+BG2    float      -2.90    6000    53       5.69            13
+BG2    float      -2.80    6000    22       5.49            4
+BG2    fixed      -2.70    6000    170      7.02 (6.29)     455
+BG2    fixed      -2.65    6000    127      6.92 (6.18)     387
+BG2    fixed      -2.60    6000    83       6.81 (6.04)     272
+BG2    fixed      -2.55    6000    73       6.70 (5.92)     217
+BG2    fixed      -2.50    15000   88       6.58 (5.79)     363
+====== ========== ======== ======= ======== =============== ==========
 
-====== ======= ======= ============= ============= ================
-curve  Es/N0   blocks  float errors  fixed errors  mean iterations
-                                                   (float, fixed)
-====== ======= ======= ============= ============= ================
-BG1    -0.90   600     34            600           7.67, 8.00
-BG1    -0.85   600     6             600           7.45, 8.00
-BG1    -0.80   600     5             600           7.26, 8.00
-BG1    -0.75   600     0             600           7.07, 8.00
-BG1    -0.35   600     0             228           5.92, 8.00
-BG1    -0.30   820     0             155           5.79, 8.00
-BG1    -0.25   600     0             46            5.62, 8.00
-BG1    -0.20   800     0             15            5.44, 7.99
-BG1    -0.10   200     0             1             5.18, 7.95
-BG2    -3.20   2000    116           1619          6.44, 7.98
-BG2    -3.10   2000    58            1473          6.19, 7.97
-BG2    -3.00   2000    35            1265          5.91, 7.95
-BG2    -2.90   2000    19            996           5.70, 7.90
-BG2    -2.80   2200    11            853           5.48, 7.82
-BG2    -2.30   2000    0             80            4.62, 7.07
-BG2    -2.15   2000    0             25            4.39, 6.74
-BG2    -2.00   2000    0             14            4.24, 6.41
-BG2    -1.85   2000    0             1             4.10, 6.16
-====== ======= ======= ============= ============= ================
+Every point that brackets BLER 10^-2 has at least 50 block errors of its
+decoder. No fixed-point block converged with errors. Near its crossing
+the BG1 fixed-point decoder nearly always runs to the maximum iteration
+count, and about a third of its correct blocks end without converging,
+so BG1 at these points needs more than 8 iterations of the fixed-point
+decoder.
 
-The figures were produced by five runs of ``make perf`` with
-``PERF_ARGS="--scale 4 --max-iter 8"``, seeds 1, 2 and 4 for BG1 and 1 and 3
-for BG2 and the Es/N0 grids set by ``--bg1-esn0`` and ``--bg2-esn0``, and
-summarized per curve with ``--summary-only --merge``. The full tables are written to ``perf.txt``.
+The figures were produced by ``make perf`` runs with these ``PERF_ARGS``,
+summarized together with ``--summary-only --merge``:
 
-Observations
-------------
+================================================================= ===========
+``PERF_ARGS``                                                     blocks
+================================================================= ===========
+``--decoders float --seed 1 --bg1-esn0=-0.9,-0.85,-0.8``          6000 a
+``--bg2-esn0=-3.0,-2.9,-2.8``                                     point
+``--decoders float --seed 9 --bg1-esn0=-0.8 --bg2-esn0=``         8450
+``--fixed core-early --decoders fixed --seed 3``                    250 to 300
+``--bg1-esn0=-0.65,-0.6,-0.55,-0.5 --bg2-esn0=``                  a point
+``--fixed core-early --decoders fixed --seed 4``                    1550 to 1600
+``--bg1-esn0=-0.6,-0.575,-0.55 --bg2-esn0=``                      a point
+``--fixed core-early --decoders fixed --seed 5``                    3100 a
+``--bg1-esn0=-0.55,-0.525 --bg2-esn0=``                           point
+``--fixed core-early --decoders fixed --seed 7``                    8450
+``--bg1-esn0=-0.525 --bg2-esn0=``
+``--fixed core-early --decoders fixed --seed 6 --bg1-esn0=``        6000 a
+``--bg2-esn0=-2.7,-2.65,-2.6,-2.55,-2.5``                         point
+``--decoders fixed --seed 8 --bg1-esn0= --bg2-esn0=-2.5``         9000
+================================================================= ===========
 
-The following settings were tried in the fixed-point model only, by the
-same study on smaller runs. They do not change the decoder.
-
-===================================== ============================================
-change                                result
-===================================== ============================================
-α code 10, 11, 13 or 14 everywhere    BG2, 300 blocks at Es/N0 -2.6 and -2.3 dB:
-                                      18 and 3, 18 and 4, 77 and 28, 188 and 96
-                                      errors, against 58 and 17 with code 12
-α code 11 everywhere, curves          fitted crossing 0.17 dB (BG2, 600 blocks a
-                                      point) and 0.19 dB (BG1, 200 blocks a
-                                      point) earlier than with code 12, so the
-                                      gap would be about 0.6 and 0.5 dB
-message limit 63 instead of 31        BG2, the same 300 blocks at -2.6 and -2.3
-                                      dB: identical results
-20 iterations for both decoders       BG2, 400 blocks a point: crossings -3.38
-                                      and -2.69 dB from the fit, gap 0.69 dB
-===================================== ============================================
-
-Near its crossing the fixed-point decoder nearly always runs to the
-maximum iteration count, and many correct blocks end without converging
-(1894 on BG1 and 2524 on BG2 over all points). Convergence needs one
-iteration in which no sign flips, which adds an iteration after the hard
-decisions have settled. The loss is therefore not in the message width, and
-only partly in α. An α below the reset value helps, but neither
-α table nor a larger iteration count alone reached 0.3 dB in these runs.
-The figures of the α and iteration rows rest on a few tens to a few hundred
-errors a point and on a floating-point fit with only nine errors in the
-20-iteration run, so they show a direction rather than a result.
+Runs that were cut short are counted with the batches they had written.
+The ``core-early`` arithmetic was not compared with ``gen_dec_ref.py`` in
+these runs, which still held the chapter's arithmetic.
 
 Running the study
 -----------------
 
 ``make perf`` writes ``batches.jsonl`` (one line per batch), ``perf.txt``
 and ``perf.json`` to ``PERF_OUT`` (default ``build/perf``) and fails when a
-curve does not bracket BLER 10^-2. The variables are:
+curve of the floating-point or the fixed-point decoder does not bracket
+BLER 10^-2. The variables are:
 
 ================ ========== ====================================================
 variable         default    meaning
 ================ ========== ====================================================
 ``PERF_BLOCKS``  1000       blocks per Es/N0 point
 ``PERF_BATCH``   50         blocks per batch
-``PERF_WORKERS`` 4          parallel processes
+``PERF_WORKERS`` 3          parallel processes
 ``PERF_OUT``     build/perf output folder
-``PERF_ARGS``               further options of ``perf_study.py``, such as
-                            ``--scale``, ``--max-iter``, ``--alpha``,
-                            ``--thresh``, the Es/N0 grids ``--bg1-esn0`` and
-                            ``--bg2-esn0``, and ``--summary-only``
+``PERF_ARGS``               further options of ``perf_study.py``
 ================ ========== ====================================================
 
+The options of ``perf_study.py`` are:
 
-``--mag-sat`` and ``--soft-sat`` change the message and soft-value limits of
-the fixed-point decoder away from 31 and 127. Such a run describes a
-different decoder, so it skips the comparison with ``gen_dec_ref.py``.
+====================== =====================================================
+option                 meaning
+====================== =====================================================
+``--fixed``            fixed-point arithmetic, ``chapter``, ``core-early`` or
+                       ``proposed``
+``--decoders``         ``float``, ``fixed`` or both (default), to spend a run
+                       on the points that bracket one curve
+``--ladder``           run the settings of the study table on the same blocks
+``--rows``             the settings of ``--ladder`` to run, all by default
+``--alpha``,           α codes and thresholds for every setting, instead of
+``--thresh``           each setting's own
+``--bg1-esn0``,        the Es/N0 grids, in dB
+``--bg2-esn0``
+``--seed``             seed of the run, every batch has its own
+``--summary-only``,    summarize the batches already written, adding other
+``--merge``            runs' batch files
+``--tune``             coordinate search of the α codes and thresholds on the
+                       blocks of the grids, fixed-point errors only
+====================== =====================================================
+
+Decoder cycles
+--------------
+
+The decoder resolves its read conflicts by forwarding and residue update
+(see the decoder chapter), so an iteration takes little more than one cycle
+per edge. The sequencer's testbench counters give the cycles and the read
+classes of every iteration, and the testbenches compare them, iteration by
+iteration, with the cycle model of the reference model. The figures below
+are for random blocks with four iterations and early termination off,
+measured by ``make test ONLY=dec@paths`` (the decoder alone, an edge
+presented in every cycle). ``make test ONLY=dec_paths`` runs the full
+blocks as jobs through the schedule unit and gave the same counts.
+
+====== ====== ====== ============================= ========== ====== ======= ========= ======= =======
+graph  Zc     mode   stream                        cycles per limit  fresh   forwarded residue stalled
+                                                   iteration
+====== ====== ====== ============================= ========== ====== ======= ========= ======= =======
+BG1    384    full   every layer                   350        395    296     7         13      0
+BG1    16     full   every layer                   350               296     7         13      0
+BG1    16     dual   every layer in both halves    350               296     7         13      0
+BG1    16     dual   rows 8 to 45 in one half      350               297     6         13      1
+BG2    384    full   every layer                   222        246    181     11        5       0
+BG2    16     full   every layer                   222               181     11        5       0
+BG2    16     dual   every layer in both halves    222               181     11        5       0
+BG2    16     dual   rows 10 to 41 in one half     222               183     9         5       3
+====== ====== ====== ============================= ========== ====== ======= ========= ======= =======
+
+The read counts are per iteration and the same in every iteration. The
+first iteration takes one cycle less, because it is counted from the first
+issue rather than from the last issue of the iteration before. The classes
+depend only on the schedule image and the layers of the stream, so the
+lifting size changes none of the figures. In a pair whose stream holds
+layers of one half only, a read that would take a write of such a layer
+from the forward register stalls for one cycle instead.
+
+Both limits are met. The cycles above the edge count (316 for BG1, 197 for
+BG2) are spent holding the last edge of a layer for the write-order,
+iteration and residue rules, two of them after the core layers.
+
+Encode throughput
+-----------------
+
+A BG1 block at ``Zc = 384`` must be encoded and rate-matched in no more
+cycles than the decoder takes for one such block at 8 iterations, so that
+the downlink never limits the payload. The budget is 8 times 350 cycles,
+2,800 cycles.
+
+=================================================== ========== ===================================
+figure                                              cycles     make target
+=================================================== ========== ===================================
+CRC attach of a block, no stalls                    83         ``make test ONLY=crcattach@perf``
+CRC attach of a block, memory latency 100           183        ``make test ONLY=crcattach@latency``
+encode and rate matching, BG1, E 25,344, Qm 2       1,815      ``make test ONLY=enc_chain@perf``
+=================================================== ========== ===================================
+
+The stages overlap across blocks except that the rate matcher takes one
+block at a time, so a block costs at most the sum of the three rows, which
+is within the budget. No top-level encode throughput has been measured.
+The decoder's cycles per iteration with encode jobs running beside it are
+given by ``make test ONLY=codec_mixed`` (349.72 against 350.09 alone for BG1
+``Zc = 384``).

@@ -48,15 +48,15 @@ Load sequence
 A command is taken only in the idle state and never during reset or in the
 first cycle after it. On acceptance the unit registers the block
 parameters, raises the LLR request (address ``llr_addr``, length ``E``),
-and with ``harq_combine`` also the HARQ request (address ``harq_addr``,
-length ``Ncb``), and starts three things in parallel:
+or with ``harq_combine`` the HARQ request (address ``harq_addr``, length
+``Ncb``) first, and starts three things in parallel:
 
 * the slot clear, one word address a cycle over the ``C_bg - 2`` columns of
   the base graph (66 or 50 cycles), which also writes +127 into every
   filler position,
 * the stream setup: ``E / Qm`` and then ``(E / Qm) mod (Ncb - F)`` by a
-  restoring divider of 24 steps each, then the start position of each of
-  the ``Qm`` deinterleaver streams, one stream a cycle,
+  long divider of 24 steps each, then the start position of each of the
+  ``Qm`` deinterleaver streams, one stream a cycle,
 * the conversion of each stream's start position into column and lane by a
   7-step divider per stream.
 
@@ -89,19 +89,31 @@ the fillers end the buffer.
 Deinterleaving and chunks
 -------------------------
 
+The three data streams from and to the DMA (LLR, HARQ region and write-back
+data) pass a two-entry register slice at the unit boundary, so neither
+``valid`` nor ``ready`` crosses between the units without a register. The
+slice and the split register behind it take three beats before the
+engines start.
+
 A beat is split into its streams by index arithmetic: stream ``s`` takes
 the lanes ``(s - phase) mod Qm + t Qm``, where ``phase`` is the stream of
 lane 0 and advances by 16 mod ``Qm`` a beat. Stream ``s`` has room for 16,
 8, 4, 4, 3, 3, 2 and 2 values a beat for ``s`` = 0 to 7, the most any
 ``Qm`` gives it.
 
-Each stream engine accumulates its values into a chunk register of 32
-lanes (one bank word) and a lane mask. In one cycle an engine can finish
-its current chunk, fill and finish a second one, and start a third. A
-finished chunk moves into the engine's queue of two pending chunks. When
-the values of a beat need more than that, or the queue has no room, the
-engine keeps the rest and the beat is held until every engine has taken
-all of its values.
+Each stream engine has a run generator and a placement stage. The run
+generator keeps the distance from the current position to each break
+(bank, column, half, first filler and end of the buffer) and produces one
+run a cycle into a queue of four runs, so a run is the least of five
+registered distances, each clipped at 33. The placement stage holds the
+values of the current beat and a queue of two more beats, and places the
+values into a chunk register of 32 lanes (one bank word) and a lane mask.
+In one cycle it can finish its current chunk, fill and finish a second one,
+and start a third. A finished chunk moves into the engine's queue of
+pending chunks, three for streams 0 and 1 and two for the others. When the
+values need more than that, or the queue has no room, the engine keeps the
+rest. The unit takes a beat when every active engine has room in its beat
+queue.
 
 Write order
 -----------
@@ -116,10 +128,14 @@ value after the chunk, and chunks are written in increasing key order. A
 chunk that a stream leaves unfinished at the end of the block takes the key
 it would have had if the stream had run on to its break.
 
-The arbiter writes the pending chunk with the lowest key, but only when
+The arbiter takes the pending chunk with the lowest key, but only when
 that key is below every stream's lower bound for chunks still to come,
-``(m + 1, s)`` for a stream that has taken ``m`` values. A chunk can
-therefore never be overtaken by an older one that is still being filled.
+``(m + 1, s)`` for a stream that has taken ``m`` values, also while the
+stream holds its unfinished last chunk. A chunk can therefore never be
+overtaken by an older one that is still being filled. The keys are
+compared in pairs in one cycle, and the chosen chunk waits in a queue of
+two before the read-modify-write, so the bank ports see no arbitration. A
+chosen chunk leaves its engine's queue in the following cycle.
 No test case was found in which this bound holds a chunk back and changes
 a value, so it is kept as a guard rather than shown to be needed.
 
@@ -135,8 +151,10 @@ beat are cut out before the engine, because the clear has already written
 and each one is added to the cleared slot, so a position holds
 ``sat(stored, 127)``. The LLR stream starts after every preload chunk has
 been written, so the additions follow in transmission order. The LLR
-request is raised together with the HARQ request, and its data waits in
-the DMA meanwhile.
+request is raised once the last beat of the region has been taken. The DMA
+frees a reassembly slot only when its client takes the data, so an LLR
+stream requested earlier would hold slots through the whole preload, and
+a region of more than a few bursts would find none left.
 
 A stored value of -128, which the codec never writes, is loaded as -127.
 A stored filler byte is ignored, so fillers read +127 whatever the region
@@ -146,8 +164,9 @@ Read-modify-write
 -----------------
 
 A chunk is written in three stages: the grant reads its bank word, the next
-cycle corrects the word (SECDED), adds each masked lane as ``sat(buf + y,
-127)`` and registers it, and the third cycle encodes and writes it. A grant
+cycle corrects the word (SECDED) and registers it, and the third cycle adds
+each masked lane as ``sat(buf + y, 127)``, encodes the sum and writes it. A
+grant
 for the word that is being written in the same cycle does not read the
 bank, because the RAM model forbids a read and a write of one address in a
 cycle. It takes the written value from a register instead. A grant right
@@ -164,45 +183,62 @@ finishes in a cycle, and the rate falls to about ``Zc`` LLRs a cycle.
 Setup and drain add about 75 cycles to every block, and the DMA latency is
 not hidden, because the next block's command is taken only after
 ``load_done``. A combining load first spends ``Ncb / 16`` cycles on the
-preload (2,042 cycles from command to ``load_done`` for BG1, ``Zc = 384``,
-``E = 6000``, ``Ncb = 25344``).
+preload and then waits one DMA latency for the first LLR beat.
 
-The testbench measured, with no gaps and no backpressure on the stream
-(cycles from the first to the last beat, and from command to
-``load_done``):
+The ``rate`` step of the unit testbench (``make test ONLY=ratrec``)
+measured, with no gaps and no backpressure on the stream, the cycles from
+the fourth to the last beat (the first three wait in the boundary slice and
+the split register until the engines start) and the cycles from command to
+``load_done``:
 
 ====== ==== ======= ====== ======= ==================
 ``Zc`` Qm   E       beats  cycles  command to done
 ====== ==== ======= ====== ======= ==================
-384    8    8000    500    500     578
-384    6    6000    375    375     449
-384    1    5000    313    316     381
-192    6    3996    250    250     325
-128    4    3200    200    200     270
-64     2    1200    75     75      141
-52     4    3000    188    188     259
-36     1    3000    188    193     257
-24     2    2000    125    126     193
-20     8    800     50     50      128
-16     6    1800    113    113     193
-16     8    1920    120    120     198
-16     2    1920    120    123     191
-16     4    640     40     40      113
-16     4    400     25     25      98
-8      2    576     36     72      143
-4      2    774     49     190     260
-2      4    604     38     294     375
-2      2    120     8      60      131
-2      1    70      5      32      99
+384    8    8000    497    497     580
+384    6    6000    372    372     452
+384    1    5000    310    310     382
+192    6    3996    247    247     328
+128    4    3200    197    197     272
+64     2    1200    72     72      144
+52     4    3000    185    185     262
+36     1    3000    185    187     257
+24     2    2000    122    122     195
+20     8    800     47     47      130
+16     6    1800    110    110     195
+16     8    1920    117    117     200
+16     2    1920    117    117     191
+16     4    640     37     37      114
+16     4    400     22     22      100
+8      2    576     33     63      145
+4      2    774     46     171     262
+2      4    604     35     255     375
+2      2    120     5      19      131
+2      1    70      2      2       102
 ====== ==== ======= ====== ======= ==================
 
-The four rows at ``Zc >= 16`` with more cycles than beats miss the figure
-of 16 LLRs a cycle by 1 to 3 %. In all four the stall falls at the start of
-the block. The slot clear ends a few cycles after the setup, and no chunk
-can be written before it ends, so the stream stops once the pending chunk
-queues are full. No stall was seen later in a block at ``Zc >= 16``. The
-timing of the engines (three chained run computations and the 16-value
-placement) has not been checked by synthesis.
+At ``Zc = 36`` with ``Qm = 1`` the unit misses 16 LLRs a cycle by 1.1 %.
+Every beat there completes about 0.9 chunks of stream 0, alternately of 32
+and 4 lanes, and the pending queue fills while the slot clear runs at the
+start of the block. The other rows at ``Zc >= 16`` take one beat a cycle.
+
+Timing
+------
+
+A synthesis of the unit alone at the slow corner
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) misses 15.625 ns by
+1.23 ns at worst, with 720 failing endpoints and 333,896 cells. The paths
+that remain start at the triplicated control registers, whose voters add a
+level to every path. The checks added for upset protection are not among
+them.
+
+=============================================== =============
+path                                            worst slack
+=============================================== =============
+load control to chosen-chunk queue              -1.23 ns
+engine counters to chosen-chunk queue           -1.21 ns
+write-back control to funnel bytes (``acc_q``)  -1.17 ns
+load control to split register (``split_q``)    -0.14 ns
+=============================================== =============
 
 Channel buffer
 --------------
@@ -314,6 +350,11 @@ LLR or HARQ beat with        the engines are cleared, the pipeline drains, and
 ``err``                      ``load_done`` has status FATAL, kind SLVERR
 uncorrectable word read by   ``err_o`` event, ``load_done`` status RETRY, kind
 a chunk write                ECC_UNCORR
+upset found in a load        the engines are cleared, the stream is drained,
+                             ``load_done`` status RETRY, kind ECC_UNCORR
+upset found in a write-back  the region is sent, ``wb_done`` status RETRY, kind
+                             ``FaultParity``, unless the response has ``err``
+                             or a word read was uncorrectable
 corrected word (either port) ``err_o`` event, data corrected
 uncorrectable decoder read   ``ch_rd_err_o`` and an ``err_o`` event
 ``abort_job_i`` for the      engines cleared, the remaining beats of the stream
@@ -322,9 +363,9 @@ loading job                  taken and dropped, no ``load_done``
 ``load_done`` waiting
 command for an aborted job   taken and dropped
 write response with ``err``  ``wb_done`` status FATAL, kind SLVERR
-uncorrectable word read by   ``err_o`` event, the beats are still sent,
-the write-back               ``wb_done`` status FATAL, kind ECC_UNCORR unless the
-                             response has ``err``
+uncorrectable word read by   ``err_o`` event, the word's bytes are sent as
+the write-back               zeros, ``wb_done`` status FATAL, kind ECC_UNCORR
+                             unless the response has ``err``
 ``abort_job_i`` for the      reads stop, every remaining beat of the request is
 writing job                  sent (zero data), also for a request not yet
                              accepted, the response is taken, no ``wb_done``
@@ -337,8 +378,12 @@ aborted job
 Events of the decoder port, the chunk writes and the write-back reads go
 to ``err_o`` with the job of the read. The decoder's event goes out first.
 A chunk-write or write-back event that cannot go out waits in one register
-per source, the chunk write ahead of the write-back, and an event that
-finds its register still full is lost.
+per source, the chunk write ahead of the write-back. An event that finds
+its register still full is added to ``more_corrected`` or
+``more_uncorrectable`` of the event sent in that cycle (saturated at 3),
+and so is a masked upset of a triplicated register when another event goes
+out. A masked upset alone goes out as a corrected event of kind
+``FaultTmr``, charged to the loading job.
 
 ``idle_job_o[j]`` is high when neither the load nor the write-back holds a
 block of job ``j``, and no write response or ``wb_done`` of job ``j`` is
@@ -347,6 +392,97 @@ outstanding.
 Reset clears every control register and the activity flags, not the slot
 contents. Neither command port is ready during reset and in the first cycle
 after it.
+
+Upset protection
+----------------
+
+No single upset in the unit may change a loaded slot or a stored HARQ
+region without a flag. Every state element belongs to one of the classes
+below. A load that detects an upset flushes its engines, takes and drops
+the rest of its stream, and ends with ``load_done`` status RETRY, kind
+ECC_UNCORR, before the decoder reads the slot. A write-back that detects
+one sends the rest of its region and ends with ``wb_done`` status RETRY,
+kind ``FaultParity``, so job control writes the region again from the
+held slot.
+
+=================================== ============================== ==========================
+state                               protection                     result of one upset
+=================================== ============================== ==========================
+load control (``u_load.u_ctl``):    triplicated, voted every cycle none, outvoted
+state, block parameters, beat       (``mnc_tmr_reg``)
+counters, filler cuts
+dividers (``u_load.u_div_e``,       triplicated                    none, outvoted
+``u_load.u_div_l``)
+boundary slices (``u_llr_skid``,    data parity per byte; ``last`` load RETRY, or write-back
+``u_harq_skid``, ``u_wb_skid``)     and ``err`` held three times;  RETRY with the word sent as
+                                    valid flags triplicated        zeros; flags and valid
+                                                                   outvoted
+run generator control               triplicated                    none, outvoted
+(``u_run.u_ctl``)
+run position (``u_run.pos_q``)      duplicated and compared        load RETRY
+run queue (``u_run.queue_q``)       parity per entry               load RETRY
+engine counters and chunk headers   duplicated and compared        load RETRY
+(``u_stream`` control, keys,        (``u_shadow``)
+columns, banks and masks of
+``pend_q``)
+values in beat queues, chunk        parity per value, from the     load RETRY, found at the
+registers, pending and chosen       split to the bank write        bank write
+chunks
+queue pointers (beats, chosen       triplicated                    none, outvoted
+chunks, write-back pieces)
+value counts in the beat queues     held three times and voted     none, outvoted
+chosen chunk address, bank and      parity from the engine to the  load RETRY
+mask, read-modify-write stages      bank write
+write-back pieces                   parity per byte, byte count    write-back RETRY; count
+                                    held three times               outvoted
+write-back walk, funnel counters    triplicated                    none, outvoted
+and pending responses
+(``u_wb.u_ctl``, ``u_wb.u_resp``)
+split register (``split_q``)        values as above, counts held   load RETRY; counts and
+                                    three times, valid flag        valid outvoted
+                                    triplicated
+channel-buffer words                SECDED                         corrected, or as in the
+                                                                   error table
+corrected bank word and forwarded   parity per lane from the bank  load RETRY
+sum (``w_base_q``, ``last_gran_q``) decoder or the adder to the
+                                    write stage
+read-modify-write valid flags and   triplicated (``u_stage``)      none, outvoted
+forwarding select
+saturating adder                    built twice and compared       load RETRY
+slot clear counter (``u_clear``)    triplicated                    none, outvoted
+column activity flags               triplicated                    none, outvoted
+(``u_activity``)
+held error events (``u_held_err``)  triplicated                    none, outvoted
+write-back funnel bytes (``cur_q``, parity per byte from the       write-back RETRY
+``acc_q``, ``out_data_q``)          piece queue, checked as the
+                                    beat leaves
+=================================== ============================== ==========================
+
+Every masked upset of a triplicated register of ``mnc_ratrec_buf`` counts
+as a corrected event (see above).
+
+The engines report a detected upset one cycle after it happens, and the
+block is flushed then, so a value that passed the upset in that cycle is
+never kept.
+
+The unit testbench flips, each in one load or write-back of its own: the
+corrected bank word and the second adder's sum at the write stage, and the
+forwarded sum in the cycle a chunk of case 23 reads it (load RETRY), one
+copy of the stage flags, the clear counter and the activity flags (load
+OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
+and ``acc_q`` (write-back RETRY, then written again correctly). It also
+makes chunk-write events meet a full register and checks the count. The
+top-level upset tests draw upsets over every class.
+
+The error event register (``err_o``, ``u_buf.u_err_reg``) is held twice.
+An event whose copies differ leaves as one uncorrectable event of kind
+``FaultParity``, which job control logs. The chunk-write and write-back
+events are registered the same way (``u_load_err_reg``, ``u_wb_err_reg``)
+before they join the others, so they leave one cycle later than a
+decoder-read event. Formed in one cycle from the RAM read, they missed the
+clock by 0.25 ns in synthesis of the unit. The split (the gather of each stream's values
+and the ingress saturation) is logic between two parity-checked registers
+and is not duplicated, so a transient in it is not caught.
 
 Verification
 ------------

@@ -11,9 +11,20 @@ shifts.
 Transfers
 ---------
 
-PREADY is driven high in the first access cycle of every transfer, so no
-transfer has wait states. Reads of the completion ring and of the fault log
-start the RAM read in the setup cycle and decode the SECDED word in the
+Writes complete in the first access cycle. Reads take one wait state:
+PREADY is low in the first access cycle, in which the read data and the
+response are registered, and high in the second, which returns them.
+
+====================== ============ ========================
+transfer               wait states  access cycles
+====================== ============ ========================
+write                  0            1
+read                   1            2
+====================== ============ ========================
+
+Reads of the completion ring and of the fault log start the RAM read in the
+setup cycle and decode the SECDED word in the first access cycle. The ECC
+counters and STATUS.RECORD_LOST count such a read once, in its second
 access cycle. PPROT is ignored.
 
 A transfer completes with PSLVERR in these cases, and a write that ends
@@ -56,8 +67,8 @@ offset name             access reset        description
 0x02C  SCHED_BASE_HI    RW     0x00000000   schedule image address, bits 39:32
 0x030  SCHED_LOAD       RW     0x00000000   schedule load start and state
 0x034  CFG_ERR          RO     0x00000000   configuration registers with a parity error
-0x040  ALPHA0           RW     0xCCCCCCCC   normalization codes, degree classes 0 and 1
-0x044  ALPHA1           RW     0xCCCCCCCC   normalization codes, degree classes 2 and 3
+0x040  ALPHA0           RW     0xEEEEEEEE   normalization codes, degree classes 0 and 1
+0x044  ALPHA1           RW     0xEEEEEEEE   normalization codes, degree classes 2 and 3
 0x050  THRESH           RW     0x00602008   normalization bin thresholds
 0x060  ECC_QUEUE        WC     0x00000000   descriptor queue RAM error counts
 0x064  ECC_RING         WC     0x00000000   completion ring RAM error counts
@@ -121,8 +132,8 @@ THRESH               15:8    T1               middle bin threshold
 THRESH               23:16   T2               highest bin threshold
 ECC_QUEUE, _RING,    15:0    CORRECTED        reads that corrected a single-bit error, saturating
 _LOG                 31:16   UNCORRECTABLE    reads that met an uncorrectable error, saturating
-TMR_MISMATCH         15:0    COUNT            cycles in which a copy of a queue, ring or log
-                                              pointer disagreed, saturating
+TMR_MISMATCH         15:0    COUNT            cycles in which a copy of a triplicated register
+                                              of the unit disagreed, saturating
 DESC_PUSH            1:0     QUEUE            queue that receives the staged descriptor
 QUEUE_STATUS         8q+4:8q LEVEL            entries in queue ``q``, the one presented to
                                               job control included (RO)
@@ -137,17 +148,37 @@ LOG_COUNT            19:16   NEXT             index of the next entry to be writ
 Configuration registers
 -----------------------
 
-CTRL, IRQ_ENABLE, IRQ_COALESCE, RETRY_LIMIT, WDOG_LIMIT, SCHED_BASE_LO,
-SCHED_BASE_HI, ALPHA0, ALPHA1 and THRESH each keep a parity bit, which is
-computed on every write. When a stored value no longer matches its parity,
-the register's CFG_ERR bit and STATUS.CFG_PARITY are set, dispatch of new
-jobs stops, IRQ_STATUS.FAULT is set and a fault log entry is written with
-unit REGS, kind CFG_PARITY and the CFG_ERR bit index in its block field.
-Rewriting the register clears the error and lets dispatch resume. Jobs
-already in flight are not stopped.
+Every register that job control, the decoder, the schedule unit or the
+interrupt logic reads is a configuration register: CTRL, IRQ_ENABLE,
+IRQ_COALESCE, RETRY_LIMIT, WDOG_LIMIT, SCHED_BASE_LO, SCHED_BASE_HI, ALPHA0,
+ALPHA1 and THRESH. Each keeps a parity bit, which is computed on every
+write over the stored bits. When a stored value or its parity bit is
+upset, so that they no longer match:
 
-The reset values of ALPHA0 and ALPHA1 set every code to 12 (0.75). The
-reset thresholds are 8, 32 and 96 in units of 1/256.
+1. the register's CFG_ERR bit and STATUS.CFG_PARITY are set,
+2. job control requests no further descriptor, so queued jobs wait,
+3. one fault log entry is written with unit REGS, kind CFG_PARITY and the
+   CFG_ERR bit index in its block field, which also sets IRQ_STATUS.FAULT
+   and raises ``irq_o`` if IRQ_ENABLE.FAULT is set.
+
+Software recovers by writing the register again with its intended value.
+The write clears the CFG_ERR bit, and dispatch resumes in the next cycle
+once no configuration register has an error. A register that is upset
+again after its rewrite writes a new log entry. When several registers
+are in error, their entries are written one a cycle, lowest CFG_ERR bit
+first, in cycles in which job control writes no entry.
+
+Jobs already in flight are not stopped. RETRY_LIMIT, WDOG_LIMIT and the
+CTRL modes are sampled at dispatch, two cycles after the request that
+checked the parity, so an upset in those two cycles reaches the job
+being dispatched. The decoder reads ALPHA0, ALPHA1 and THRESH while it
+runs, and a job in flight decodes with an upset value until the register
+is rewritten. Its blocks still pass the CB and TB CRC checks, so a wrong
+decision shows as a failed or retried block and not as data marked good.
+
+The reset values of ALPHA0 and ALPHA1 set every code to 14 (0.875), the
+value chosen by the error-rate study of the performance chapter. The reset
+thresholds are 8, 32 and 96 in units of 1/256.
 
 Descriptors
 -----------
@@ -170,8 +201,14 @@ of the records means that a record was lost.
 A push to a queue that holds 16 entries ends with PSLVERR, sets the queue's
 OVERFLOW bit and IRQ_STATUS.QUEUE_OVERFLOW, and does not change the queue.
 Each staging word keeps a parity bit, and a push while any staging word has
-a parity error ends with PSLVERR and sets CFG_ERR.STAGE until that word is
+a parity error ends with PSLVERR. CFG_ERR.STAGE is set until that word is
 rewritten.
+
+The register that presents the head of a queue to job control keeps a
+parity bit per 32-bit word. An upset there while the entry waits for job
+control makes the entry lost. It completes as DESC_LOST with its queue and
+sequence number, like an entry that was read uncorrectable, and
+ECC_QUEUE.UNCORRECTABLE counts it.
 
 Completion ring
 ---------------
@@ -229,6 +266,44 @@ zero, when the count reaches IRQ_COALESCE.COUNT, or when the timer reaches
 nonzero and restarts when the count returns to zero. After reset every
 record sets DONE.
 
+Upset protection
+----------------
+
+Every flop of the register unit is covered by one of the checks below.
+Triplicated registers are voted every cycle and each copy reloads from the
+vote, so a single upset is corrected within a cycle and counted in
+TMR_MISMATCH.
+
+=================================== ============================== ==========================================
+state                               protection                     effect of one upset
+=================================== ============================== ==========================================
+configuration registers             parity per register            CFG_ERR bit, STATUS.CFG_PARITY, log
+                                                                   entry and IRQ_STATUS.FAULT, dispatch
+                                                                   held until the register is rewritten
+descriptor staging words            parity per word                push refused with PSLVERR and
+                                                                   CFG_ERR.STAGE until the word is rewritten
+queue head register                 parity per word                entry completes as DESC_LOST
+queue, ring and log RAMs            SECDED                         corrected and counted, or DESC_LOST,
+                                                                   or PSLVERR and RECORD_LOST on a read
+queue push and pop state, ring and  triplicated                    corrected, TMR_MISMATCH
+log pointers
+log entry forwarded to a read       SECDED, as a RAM word          corrected and counted in ECC_LOG, or
+                                                                   PSLVERR and RECORD_LOST
+forward select of the log read      triplicated                    corrected, TMR_MISMATCH
+APB read response and wait state    triplicated                    corrected, TMR_MISMATCH
+interrupt causes, RECORD_LOST,      triplicated                    corrected, TMR_MISMATCH
+overflow flags, schedule status
+edges, SCHED_LOAD and HALT_CLEAR
+pulses
+coalescing count and timer          triplicated                    corrected, TMR_MISMATCH
+ECC and TMR_MISMATCH counters       triplicated                    corrected, TMR_MISMATCH
+reported configuration errors       triplicated                    corrected, TMR_MISMATCH
+=================================== ============================== ==========================================
+
+An upset of a configuration register is the only one that needs software,
+which must keep the values it wrote and rewrite the registers that CFG_ERR
+names.
+
 Halt
 ----
 
@@ -242,3 +317,13 @@ Writing 1 to SCHED_LOAD.START makes the schedule unit load the image at
 SCHED_BASE. SCHED_LOAD.START reads as 1 until the load ends.
 IRQ_STATUS.SCHED_LOADED is set when READY rises and
 IRQ_STATUS.SCHED_ERROR when ERROR rises.
+
+Timing
+------
+
+A synthesis of the unit alone at the slow corner
+(``make synth SYNTH_TOP=mnc_regs SYNTH_KEEP=``) meets 15.625 ns with
+0.46 ns of slack at worst, with ideal clocks and before repair, on the path
+from the APB request to PSLVERR. LOG_COUNT is cleared by any full aligned
+write, because it refuses none, so the decode of refused writes does not
+reach the write address of the log RAM.

@@ -140,8 +140,9 @@ the shortfall ``max(0, latency - (f - e))`` over their shared columns. Each
 layer starts with the columns it shares with the next layer at the front
 and those it shares with the previous layer at the back, and pairwise swaps
 of edges within a layer are then made while the total shortfall drops. The
-edge order does not change any decoded value (see the decoder arithmetic
-chapter), only the hazard classification.
+edge order sets the hazard classification, and through the residue reads it
+also changes decoded values (see the decoder arithmetic chapter), so the
+reference models take the edge order from the image.
 
 The optimization assumes every layer active. The generator prints the
 figures for the image it writes:
@@ -230,14 +231,16 @@ fails, and ``load_err_o`` stays high until the next load starts, when:
 * the second stream ends before or after its last expected word.
 
 A failed load leaves ``ready_o`` low, so no decode can start until a load
-succeeds.
+succeeds. A word whose staged data or address fails its parity check is not
+written, and the load reads the whole image again once the second stream
+has ended, so the result then follows one more pass.
 
 Edge stream
 -----------
 
 ``cmd_ready_o`` is high while no stream is open, an image is held and no
-load is pending. With the command (``mnc_sched_cmd_t``) the unit takes
-``col_active_i``. It then reads the layer table of the base graph (12
+load is pending. With the command (``mnc_sched_cmd_t``: ``job``, ``bg``,
+``zc``, ``dual``) the unit takes ``col_active_i``. It then reads the layer table of the base graph (12
 words for BG1, 11 for BG2) and marks each position active for half ``h``
 when its layer has no extension-parity column or
 ``col_active_i[h][x]`` is set for its column ``x``. Half 1 is active only
@@ -260,8 +263,12 @@ field            value
 ``err``          the edge is not valid, see below
 ================ ==========================================================
 
-The shift is reduced by eight conditional subtractions of ``Zc`` shifted
-left by 7 down to 0, three pipeline stages long, so no divider is used.
+The shift is reduced in three pipeline stages without a divider. The
+multiples ``m Zc`` (``m`` = 1 to 7) are registered when the command is
+taken. Each stage compares the remainder with all multiples of ``Zc``
+shifted left by 5, 2 and 0 at once and subtracts the largest that fits,
+which takes the quotient bits 7 to 5, 4 to 2 and 1 to 0. A stage is
+therefore one subtraction and a selection deep.
 
 The first edge is valid 22 cycles (BG1) or 21 cycles (BG2) after the
 command transfer, plus one cycle for each scrub or repair access that
@@ -286,15 +293,54 @@ order request                                              when
 1     load write                                           loading only
 2     repair write of a corrected word                     after a correctable read
 3     scrub read, forced                                   48 cycles after the last scrub read
-4     decoder prefetch read                                FIFO credit left
-5     encoder read                                         codec build
-6     scrub read                                           16 cycles after the last scrub read
+4     decoder prefetch or table read                       FIFO credit left
+5     scrub read                                           16 cycles after the last scrub read
+6     encoder prefetch or table read                       codec build, FIFO credit left
 ===== ==================================================== ==============
 
-The decoder prefetch reads at most one word for every edge it delivers, so
-the encoder, which has no port in the decode-only build, gets the cycles
-in which the FIFO is full. A forced scrub read or a repair write takes one
-cycle from the prefetch, which the FIFO absorbs.
+The decoder prefetch reads at most one word for every two edges it
+delivers, so the scrubber and the encoder get the cycles in which the
+decoder's FIFO is full, and the decoder's cycle count per iteration does
+not depend on an encode pass. The scrubber comes before the encoder,
+because an encoder that took every free cycle would leave the scrubber
+only its forced reads, which take cycles from the decoder. A forced scrub read or a repair write takes one cycle from the
+prefetch, which the FIFO absorbs.
+
+Encoder port
+------------
+
+The codec build (``Cfg.HasEncoder``) has a second stream for the encoder.
+Its ports exist in every build. The decode-only build ties them off, and
+``enc_cmd_ready_o`` and ``enc_edge_valid_o`` are then always low.
+
+==================== ====== ===================== ==========================================
+port                 dir    type                  meaning
+==================== ====== ===================== ==========================================
+``enc_cmd_valid_i``  in     ``logic``             pass command valid
+``enc_cmd_ready_o``  out    ``logic``             no pass open, image held, no load pending
+``enc_cmd_i``        in     ``mnc_sched_cmd_t``   ``job``, ``bg`` and ``zc`` of the pass
+``enc_edge_valid_o`` out    ``logic``             edge valid
+``enc_edge_ready_i`` in     ``logic``             edge taken, may be low in any cycle
+``enc_edge_o``       out    ``mnc_edge_t``        edge of the pass
+``enc_stop_i``       in     ``logic``             closes an open pass early (abort), holds
+                                                  ``enc_cmd_ready_o`` low
+==================== ====== ===================== ==========================================
+
+One command gives one pass over every layer of ``bg`` in table order, with
+the edges of each layer in image order. ``dual`` is ignored and the column
+activity is not used, so every layer is streamed and ``half_active`` is
+``01``. The fields are those of the decoder's edges, and ``iter_last`` marks
+the final edge of the pass. The pass closes itself after that edge has been
+taken, and ``enc_cmd_ready_o`` can rise again two cycles later. A pass also
+ends on an edge with ``err`` set, which the encoder must answer with a
+retry.
+
+The encoder stream is a second instance of the decoder's stream logic with
+its own layer list and FIFO. It reads only in cycles the decoder's stream
+leaves free, so a pass takes longer while a decode runs. The schedule unit
+testbench measures 338 cycles for a BG1 pass at ``Zc`` = 384 with the
+encoder taking an edge every cycle and no decode running, and 316 cycles for
+a BG2 pass beside a BG1 decode (``make test ONLY=sched``).
 
 Scrubber
 --------
@@ -319,7 +365,10 @@ alike.
 A double-bit error reports an event with ``uncorrectable`` set and kind
 ``FaultSchedErr``, drops ``ready_o`` and makes a reload pending. When the
 word belonged to the decoder's stream, its two edges have ``err`` set, and
-so has every later edge of the stream. A failed stream that has nothing
+so has every later edge of the stream. The flag is set as the edges enter
+the prefetch FIFO, so the edges read before the failure are delivered
+unchanged, and an edge that the decoder holds does not change until it is
+taken. A failed stream that has nothing
 left to deliver adds one edge with only ``err`` set, so the decoder never
 waits on a stream that will not continue. When the error was found by the
 scrubber or in the table read of an open stream, the stream fails in the
@@ -334,15 +383,109 @@ and the next command builds the list again. A disagreement between the
 copies of the triplicated register is reported as a corrected event of
 kind ``FaultTmr``.
 
-``err_o.job`` is always 0, because the schedule belongs to no job.
+Every event is charged through ``err_o.job`` to the job whose stream read
+the word, taken from the ``job`` field of the stream's command. A scrub
+read belongs to no job. Its events are charged to the open decoder stream,
+or else to the open encoder pass, or else to job 0.
+
+Lockstep streams
+^^^^^^^^^^^^^^^^
+
+Each stream (the decoder's, and the encoder's in the codec build) runs as
+two copies of ``mnc_sched_stream`` in lockstep. Both copies take the same
+inputs, and the outputs follow copy 0. Every cycle the two copies are
+compared on ``cmd_ready``, ``edge_valid``, the edge while it is valid,
+``active``, the parity error, the read request and the read address while a
+read is requested. Each copy is a kept module, so synthesis cannot merge
+them.
+
+On a disagreement the stream presents an edge with only ``err`` set in the
+same cycle, holds it until ``stop_i``, issues no further reads and reports
+an uncorrectable event of kind ``FaultTmr``. An edge that the decoder was
+holding when the copies disagree is presented unchanged from a register
+until it is taken, and the ``err`` edge follows it. The decoder then ends
+the decode with a schedule error and job control decodes the block again.
+The RAM is unaffected, so no reload follows. A disagreement while no stream
+is open flushes both copies at once, and the next command builds both
+again. An upset in any flop of a stream, the sequencer state, the position
+and address counters, the read tags, the shift stages and the FIFO
+included, is therefore reported before its edge is used.
+
+The comparison is built twice, each in its own kept module, and either
+result counts. The pair's own state (the open flag, the job and the
+disagreement flag) is triplicated.
+
+Upset protection
+^^^^^^^^^^^^^^^^
+
+Every flop of the unit outside the RAM belongs to one of these classes:
+
+=================================== ============================ ==============================
+state                               protection                   result of one upset
+=================================== ============================ ==============================
+stream copies (``u_stream``,        lockstep pair, compared      uncorrectable ``FaultTmr``
+``u_enc_stream``)                   every cycle                  event, ``err`` edge, block
+                                                                 decoded again
+pair state (``u_state``)            triplicated                  none, outvoted
+image state (``u_held``)            triplicated                  none, outvoted
+load pending, scrub timer and       triplicated                  none, outvoted
+address, repair flag (``u_ctl``)
+read owners and error flags         triplicated                  none, outvoted
+(``u_read_ctl``)
+corrected read word                 parity bit from the SECDED   uncorrectable ``FaultParity``
+(``read_data_q2``)                  decoder                      event, the open streams fail
+read address (``read_addr_q1``,     parity bit from the RAM      the repair of that read is not
+``read_addr_q2``)                   address                      taken
+repair address and data             parity bits of the read,     the repair is dropped, a
+(``repair_addr_q``,                 checked at the write         corrected ``FaultParity``
+``repair_data_q``)                                               event, the scrubber repairs
+                                                                 the word later
+loader control (``u_load.u_ctl``)   triplicated                  none, outvoted
+loader staged word and address      parity bits from the         the word is not written and
+(``wr_data_q``, ``wr_addr_q``,      conversion, checked at the   the load reads the image
+``entries_q``, ``edge_q``)          write                        again, a corrected
+                                                                 ``FaultParity`` event
+error event register (``err_o``)    two copies                   one uncorrectable
+                                                                 ``FaultParity`` event instead
+=================================== ============================ ==============================
+
+Every masked upset of a triplicated register is reported as a corrected
+event of kind ``FaultTmr``, charged like the events of a scrub read.
+
+The unit testbench (``make test ONLY=sched``) upsets the repair address
+and the repair data in the cycle of their write, one copy of the control,
+read and pair registers during a decode, and the list parity of one stream
+copy while the decoder holds an edge. It checks that no wrong word is
+written and the scrubber later repairs the word, that the edges are
+unchanged and the held edge stays until taken, and the events. It also
+raises two masked upsets in one cycle and checks the count, and upsets one
+copy of the loader's control and one staged word of a load, after which
+the load reads the image twice and the RAM ends equal to its contents
+before the load.
+
+Error counts
+^^^^^^^^^^^^
+
+``err_o`` carries one event a cycle in the order of the section above
+(uncorrectable read, read word parity, disagreement of a pair, list parity,
+corrected read, dropped repair or staged word, masked upset). The other events of the same
+cycle are added to ``more_uncorrectable`` and ``more_corrected`` of the
+event that goes out, saturated at 3, and are charged to its job.
+
+Timing
+^^^^^^
+
+A synthesis of the unit alone at the slow corner
+(``make synth SYNTH_TOP=mnc_sched SYNTH_KEEP=``) meets 15.625 ns with
+1.05 ns of slack. The worst path runs from the schedule RAM through the
+SECDED decoder into the parity bit of the corrected word
+(``read_parity_q2``). The unit has 34,150 cells in that run.
 
 Limitations
 -----------
 
-* The state machines, the sequencer position and address counters and the
-  read pipeline are not protected. An upset there gives a wrong edge
-  stream for the rest of one decode, which the block's syndrome check and
-  CRC report as a failed block rather than as a schedule error.
+* The lockstep pair doubles the area of each stream. Its list of 46 layer
+  entries is also held twice in the encoder stream of the codec build.
 * One repair write is pending at a time. A second correctable word read
   while a repair is pending is corrected in use and left for the scrubber
   to rewrite.

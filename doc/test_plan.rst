@@ -26,12 +26,14 @@ scoreboard         ``mnc_tb_scoreboard``. Predicts every pushed job with the mod
                    and compares records, output memory, HARQ regions and sequence
                    numbers
 upset injector     ``mnc_tb_upset.svh``. Flips one bit of a RAM model through its
-                   ``flip_bit`` function, or one bit of one copy of a triplicated
-                   register by forcing ``value_q`` just after a falling edge and
-                   releasing it at once, so the copy is wrong until its next
-                   rising edge
-tests              ``mnc_tb_tests.svh`` and ``mnc_tb_upset_tests.svh``, one test a
-                   run, selected by ``+test=NAME``
+                   ``flip_bit`` function, or one bit of any flop by forcing the
+                   flipped value of its variable just after a falling edge and
+                   releasing it at once, so the flop holds the wrong value until
+                   its next write. The flops come from the generated include
+                   ``mnc_tb_upset_flops.svh``
+tests              ``mnc_tb_tests.svh``, ``mnc_tb_upset_tests.svh``,
+                   ``mnc_tb_fault_tests.svh`` and ``mnc_tb_codec_tests.svh``, one
+                   test a run, selected by ``+test=NAME``
 ================== ==================================================================
 
 Every test starts from reset, loads the schedule image
@@ -53,8 +55,10 @@ These checks run in every test:
 * Tag, operation and status are compared with the prediction. For jobs
   that ran, TB_CRC_OK, MAX_ITER_USED, TOTAL_ITER, CB_CRC_FAIL, UNCONVERGED
   and FIRST_FAIL_CB are compared with the model, HARQ_INCOMPLETE with
-  the model (255 for every job that ran without a fault), and CORRECTED,
-  UNCORRECTABLE and RETRIES with 0 unless the test injects an error.
+  the model (255 for every job that ran without a fault), CORRECTED and
+  UNCORRECTABLE with 0 unless the test injects an error, and RETRIES with
+  the number of blocks that the model decodes to a converged word with a
+  failing CRC, each of which is decoded once more.
 * Status OK without a passing TB CRC or with an unconverged block fails.
 * Every output byte and every HARQ region byte of a HARQ_STORE job
   predicted by the model is compared with memory, and a write to any byte
@@ -75,9 +79,10 @@ These checks run in every test:
 Tests
 -----
 
-Status is the result of the last run against the integrated ``mnc_top``,
-in the simulator and in the coverage build. A failing test is listed with
-its cause under Known issues.
+Status is the result of the last run against the integrated ``mnc_top``
+in the simulator. A failing test is listed with its cause under Known
+issues. The coverage chapter gives the tests that fail or cannot run in
+the coverage build.
 
 =================== ================================================================ ======
 test                what it checks                                                   status
@@ -140,6 +145,10 @@ dual                dual-block mode with E0 and E1 in one pair, and C = 3       
 watchdog            a stage stalled by memory latency: WATCHDOG log entries, FAULT   pass
                     within the bound, the next job runs
 throughput          BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on     pass
+throughput_steady   ten one-block jobs of the same shape, each rate taken from the   pass
+                    posting of the second record to that of the tenth
+throughput_store    the same with HARQ store (``+throughput_mode=2``)                pass
+throughput_combine  the same with HARQ combine (``+throughput_mode=1``)              pass
 iteration_cycles    cycles per iteration at Zc 384 for BG1 and BG2                   pass
 seu                 upset campaign, see below (``+upsets=N``, 100 in the list)       pass
 upset_readout       after the decoder wrote a converged block's hard decisions and   pass
@@ -147,9 +156,12 @@ upset_readout       after the decoder wrote a converged block's hard decisions a
                     written word of the buffer (valid check bits, wrong data): the
                     block is decoded again, output equal to the model and to the
                     transmitted block, RETRIES 1
-upset_tmr           one bit of one copy of the job-control state flipped during each pass
-                    of six jobs: records and output equal to the model, CORRECTED
-                    at least 1, RETRIES 0
+upset_tmr           six jobs, each run once without an upset to measure its own time pass
+                    from push to posting and then again with one bit of one copy of
+                    the job-control state flipped within the first 80 % of that
+                    time. The upset must land before the record is written into the
+                    ring, and the record and output must equal the model with
+                    CORRECTED at least 1 and RETRIES 0
 upset_queue         two bits flipped in the queue RAM word of the second of four     pass
                     queued descriptors: that push completes DESC_LOST with its
                     queue and sequence number, ECC_QUEUE counts it, the other three
@@ -161,9 +173,437 @@ upset_ring          two bits flipped in the second of four posted records: its r
 upset_hold          job A (C = 1, a generated case) passes its check while AW and W  pass
                     ready are held low for 60,000 cycles, job B (C = 3) is queued
                     behind it: A's output equals the transmitted block
+upset_reach         after one job, with the block held in reset, every flop          pass
+                    variable of the generated list is flipped and flipped back in
+                    one time step: each must hold both values after the release,
+                    so the injector reaches every listed flop
+upset_sched_double  BG2 Zc 96 on the noisiest channel of a few at which the model    pass
+                    converges in three or more iterations. Two bits are flipped in
+                    the first schedule word that is read twice within 2,000 cycles
+                    (the decoder's stream). The job must end OK with the model's
+                    output and RETRIES 1, the RAM must be rewritten (16 or more
+                    writes) and the word must be equal to the image again
+upset_tmr_all       for every triplicated register of the flop list (any             pass
+                    ``u_copyN.value_q``), one bit of one copy flipped during a BG2
+                    Zc 16 job: record and output equal to the model, RETRIES as
+                    expected. Whether CORRECTED, TMR_MISMATCH, an ECC count or
+                    LOG_COUNT moved is printed for each register
+upset_stream_pair   ``seu`` with 20 upsets in the flops of the two copies of the     known
+                    schedule stream (``+upset_prefix``), which are compared every
+                    cycle: at least 99 % correct or flagged
+upset_sched_word    ``seu`` with 10 upsets in the held schedule read word and its    pass
+                    parity: at least 99 % correct or flagged
+upset_wb_fifo       ``seu`` with 10 upsets in the pointers and count of the          known
+                    write-back piece queue of rate recovery: at least 99 % correct
+                    or flagged
+upset_ratrec_tmr    ``seu`` with 20 upsets in the triplicated rate recovery state    known
+                    (load control, the two dividers, queue pointers): at least 99 %
+                    correct or flagged
+upset_ratrec_data   ``seu`` with 20 upsets in the rate recovery registers that move  pass
+                    data with parity (LLR, HARQ and write-back slices, buffer read
+                    and write registers): at least 99 % correct or flagged
+upset_ratrec_dup    ``seu`` with 20 upsets in the stream engines, whose state is     known
+                    duplicated and compared and whose data carries parity: at least
+                    99 % correct or flagged
+upset_dma_deliver   ``seu`` with 10 upsets in the DMA read delivery buffers and      pass
+                    residue and in the write data buffer: at least 99 % correct or
+                    flagged
+upset_dec_lockstep  ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
+                    issue, write sequencer and iteration state: at least 99 %
+                    correct or flagged
+upset_dec_look      ``seu`` with 20 upsets in the two copies of the decoder's        pass
+                    scoreboard and in its record valid bits: at least 99 % correct
+                    or flagged
+upset_dec_registers ``seu`` with 20 upsets in the decoder registers that carry       pass
+                    parity or a sum check (read stages, forward register, held,
+                    running and normalized records, residue shifter and enables,
+                    read-out): at least 99 % correct or flagged
+upset_dec_block     ``seu`` with 20 upsets in the decoder's triplicated block state  pass
+                    and its check flag: at least 99 % correct or flagged
+upset_class_KEY     single upsets in one protected state class while a job runs,     see below
+                    each checked against the rule of its class (see Directed
+                    upsets)
+upset_flops_UNIT    ``seu`` with 20 upsets in the flops of one unit (``regs``,       see below
+                    ``dma``, ``ratrec``, ``sched``, ``dec``, ``crc``, ``fault``)
+harq_slverr         one SLVERR on a write-back burst of block 1 of a C = 2 combine   pass
+                    and store job (rv2): the burst is sent again, the job ends OK
+                    with HARQ_INCOMPLETE 255, and every byte of both regions equals
+                    the model's saturating sum
+upset_rmw_word      one bit of the corrected bank word flipped at the write stage    pass
+                    of a chunk while a BG2 Zc 20 combine and store job (C = 1, rv2)
+                    loads: the load ends RETRY, the job ends OK with RETRIES 1, and
+                    the region equals the model's sum
+upset_wb_funnel     one bit of a write-back beat flipped before it leaves, in a BG2  pass
+                    Zc 20 store job (C = 2, rv0): the write-back is sent again,
+                    RETRIES 1, status as the model's, regions equal to the model
+upset_sched_repair  one bit flipped in schedule word 3 before a BG2 job, then the    pass
+                    data of its repair flipped in the cycle of the write: the repair
+                    is not written, the job ends OK with RETRIES 0, and the
+                    scrubber writes the word back correctly within 30,000 cycles
+upset_sched_state   ``seu`` with 20 upsets in the schedule unit's triplicated        pass
+                    registers, the repair and read address registers and the
+                    loader's staged word: at least 99 % correct or flagged
+upset_ratrec_rmw    ``seu`` with 20 upsets in the read-modify-write word, forwarded  pass
+                    sum, stage flags, clear counter, activity flags and held events
+                    of the channel buffer: at least 99 % correct or flagged
+upset_wb_bytes      ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
+                    parity: at least 99 % correct or flagged
+upset_log_forward   a fault log read that starts in the cycle in which a             pass
+                    configuration parity error writes the same entry: the read
+                    returns the new entry, also with one flipped bit of the
+                    forwarded word at nine places (ECC_LOG counts one corrected) or
+                    one flipped copy of the forward select (TMR_MISMATCH counts);
+                    two flipped bits end with PSLVERR, zero data, RECORD_LOST and
+                    one uncorrectable count; every entry then reads back from the
+                    RAM
+upset_output_retry  a BG1 Zc 24 job (C = 2) run six times, each with one upset in    pass
+                    the output stage: a bit of the buffer input register flipped
+                    while it is written into the hard-decision buffer (writes 1, 3
+                    and 24), or a data bit of the output FIFO entry presented to the
+                    DMA (beats 1, 4 and 7). Each flip must change the RAM write or
+                    the presented beat, and the job must end with the model's output
+                    and record and one retry or more
+fillers_qm          K' < K at every Qm (1, 2, 4, 6, 8) on both base graphs,          pass
+                    repetition at Qm 1, 4 and 8, rv2 with a limited Ncb at Qm 2 and
+                    6, and a C = 2 job at Qm 6 with unequal E
+harq_after_fail     a C = 2 store job whose random LLRs fail its CRCs, then an rv2   pass
+                    combine and store job onto its regions, then an rv3 combine job
+                    onto the sum: output and regions equal to the model
+harq_zc384_qm8      BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and store   pass
+                    job and an rv3 combine job on one region, queued together under
+                    the memory's random latency and backpressure
+dual_fail           dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
+                    1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
+                    has a failing block, output and records equal to the model
 =================== ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.
+
+Codec build
+-----------
+
+The codec build of the testbench (file list ``dv/tb/tb_codec.f``) defines
+``MNC_TB_CODEC``, which makes ``tb`` instantiate ``mnc_top`` with
+``MncCfgCodec``. The build has its own generated flop list
+(``dv/tb/mnc_tb_upset_flops_codec.svh``, written by ``make
+upset-places-codec``, which ``make upset-places`` also runs), so its upsets
+are drawn from flops, RAM places and triplicated registers as in the
+decode-only build. The encode units are named ``enc``, ``ratmatch`` and
+``crc_attach`` in it. The RAM table of the injector adds the two codeword
+buffers of the encoder, the two banks of the rate matcher's packed buffer
+and the buffer of the CRC attach stage. With ``MNC_TB_NO_FLOP_TABLE`` the
+codec build leaves the list out and draws from RAM places and triplicated
+registers only.
+
+The expected output of an encode job comes from
+``dv/gen/gen_codec_cases.py``, which writes one folder per case into
+``dv/tests/cases/codec`` with these files:
+
+============== =================================================================
+file           content
+============== =================================================================
+``params.txt`` the descriptor fields, ``A``, the input offset and the byte counts
+``tb.hex``     the transport block followed by its TB CRC (``A + L_TB`` bits).
+               Its first ``A / 8`` bytes are the job's input, and all of it is
+               the output of a decode job of the encoded stream
+``out.hex``    the rate-matched stream of all blocks
+============== =================================================================
+
+The CRCs, the encoder and the rate matcher are py3gpp's, with the block
+split and bit order of the interface chapter. ``codec_list.txt`` names the
+15 directed cases and ``random_list.txt`` 12 random ones, drawn once with a
+fixed seed from BG1 and BG2 at ``Zc`` up to 208, with ``C`` up to 3, every
+``Qm``, every ``rv``, a limited ``Ncb`` in about half of them and an input
+offset of 0 to 15 bytes.
+
+For an encode job the scoreboard expects exactly ``ceil(B / 8)`` bytes at
+OUT_ADDR, equal to the stream, and no write outside them. The record must
+have status OK, op 1, TB_CRC_OK 1, FIRST_FAIL_CB and HARQ_INCOMPLETE 255,
+and MAX_ITER_USED, TOTAL_ITER, CB_CRC_FAIL, UNCONVERGED, CORRECTED,
+UNCORRECTABLE and RETRIES zero, unless the test injects an error.
+
+=========================== ================================================================ ======
+test                        what it checks                                                   status
+=========================== ================================================================ ======
+codec_smoke                 VERSION.ENCODER 1, one BG1 Zc 64 encode job with AXI traffic     pass
+codec_cases                 the 15 directed cases queued on two queues: BG1 and BG2, Zc 2,   pass
+                            3, 24, 36, 40, 44, 52, 56, 64, 88, 104, 120 and 384 from all
+                            eight lifting sets, fillers, limited Ncb with rv3 wrapping, rv
+                            0 to 3, every Qm, C of 2, 3 and 8 with E0 and E1, CRC16 and
+                            CRC24A, E not a multiple of 8, input at byte offsets 1, 3 and 7.
+                            No read burst of a job starts outside the beats of its transport
+                            block
+codec_loopback              five encode jobs, each output mapped to LLRs of magnitude 20     pass
+                            (bit 0 positive, some with up to ±10 of uniform noise) and
+                            decoded by a decode job: record OK and the decoded block equal
+                            to the transport block and its CRC
+codec_mixed                 a BG1 Zc 384 decode job (no early termination) alone and with    pass
+                            three encode jobs of eight BG1 Zc 384 blocks queued behind it,
+                            at 4 and 36 iterations: the cycles per iteration, from the
+                            difference of the two spans to the interrupt of the decode
+                            record, may be at most one cycle above the figure alone, and
+                            the encode jobs must still write after the decode ends
+codec_invalid               17 common rules (all of ``invalid`` except OP, MAX_ITER and      pass
+                            HARQ_ADDR, which an encode job does not check) and the encode
+                            rules (HARQ_COMBINE, HARQ_STORE, CRC16 with C = 2, A not a
+                            multiple of 8 with C = 1 and 3, A = 0, A < 0), each INVALID with
+                            op 1 and no AXI access, then an encode job with MAX_ITER 0, an
+                            unaligned HARQ_ADDR and DUAL_ALLOWED set that runs OK
+codec_slverr                two SLVERRs on one output burst (FAULT with the record written,  pass
+                            RETRIES 0), one on an output burst and one on the
+                            input read (sent again by the DMA, RETRIES 0), two on one input
+                            burst (FAULT with FIRST_FAIL_CB 0 and RETRIES 0), two on the
+                            first output burst of a job (FAULT with FIRST_FAIL_CB 0 and
+                            RETRIES 0, halted, no access outstanding), a fenced encode job while
+                            halted (ABORTED, no access), then an encode job after HALT_CLEAR
+codec_reset                 reset while two encode jobs write, an APB read started in the    pass
+                            cycle reset ends, reset values, then an encode job
+codec_watchdog              AXI latency 3,000 with WDOG_LIMIT 400 and RETRY_LIMIT 1: the     pass
+                            encode job (C = 3) ends FAULT within the encode and abort
+                            bounds of the job control chapter plus 200 cycles, with
+                            RETRIES 2 and two WATCHDOG log entries of encode stages, and
+                            the next encode job runs
+codec_fence                 an encode job with FENCE queued behind a decode job with write   pass
+                            responses delayed by 400 cycles: its first read follows the
+                            decode job's last write response
+codec_back_to_back          ten encode jobs queued on one queue while dispatch is off, drawn pass
+                            at random from the directed and random cases with the base graph
+                            alternating and Zc and Qm changing from job to job: each job's
+                            first read follows the previous job's last write response, and
+                            the records post in push order
+codec_priority              three encode jobs on queue 3, one on queue 2 and decode jobs on  pass
+                            queues 1 and 0, queued while dispatch is off, post by queue.
+                            Then a decode job of queue 0 pushed while an eight-block encode
+                            job of queue 3 runs reads before the encode job's last write
+                            response, and a decode job of queue 0 overtakes an encode job of
+                            queue 3 pushed ahead of it
+codec_abort                 three rounds of an eight-block BG1 Zc 384 encode job with two    pass
+                            SLVERRs on one burst of a random block (1 to 6), twice on the
+                            transport block read and once on the output: FAULT with
+                            FIRST_FAIL_CB the block and RETRIES 0, no access for 2,000
+                            cycles after the record, halted. Behind it either a fenced
+                            encode job (ABORTED, no read) or a decode job without fence in
+                            the other job context (exact against the model), and after
+                            HALT_CLEAR the same encode job runs exact
+codec_fence_encode          with write responses delayed by 400 cycles, a fenced encode job  pass
+                            and a fenced decode job each behind an encode job: the first
+                            read follows the encode job's last write response
+codec_tbin_retry            with a fixed read latency of 100 cycles: two bits of a waiting   pass
+                            beat of block 2 of an eight-block Zc 384 job flipped in the CRC
+                            attach buffer (StageRetry, ECC_UNCORR), one bit of the word
+                            register while block 2 waits for the encoder (StageRetry,
+                            PARITY), one bit of the first CRC copy's block CRC while block 1
+                            of a three-block job is read (StageRetry, SELF_CHECK): each job
+                            OK with RETRIES 1, its output equal to py3gpp and a fault log
+                            entry of unit CRC with the kind and block
+codec_enc_retry             one bit of the encoder's core row sums flipped while the first   pass
+                            pass adds the core rows of a BG1 Zc 384 block: OK with RETRIES
+                            1, output equal to py3gpp and a fault log entry of unit ENC,
+                            kind SELF_CHECK, block 0
+codec_ring_full             the ring filled with 16 INVALID encode records, then two encode  pass
+                            jobs: both outputs complete and equal to py3gpp while the ring
+                            stays full, no RECORD_LOST, and both records post once the ring
+                            is read
+codec_upset_flops_encode    the codec campaign below with 30 flop upsets in the encode units pass
+                            (enc, ratmatch, crc_attach) and encode jobs only
+codec_upset                 40 encode jobs of four cases, each with one bit flipped in a     pass
+                            codeword buffer, a packed buffer bank or the CRC attach buffer
+                            (RAM uniform, then word and bit uniform) at a random cycle in
+                            the first 90 % of the case's upset-free time: output equal to
+                            py3gpp with status OK, or FAULT. Any other outcome or no record
+                            fails
+codec_random                14 jobs, about two thirds encode jobs of the random cases and    pass
+                            one third decode jobs, on random queues with a random
+                            CTRL.OVERLAP, from a random start state of ``mnc_enc`` (seed 3)
+codec_random_top            the same from a random start state of ``mnc_top`` (seed 5)       pass
+encode_invalid_decode_only  decode-only build: VERSION.ENCODER 0, encode descriptors with    pass
+                            C = 1 and 3 end INVALID with no AXI access, a decode job runs
+codec_stream_decode         decode-only build: the expected streams of the eight directed    pass
+                            cases whose selection reaches the systematic bits, mapped to
+                            LLRs of magnitude 20, each decode OK and equal to the transport
+                            block, which checks the generator against the decoder and the
+                            model
+decode_parity_only          decode-only build: the stream of ``bg2_z40_qm1`` (BG2, rv1,      pass
+                            extension parity bits only) must not end OK
+=========================== ================================================================ ======
+
+``make test ONLY=codec_mixed`` measured 350.47 cycles per iteration for
+BG1 Zc 384 alone and 348.62 with encode jobs. On an earlier revision of
+job control, which does not touch decoding, the figures were 349.25 and
+348.97. The figure alone moves because the schedule scrubber takes read
+cycles at points that depend on the start cycle. With encode jobs it was
+lower on both revisions, because the encoder's schedule reads leave the
+scrubber fewer cycles, so a lower figure is accepted. While encode jobs
+run, the scrubber is therefore held back.
+
+``codec_tbin_retry`` and ``codec_enc_retry`` reach ``tbin_done`` and
+``enc_done`` with ``StageRetry`` at the top. The flipped places are named
+by the generated flop list, and the beat buffer word is flipped only once
+it has been written with the waiting block's beat. The tests assume that
+block 2 of the Zc 384 job waits in the beat buffer while the encoder holds
+blocks 0 and 1, which the retry count of the record confirms.
+
+The seven directed cases with rv1 or rv2, and ``bg1_z384_c8`` (E below
+K'), do not decode from their own stream and are left out of
+``codec_stream_decode``. Three of them, of BG2 with a window of extension
+parity bits only, end FAIL, because the decoder does not take an all-zero
+core as converged when the received bits hold extension parity only
+(decoder arithmetic chapter).
+
+The seven ``upset_flops_UNIT`` runs pass with 20 of 20 correct or flagged
+on this release (``make test``).
+
+Directed upsets
+---------------
+
+The ``upset_class`` test places single upsets in one protected state class
+(``+upset_class=KEY``) while a job runs. It is listed once per class as
+``upset_class_KEY``. The flops of a class are named by path prefixes in
+``dv/tb/mnc_tb_upset.svh``, matched against the generated flop list, and a
+flop belongs to the first class in the table below that names it. The
+campaign uses the same table for its breakdown by class.
+
+The job of the class is staged once and run without an upset. That run
+records the cycles in which the trigger holds: the unit's ``idle_job_o``
+shows work of the job, the AXI port has reads or writes outstanding or a W
+beat presented, rate recovery takes an LLR beat, the CRC unit presents an
+output beat, the decoder's schedule stream is open (``sched_stop`` low),
+or, for ``job``, the record is not yet in the ring. The same
+job, with the same input and HARQ bytes, then runs eight more times. Each
+run takes one upset in a flop bit of the class, drawn with weight by bit
+count, at one of the recorded cycles counted from the push, or at the
+next cycle after it in which the trigger holds. An upset that meets an
+unknown bit, or whose job posts its record before the trigger holds
+again, changes nothing and is drawn again, unless the job went wrong.
+After a faulted run the same job runs once without an upset, and the
+block is reset when that run is wrong too. WDOG_LIMIT is 8,192 cycles.
+
+Each upset is first judged as in the campaign (correct, flagged, miss or
+hang, see below) and must then meet the rule of its class:
+
+========= ================================================================
+rule      every upset must end
+========= ================================================================
+counted   correct with RETRIES as the model predicts, and counted in the
+          record's CORRECTED or UNCORRECTABLE, an ECC count, TMR_MISMATCH
+          or LOG_COUNT
+masked    correct with RETRIES as the model predicts
+recovered correct or flagged
+detected  correct or flagged, and at least one of the eight must be flagged
+config    correct or flagged, with CFG_ERR and STATUS.CFG_PARITY set after
+          the job and clear once the configuration registers are written
+          again
+live      flagged, for each of eight upsets that a probe showed to be live
+========= ================================================================
+
+The live rule serves data that stay in a register for a few cycles, where
+most random draws meet a value that is no longer used. Every run then
+starts from reset, with the memory at a fixed latency of 24 cycles, in
+order and without backpressure, so that two runs of the job see the same
+states. The upset cycle is drawn from the cycles of the upset-free run
+that lie within 2 cycles (boundary slices) or 8 cycles (stream engines)
+of an LLR, HARQ or write-back beat of rate recovery. In a probe run a known bit of the class is set to X at that
+cycle, drawn again in the same cycle while the drawn bit is unknown. The
+bit is live when an X reaches an output of rate recovery (the done
+records, write-back data, error events, handshakes, or the lanes below Zc
+of a channel read) or a channel-buffer write, or when the probe's job ends
+other than clean. A second run from reset then flips the live bit at the
+same cycle and must end flagged. A dead bit is drawn again, and so is a
+pair whose hash of the unit's input handshakes at the upset differs
+between the two runs. The run fails when 48 draws per required upset give
+too few live ones.
+
+The rules follow the upset tables of the unit chapters. Voted state that a
+chapter reports as a corrected event is counted, and voted state without
+an event is masked. State under parity, duplication or lockstep is
+detected, because an upset in a value that is no longer used changes
+nothing and only one of the eight upsets has to meet live data. Decoder
+state is recovered, because the decoder chapter relies on the CRC and a
+second decode, and so is the DMA control state that the DMA chapter lists
+as unprotected. The job is BG1 Zc 24 with C = 2 (plain) or BG2 Zc 20 with
+C = 2, HARQ combine and store, rv2 and Qm 4 (HARQ), as in the campaign.
+Flop paths are given below ``u_dut``.
+
+==================== ================== ============================================ ===== ======== ========= ======
+KEY                  class              flops under ``u_dut``                        job   trigger  rule      status
+==================== ================== ============================================ ===== ======== ========= ======
+``fault_state``      job-control state  every copy under ``u_fault``                 plain job      counted   pass
+``err_events``       registered error   the two-copy event registers ``u_err_reg``   plain job      detected  pass
+                     events             of the DMA and its engines, rate recovery,
+                                        the schedule unit and the CRC stage
+``regs_cfg``         configuration      ``u_regs.cfg_q`` or ``u_regs.u_cfg.cfg_q``   plain job      config    pass
+                     registers          and the parity bits
+``regs_pointers``    queue, ring and    the copies of ``u_queue.u_push_count``,      plain job      counted   pass
+                     log pointers       ``u_queue.u_pop_state``,
+                                        ``u_ring.u_pointers``, ``u_log.u_pointers``
+``dma_deliver``      DMA read delivery  ``u_dma.u_rd.u_deliver``                     plain DMA      detected  known
+``dma_read``         DMA read slots and the rest of ``u_dma.u_rd``                   plain reads    recovered pass
+                     bursts
+``dma_wout``         DMA W output queue ``u_dma.u_wr.u_wout``                        plain W beat   detected  pass
+``dma_write``        DMA write slots    the rest of ``u_dma.u_wr``                   plain writes   recovered pass
+                     and bursts
+``ratrec_load``      rate-recovery load ``u_ratrec.u_load``                          plain RATREC   masked    pass
+                     control
+``ratrec_engines``   rate-recovery      ``u_ratrec.u_engines``                       plain beat     live      pass
+                     stream engines
+``ratrec_slices``    rate-recovery      ``u_llr_skid``, ``u_harq_skid``,             HARQ  beat     live      pass
+                     boundary slices    ``u_wb_skid``, ``split_q``,
+                                        ``u_split_valid`` of ``u_ratrec``
+``ratrec_wb``        rate-recovery      ``u_ratrec.u_wb``                            HARQ  RATREC   detected  pass 
+                     write-back
+``sched_streams``    schedule streams   ``u_sched.u_stream``                         plain stream   detected  pass
+``sched_held``       schedule held      ``u_sched.u_held``                           plain stream   counted   pass 
+                     state
+``dec_scoreboard``   decoder scoreboard ``u_dec.u_ctl.u_look.u_sb``,                 plain DEC      recovered pass
+                                        ``u_look.g_sb``, ``u_look.res_*``
+``dec_record_valid`` decoder record     ``u_dec.u_ctl.u_look.u_tables.rec_valid_q``  plain DEC      recovered pass
+                     valid bits
+``dec_offsets``      decoder offset     the rest of ``u_look.u_tables``              plain DEC      recovered pass
+                     tables
+``dec_iteration``    decoder iteration  ``u_dec.u_ctl.u_iter``, or ``u_iter`` of     plain DEC      recovered pass
+                     state              each copy in ``u_dec.u_ctl.u_lockstep``
+``dec_sequencer``    decoder sequencer  ``u_dec.u_ctl.u_wseq``, the position, edge,  plain DEC      recovered pass
+                                        issue address, cycle, state and gate
+                                        registers of ``u_dec.u_ctl``, the rest of
+                                        ``u_ctl.u_lockstep``, ``u_ctl.u_block``
+``crc_tmr``          CRC block state    the copies of the seven ``mnc_tmr_reg``      plain CRC      counted   pass
+                                        instances of ``u_crc``
+``crc_input``        CRC hard-decision  ``u_crc.u_hd_buf.wr_bits_q`` and             plain hd write detected  pass
+                     input              ``wr_parity_q``
+``crc_check``        CRC block check    ``u_crc.block_crc_q``, ``u_check_shadow``    plain CRC      detected  pass
+``crc_emit``         CRC emit path      ``u_crc.u_extract``, ``u_out_fifo``,         plain out beat detected  pass
+                                        ``out_parity_q``
+==================== ================== ============================================ ===== ======== ========= ======
+
+The first 21 class tests were run against the RTL of the previous release, and the DMA,
+boundary-slice and schedule classes once more after their triggers were
+last changed. Nineteen pass. In the counted, masked and config classes every
+upset ended as its rule requires. Of the detected classes, the schedule
+streams flagged 4 of 8 upsets, the CRC emit path 6, the rate-recovery
+stream engines 3, the CRC block check and the DMA W output queue 2, the
+DMA read delivery and the rate-recovery boundary slices 1. In the
+recovered classes, the decoder offset tables flagged 5 of 8 upsets through
+their parity, the DMA write state 3 and the DMA read state 1, and the
+decoder scoreboard, record valid bits, iteration state and sequencer
+ended correct in all 8 runs without a flag. Two upsets in the DMA write
+state (``u_wr.split_q[0]`` bit 2 and ``u_wr.req_index_q[0]`` bit 1)
+faulted their job, and the same job without an upset was wrong after
+them until the block was reset, because that state is not protected in
+this RTL.
+
+The two live classes were run again after the probe was added (``make
+test ONLY=upset_class_ratrec_engines`` and ``ONLY=upset_class_ratrec_slices``).
+The stream engines flagged all 8 live upsets after 11 dead draws, and the
+boundary slices all 8 after 50 dead draws, each live upset with a load or
+write-back retry and the model's output. No pair diverged from its probe.
+The two runs took 459 s and 457 s on a loaded machine.
+
+``upset_class_ratrec_wb`` and ``upset_class_sched_held`` failed on an
+earlier RTL (a write-back funnel byte with no check, and a corrected
+schedule event charged to job 0) and pass since the funnel parity and the
+charging by job were added. ``upset_class_crc_input`` flagged 2 of 8 upsets
+(the rest hit the unused upper half of the register at Zc 24) and
+``upset_class_err_events`` 3 of 8 on the branch that added them.
 
 Upset campaign
 --------------
@@ -173,14 +613,46 @@ one single-bit upset into each job at a random cycle within the first 90 %
 of that job kind's upset-free duration. Five job kinds take turns: BG2 Zc 16
 (C = 1), BG1 Zc 24 (C = 2), BG2 Zc 20 (C = 2, HARQ combine, rv2, Qm 4), BG2
 Zc 192 (C = 1) and BG2 Zc 96 (C = 2, dual-block). Each kind first runs once
-without an upset and must match the model exactly. The place is drawn with
-equal weight from 22 places: the twelve RAM models (queue, ring, log, DMA
-read and write buffers, channel buffers, schedule, P, check-node record,
-check-node sign, Q FIFO, hard-decision buffer) and the ten triplicated
-registers (queue push counts and pop state, ring and log pointers, job
-control, schedule held state, and the CRC unit's block, stream, job and
-request state). Within a place the word, the bit and the copy are uniform.
-WDOG_LIMIT is 8,192 cycles.
+without an upset and must match the model exactly. WDOG_LIMIT is 8,192
+cycles.
+
+The upset is placed with weight by bit count over every RAM bit and every
+flop bit of ``mnc_top``. With the flop list of this release these are
+1,414,920 bits in the 36 RAM models and 124,818 flop bits in 1,999 flop
+variables and array elements, so about one upset in twelve lands in a
+flop. A flop-only campaign (``make seu-flops``) therefore runs beside the
+full one. Within a RAM the
+word and the bit are uniform, within a flop variable the bit. The copies of
+the triplicated registers are flops of the list and are drawn like any
+other flop. Four plusargs narrow the draw:
+
+======================= =========================================================
+plusarg                 draws only from
+======================= =========================================================
+``+upset_unit=UNIT``    one unit, by its instance name without ``u_`` (``regs``,
+                        ``dma``, ``ratrec``, ``sched``, ``dec``, ``crc``,
+                        ``fault``, ``rst_sync``)
+``+upset_kind=KIND``    ``ram`` or ``flop``
+``+upset_place=NAME``   one RAM group (``schedule RAM``) or one flop variable, by
+                        the path that the campaign prints
+``+upset_prefix=PATHS`` the flop variables whose path starts with one of the
+                        comma-separated ``PATHS``
+======================= =========================================================
+
+The flop list ``dv/tb/mnc_tb_upset_flops.svh`` is generated by
+``dv/gen/gen_upset_places.py`` (``make upset-places``). The script
+elaborates the decode-only file list in Yosys (``read_slang`` with the
+hierarchy kept, then ``proc``) and names every flop bit by the variable that
+holds it. Where a port or wire shares the bit, the name ending in ``_q`` is
+taken, and otherwise a name that is not a port. An unpacked array is split
+into its elements, whose dimensions are read from the AST that slang writes,
+because one force takes one element. The arrays inside the RAM models are
+left to the RAM places and only counted, and the testbench stops when that
+count differs from its own table of RAM models. The include must be written
+again after every RTL change that adds, removes or renames a flop, because
+the testbench does not build while it names a variable that is gone.
+``upset_reach`` fails for a listed name that does not hold a flipped value,
+which is the case for a wire that shares a flop's bits.
 
 Each upset ends in one of four outcomes:
 
@@ -202,10 +674,59 @@ hang         no record within twice the job's watchdog bound, after which
 Every upset prints one line with its place, word, bit and copy, its cycle,
 the job and the outcome. A miss or hang also prints the previous upset,
 because an upset that lands between two jobs can show in the next one.
-The test fails when fewer than 99 % of the upsets end correct or flagged.
+The block is not reset between upsets, so damage that outlasts a job (a
+FIFO pointer, for example) is seen by later jobs. After a miss the same job
+kind runs once more without an upset. When that job is wrong as well, the
+miss line says so, because the cause may be this upset or an earlier one.
+The block is then reset, so that one lasting fault is counted once and not
+in every later job. A hang resets the block as well. A job that ends FAULT
+or DESC_LOST is also followed by one clean job of its kind after
+HALT_CLEAR, and the block is reset when that job is wrong, so that later
+upsets do not count as flagged only because the block stays broken. The
+number of such resets is printed.
 
-``dv/tests.list`` runs every test but the two measurements and ``seu`` once
-more from a random initial state of ``mnc_top`` (name suffix ``_random``,
+A flip of a flop bit that holds an unknown value leaves it unknown and
+changes nothing in the simulation. Such an upset is not counted when its
+job ends correct or flagged, and another upset is drawn in the next job
+until the requested number has landed on known bits. Its line says "not
+counted and drawn again". When its job ends in a miss or a hang, which an
+earlier upset must have caused, it counts with that outcome. The campaign
+fails when it needs more than twice the requested number of jobs.
+The assertions inside ``mnc_top`` are turned off once the upset-free runs
+are over, because an upset can break a handshake rule that an assertion
+checks, and the outcome is judged by the record and the memory alone.
+The test fails when fewer than 99 % of the upsets end correct or flagged.
+It ends with one line per unit and per class with the four counts, one
+line per miss and hang, the number of upsets that met an unknown bit, and
+the figure. A class is a RAM group, a protected flop class of the table
+under Directed upsets, or the other flops of one unit.
+
+``make seu`` runs the campaign outside the regression: 2,000 upsets
+(``SEU_UPSETS``) split into two runs (``SEU_RUNS``) on the fixed seeds 1
+and 2 (from ``SEU_SEED`` up), which run side by side. ``make seu-flops``
+runs 300 upsets in flops only (``+upset_kind=flop``) in the same way.
+``scripts/seu_summary.py`` adds the runs up and prints the breakdown by
+unit and by class, every miss and hang with its place, bit and cycle, the
+upsets that met an unknown bit, the target (99 % of 2,000) and the
+figure. It fails when a run has no final tally, when a line of the
+campaign is not understood, when the unit or class lines do not add up to
+the totals, when fewer upsets were counted than requested, and when the
+figure is below the target.
+
+``make seu-codec`` runs the campaign of the codec build (test
+``codec_seu``) in the same way, 2,000 upsets in two runs
+(``SEU_CODEC_UPSETS``, ``SEU_CODEC_RUNS``), and ``make seu-codec-flops``
+runs 300 flop upsets. Its jobs alternate between the five decode kinds
+above and four encode cases (``bg1_z64_smoke``, ``bg2_z56_c2``,
+``bg1_z44_c3`` and ``bg2_z104_ncb_rv3``), one job at a time. An encode job
+is correct when its output equals py3gpp's stream, nothing is written
+outside it and its record is the OK record of an encode job. Otherwise it
+is judged like a decode job. ``+seu_jobs=encode`` or ``+seu_jobs=decode``
+runs one kind of job only. The summary is the one of ``make seu``.
+
+``dv/tests.list`` runs every test but the two measurements, ``seu``,
+``upset_reach``, ``upset_sched_double`` and ``harq_slverr`` once more
+from a random initial state of ``mnc_top`` (name suffix ``_random``,
 seed 7), with the same results as above. ``seu`` runs there with 100
 upsets.
 
@@ -222,16 +743,60 @@ the same, second record after the first          3,122 cycles a     160 Mb/s
 cycles per iteration, BG1 Zc 384                 382.5 to 386.8     395
 cycles per iteration, BG2 Zc 384                 238.0 to 242.2     246
 single upsets ending correct or flagged,         2,000 of 2,000,    99 %
-``seu`` with ``+upsets=2000`` and seed 11        100.00 %
+``make seu`` (seeds 1 and 2, 1,000 each)         100.00 %
 the same, ``seu`` as listed (100 upsets,         100 of 100,        99 %
 seed 1)                                          100.00 %
+single flop upsets ending correct or flagged,    297 of 300,        99 %
+``make seu-flops`` (seeds 1 and 2, 150 each)     99.00 %
+single upsets of the codec build ending correct  2,000 of 2,000,    99 %
+or flagged, ``make seu-codec`` (seeds 1 and 2,   100.00 %
+1,000 each)
+single flop upsets of the codec build ending     300 of 300,        99 %
+correct or flagged, ``make seu-codec-flops``     100.00 %
+(seeds 1 and 2, 150 each)
+BG1 Zc 384, ten one-block jobs, second to tenth  3,119 cycles a     160 Mb/s
+record, ``throughput_steady``                    block, 172.9 Mb/s
+the same with HARQ store, ``throughput_store``   3,099 cycles a     none
+                                                 block, 174.0 Mb/s
 ================================================ ================== ==========
 
-In the 2,000-upset run no upset was flagged, missed or hung. 696 of the
-correct ones left a count (a retry, a corrected error, a log entry or a
-TMR mismatch), and the rest had no visible effect. That run took 4,536,412
-cycles and about two minutes in the simulator. The 100-upset run left a
-count in 35 cases.
+The upset figures were measured on the RTL of this release with the
+campaign as described above (class breakdown, unknown bits drawn again, a
+clean job after a faulted one). Of the 2,000 upsets of ``make seu`` 130
+landed in flops and 1,870 in RAMs, 369 of the correct ones left a count
+(a retry, a corrected error, a log entry or a TMR mismatch), and none was
+missed. 17 upsets met an unknown bit and were drawn again, and no faulted
+job left the block wrong. The runs took 3,472,381 cycles together. The
+100-upset run left a count in 20 cases.
+
+Of the 2,000 upsets of ``make seu-codec``, 1,001 met an encode job, 197
+landed in flops and 1,803 in RAMs, 64 hit an encode unit while an encode
+job ran, and 213 of the correct ones left a count. None was missed or
+hung. The one flagged upset, a flip of the checking copy of the rate
+matcher's fill, ended its encode job with FAULT. 11 upsets met an unknown
+bit and were drawn again. The runs took 3,494,296 cycles together.
+
+``make seu-codec-flops`` gave 300 of 300 flop upsets correct or flagged,
+151 of them in encode jobs, with two flagged and none missed. One flagged
+upset, in the data of the DMA's W output queue during a HARQ combine
+job, ended that job with FAULT, and the next job of the same kind without
+an upset was wrong too, so the campaign reset the block.
+
+``make seu-flops`` met the target with no margin: 297 of 300 upsets, with
+one miss and two hangs. The miss (``u_dec.u_dp.n1_q`` bit 254) came in a
+job that the model also predicts to fail, with one output byte different
+from the model and nothing counted. Each hang (``u_crc.u_stream_tmr``
+copy 1 bit 202 and ``u_dec.u_dp.nidx_q`` bit 158) followed a flip of
+``u_regs.cfg_q`` by the upset before it, which sets the parity error of
+a configuration register and holds dispatch until software writes the
+register again. The campaign does not write it again, so the later job
+finds dispatch held. 18 upsets met an unknown bit and were drawn again.
+
+An earlier campaign without the reset after a miss met a lasting fault in
+rate recovery: one flip of the write pointer of the write-back FIFO
+(``u_ratrec.u_wb.u_pieces.wr_ptr_q``) made every later HARQ store job of
+the run write a wrong region with status OK. That case is listed under
+known issues.
 
 Cycles per iteration are the difference of two jobs with 4 and 12
 iterations, early termination off, divided by 8, with the ring polled every
@@ -264,11 +829,15 @@ APB access right after reset      reset_traffic, reset_first_write
 interrupt count and age           irq_coalesce, irq_jobs
 overlap on and off                back_to_back
 dual-block mode                   dual
-upset in every RAM model and      seu
-triplicated register
+upset in every RAM and every flop seu, upset_reach
+double-bit schedule word in a     upset_sched_double
+decode, reload and retry
+single SLVERR on HARQ write-back  harq_slverr
 converged block re-decoded after  upset_readout
 a read-out upset
-masked job-control upset          upset_tmr, seu
+masked job-control upset          upset_tmr, upset_class_fault_state, seu
+upset in each protected state     upset_class_KEY
+class
 DESC_LOST, RECORD_LOST            upset_queue, upset_ring
 HARQ write-back against the model harq, harq_order
 HARQ read ordered behind a store  harq_order
@@ -276,16 +845,23 @@ write-back fault, HARQ_INCOMPLETE harq_fault
 write path held by the memory     upset_hold
 ================================= ===============================================
 
-Not covered: a double-bit upset in the schedule RAM during a decode, the
-codec build, a configuration register parity error and upsets in flops
-that are neither triplicated nor inside a RAM model (unit state machines,
-counters, pipeline registers), which the injector does not reach.
+Not covered: the cover points of the codec build, a configuration
+register parity error, and a directed upset in each protected register
+class, which waits for the units to name their protected registers.
+Not covered: the codec build, with the encode input stage of the CRC unit
+and its block state, which the decode-only testbench does not contain.
 
 Known issues
 ------------
 
-None of the listed tests fails against the current ``mnc_top``. The
-following are known limits of the testbench:
+``upset_class_dma_deliver`` is marked ``known`` in ``dv/tests.list``:
+none of its 8 upsets was detected or counted on the merged RTL, because the
+read output queues now correct and count a single upset, and the draws
+landed in words that were not read again or in voted copies whose masked
+upsets the DMA does not count. Tests that failed on earlier RTL and pass
+now are described with their classes and campaigns above.
+
+The following are known limits of the testbench:
 
 * Random-LLR jobs are only useful where the selected positions reach the
   systematic columns. The scoreboard prints a note for every job that is
@@ -296,21 +872,25 @@ following are known limits of the testbench:
 * The per-job bound is counted from the later of the push and the previous
   record, which can be earlier than the moment the job becomes the oldest,
   so the check is looser than the stated bound.
-* The campaign draws each of its 22 places with equal weight, not by bit
-  count. The jobs use Zc 16 to 192, so most upsets in the decoder RAMs and
-  channel buffers land in lanes or words that the job does not use and end
-  correct without any effect. The figure is therefore not a failure rate
-  per bit of the chip.
+* The jobs of the campaign use Zc 16 to 192, so many upsets in the
+  decoder RAMs, the channel buffers and the 384-lane decoder flops land in
+  lanes or words that the job does not use and end correct without any
+  effect. The figure is therefore not a failure rate per bit of the chip.
+* An upset that hits a flop bit holding an unknown value changes nothing in
+  the simulation. The campaign draws another one in its place (see Upset
+  campaign), so the figure holds only upsets on known bits. Bits that stay
+  unknown during a job (the data of client queues that the job never uses,
+  for example) are therefore not sampled.
 * In ``upset_hold`` job B decodes only its first block during the hold (10
   hard-decision words into each buffer), because the block keeps A's buffer
   until A's output has left. The case where B's blocks decode into A's
   buffer while A's data is still held does not arise, and the test checks
   A's output only.
-* ``seu`` (10 upsets), ``upset_readout``, ``upset_tmr``, ``upset_queue``
-  and ``upset_ring`` have also passed in the coverage build. ``upset_hold``,
-  ``harq_order``, ``harq_fault`` and the extended ``harq`` have run in the
-  simulator only.
-* The injector names instance paths inside ``mnc_top`` (``mnc_tb_upset.svh``),
-  so a renamed unit instance, RAM or triplicated register breaks the
-  testbench build until the table is updated. Flops outside RAM models and
-  triplicated registers are not reached.
+* The flop-upset tests, the class runs, ``upset_cfg``,
+  ``upset_desc_answer`` and ``upset_regs_tmr`` need the generated flop
+  table, which the coverage build leaves out, so they run in the simulator
+  only (coverage chapter).
+* The injector names instance paths inside ``mnc_top``: the RAM table in
+  ``mnc_tb_upset.svh`` by hand, the flops through the generated include.
+  A renamed RAM or flop breaks the testbench build until the table is
+  updated or the include is generated again.

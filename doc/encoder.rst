@@ -1,0 +1,468 @@
+Encoder and rate matcher
+========================
+
+The codec build (file list ``rtl/mnc_codec.f``, configuration
+``MncCfgCodec``) adds two units on the encode path. ``mnc_enc`` encodes one
+code block at a time with the quasi-cyclic structure of the base graph,
+checks every codeword against the loaded schedule and passes the checked
+columns on. ``mnc_ratmatch`` selects the block's ``E`` bits from ``k0``,
+interleaves them for the modulation order and writes them through the DMA
+write client ``WrClientEnc``. The code is that of TS 38.212 sections 5.3.2
+and 5.4.2, for both base graphs, every lifting size from 2 to 384 and all
+eight lifting sets. The CRC stage in front of the encoder and the
+sequencing of encode jobs in job control are described in their own
+chapters.
+
+Encoder
+-------
+
+Ports
+~~~~~
+
+===================== ===== ======================= =============================================
+port                  dir   type                    description
+===================== ===== ======================= =============================================
+``clk_i``             in    logic                   clock
+``rst_ni``            in    logic                   asynchronous reset, active low
+``cmd_*``             in    ``cmd_t``               encode command (``enc_cmd``)
+``done_*``            out   ``done_t``              block checked and delivered (``enc_done``)
+``info_*``            in    ``col_t`` and bits      information column from the CRC stage
+``cw_*``              out   ``col_t`` and bits      codeword column to the rate matcher
+``sched_cmd_*``       out   ``sched_cmd_t``         one pass over the base graph
+``edge_*``            in    ``edge_t``              the edges of that pass
+``abort_job_i``       in    ``[1:0]``               drop the work of job ``j``
+``idle_job_o``        out   ``[1:0]``               nothing of job ``j`` is left in the unit
+``err_o``             out   ``mnc_err_t``           buffer and voting events, one a cycle
+===================== ===== ======================= =============================================
+
+The type parameters ``cmd_t``, ``done_t``, ``col_t``, ``sched_cmd_t`` and
+``edge_t`` default to ``mnc_blk_cmd_t``, ``mnc_load_done_t``,
+``mnc_col_t``, ``mnc_sched_cmd_t`` and ``mnc_edge_t``. From the command the
+unit reads ``job``, ``cb``, ``bg`` and ``zc``. The column streams carry
+the header (``info_col_i``, ``cw_col_o``) and ``ZMax`` bits beside it
+(``info_bits_i``, ``cw_bits_o``), with valid and ready. No input is
+accepted while the unit is in reset or in the first cycle after it.
+
+Codeword buffers
+~~~~~~~~~~~~~~~~
+
+The unit has two codeword buffers, each an ``mnc_ram_1r1w`` of 68 words.
+Word ``c`` holds column ``c`` of the block, lane ``j`` in bit ``j``, and
+each 128-bit third of the word carries its own SECDED check bits (9 bits,
+``mnc_secded_enc``), so a word is 411 bits wide at ``ZMax = 384``. Every
+read is corrected on the way out. A buffer is in one of five states, kept
+with its job and block number in a voted register (``mnc_tmr_reg``):
+
+=========== =====================================================================
+state       meaning
+=========== =====================================================================
+free        holds nothing
+loading     information columns are arriving
+loaded      every information column is held, the block waits for a command
+encoding    the encoding engine works on it
+sending     its columns are being passed to the rate matcher
+=========== =====================================================================
+
+Column 0 of a block takes a free buffer. The other information columns
+follow in order, and the column with ``last`` set (column ``Kb - 1``, with
+``Kb`` 22 or 10) makes the buffer loaded. When that column carries ``err``,
+the buffer is freed instead, because the CRC stage marks a delivery that
+met an upset on its last column and sends the block again. A command is taken when a loaded
+buffer holds its ``job`` and ``cb`` and the engine is idle, so a command may
+arrive before its block has been loaded. One buffer can load while the
+other is encoded or sent.
+
+Encoding
+~~~~~~~~
+
+The engine asks the schedule unit for one pass over every layer of ``bg``
+and takes one edge a cycle. An edge is registered and then read from the
+buffer, so the schedule unit's handshake does not reach the buffer macros
+in the same cycle. The word is corrected, rotated by its shift through a 1-bit-wide ``mnc_shift`` (``ShiftLatency``
+cycles) and added into an accumulator. The four core rows come first in
+the schedule image, and their information edges are summed into
+``lambda[0..3]``. The engine records the shift of the first parity column
+(column ``Kb``) in each core row from the same edges.
+
+At the first extension edge the pass is held until the core parity is
+solved. With ``a`` the shift of column ``Kb`` in core rows 0 and 3, and
+``b`` its shift in the remaining core row that holds it (row 1 of base
+graph 1, row 2 of base graph 2), the solve is
+
+=========== ===============================================================
+column      value
+=========== ===============================================================
+``Kb``      ``p0`` = ``lambda0 + lambda1 + lambda2 + lambda3`` rotated by ``-b``
+``Kb + 1``  ``p1`` = ``lambda0 + rot(p0, a)``
+``Kb + 3``  ``p3`` = ``lambda3 + rot(p0, a)``
+``Kb + 2``  ``p2`` = ``lambda1 + p1``, plus ``rot(p0, b)`` when row 1 holds column ``Kb``
+=========== ===============================================================
+
+where ``rot(x, s)`` is the rotation of the shifter (output lane ``j`` is
+input lane ``(j + s) mod Zc``) and the sums are exclusive-or. The solve
+takes seven cycles on the shared shifter and writes the four columns. The
+pass then resumes. Each extension row sums its edges on columns below
+``Kb + 4``, and at the row's last edge the sum is written as the row's own
+parity column ``Kb + row``.
+
+Check and retry
+~~~~~~~~~~~~~~~
+
+A second pass over the same layers sums every edge of every row, parity
+columns included. A row whose sum is not zero fails the check. Only after a
+check that passes are the columns handed to the sending engine, so a
+codeword that fails the check is never delivered. The done record then
+reads:
+
+============== ===================== =====================================================
+status         kind                  cause
+============== ===================== =====================================================
+``StageOk``    ``FaultNone``         codeword checked and every column delivered
+``StageRetry`` ``FaultSelfCheck``    a row of the check pass was not zero
+``StageRetry`` ``FaultSchedErr``     an edge with ``err`` ended a pass
+``StageRetry`` ``FaultEccUncorr``    uncorrectable read of a parity column, or of any
+                                     column while it was sent
+``StageFatal`` ``FaultEccUncorr``    uncorrectable read of an information column
+============== ===================== =====================================================
+
+After a retry status the buffer returns to loaded with its information
+columns, and the same command encodes the block again from them, so the
+CRC stage does not resend the block. Job control counts the retries
+against ``RETRY_LIMIT`` and faults the job past it. A fatal status means
+the retained input is lost, and the job must be started again from its
+transport block.
+
+Sending
+~~~~~~~
+
+The sending engine reads columns 2 to ``C_bg - 1`` in order (66 for base
+graph 1, 50 for base graph 2) through a four-entry FIFO, and sets ``last``
+on the final one. A column read with an uncorrectable error is still sent,
+with ``err`` set in its header, so the rate matcher drops the block. The
+done record follows the last column. While one block is sent the engine
+may already encode the next.
+
+Abort
+~~~~~
+
+``abort_job_i[j]`` is registered. While it is high, commands and
+information columns of job ``j`` are taken and dropped, and loading or
+loaded buffers of job ``j`` are freed. A block that is being encoded or
+sent runs to its end (at most one encode time and one column per cycle of
+``cw_ready_i``), and its result is dropped. ``idle_job_o[j]`` is
+registered and high when no buffer holds job ``j`` and no done record of
+job ``j`` waits.
+
+Rate matcher
+------------
+
+Ports
+~~~~~
+
+===================== ===== ======================= =============================================
+port                  dir   type                    description
+===================== ===== ======================= =============================================
+``clk_i``             in    logic                   clock
+``rst_ni``            in    logic                   asynchronous reset, active low
+``cmd_*``             in    ``cmd_t``               rate-matching command (``rm_cmd``)
+``done_*``            out   ``done_t``              block written (``rm_done``)
+``cw_*``              in    ``col_t`` and bits      codeword column from the encoder
+``out_req_*``         out   ``dma_req_t``           write request (address, byte length, job)
+``out_data_*``        out   ``dma_wdata_t``         write data beats
+``out_resp_*``        in    ``dma_wresp_t``         one response per request
+``abort_job_i``       in    ``[1:0]``               drop the work of job ``j``
+``idle_job_o``        out   ``[1:0]``               nothing of job ``j`` is left in the unit
+``err_o``             out   ``mnc_err_t``           buffer, voting and pair events, one a cycle
+===================== ===== ======================= =============================================
+
+``done_t`` defaults to ``mnc_unload_done_t``, and the DMA types to the
+``mnc_pkg`` structs. From the command the unit reads ``job``, ``cb``,
+``last_cb``, ``bg``, ``zc``, ``kprime``, ``filler``, ``e``, ``ncb``,
+``k0``, ``qm`` and ``out_addr``. These are held in a voted register for the
+whole block. ``k0`` is the value of TS 38.212 table 5.4.2.1-2 for the
+block's ``rv`` and ``Ncb``, ``E`` must be a multiple of ``Qm``, and
+``out_addr`` (the job's output address) must be 16-byte aligned.
+
+Sequence
+~~~~~~~~
+
+The unit handles one block at a time. A command is taken when the unit is
+idle, and the block's codeword columns are taken after it. The command
+must therefore be sent before or while the encoder delivers the block,
+never after the encoder's done record. The block then goes through four
+steps:
+
+1. The fill writes the circular buffer into the packed buffer. Positions
+   ``K' - 2 Zc`` to ``K - 2 Zc - 1`` (the fillers) and positions at or
+   above ``Ncb`` are left out, so the packed buffer holds the ``L`` bits
+   that bit selection can pick, in circular-buffer order. A column with
+   ``err`` set marks the block, which is then filled again from the next
+   delivery. A delivery that restarts at column 2 also replaces the block.
+2. ``E / Qm`` and ``(E / Qm) mod L`` are formed by a restoring divider of
+   24 steps each, and ``k0`` is moved to packed order by subtracting the
+   fillers below it.
+3. One write request is sent for the block (next section).
+4. ``Qm`` streams read the packed buffer. Stream ``i`` starts at packed
+   position ``(k0' + i E / Qm) mod L`` and reads ``E / Qm`` bits, wrapping
+   at ``L``. Output bit ``j Qm + i`` of the block is bit ``j`` of stream
+   ``i``, which is the bit interleaving of TS 38.212 section 5.4.2.2.
+
+The done record follows the write response and reads:
+
+============== ===================== =====================================================
+status         kind                  cause
+============== ===================== =====================================================
+``StageOk``    ``FaultNone``         every beat of the block written
+``StageRetry`` ``FaultSlvErr``       error response to the write request
+``StageRetry`` ``FaultSelfCheck``    the two copies of the divider, stream reader or
+                                     packer disagreed (see Checked state)
+``StageFatal`` ``FaultEccUncorr``    uncorrectable read of the packed buffer
+``StageFatal`` ``FaultSelfCheck``    the two copies of the fill disagreed
+============== ===================== =====================================================
+
+The DMA has already sent a burst again after its first SLVERR, so job
+control ends the job with FAULT on ``StageRetry`` with ``FaultSlvErr``.
+After a ``StageRetry`` of another kind the unit keeps the block, and the
+same command writes it again from the saved stream state without a new
+fill. A command for another block drops the kept one. A fatal status means
+the packed buffer no longer holds the block, and the job must be started
+again from its transport block.
+
+Packed buffer
+~~~~~~~~~~~~~
+
+The packed buffer is two banks of ``mnc_ram_1r1w`` (100 words of 128 data
+and 9 SECDED bits each at ``ZMax = 384``), even words in bank 0. The fill
+packs columns into 128-bit words through a 512-bit accumulator, one word
+a cycle. A stream read takes the word that holds its position and the next
+one (always in the other bank), corrects both, and funnels out up to 32
+bits, fewer where its share ends or the buffer wraps. The check of the
+second word counts only when the chunk reaches into it. Each stream keeps
+its bits in a 128-bit queue, and the streams are read in turn, each when
+its queue has room for a chunk including the reads in flight. A group is
+output when every stream holds its share of the group:
+
+========== ========================== ================
+``Qm``     bits per stream and group  bits per group
+========== ========================== ================
+1          32                         32
+2          16                         32
+4          8                          32
+6          5                          30
+8          4                          32
+========== ========================== ================
+
+Output stream
+~~~~~~~~~~~~~
+
+The blocks of a job are written from ``out_addr`` as one bit stream,
+concatenated in block order without gaps. Stream bit ``b`` is bit ``b mod
+8`` of byte ``b / 8``, which is the bit order of the TB output stream in
+the rate recovery chapter. Exactly ``ceil(B / 8)`` bytes are written for a
+job of ``B`` bits, and the last byte is padded with zeros.
+
+A block starts with the bits that the previous block of its job left in
+the packer (fewer than 128). Its write request starts at the beat that
+holds those bits and covers every whole beat that the block completes.
+The last block of a job also covers its final partial beat. A block that
+completes no beat sends no request. The stream state at the start of the
+next block (beat number, number of leftover bits and the bits) is saved
+in a voted register per job when a block ends with ``StageOk``, and
+reloaded at the start of every block, so a block that is written again
+starts from the same state. Block 0 starts from an empty state.
+
+Abort
+~~~~~
+
+``abort_job_i[j]`` is registered. A command, a kept block, a fill or the
+divisions of a block of job ``j`` are dropped at once, and columns of job
+``j`` are taken and dropped.
+A block that has reached its write request runs to its write response,
+because every accepted request must get all its data beats, and its done
+record is dropped. ``idle_job_o[j]`` is high when the unit holds no block
+of job ``j``.
+
+Checked state
+~~~~~~~~~~~~~
+
+No single upset in the rate matcher may change written data without a
+flagged done record. Control state is voted, and every stage that moves or
+transforms bits is built twice and compared:
+
+=============================== ================================= ======================================
+state                           protection                        effect of one upset
+=============================== ================================= ======================================
+block parameters, saved stream  voted (``mnc_tmr_reg``)           outvoted, ``FaultTmr`` event
+state of each job
+sequencing (state, flags,       voted                             outvoted, ``FaultTmr`` event
+``E / Qm``, step, length, beat
+count), ``k0'`` and block size,
+start state, write request,
+end state, abort and idle
+fill (accumulator, counters)    two copies, compared every cycle  ``StageFatal``, ``FaultSelfCheck``
+divider                         two copies, compared              ``StageRetry``, ``FaultSelfCheck``
+stream reader (pointers,        two copies, compared every cycle  ``StageRetry``, ``FaultSelfCheck``
+shares, queues, funnel, check
+pipeline)
+packer (accumulator, counters,  two copies, compared every cycle  ``StageRetry``, ``FaultSelfCheck``
+beat buffer)
+=============================== ================================= ======================================
+
+The first copy of each pair drives the unit, and the second is compared
+with it on every output: the fill on its column handshake, buffer writes,
+length and flags, the divider on its busy flag, quotient and remainder,
+the reader on its buffer reads, check results and interleaved groups, and
+the packer on its input handshake, end state and each valid beat. A
+disagreement of the fill while it runs marks the block lost, because the
+encoder does not deliver the columns again. A disagreement of the divider
+after its start, or of the reader and packer from the cycle after their
+start until the write response, flags the block for a rewrite, which the
+packed buffer and the saved stream state make exact.
+
+The write data is counted by the voted beat count of the block and not by
+the packer, so the request always gets exactly its beats. Once a pair has
+disagreed, the unit stops taking the packer's beats, sends zero beats until
+the count is reached and waits for the response, so a copy that stalls or
+runs on cannot hold the block. Beats that went out before the disagreement
+was seen are rewritten by the retry.
+
+Each pair is cleared by its own start (the fill whenever it is not
+filling, the divider, reader and packer at the start of every division or
+block), so a copy that an upset left running between blocks is in step
+again before it is compared for the next block. Such a disagreement is
+reported as an event and does not flag a block.
+
+Memory errors and voting
+------------------------
+
+Both units report corrected and uncorrectable buffer reads and voting
+mismatches on ``err_o``. The encoder merges the events of one cycle into
+one record (``corrected`` for corrected reads and mismatches,
+``uncorrectable`` for uncorrectable reads, ``kind`` ``FaultEccUncorr`` or
+``FaultTmr``), so two events of one cycle count once. The rate matcher
+also reports a pair that starts to disagree as an uncorrectable event of
+kind ``FaultSelfCheck``, once as the disagreement starts, and counts the
+further events of a cycle in ``more_corrected`` and ``more_uncorrectable``.
+Its ``kind`` is ``FaultEccUncorr``, ``FaultSelfCheck`` or ``FaultTmr``,
+in that order of precedence. The registered event of the rate matcher and
+of the CRC attach stage is held twice (``u_err_reg``), and an event whose
+copies differ leaves as one uncorrectable event of kind ``FaultParity``. The upset sites and their effect are:
+
+================================ =================================================
+site                             effect of one upset
+================================ =================================================
+codeword buffer word             corrected on the next read
+encoder buffer table             outvoted, ``FaultTmr`` event
+encoder accumulators and solve   wrong parity, caught by the check pass
+packed buffer word               corrected on the next read
+rate matcher voted state         outvoted, ``FaultTmr`` event
+rate matcher fill                block lost, ``StageFatal``
+rate matcher divider, stream     block written again after ``StageRetry``
+reader and packer
+rate matcher event register      one false or lost event, no effect on data
+================================ =================================================
+
+Throughput
+----------
+
+A BG1 block at ``Zc = 384`` must be encoded and rate-matched in no more
+cycles than the decoder takes for one such block at 8 iterations (8 times
+350 cycles, 2,800 cycles). The encoder takes two passes of 316 edges, the
+solve and 66 columns. The rate matcher outputs 30 or 32 bits a cycle after
+about 60 cycles of setup. The figures below are for ``Zc = 384``. The rate
+matching is that of a BG1 block with ``E = 25,344`` and ``Qm = 2``,
+counted from the last column taken, with the write response 100 cycles
+after the last beat. The chained figure runs from the encode command to the
+rate matcher's done record.
+
+================================ ========== ==================================
+figure                           cycles     make target
+================================ ========== ==================================
+encode, BG1                      725        ``make test ONLY=enc@perf``
+encode, BG2                      471        ``make test ONLY=enc@perf``
+rate matching, to the last beat  859        ``make test ONLY=ratmatch@perf``
+rate matching, to done           962        ``make test ONLY=ratmatch@perf``
+encode and rate matching, BG1    1,815      ``make test ONLY=enc_chain@perf``
+================================ ========== ==================================
+
+The chained figure is the one that the budget of 2,800 cycles applies to.
+All figures are taken with a schedule model that gives one edge every
+cycle. The schedule unit gives fewer while a decode runs, because the
+decoder's prefetch comes first (its own figure is 338 cycles a pass for
+BG1 ``Zc = 384`` with no decode), so the encode share grows by the same
+amount. No figure with the schedule unit and a concurrent decode has been
+measured.
+
+Synthesis
+---------
+
+Each unit was synthesized alone at the slow corner and the 15.625 ns
+clock, with ``make synth SYNTH_TOP=mnc_enc SYNTH_KEEP=
+FILELIST=dv/unit/enc/lint.f`` and the same for ``mnc_ratmatch`` with
+``dv/unit/ratmatch/lint.f``. The slacks are the synthesis estimate, with
+ideal clocks and wires by fan-out, before any layout. The buffers map to the
+PDK's two-port SRAM macros. The rate matcher's fill, divider, reader and packer modules
+carry the ``keep_hierarchy`` attribute, so that synthesis keeps both copies
+of each pair apart instead of merging them. The pairs and the voted state
+double the rate matcher's flops and cells.
+
+================ ========= ========= ================
+unit             cells     flops     worst slack (ns)
+================ ========= ========= ================
+``mnc_enc``      70,252    9,497     3.07
+``mnc_ratmatch`` 83,397    9,095     1.34
+================ ========= ========= ================
+
+The synthesis of the whole codec build is given in the implementation
+chapter. A path inside a unit can be slower there than in the unit alone,
+and paths between units are timed there only.
+
+Tests
+-----
+
+================================== ===================================================================
+test                               content
+================================== ===================================================================
+``enc@1``, ``enc@2``               26 blocks of both base graphs (``Zc`` 2, 7, 13, 15, 24, 36, 40, 52,
+                                   56, 72, 80, 88, 104, 112, 120, 144, 176, 208, 240, 384, every
+                                   lifting set, fillers), columns compared with py3gpp's encoder,
+                                   random stalls on every stream, ``enc@2`` from a random start state
+``enc@retry_upset``                the same with a schedule error in one block (retry from the held
+                                   information), single upsets in both codeword buffers and in single
+                                   copies of the voted buffer table
+``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
+                                   rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
+                                   delivery that is filled again, a delivery cut short and started
+                                   again, bytes compared with py3gpp's rate matcher and nothing
+                                   written past the stream
+``ratmatch@slverr_upset``          the same with one write error (the block is written again from
+                                   the saved state) and single upsets in the packed buffer
+``ratmatch@upset_state``           the same jobs with one flip forced into each fresh block, in turn
+                                   a stream position, share, turn, queued bit and queue fill level,
+                                   a read word and a funnel chunk in flight, the packer accumulator
+                                   and count, the leaving beat and the beat buffer's count, a
+                                   divider remainder and step count, the fill accumulator and word
+                                   count, one copy of the voted state, and the checking reader's
+                                   state between blocks, in either copy of a pair; a flagged block
+                                   is written again and a lost one restarts its job, every class
+                                   but the voted state and the idle reader must be flagged at least
+                                   once, the fill classes only as lost, and the bytes are compared
+                                   with py3gpp's as before
+``enc_chain@1``, ``enc_chain@2``   the 16 jobs of the rate-matcher cases through both units, from
+                                   the information columns to the written bytes, with stalls on every
+                                   stream, ``enc_chain@2`` from a random start state of the rate
+                                   matcher
+``enc@perf``                       the encode figures, with no stalls
+``ratmatch@perf``                  the rate-matching figures, with no stalls
+``enc_chain@perf``                 the chained figure, with no stalls
+``make enc-selfcheck``             a copy of the design with one wrong lane in every extension parity
+                                   column: every block fails its check twice, no column leaves the
+                                   encoder, and an abort frees the held block
+================================== ===================================================================
+
+The expected values come from ``dv/gen/gen_enc_cases.py``, which writes
+py3gpp's codewords and rate-matched streams into ``dv/tests/cases/enc``.
+Both units and the CRC attach stage are instantiated in ``mnc_top`` when
+``Cfg.HasEncoder`` is set. The codec build is ``mnc_top_codec`` with the
+file list ``rtl/mnc_codec.f``, and its top-level tests (``codec_*`` in
+``dv/tests.list``) run through ``dv/tb/tb_codec.f``.

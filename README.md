@@ -1,11 +1,14 @@
 # Minicoy-LDPC
 
 Minicoy-LDPC is a 3GPP NR LDPC codec subsystem for a regenerative satellite
-payload, written in SystemVerilog for IHP SG13G2 at 64 MHz. This repository
-holds the decode-only build: base graphs 1 and 2 at every lifting size from
-2 to 384, rate recovery with HARQ combining and write-back, a 384-lane
-block-parallel layered min-sum decoder, CRC checks, and EDAC on the state
-that decoding cannot rebuild. Software posts one descriptor per transport
+payload, written in SystemVerilog for IHP SG13G2 at 64 MHz. It ships as two
+builds. The decode-only build (384 or 96 lanes) decodes base graphs 1 and 2
+at every lifting size from 2 to 384, with rate recovery, HARQ combining and
+write-back, a block-parallel layered min-sum decoder and CRC checks. The
+codec build (`rtl/mnc_codec.f`, top `mnc_top_codec`) adds encode jobs: TB
+CRC attach and segmentation, LDPC encoding checked against H·c = 0, and rate
+matching, beside decode jobs. Both protect the state that decoding cannot
+rebuild against single upsets. Software posts one descriptor per transport
 block through APB, and the block reads and writes memory as an AXI4
 manager.
 
@@ -35,63 +38,114 @@ manager.
 - APB4 register file with four strict-priority descriptor queues of 16
   entries and a completion ring of 16 records, both in SECDED RAM, per-queue
   sequence numbers in TMR counters, a fault log and interrupt coalescing.
-- Job control in TMR registers: descriptor validation, k0 and block
-  addresses, load, decode and unload of consecutive blocks with or without
-  overlap, two jobs in flight, dual-block mode, re-decode after a CRC
-  failure of a converged block, retries, a watchdog and a halt after a
+  Reads take one wait state. Job control fetches each descriptor by a
+  registered request, so the priority rule holds at the moment of dispatch.
+- Job control as small controllers with their own TMR state (dispatch and
+  validation, block sequencing, watchdog, fault log, statistics):
+  descriptor validation, k0 and block addresses, load, decode and unload of
+  consecutive blocks with or without overlap, two jobs in flight, dual-block
+  mode, re-decode after a CRC failure of a converged block, retries, a
+  watchdog, a bounded wait for idle units after an abort and a halt after a
   fault.
 - AXI4 DMA with eight reassembly slots (ARID per slot), out-of-order and
-  interleaved read data, parity on buffered bytes, SECDED write buffer held
-  until BRESP, one retry on SLVERR.
+  interleaved read data, parity on buffered bytes, SECDED on its read
+  output queues, a W output queue whose spoilt beat sends its burst again,
+  SECDED write buffer held until BRESP, one retry on SLVERR.
 - Rate recovery for Qm 1 to 8 and rv 0 to 3 with fillers, limited Ncb,
   repetition with saturation in transmission order, HARQ preload and HARQ
-  write-back, into two SECDED channel-buffer slots. A job's HARQ store range
+  write-back, into two SECDED channel-buffer slots, with registered
+  handshakes to the DMA, parity on every value from the split to the bank
+  write, and triplicated or duplicated control. A job's HARQ store range
   is reserved at dispatch, so a later job never reads a region before the
   earlier job's write of it has its response.
 - Schedule memory loaded at run time from an image made by
-  `scripts/gen_schedule.py`, with SECDED, a scrubber and automatic reload.
+  `scripts/gen_schedule.py`, with SECDED, a scrubber, automatic reload,
+  edge streams run as lockstep pairs, and an edge port for the encoder.
 - Layered min-sum decoder with rotated P storage, a ZMax-wide shifter that
   splits into two halves, adaptive normalization by degree class and
-  failed-check proportion, early termination on the core checks and
-  inert-layer skipping.
+  failed-check proportion, early termination decided after the core layers
+  and inert-layer skipping. Pipeline conflicts are resolved by forwarding
+  from the write stage or its register, then by residue update, and by a
+  stall only as a last resort.
 - CRC24A, CRC24B and CRC16 checks at 128 bits a cycle and the packed TB
-  output stream.
+  output stream, with a duplicated block check, a parity check of the emit
+  pass and TMR control.
+- A 96-lane build (`rtl/mnc_decoder96.f`, top `mnc_top_zmax96`) for the
+  layout flow, linted, elaborated and tested beside the 384-lane build.
+- Codec build (`rtl/mnc_codec.f`): a CRC attach stage (CRC24A or CRC16,
+  segmentation with CRC24B, fillers) with a checkpointed TB CRC, a QC
+  encoder with SECDED codeword buffers and an H·c = 0 check before any
+  column leaves, and a rate matcher with a SECDED buffer, Qm interleaving,
+  checkpointed stream state and duplicated datapath. Job control sequences
+  encode jobs in a controller of its own, so an encode job runs beside a
+  decode job, and the schedule unit serves the decoder first. Encode
+  output, loopback through the decoder and mixed runs are tested at the top
+  level against py3gpp.
+- Upset protection of every unit: SECDED on every RAM, voted control
+  state and reset synchronizer, parity on moving registers, duplicated
+  transforming stages and error event registers, each with a retry from
+  retained input (see `doc/fault_tolerance.rst`).
 
-The codec variant (encoder and rate matcher), forwarding and residue
-replay in the decoder, and timing closure at 64 MHz are not done yet. Every
-open point is listed in `doc/known_issues.rst`.
+Timing closure at 64 MHz and the completed layout are not done yet, and a
+few registers have no upset check. Every open point is
+listed in `doc/known_issues.rst`.
 
 ## Use
 
 ```
-make ci        # lint, elab, formal, coverage, test and mutants, as CI runs them
-make lint      # Verilator -Wall and slang on rtl/mnc_decoder.f
-make elab      # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
-make test      # every test of dv/tests.list, ONLY=name selects some
-make formal    # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
-make coverage  # line and branch coverage of rtl/ in Verilator
-make mutants   # the thirty mutants of dv/mutants.tsv against their tests
-make synth     # synthesis and timing of the whole build at ZMax 384 (outside CI)
-make perf      # fixed-point against floating-point decoding loss (outside CI)
+make ci            # lint, elab, formal, test and mutants, as CI runs them
+make lint          # Verilator -Wall and slang on the three builds and the encode units
+make elab          # synthesis read of the three builds: no latch, loop, undriven or multiply driven net
+make test          # every test of dv/tests.list, ONLY=name selects some
+make campaigns     # the upset campaigns of dv/tests.list alone, at full size
+make test-times    # enter the CPU times of the last test run into dv/tests.times
+make formal        # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
+make coverage      # line and branch coverage of rtl/ in Verilator (outside CI)
+make mutants       # the mutants of dv/mutants.tsv against their tests
+make mutants-equiv # equivalence proofs of the mutant rows that no test can kill (outside CI)
+make upset-places  # regenerate the testbenches' lists of flops of the three builds after an RTL change
+make synth         # synthesis and timing of the 384-lane build (outside CI)
+make synth-codec   # synthesis and timing of the codec build (outside CI)
+make pnr           # layout of the 96-lane build (outside CI, not yet completed)
+make perf          # fixed-point against floating-point decoding loss (outside CI)
+make seu           # 2,000 single upsets at random places and cycles (outside CI)
+make seu-flops     # 300 single upsets in flops only (outside CI)
+make seu-codec     # 2,000 single upsets in the codec build, encode and decode jobs (outside CI)
+make seu-codec-flops # 300 flop upsets in the codec build (outside CI)
+make formal-tmr    # TMR copies survive Yosys merging, per job-control controller (outside CI)
+make enc-selfcheck # the encoder's H·c check against a copy with a planted fault (outside CI)
+make crcattach-faults # planted faults in copies of the CRC attach stage (outside CI)
 ```
 
 `.ci/run` installs the Python packages of `dv/requirements.txt` and runs
-`make ci`. The commands of the simulator, synthesis, the router and the
+`make ci`. `make ci` runs lint, elab and formal beside the tests, then the
+mutants. It runs each upset campaign of the test list (each test with
+`+upsets=N`) with half of its upsets, rounded up; `make test` and `make
+campaigns` run them at full size. Tests start longest first by
+`dv/tests.times`, and the simulator keeps compiled testbenches in
+`build/sim_cache`. The commands of the simulator, synthesis, the router and the
 equivalence checker are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration, BG1, Zc 384 | at most 395 | 382 | `make test ONLY=dec` |
-| cycles per iteration, BG2, Zc 384 | at most 246 | 243 | `make test ONLY=dec` |
-| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 172.7 Mb/s from one job's record to the next; 159.0 Mb/s over a run of 8 blocks from the first push, pipeline fill included | `make test ONLY=throughput` |
-| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (run by hand with `+upsets=2000`; the list runs 100) | `make test ONLY=seu` |
-| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.70 dB | `make perf` |
-| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.82 dB | `make perf` |
-| worst setup slack at 64 MHz, ZMax 384 | 0 ns or more | -12.32 ns | `make synth` |
-| DMA read rate at latency 100 | 1 beat a cycle | 0.994 to 0.997 | `make test ONLY=dma` |
-| line and branch coverage of rtl/ | at least 90 % each | 93.9 % of lines, 90.7 % of branches | `make coverage` |
+| cycles per iteration, BG1, Zc 384 | at most 395 | 350 (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled) | `make test ONLY=dec@paths` |
+| cycles per iteration, BG2, Zc 384 | at most 246 | 222 (181 fresh, 11 forwarded, 5 residue, 0 stalled) | `make test ONLY=dec@paths` |
+| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.5 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
+| the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
+| the same with HARQ combine | none | 150.3 Mb/s | `make test ONLY=throughput_combine` |
+| decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
+| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), and 300 of 300 with flops only, with this release's testbench on the previous release's RTL; that RTL's one earlier miss, a flop of the output stage's hard-decision input register, now has a parity check. Not run on this release's RTL | `make seu SEU_RUNS=4`, `make seu-flops` |
+| single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, one flagged (FAULT from the rate matcher fill's checking copy); 300 of 300 with flops only; on the previous release's RTL | `make seu-codec`, `make seu-codec-flops` |
+| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.29 dB | `make perf` |
+| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.38 dB | `make perf` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.65 ns with ideal clocks before repair (the layout estimate meets the clock by 0.11 ns), on the previous release's RTL | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | -4.48 ns with ideal clocks before repair, all failing paths in units shared with the decode-only build; every encode unit meets the clock | `make synth-codec` |
+| encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
+| DMA read rate at latency 100 | 1 beat a cycle | 0.992 to 0.997 | `make test ONLY=dma` |
+| line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run) | `make coverage` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
@@ -102,10 +156,10 @@ Access, 2021), sections III.B (scheduling) and IV.B to IV.D
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, one folder per unit, and `mnc_decoder.f` for the decode-only build |
+| `rtl/` | the RTL, one folder per unit, `mnc_decoder.f` and `mnc_decoder96.f` for the decode-only builds, `mnc_codec.f` for the codec build |
 | `dv/` | testbenches, the reference model, vector generators and test inputs |
 | `doc/` | the specification (`interface.rst`) and the design documents |
 | `sw/` | the register header `mnc_regs.h` |
-| `syn/` | clock and port constraints |
+| `syn/` | clock and port constraints, layout settings of the 96-lane build |
 | `scripts/` | test runner, mutant tool, schedule image generator |
 | `tools/` | the team's tool commands and versions |
