@@ -41,7 +41,12 @@ Running
 
 ``make formal`` runs the proofs in ``formal/proofs.list`` one after another,
 each with the time limit given there, and prints one line per proof and a
-final tally (``N passed, M failed``). ``ONLY=regex`` selects proofs by name.
+final tally (``N passed, M failed``). CI runs this list. ``make
+formal-long`` runs ``formal/proofs_long.list`` in the same way, outside CI.
+It holds the second proof of the descriptor queue control, by abc pdr
+without helper invariants, which repeats the properties of the k-induction
+proof and took 346 s on an idle machine. In CI, beside the tests, it ran
+past its former limit of 600 s. ``ONLY=regex`` selects proofs by name.
 Results and logs are written to ``build/formal/proofs/``. A proof counts as
 passed only when the run ends with status PASS. A failure, an unknown
 result, an engine error or a time-out counts as failed.
@@ -225,9 +230,10 @@ free APB and client inputs.
 Results
 -------
 
-Times are wall clock for one ``make formal`` run on a shared two-core
-machine under heavy load from other jobs, so they vary. The whole run took
-212 seconds and ended with 11 passed, 0 failed.
+Times are wall clock for one ``make formal`` run on an eight-core machine
+loaded about five times over by other jobs, so they vary. The whole run
+took 433 seconds and ended with 10 passed, 0 failed. The pdr proof without
+helpers was run alone by ``make formal-long``.
 
 .. list-table::
    :header-rows: 1
@@ -241,52 +247,52 @@ machine under heavy load from other jobs, so they vary. The whole run took
      - abc pdr
      - full proof
      - proved
-     - 1.1 s
+     - 1.5 s
    * - FIFO, depth 3
      - abc pdr
      - full proof
      - proved
-     - 1.6 s
+     - 2.6 s
    * - FIFO covers, depths 2 and 3
      - smtbmc yices
      - 12 and 14 cycles
      - reached
-     - 1.4 s and 1.2 s
+     - 2.2 s and 2.1 s
    * - Triplicated register
      - abc pdr
      - full proof
      - proved
-     - 1.6 s
+     - 2.0 s
    * - Triplicated register cover
      - smtbmc yices
      - 8 cycles
      - reached
-     - 1.1 s
+     - 1.4 s
    * - Descriptor queues, control
      - smtbmc yices, k-induction
      - full proof (k = 4)
      - proved
-     - 3.8 s
-   * - Descriptor queues, control, without helpers
+     - 7.8 s
+   * - Descriptor queues, control, without helpers (``make formal-long``)
      - abc pdr
      - full proof
      - proved
-     - 107 s
+     - 346 s, alone on an idle machine
    * - Descriptor queues, all descriptor bits free
      - abc bmc3
      - 8 cycles (bounded)
      - no failure
-     - 86 s
+     - 399 s
    * - Descriptor queue covers
      - smtbmc yices
      - 16 cycles
      - reached
-     - 4.1 s
+     - 5.3 s
    * - Register file push
      - smtbmc yices, k-induction
      - full proof (k = 2)
      - proved
-     - 2.1 s
+     - 8.1 s
    * - Register file push cover
      - smtbmc yices
      - 40 cycles
