@@ -110,6 +110,10 @@ The coverage build's own failures are listed below.
 Other checks not met
 --------------------
 
+* The abc pdr proof of the descriptor queue control without helper
+  invariants runs outside CI (``make formal-long``, 346 s alone on an idle
+  machine), because beside the tests it ran past its limit of 600 s. CI
+  proves the same properties by k-induction with the helper invariants.
 * ``make coverage`` has not run over the whole test list. Two runs into
   one folder gave 94.4 % of lines and 91.4 % of branches of ``rtl/``,
   meeting the goal of 90 %. They covered the decode-only and codec
