@@ -82,4 +82,54 @@ report_memories > $out_dir/memories.rpt
 report_estimate > $out_dir/estimate.rpt
 report_checks -group_count 1000000 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10 > $out_dir/paths.rpt
+
+# worst distinct paths of each kept unit, the top and the ports
+# Endpoints that differ only in bit, lane or copy indices count as one path, so that a
+# wide register does not fill the list of its unit with copies of one path.
+proc path_group {endpoint} {
+  set parts [split $endpoint /]
+  if {[llength $parts] == 1} {
+    return ports
+  }
+  set unit [join [lrange $parts 0 end-2] /]
+  if {$unit eq ""} {
+    return top
+  }
+  return $unit
+}
+
+proc path_shape {name} {
+  regsub -all {\[[0-9]+\]} $name {} name
+  regsub -all {u_copy[0-9]+} $name u_copy name
+  return $name
+}
+
+set worst [dict create]
+set handle [open $out_dir/endpoints.rpt]
+while {[gets $handle line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)(?:, from (\S+))?} $line -> endpoint slack start]} {
+    continue
+  }
+  set group [path_group $endpoint]
+  set shape "[path_shape $start] [path_shape $endpoint]"
+  if {![dict exists $worst $group $shape]
+      || $slack < [lindex [dict get $worst $group $shape] 0]} {
+    dict set worst $group $shape [list $slack $endpoint]
+  }
+}
+close $handle
+
+set unit_paths $out_dir/unit_paths.rpt
+close [open $unit_paths w]
+foreach group [lsort [dict keys $worst]] {
+  set ranked [lsort -real -index 0 [dict values [dict get $worst $group]]]
+  set pins {}
+  foreach entry [lrange $ranked 0 9] {
+    lappend pins [lindex $entry 1]
+  }
+  set handle [open $unit_paths a]
+  puts $handle "Group $group, [llength $ranked] distinct paths"
+  close $handle
+  report_checks -to $pins -path_count [llength $pins] >> $unit_paths
+}
 write_netlist $out_dir/$top.v
