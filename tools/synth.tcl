@@ -82,6 +82,7 @@ report_memories > $out_dir/memories.rpt
 report_estimate > $out_dir/estimate.rpt
 report_checks -group_count 1000000 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10 > $out_dir/paths.rpt
+write_netlist $out_dir/$top.v
 
 # worst distinct paths of each kept unit, the top and the ports
 # Endpoints that differ only in bit, lane or copy indices count as one path, so that a
@@ -91,11 +92,10 @@ proc path_group {endpoint} {
   if {[llength $parts] == 1} {
     return ports
   }
-  set unit [join [lrange $parts 0 end-2] /]
-  if {$unit eq ""} {
+  if {[llength $parts] == 2} {
     return top
   }
-  return $unit
+  return [path_shape [lindex $parts 0]]
 }
 
 proc path_shape {name} {
@@ -119,17 +119,16 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 
+# a query took some 13 s on the whole 384-lane build, so all groups share one
 set unit_paths $out_dir/unit_paths.rpt
-close [open $unit_paths w]
+set handle [open $unit_paths w]
+set pins {}
 foreach group [lsort [dict keys $worst]] {
   set ranked [lsort -real -index 0 [dict values [dict get $worst $group]]]
-  set pins {}
+  puts $handle "Group $group, [llength $ranked] distinct paths"
   foreach entry [lrange $ranked 0 9] {
     lappend pins [lindex $entry 1]
   }
-  set handle [open $unit_paths a]
-  puts $handle "Group $group, [llength $ranked] distinct paths"
-  close $handle
-  report_checks -to $pins -path_count [llength $pins] >> $unit_paths
 }
-write_netlist $out_dir/$top.v
+close $handle
+report_checks -to $pins -path_count [llength $pins] >> $unit_paths
