@@ -38,6 +38,9 @@ SRAM macros. The tool commands are kept in ``tools/`` (see
 The netlist and the reports are written to ``build/synth``. The summary in
 ``build/synth/summary.txt`` holds the figures of the tables below, which
 record one run and must be updated when the RTL changes.
+``build/synth/unit_paths.rpt`` holds the ten worst paths of each unit in
+full. Paths whose start and end differ only in bit, lane or TMR copy
+indices are counted as one there.
 
 Synthesis results
 -----------------
@@ -52,27 +55,27 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       26,034    1,018,192     11      578,830      0.335         0
-mnc_fault      53,941      816,249      0            0     -4.235     2,430
-mnc_dma        57,969    2,114,656     10      962,666     -2.221       246
-mnc_ratrec    329,743   16,421,208    216   11,366,111     -3.514     7,244
-mnc_sched      34,079      997,899      3      450,307     -0.081         3
-mnc_dec       787,471   38,557,618    514   28,321,514     -4.649    24,821
-mnc_crc        27,467    1,090,254     13      684,071     -0.683         1
-ports                                                      -0.304         1
-total       1,317,065   61,019,127    767   42,363,499     -4.649
+mnc_regs       25,731    1,017,098     11      578,830     -1.016        15
+mnc_fault      53,349      811,491      0            0     -4.225     2,352
+mnc_dma        63,622    2,189,775     10      962,666     -0.628       237
+mnc_ratrec    331,104   16,429,286    216   11,366,111     -2.671     4,476
+mnc_sched      34,057      999,907      3      450,307     -2.527        31
+mnc_dec       791,606   38,634,820    514   28,321,514     -4.415    22,053
+mnc_crc        28,083    1,099,387     13      684,071      0.457         0
+ports                                                       0.112         0
+total       1,327,926   61,185,057    767   42,363,499     -4.415    29,164
 =========== ========= ============ ====== ============ ========== =========
 
-The decode-only build holds 154,872 registers (135,840 before the upset
-protection of the decoder control, the register unit, the DMA, rate
-recovery and the schedule unit). The timing does not close with ideal
-clocks before repair. The estimate of the layout (wires, clock tree and
-port buffers) meets the 15.62 ns clock with 0.11 ns to spare, on a path
-from the decoder's shifter output into the iteration state of its
-lockstep sequencer. The table records the run of ``make synth`` on the
-RTL of this release. The run before it, on the previous release, gave
--4.742 ns, and the one before that -13.09 ns. The codec build is given in
-its own section below.
+The decode-only build holds 155,688 registers. The timing does not close
+with ideal clocks before repair, and the failing endpoints add up to a
+total negative slack of -35,793 ns. The estimate of the layout (wires,
+clock tree and port buffers) meets the 15.62 ns clock with 0.15 ns to
+spare, on a path from the decoder's shifter output (``u_shift.data_o``)
+into the iteration state of its lockstep sequencer
+(``u_ctl.u_lockstep``). The run took 10.4 CPU minutes and 3.8 GB of
+memory. The table records this run of ``make synth`` on the RTL of this
+release. Earlier runs gave -4.649 ns, -4.742 ns and -13.09 ns. The codec
+build is given in its own section below.
 
 Worst paths
 -----------
@@ -80,32 +83,40 @@ Worst paths
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_dec         -4.649 ``u_dp.old_sign_q``                            flop bank of the P RAM (``u_dp.u_p_ram``)
-mnc_fault       -4.235 ``u_state`` copy 2                             ``u_state`` copy 1 (the sequencing state)
-mnc_ratrec      -3.514 read pointer of the decoder's edge buffer      a channel-buffer read register (``u_buf``)
-mnc_dma         -2.221 read of the reassembly buffer macro            ``u_rd.u_deliver.u_clients`` copy 2
-mnc_crc         -0.683 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-ports           -0.304 ``apb_req_i``                                  ``apb_resp_o``
-mnc_sched       -0.081 DMA output-queue pointer copy                  loader control copy (``u_load.u_ctl``)
+mnc_dec         -4.415 ``u_dp.old_sign_q``                            flop bank of the P RAM (``u_dp.u_p_ram``)
+mnc_fault       -4.225 ``u_state`` copy 1                             ``u_state`` copy 1 (the sequencing state)
+mnc_ratrec      -2.671 block control of the decoder                   memory enable of a channel-slot macro (``u_buf``)
+                       (``u_dec/u_ctl.u_block.u_control``)
+mnc_sched       -2.527 DMA output-queue pointer copy                  loader control copy (``u_load.u_ctl``)
+mnc_regs        -1.016 read of the descriptor queue macro             status counter copy (``u_status.u_counters``)
+                       (``u_queue.u_ram``)
+mnc_dma         -0.628 read of the reassembly buffer macro            ``u_rd.u_deliver.u_clients`` copy 2
+ports            0.112 ``apb_req_i``                                  ``apb_resp_o``
+mnc_crc          0.457 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
 =========== ========== ============================================== =====================================================
 
 The decoder path writes the 65th to 68th words of the P RAM, which sit in
-a flop bank beside the macros. The job-control path is the next-state
-function of the block sequencing state, which takes the stage reports of
-the same cycle. The rate-recovery path starts in the decoder, because the
-channel-buffer read port of the decoder has no register at the unit
-boundary. The APB path from ``apb_req_i`` to ``apb_resp_o`` is the write
-response, which has no wait state.
+a flop bank beside the macros, and the same logic also ends in the
+forwarding parity (``u_dp.fwd_par_q``) within 0.03 ns. The job-control
+path is the next-state function of the block sequencing state, which
+takes the stage reports of the same cycle. The rate-recovery path starts
+in the decoder and ends at the memory and read enables of the channel-slot
+macros, because the decoder drives the channel-buffer read port without a
+register at the unit boundary. The schedule-unit path starts in the DMA
+and crosses about 60 gates into the loader control. The APB path from
+``apb_req_i`` to ``apb_resp_o`` is the write response, which has no wait
+state.
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
-list for the encode units) gave these worst slacks on this release:
--1.12 ns for job control, -4.77 ns for the decoder, -1.23 ns for the rate
+list for the encode units) gave these worst slacks before the runs above:
+-1.12 ns for job control, -4.77 ns for the decoder, -2.96 ns for the rate
 recovery, +0.58 ns for the DMA, +0.46 ns for the register unit, +1.29 ns
 for the schedule unit, +1.59 ns for the CRC attach stage, +0.76 ns for the
 encode sequencer, +1.34 ns for the rate matcher and +3.07 ns for the
 encoder (the encode units on the RTL of the codec build below). The output
-stage gave +0.76 ns on the previous release and was not run again alone.
+stage gave +0.76 ns on the previous release. These runs were not repeated
+with the whole builds above.
 
 Codec build
 -----------
@@ -128,43 +139,64 @@ job control.
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             25,790    1,017,959     11      578,830      0.650         0
-mnc_fault            59,919      907,146      0            0     -4.476     2,514
-mnc_dma              59,506    2,127,323     10      962,666     -0.802       180
-mnc_ratrec          329,870   16,408,291    216   11,366,111     -3.394     6,931
-mnc_sched            58,922    1,389,717      3      450,307     -0.877         9
-mnc_dec             787,392   38,560,855    514   28,321,514     -4.328    23,642
-mnc_crc              27,439    1,091,320     13      684,071      0.608         0
-mnc_crc_attach       37,318      757,019      5      263,104      0.379         0
-mnc_enc              70,305    2,405,309     26    1,368,143      3.089         0
-mnc_ratmatch         83,891    2,099,609     10      962,666      0.403         0
-mnc_fault_enc         2,729       38,455      0            0      3.331         0
-ports                                                            -0.011         1
-total             1,540,747   66,767,824    808   44,957,413     -4.476
+mnc_regs             25,789    1,018,571     11      578,830      0.356         0
+mnc_fault            58,791      895,950      0            0     -4.549     2,517
+mnc_dma              65,354    2,206,851     10      962,666     -1.966       266
+mnc_ratrec          332,373   16,435,889    216   11,366,111     -3.750     7,581
+mnc_sched            59,046    1,391,791      3      450,307     -2.397        31
+mnc_dec             792,443   38,632,333    514   28,321,514     -4.782    25,409
+mnc_crc              27,898    1,096,568     13      684,071      0.650         0
+mnc_crc_attach       37,586      759,676      5      263,104     -1.571        32
+mnc_enc              69,999    2,403,675     26    1,368,143      3.293         0
+mnc_ratmatch         83,748    2,100,774     10      962,666      0.228         0
+mnc_fault_enc         2,675       38,103      0            0      2.902         0
+ports                                                            -0.353         1
+total             1,553,407   66,945,455    808   44,957,413     -4.782    35,837
 ================= ========= ============ ====== ============ ========== =========
 
-The build holds 181,924 registers, and 33,277 endpoints fail with a total
-negative slack of -42,417 ns. The layout estimate of synthesis meets the
-clock with 0.02 ns to spare. The encode path adds 31 macros of 64 words
-(26 for the encoder's codeword buffers and 5 for the CRC attach stage's
-beat buffer) and the rate matcher's 10 macros of 256 words to the macros
-of the decode-only build. The run took 14.4 CPU minutes and 4.2 GB.
+The build holds 182,767 registers, and the failing endpoints add up to a
+total negative slack of -45,117 ns. The layout estimate of synthesis meets
+the clock with 0.02 ns to spare, on a path of the same kind as in the
+decode-only build, from the decoder's shifter output into its lockstep
+sequencer. The encode path adds 31 macros of 64 words (26 for the
+encoder's codeword buffers and 5 for the CRC attach stage's beat buffer)
+and the rate matcher's 10 macros of 256 words to the macros of the
+decode-only build. The run took 13.4 CPU minutes and 4.2 GB of memory.
 
-Every unit of the encode path meets the clock. The failing paths are in the
-units that the decode-only build shares, and their worst paths are those of
-the decode-only table: the block sequencing state of job control, the
-decoder's P RAM flop bank, the decoder's read port into the channel buffer
-of rate recovery, the DMA reassembly buffer into its voted client state and
-the APB write response. The schedule unit's worst path runs from a DMA
-output-queue pointer into its loader control, as in the decode-only build.
+=============== ========== ============================================== =====================================================
+unit            slack (ns) from                                           to
+=============== ========== ============================================== =====================================================
+mnc_dec             -4.782 ``u_dp.old_sign_q``                            forwarding parity (``u_dp.fwd_par_q``) and the P RAM
+                                                                          flop bank, both at the same slack
+mnc_fault           -4.549 loader control of rate recovery                ``u_state`` copy 1 (the sequencing state)
+                           (``u_ratrec/u_load.u_ctl``)
+mnc_ratrec          -3.750 block control of the decoder                   memory enable of a channel-slot macro (``u_buf``)
+mnc_sched           -2.397 DMA output-queue pointer copy                  loader control copy (``u_load.u_ctl``)
+mnc_dma             -1.966 read of the reassembly buffer macro            ``u_rd.u_deliver.u_clients`` copy 0
+mnc_crc_attach      -1.571 DMA output-queue pointer copy                  write data of the beat buffer flop bank (``u_buf``)
+                           (``u_dma/u_rd.u_deliver.g_out[3]``)
+ports               -0.353 ``apb_req_i``                                  ``apb_resp_o``
+=============== ========== ============================================== =====================================================
 
-The slacks of the units that the two builds share differ by up to 1.2 ns
-between runs whose RTL differs only in the encode units. The schedule unit
-gave +0.32 ns and the DMA -1.32 ns in the run before this one, and job
-control -5.02 ns in the first run.
+The encoder, the rate matcher and the encode sequencer meet the clock in
+the whole build, the rate matcher by 0.228 ns. The CRC attach stage does
+not. Its path starts at a DMA output-queue pointer and crosses about 50
+gates, half of them XNOR and XOR, into the write data of the beat buffer,
+both the flop bank (-1.571 ns) and the macros (-0.605 ns). The stage had
++0.379 ns in the run before this one. The other failing paths are in the
+units that the decode-only build shares. In job control the worst path
+starts in the loader control of rate recovery, where the decode-only build
+has it inside the sequencing state.
 
-The first run of the codec build failed in every encode unit. Each path
-was mended in the RTL, and the encode units now meet the clock:
+The slacks of a unit can differ between the two builds by more than a
+nanosecond even where its RTL is the same. The rate recovery gave
+-2.671 ns and -3.750 ns, and the register unit, whose RTL differs only in
+a constant bit of a read value, -1.016 ns and +0.356 ns. A unit figure
+from one build therefore does not show how the other build will time.
+
+The first run of the codec build failed in every encode unit. Each of its
+paths was mended in the RTL as below. The CRC attach stage now fails on
+another path, given above.
 
 =============== =========== ================================================ ===============================================
 unit            first run   failing path                                     change

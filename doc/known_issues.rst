@@ -42,34 +42,37 @@ Features not built
   burst sizes are package constants, so no small instance can be built.
   The descriptor data through the queues is checked to a depth of 8 cycles
   only (``make formal``).
+
 Missed targets
 --------------
 
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``, after the second attempt at every failing path). Worst
-  setup slack with ideal clocks before repair is -4.65 ns, although the
-  layout estimate of synthesis meets the clock by 0.11 ns. The worst paths
-  per unit are in the implementation chapter: ``mnc_dec`` -4.65 ns (P RAM
-  flop bank write), ``mnc_fault`` -4.24 ns (block sequencing state), the
-  rate recovery -3.51 ns (decoder edge buffer into a channel-buffer read
-  register), ``mnc_dma`` -2.22 ns (reassembly buffer into its voted client
-  state), the output stage -0.68 ns, the APB write response -0.30 ns and
-  the schedule unit -0.08 ns. These figures are from the previous
-  release, and the decode-only build was not synthesized whole again after
-  this release's changes. Alone, the decoder gives -4.77 ns with its
-  changed convergence logic (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
-  the same P RAM flop bank path, not on the new logic) and the rate
-  recovery -2.96 ns (``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from
-  write-back control into ``u_wb.acc_q``, -1.23 ns on the previous RTL in
-  the same flow).
-* The codec build (``make synth-codec``) does not meet 64 MHz either:
-  worst -4.48 ns (``mnc_fault``) with ideal clocks before repair and 33,277
-  failing endpoints, all in units it shares with the decode-only build
-  (decoder -4.33 ns, rate recovery -3.39 ns, schedule unit -0.88 ns, DMA
-  -0.80 ns, APB write response -0.01 ns). Every encode unit meets the
-  clock in the whole build, the closest being the CRC attach stage
-  (+0.38 ns) and the rate matcher (+0.40 ns). The layout estimate of
-  synthesis meets the clock by 0.02 ns.
+  (``make synth``, on the RTL of this release). Worst setup slack with
+  ideal clocks before repair is -4.42 ns, with 29,164 failing endpoints,
+  although the layout estimate of synthesis meets the clock by 0.15 ns.
+  The worst paths per unit are in the implementation chapter: ``mnc_dec``
+  -4.42 ns (P RAM flop bank write), ``mnc_fault`` -4.23 ns (block
+  sequencing state), the rate recovery -2.67 ns (decoder block control
+  into a channel-slot macro enable), the schedule unit -2.53 ns (DMA
+  output-queue pointer into the loader control), the register unit
+  -1.02 ns (descriptor queue read into the status counters) and ``mnc_dma``
+  -0.63 ns (reassembly buffer into its voted client state). The output
+  stage (+0.46 ns) and the APB write response (+0.11 ns) meet the clock.
+  Alone, the decoder gave -4.77 ns with its changed convergence logic
+  (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, the same P RAM flop bank
+  path, not on the new logic) and the rate recovery -2.96 ns (``make synth
+  SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from write-back control into
+  ``u_wb.acc_q``, -1.23 ns on the previous RTL in the same flow). Those
+  runs of single units were not repeated.
+* The codec build (``make synth-codec``, on the RTL of this release) does
+  not meet 64 MHz either: worst -4.78 ns (``mnc_dec``) with ideal clocks
+  before repair and 35,837 failing endpoints. The CRC attach stage fails
+  by 1.57 ns on 32 endpoints, from a DMA output-queue pointer into the
+  write data of its beat buffer. The other failing units are shared with
+  the decode-only build (job control -4.55 ns, rate recovery -3.75 ns,
+  schedule unit -2.40 ns, DMA -1.97 ns, APB write response -0.35 ns). The
+  encoder, the rate matcher (+0.23 ns) and the encode sequencer meet the
+  clock. The layout estimate of synthesis meets the clock by 0.02 ns.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.38 dB,
   target 0.3 dB (``make perf``), after two fixes (rounding down with a
   one-step offset and α code 14, the convergence decision after the core
@@ -290,9 +293,13 @@ Weaknesses
   wrapper cannot be proved this way, and row 29 is proved in the 384-lane
   configuration only. Row 29's text occurs twice in ``mnc_ratrec_buf.sv``,
   and rows whose text is not unique in their file are found by line number.
-* Unit slacks in the whole-build synthesis move by up to 1.2 ns between
-  runs whose RTL differs only in other units (the schedule unit gave
-  +0.32 ns in one run and -0.88 ns in the next).
+* Unit slacks in the whole-build synthesis move by more than a nanosecond
+  between runs whose RTL differs only in other units. The register unit,
+  whose RTL differs between the two builds only in a constant bit of a
+  read value, gave -1.02 ns in the decode-only build and +0.36 ns in the
+  codec build of the same release. The rate recovery, whose RTL is the
+  same in both, gave -2.67 ns and -3.75 ns. In earlier runs the schedule
+  unit gave +0.32 ns in one run and -0.88 ns in the next.
 * The codec upset campaign runs one job at a time, so no upset meets an
   encode job and a decode job side by side. Its four encode cases are small
   (Zc 44 to 104, at most three blocks).

@@ -140,8 +140,8 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, one flagged (FAULT from the rate matcher fill's checking copy); 300 of 300 with flops only; on the previous release's RTL | `make seu-codec`, `make seu-codec-flops` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.29 dB | `make perf` |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.38 dB | `make perf` |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.65 ns with ideal clocks before repair (the layout estimate meets the clock by 0.11 ns), on the previous release's RTL | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | -4.48 ns with ideal clocks before repair, all failing paths in units shared with the decode-only build; every encode unit meets the clock | `make synth-codec` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.42 ns with ideal clocks before repair, 29,164 failing endpoints (the layout estimate meets the clock by 0.15 ns) | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | -4.78 ns with ideal clocks before repair, 35,837 failing endpoints (the layout estimate meets the clock by 0.02 ns). The CRC attach stage misses the clock by 1.57 ns, the encoder and the rate matcher meet it | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.992 to 0.997 | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run) | `make coverage` |
