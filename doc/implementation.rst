@@ -72,7 +72,7 @@ total negative slack of -35,793 ns. The estimate of the layout (wires,
 clock tree and port buffers) meets the 15.62 ns clock with 0.15 ns to
 spare, on a path from the decoder's shifter output (``u_shift.data_o``)
 into the iteration state of its lockstep sequencer
-(``u_ctl.u_lockstep``). The run took 10.4 CPU minutes and 3.8 GB of
+(``u_ctl.u_lockstep``). The run took 10.4 CPU minutes and 3.9 GB of
 memory. The table records this run of ``make synth`` on the RTL of this
 release. Earlier runs gave -4.649 ns, -4.742 ns and -13.09 ns. The codec
 build is given in its own section below.
@@ -103,7 +103,9 @@ takes the stage reports of the same cycle. The rate-recovery path starts
 in the decoder and ends at the memory and read enables of the channel-slot
 macros, because the decoder drives the channel-buffer read port without a
 register at the unit boundary. The schedule-unit path starts in the DMA
-and crosses about 60 gates into the loader control. The APB path from
+and crosses about 55 gates into the loader control. The register-unit
+path runs from a read of the descriptor queue macro through about 30
+gates, many of them XNOR, into the status counters. The APB path from
 ``apb_req_i`` to ``apb_resp_o`` is the write response, which has no wait
 state.
 
