@@ -300,6 +300,13 @@ Weaknesses
   codec build of the same release. The rate recovery, whose RTL is the
   same in both, gave -2.67 ns and -3.75 ns. In earlier runs the schedule
   unit gave +0.32 ns in one run and -0.88 ns in the next.
+* Synthesis of the 384-lane and codec builds turns 864 register bits into
+  constants (for example ``g_edge[0].u_mod.mult_q[47]`` of the schedule
+  unit) and takes those that no reset sets to power up at that value.
+  These bits have not been checked against the RTL. The check of its own
+  steps that synthesis runs is partly simulation and not a proof, and
+  ``make synth`` and ``make synth-codec`` run no equivalence check of the
+  whole netlist.
 * The codec upset campaign runs one job at a time, so no upset meets an
   encode job and a decode job side by side. Its four encode cases are small
   (Zc 44 to 104, at most three blocks).
