@@ -83,3 +83,52 @@ report_estimate > $out_dir/estimate.rpt
 report_checks -group_count 1000000 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10 > $out_dir/paths.rpt
 write_netlist $out_dir/$top.v
+
+# worst distinct paths of each kept unit, the top and the ports
+# Endpoints that differ only in bit, lane or copy indices count as one path, so that a
+# wide register does not fill the list of its unit with copies of one path.
+proc path_group {endpoint} {
+  set parts [split $endpoint /]
+  if {[llength $parts] == 1} {
+    return ports
+  }
+  if {[llength $parts] == 2} {
+    return top
+  }
+  return [path_shape [lindex $parts 0]]
+}
+
+proc path_shape {name} {
+  regsub -all {\[[0-9]+\]} $name {} name
+  regsub -all {u_copy[0-9]+} $name u_copy name
+  return $name
+}
+
+set worst [dict create]
+set handle [open $out_dir/endpoints.rpt]
+while {[gets $handle line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)(?:, from (\S+))?} $line -> endpoint slack start]} {
+    continue
+  }
+  set group [path_group $endpoint]
+  set shape "[path_shape $start] [path_shape $endpoint]"
+  if {![dict exists $worst $group $shape]
+      || $slack < [lindex [dict get $worst $group $shape] 0]} {
+    dict set worst $group $shape [list $slack $endpoint]
+  }
+}
+close $handle
+
+# a query took some 13 s on the whole 384-lane build, so all groups share one
+set unit_paths $out_dir/unit_paths.rpt
+set handle [open $unit_paths w]
+set pins {}
+foreach group [lsort [dict keys $worst]] {
+  set ranked [lsort -real -index 0 [dict values [dict get $worst $group]]]
+  puts $handle "Group $group, [llength $ranked] distinct paths"
+  foreach entry [lrange $ranked 0 9] {
+    lappend pins [lindex $entry 1]
+  }
+}
+close $handle
+report_checks -to $pins -path_count [llength $pins] >> $unit_paths
