@@ -42,6 +42,7 @@ Features not built
   burst sizes are package constants, so no small instance can be built.
   The descriptor data through the queues is checked to a depth of 8 cycles
   only (``make formal``).
+
 Missed targets
 --------------
 
@@ -257,17 +258,33 @@ Weaknesses
   still use such writes.
 * Masked upsets in the TMR registers of the output stage leave no count in
   any record or register.
-* The upset campaign draws places by bit count, so only about 7 % of its
-  upsets land in flops. An upset that hits a flop bit still unknown in the
-  simulator is drawn again, so bits that stay unknown through a job are
-  never sampled. Except the two rate-recovery classes under the live rule,
-  the class runs call a class detected when at least one of its eight
-  upsets is flagged. The live rule decides liveness by the spread of an
-  unknown value in the simulator, so a bit whose unknown value a condition
-  drops (an if on an unknown value takes its else branch) looks dead and is
-  drawn again, not tested. The live class runs take about 7.5 minutes each,
-  two runs from reset for every upset that lands. The injector works on one generated flop list per build, and
-  a list that is stale after an RTL change breaks the testbench build until
+* The campaign judge is looser than the target's "flagged, retried job". A
+  job that ends FAIL with a wrong output counts as flagged when any error
+  count or log entry moved, and one that ends FAULT counts as flagged
+  whether it was retried or not. Neither ``make seu SEU_RUNS=2`` nor
+  ``make seu-flops`` had a flagged upset, so their figures do not rest on
+  this rule.
+* The upset campaign draws places by bit count, so only about 9 % of its
+  upsets land in flops (191 of 2,000 in ``make seu SEU_RUNS=2``). Small
+  places are seldom drawn at all, and that run drew none in the ring RAM,
+  the log RAM or the reset synchronizer. The cycle is drawn without regard
+  to whether the hit word or flop holds work of the job, and 1,597 of its
+  2,000 upsets ended correct with nothing counted. Its figure says little
+  about upsets in live state, which the class runs test. An upset that hits
+  a flop bit still unknown in the simulator is drawn again, so bits that
+  stay unknown through a job are never sampled. In ``make seu`` and
+  ``make seu-flops`` these were 47 draws, all in the rate-recovery stream
+  engines (``pend_q``, ``acc_data_q``, ``u_run.queue_q`` and the shadow
+  copies ``u_run.u_pos_shadow.value_q`` and ``u_shadow.value_q``) and in the
+  DMA read output queues and realign residue. Except the two rate-recovery
+  classes under the live rule, the class runs call a class detected when at
+  least one of its eight upsets is flagged. The live rule decides liveness
+  by the spread of an unknown value in the simulator, so a bit whose unknown
+  value a condition drops (an if on an unknown value takes its else branch)
+  looks dead and is drawn again, not tested. The live class runs take about
+  7.5 minutes each, two runs from reset for every upset that lands. The
+  injector works on one generated flop list per build, and a list that is
+  stale after an RTL change breaks the testbench build until
   ``make upset-places`` is run.
 * The reference model is fixed at 384 lanes, so dual-block mode in the
   96-lane build (Zc of 48 and less) is not tested. The coverage exclusion

@@ -618,8 +618,8 @@ cycles.
 
 The upset is placed with weight by bit count over every RAM bit and every
 flop bit of ``mnc_top``. With the flop list of this release these are
-1,414,920 bits in the 36 RAM models and 124,818 flop bits in 1,999 flop
-variables and array elements, so about one upset in twelve lands in a
+1,414,920 bits in the 36 RAM models and 143,938 flop bits in 1,856 flop
+variables and array elements, so about one upset in eleven lands in a
 flop. A flop-only campaign (``make seu-flops``) therefore runs beside the
 full one. Within a RAM the
 word and the bit are uniform, within a flop variable the bit. The copies of
@@ -691,7 +691,8 @@ job ends correct or flagged, and another upset is drawn in the next job
 until the requested number has landed on known bits. Its line says "not
 counted and drawn again". When its job ends in a miss or a hang, which an
 earlier upset must have caused, it counts with that outcome. The campaign
-fails when it needs more than twice the requested number of jobs.
+fails when it needs more than four times the requested number of jobs
+and 40 more.
 The assertions inside ``mnc_top`` are turned off once the upset-free runs
 are over, because an upset can break a handshake rule that an assertion
 checks, and the outcome is judged by the record and the memory alone.
@@ -746,8 +747,8 @@ single upsets ending correct or flagged,         2,000 of 2,000,    99 %
 ``make seu`` (seeds 1 and 2, 1,000 each)         100.00 %
 the same, ``seu`` as listed (100 upsets,         100 of 100,        99 %
 seed 1)                                          100.00 %
-single flop upsets ending correct or flagged,    297 of 300,        99 %
-``make seu-flops`` (seeds 1 and 2, 150 each)     99.00 %
+single flop upsets ending correct or flagged,    300 of 300,        99 %
+``make seu-flops`` (seeds 1 and 2, 150 each)     100.00 %
 single upsets of the codec build ending correct  2,000 of 2,000,    99 %
 or flagged, ``make seu-codec`` (seeds 1 and 2,   100.00 %
 1,000 each)
@@ -760,14 +761,14 @@ the same with HARQ store, ``throughput_store``   3,099 cycles a     none
                                                  block, 174.0 Mb/s
 ================================================ ================== ==========
 
-The upset figures were measured on the RTL of this release with the
-campaign as described above (class breakdown, unknown bits drawn again, a
-clean job after a faulted one). Of the 2,000 upsets of ``make seu`` 130
-landed in flops and 1,870 in RAMs, 369 of the correct ones left a count
-(a retry, a corrected error, a log entry or a TMR mismatch), and none was
-missed. 17 upsets met an unknown bit and were drawn again, and no faulted
-job left the block wrong. The runs took 3,472,381 cycles together. The
-100-upset run left a count in 20 cases.
+``make seu SEU_RUNS=2`` and ``make seu-flops`` were run on the RTL of this
+release with the campaign as described above. Of the 2,000 upsets of
+``make seu`` 191 landed in flops and 1,809 in RAMs, 403 of the correct
+ones left a count (a retry, a corrected error, a log entry or a TMR
+mismatch), and none was flagged, missed or hung. 11 upsets met an unknown
+bit and were drawn again. The runs took 3,741,682 cycles together. The
+100-upset ``seu`` test of the list was not run again on this RTL, and its
+last run left a count in 20 cases.
 
 Of the 2,000 upsets of ``make seu-codec``, 1,001 met an encode job, 197
 landed in flops and 1,803 in RAMs, 64 hit an encode unit while an encode
@@ -782,15 +783,13 @@ upset, in the data of the DMA's W output queue during a HARQ combine
 job, ended that job with FAULT, and the next job of the same kind without
 an upset was wrong too, so the campaign reset the block.
 
-``make seu-flops`` met the target with no margin: 297 of 300 upsets, with
-one miss and two hangs. The miss (``u_dec.u_dp.n1_q`` bit 254) came in a
-job that the model also predicts to fail, with one output byte different
-from the model and nothing counted. Each hang (``u_crc.u_stream_tmr``
-copy 1 bit 202 and ``u_dec.u_dp.nidx_q`` bit 158) followed a flip of
-``u_regs.cfg_q`` by the upset before it, which sets the parity error of
-a configuration register and holds dispatch until software writes the
-register again. The campaign does not write it again, so the later job
-finds dispatch held. 18 upsets met an unknown bit and were drawn again.
+``make seu-flops`` gave 300 of 300 flop upsets correct, 85 of them
+counted, and none flagged, missed or hung. 36 upsets met an unknown bit and
+were drawn again. The runs took 635,565 cycles together. On an earlier RTL
+the same campaign gave 297 of 300, with one miss (``u_dec.u_dp.n1_q`` bit
+254) in a job that the model also predicts to fail, and two hangs after a
+flip of ``u_regs.cfg_q`` that held dispatch, because the campaign did not
+yet write a configuration register again after its parity error.
 
 An earlier campaign without the reset after a miss met a lasting fault in
 rate recovery: one flip of the write pointer of the write-back FIFO

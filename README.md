@@ -136,7 +136,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
 | the same with HARQ combine | none | 150.3 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
-| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), and 300 of 300 with flops only, with this release's testbench on the previous release's RTL; that RTL's one earlier miss, a flop of the output stage's hard-decision input register, now has a parity check. Not run on this release's RTL | `make seu SEU_RUNS=4`, `make seu-flops` |
+| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none flagged, missed or hung, 403 of the correct ones counted; 300 of 300 with flops only, 85 counted | `make seu SEU_RUNS=2`, `make seu-flops` |
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, one flagged (FAULT from the rate matcher fill's checking copy); 300 of 300 with flops only; on the previous release's RTL | `make seu-codec`, `make seu-codec-flops` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.29 dB | `make perf` |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.38 dB | `make perf` |
