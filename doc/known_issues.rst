@@ -272,19 +272,23 @@ Weaknesses
   2,000 upsets ended correct with nothing counted. Its figure says little
   about upsets in live state, which the class runs test. An upset that hits
   a flop bit still unknown in the simulator is drawn again, so bits that
-  stay unknown through a job are never sampled. In ``make seu`` and
-  ``make seu-flops`` these were 47 draws, all in the rate-recovery stream
-  engines (``pend_q``, ``acc_data_q``, ``u_run.queue_q`` and the shadow
-  copies ``u_run.u_pos_shadow.value_q`` and ``u_shadow.value_q``) and in the
-  DMA read output queues and realign residue. Except the two rate-recovery
-  classes under the live rule, the class runs call a class detected when at
-  least one of its eight upsets is flagged. The live rule decides liveness
-  by the spread of an unknown value in the simulator, so a bit whose unknown
-  value a condition drops (an if on an unknown value takes its else branch)
-  looks dead and is drawn again, not tested. The live class runs take about
-  7.5 minutes each, two runs from reset for every upset that lands. The
-  injector works on one generated flop list per build, and a list that is
-  stale after an RTL change breaks the testbench build until
+  stay unknown through a job are sampled only by directed runs. In
+  ``make seu`` and ``make seu-flops`` these were 47 draws, all in the
+  rate-recovery stream engines (``pend_q``, ``acc_data_q``,
+  ``u_run.queue_q`` and the shadow copies ``u_run.u_pos_shadow.value_q`` and
+  ``u_shadow.value_q``) and in the DMA read output queues and realign
+  residue. ``upset_xbits_ratrec`` and ``upset_xbits_dma`` draw from these
+  variables alone, from a random start state, where no bit is unknown. Both
+  pass with 20 of 20 correct, but only one of the 40 upsets left a count, so
+  they show little about these bits while they hold work. Except the
+  two rate-recovery classes under the live rule, the class runs call a class
+  detected when at least one of its eight upsets is flagged. The live rule
+  decides liveness by the spread of an unknown value in the simulator, so a
+  bit whose unknown value a condition drops (an if on an unknown value takes
+  its else branch) looks dead and is drawn again, not tested. The live class
+  runs take about 7.5 minutes each, two runs from reset for every upset that
+  lands. The injector works on one generated flop list per build, and a list
+  that is stale after an RTL change breaks the testbench build until
   ``make upset-places`` is run.
 * The reference model is fixed at 384 lanes, so dual-block mode in the
   96-lane build (Zc of 48 and less) is not tested. The coverage exclusion

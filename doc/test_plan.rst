@@ -208,6 +208,13 @@ upset_ratrec_dup    ``seu`` with 20 upsets in the stream engines, whose state is
 upset_dma_deliver   ``seu`` with 10 upsets in the DMA read delivery buffers and      pass
                     residue and in the write data buffer: at least 99 % correct or
                     flagged
+upset_xbits_ratrec  ``seu`` with 20 upsets in the stream engine registers that hold  pass
+                    unknown bits in the campaign (``pend_q``, ``acc_data_q``,
+                    ``u_run.queue_q`` and the two shadow copies), from a random
+                    start state of ``mnc_top`` (seed 7), so that every bit is
+                    known: at least 99 % correct or flagged
+upset_xbits_dma     the same for the DMA read output queue data and realign          pass
+                    residue
 upset_dec_lockstep  ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
                     issue, write sequencer and iteration state: at least 99 %
                     correct or flagged
