@@ -361,8 +361,9 @@ codec_slverr                two SLVERRs on one output burst (FAULT with the reco
                             input read (sent again by the DMA, RETRIES 0), two on one input
                             burst (FAULT with FIRST_FAIL_CB 0 and RETRIES 0), two on the
                             first output burst of a job (FAULT with FIRST_FAIL_CB 0 and
-                            RETRIES 0, halted, no access outstanding), a fenced encode job while
-                            halted (ABORTED, no access), then an encode job after HALT_CLEAR
+                            RETRIES 0, halted, no access outstanding), a fenced encode job
+                            while halted (ABORTED, no access), then an encode job after
+                            HALT_CLEAR
 codec_reset                 reset while two encode jobs write, an APB read started in the    pass
                             cycle reset ends, reset values, then an encode job
 codec_watchdog              AXI latency 3,000 with WDOG_LIMIT 400 and RETRY_LIMIT 1: the     pass
