@@ -720,7 +720,8 @@ upsets that met an unknown bit, the target (99 % of 2,000) and the
 figure. It fails when a run has no final tally, when a line of the
 campaign is not understood, when the unit or class lines do not add up to
 the totals, when fewer upsets were counted than requested, and when the
-figure is below the target.
+figure is below the target. The make target also fails when a run failed
+or was stopped at its time-out of 21,600 s, after the summary is printed.
 
 ``make seu-codec`` runs the campaign of the codec build (test
 ``codec_seu``) in the same way, 2,000 upsets in two runs

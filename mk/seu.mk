@@ -10,6 +10,7 @@ SEU_SEEDS = $(shell seq $(SEU_SEED) $$(($(SEU_SEED) + $(SEU_RUNS) - 1)))
 .PHONY: seu seu-flops upset-places
 
 # upset campaign outside the regression, split into runs on consecutive fixed seeds
+# a failed run still gets the summary, and the target fails after it
 seu:
 	mkdir -p $(SEU_DIR)
 	rm -f $(SEU_DIR)/seu.list $(SEU_DIR)/seu_*.log
@@ -17,8 +18,9 @@ seu:
 	  echo "seu_$$seed dv/tb/tb.f tb $$seed +test=seu +name=seu_$$seed +upsets=$$(($(SEU_UPSETS) / $(SEU_RUNS))) +max_cycles=4000000000 $(SEU_ARGS)" >> $(SEU_DIR)/seu.list; \
 	done
 	$(PYTHON) scripts/run_tests.py --list $(SEU_DIR)/seu.list --logdir $(SEU_DIR) --jobs $(SEU_JOBS) --timeout 21600; \
+	  runs=$$?; \
 	  $(PYTHON) scripts/seu_summary.py --upsets $$(($(SEU_UPSETS) / $(SEU_RUNS) * $(SEU_RUNS))) \
-	    $(foreach seed,$(SEU_SEEDS),$(SEU_DIR)/seu_$(seed).log)
+	    $(foreach seed,$(SEU_SEEDS),$(SEU_DIR)/seu_$(seed).log) && exit $$runs
 
 # the same campaign with upsets in flops only
 seu-flops:
@@ -47,8 +49,9 @@ seu-codec:
 	  echo "codec_seu_$$seed dv/tb/tb_codec.f tb $$seed +test=codec_seu +name=codec_seu_$$seed +upsets=$$(($(SEU_CODEC_UPSETS) / $(SEU_CODEC_RUNS))) +max_cycles=4000000000 $(SEU_ARGS)" >> $(SEU_CODEC_DIR)/seu.list; \
 	done
 	$(PYTHON) scripts/run_tests.py --list $(SEU_CODEC_DIR)/seu.list --logdir $(SEU_CODEC_DIR) --jobs $(SEU_CODEC_RUNS) --timeout 21600; \
+	  runs=$$?; \
 	  $(PYTHON) scripts/seu_summary.py --upsets $$(($(SEU_CODEC_UPSETS) / $(SEU_CODEC_RUNS) * $(SEU_CODEC_RUNS))) \
-	    $(foreach seed,$(SEU_CODEC_SEEDS),$(SEU_CODEC_DIR)/codec_seu_$(seed).log)
+	    $(foreach seed,$(SEU_CODEC_SEEDS),$(SEU_CODEC_DIR)/codec_seu_$(seed).log) && exit $$runs
 
 # the codec campaign with upsets in flops only
 seu-codec-flops:
