@@ -6,10 +6,10 @@ Both decoders take the layer order of the schedule image and the same
 maximum iteration count. One general layered decoder runs every setting,
 from sum-product in double precision to the fixed-point arithmetic, so that
 the quantization steps can be added one at a time (--ladder). The
-fixed-point setting is checked against the per-block implementation of
-gen_dec_ref.py on the first blocks of every point when that implementation
-holds the same arithmetic. Codewords come from py3gpp's encoder and rate
-matcher.
+proposed setting is checked against the per-block implementation of
+gen_dec_ref.py on the first blocks of every point, with every residue read
+of that implementation taken as a fresh one. Codewords come from py3gpp's
+encoder and rate matcher.
 """
 
 import argparse
@@ -52,10 +52,9 @@ PROPOSED = dict(OFFSET, rule="window")
 
 ARITHMETIC = {"chapter": CHAPTER, "core-early": CORE_EARLY, "proposed": PROPOSED}
 
-# arithmetic of gen_dec_ref.decode, the only setting it can check. Once it
-# models residue reads its values depend on the stream timing, which this
-# decoder leaves out, so it checks none.
-REF_ARITHMETIC = None if hasattr(ref, "stream_timing") else "chapter"
+# arithmetic of gen_dec_ref.decode, the only setting it can check
+REF_ARITHMETIC = "proposed"
+STREAM_TIMING = ref.stream_timing
 
 LADDER = [
     ("sum-product", "layered sum-product, floating point, zero-syndrome stop", SUM_PRODUCT),
@@ -73,6 +72,34 @@ LADDER = [
     ("proposed", "+ extension checks in use, decisions after the core layers and at the end", PROPOSED),
 ]
 
+
+
+def sequential_timing(stream, iterations, **kwargs):
+    timing = STREAM_TIMING(stream, iterations, **kwargs)
+    return [([[ref.FRESH if kind == ref.RESIDUE else kind for kind in layer] for layer in classes], stalls, counts)
+            for classes, stalls, counts in timing]
+
+
+def reference_decode(layers, slot, zc, alpha, thresh, max_iter, sequential):
+    """gen_dec_ref.decode of one block, early termination on.
+
+    With sequential set, every residue read is taken as a fresh one, which is the layered
+    decoding of this study. The stream timing is swapped for the call because decode takes
+    no option for it.
+    """
+    if sequential:
+        ref.stream_timing = sequential_timing
+    try:
+        return ref.decode(layers, slot, zc, alpha, thresh, max_iter, True)
+    finally:
+        ref.stream_timing = STREAM_TIMING
+
+
+def residue_reads(layers, ch):
+    """Residue reads in one iteration of the stream of a block."""
+    active = [ext == ref.NO_EXT_COL or bool(np.any(ch[ext] != 0)) for (_, _, ext, _) in layers]
+    stream = [[c for c, _ in layers[l][3]] for l in range(len(layers)) if active[l]]
+    return STREAM_TIMING(stream, 2)[1][2]["residue"]
 
 
 def layer_tables(layers, zc):
@@ -116,11 +143,14 @@ def phi(x):
     return -np.log(np.tanh(x / 2))
 
 
-def decode(tables, ch, setting, alpha, thresh, max_iter):
+def decode(tables, ch, setting, alpha, thresh, max_iter, trace=None):
     """Layered decoder on a batch of channel slots (cols, zc, B).
 
     Returns the iteration count, the converged flag and the final values of
-    every block, and counts of how often each limit changed a value.
+    every block, and counts of how often each limit changed a value. A trace
+    dict holding the information bits "info" (k, B) gets, per iteration and
+    block, the terms of the stop rule, the full syndrome weight and the
+    block error at the end of the iteration (-1 where the block had stopped).
     """
     cols, zc, blocks = ch.shape
     spa = setting["kind"] == "spa"
@@ -160,6 +190,8 @@ def decode(tables, ch, setting, alpha, thresh, max_iter):
         flipped = np.zeros(len(live), dtype=bool)
         ext_failed = np.zeros(len(live), dtype=bool)
         ext_flipped = np.zeros(len(live), dtype=bool)
+        ext_lanes = np.zeros(len(live), dtype=np.int64)
+        core_flips = np.zeros(len(live), dtype=np.int64)
         for l, (deg_class, ext, col, pos) in enumerate(tables):
             if early and l == len(core_layers):
                 # the core layers wrote no flip and left no failed lane, so the core checks hold,
@@ -178,6 +210,7 @@ def decode(tables, ch, setting, alpha, thresh, max_iter):
                     messages = [None if m is None else m[:, :, keep] for m in messages]
                     failed, core_failed, flipped = failed[keep], core_failed[keep], flipped[keep]
                     ext_failed, ext_flipped = ext_failed[keep], ext_flipped[keep]
+                    ext_lanes, core_flips = ext_lanes[keep], core_flips[keep]
                     if len(live) == 0:
                         break
             act = active[l, live]
@@ -242,13 +275,18 @@ def decode(tables, ch, setting, alpha, thresh, max_iter):
                 flips = flips[core_cols[col]]
             if rule == "window" and ext != ref.NO_EXT_COL:
                 ext_failed |= np.any(parity & ~sure, axis=0) & act
+                ext_lanes += (parity & ~sure).sum(axis=0) * act
                 ext_flipped |= np.any(flips, axis=(0, 1))
             else:
                 flipped |= np.any(flips, axis=(0, 1))
+                core_flips += flips.sum(axis=(0, 1))
             messages[l] = np.where(act[None, None, :], new, 0.0 if messages[l] is None else messages[l])
 
         if len(live) == 0:
             break
+        if trace is not None:
+            record_trace(trace, t, live, tables, active[:, live], values, core_failed, core_flips, ext_lanes,
+                         ext_flipped, max_iter)
         if rule == "syndrome":
             hard = values < 0
             syndrome = np.zeros(len(live), dtype=bool)
@@ -278,6 +316,25 @@ def decode(tables, ch, setting, alpha, thresh, max_iter):
                 break
     counts["work"] = float(work.sum())
     return iters, converged, final, counts
+
+
+def record_trace(trace, t, live, tables, active, values, core_failed, core_flips, ext_lanes, ext_flipped, max_iter):
+    blocks = trace["info"].shape[1]
+    for key in ("core_failed", "core_flips", "ext_lanes", "ext_flipped", "syndrome", "wrong"):
+        trace.setdefault(key, np.full((max_iter + 1, blocks), -1, dtype=np.int64))
+    hard = values < 0
+    weight = np.zeros(len(live), dtype=np.int64)
+    for l, (_, _, col, pos) in enumerate(tables):
+        lane = np.logical_xor.reduce(hard[col[:, None], pos], axis=0)
+        weight += lane.sum(axis=0) * active[l]
+    k_bits = trace["info"].shape[0]
+    info = hard.reshape(-1, len(live))[:k_bits]
+    trace["core_failed"][t, live] = core_failed
+    trace["core_flips"][t, live] = core_flips
+    trace["ext_lanes"][t, live] = ext_lanes
+    trace["ext_flipped"][t, live] = ext_flipped
+    trace["syndrome"][t, live] = weight
+    trace["wrong"][t, live] = np.any(info != trace["info"][:, live].astype(bool), axis=0)
 
 
 def qpsk(bits):
@@ -355,7 +412,7 @@ def run_batch(job):
     ch_scaled = recover_batch(llr * opts["scale"], target, cols, zc, None, None)
 
     out = dict(curve=name, esn0=esn0, seed=seed, blocks=blocks, channel_limit=int(np.count_nonzero(np.abs(quant) > 31)),
-               checked=0, results={})
+               checked=0, residue_same=0, residue_reads=0, results={})
     ref_bits = info.astype(bool)
     for label, setting in opts["settings"]:
         if setting["kind"] == "spa":
@@ -368,18 +425,29 @@ def run_batch(job):
         out["results"][label] = dict(blocks=blocks, errors=int(err.sum()), iters=int(iters.sum()),
                                      converged=int(conv.sum()), wrong_converged=int((conv & err).sum()),
                                      right_unconverged=int((~conv & ~err).sum()), **counts)
-        if opts["check"] and REF_ARITHMETIC is not None and setting == ARITHMETIC[REF_ARITHMETIC]:
+        if opts["check"] and setting == ARITHMETIC[REF_ARITHMETIC]:
             # the batched decoder against the per-block implementation
             for b in range(min(opts["check"], blocks)):
                 block = dict(bg=bg, zc=zc, kprime=k_bits, filler=0, ncb=(cols - 2) * zc, qm=2, e=e, rv=0)
                 slot = ref.recover(block, quant[:, b].astype(np.int8).view(np.uint8))
                 if not np.array_equal(slot, ch_fixed[:, :, b]):
                     raise RuntimeError(f"{name}: batched rate recovery differs from gen_dec_ref.py")
-                it, cv, _, bits = ref.decode(layers, slot, zc, opts["alpha"], opts["thresh"], opts["max_iter"], True)
+                alpha, thresh = setting.get("alpha", opts["alpha"]), setting.get("thresh", opts["thresh"])
                 mine = (final[:mv.INFO_COLS[bg], :, b].reshape(-1) < 0).astype(np.uint8)
+                it, cv, _, bits = reference_decode(layers, slot, zc, alpha, thresh, opts["max_iter"], True)
                 if iters[b] != it or bool(conv[b]) != bool(cv) or not np.array_equal(mine, bits):
-                    raise RuntimeError(f"{name}: batched decoder differs from gen_dec_ref.py")
+                    raise RuntimeError(f"{name}: batched decoder differs from gen_dec_ref.py without residue reads")
                 out["checked"] += 1
+
+                # with the residue reads of the decoder the values may differ, so only count agreement
+                it, cv, _, bits = reference_decode(layers, slot, zc, alpha, thresh, opts["max_iter"], False)
+                same = iters[b] == it and bool(conv[b]) == bool(cv) and np.array_equal(mine, bits)
+                out["residue_same"] += int(same)
+                out["residue_reads"] = residue_reads(layers, slot)
+                out.setdefault("residue_detail", []).append(
+                    dict(block=b, iters=[int(iters[b]), int(it)], converged=[bool(conv[b]), bool(cv)],
+                         bits=int(np.count_nonzero(mine != bits)),
+                         errors=[int(np.count_nonzero(mine != info[:, b])), int(np.count_nonzero(bits != info[:, b]))]))
     return out
 
 
@@ -403,6 +471,79 @@ def fitted(points, target=1e-2, top=0.3):
     if slope >= 0:
         return None
     return (np.log10(target) - offset) / slope
+
+
+def probe_batch(job):
+    name, esn0, seed, blocks, opts = job
+    curve = CURVES[name]
+    bg, zc, e = curve["bg"], curve["zc"], curve["e"]
+    tables = layer_tables(ref.read_schedule(opts["sched"])[bg - 1], zc)
+    cols = mv.COLS[bg] + 2
+    info, llr, quant = make_batch(name, esn0, seed, blocks, opts)
+    target = recover_map(bg, zc, e)
+    out = dict(curve=name, esn0=esn0, seed=seed, blocks=blocks, results={})
+    for label, setting in opts["settings"]:
+        if setting["kind"] == "spa":
+            ch = recover_batch(llr, target, cols, zc, None, None)
+        else:
+            ch = recover_batch(quant, target, cols, zc, 31, 127)
+        trace = dict(info=info)
+        iters, conv, final, _ = decode(tables, ch, setting, opts["alpha"], opts["thresh"], opts["max_iter"], trace)
+        hard = final[:mv.INFO_COLS[bg]].reshape(info.shape[0], -1) < 0
+        err = np.any(hard != info.astype(bool), axis=0)
+        rows = []
+        for b in range(blocks):
+            reached = trace["syndrome"][:, b] >= 0
+            zero = np.flatnonzero(reached & (trace["syndrome"][:, b] == 0))
+            right = np.flatnonzero(reached & (trace["wrong"][:, b] == 0))
+            last = int(np.flatnonzero(reached)[-1]) if reached.any() else 0
+            rows.append(dict(iters=int(iters[b]), converged=bool(conv[b]), error=bool(err[b]),
+                             first_codeword=int(zero[0]) if len(zero) else 0,
+                             first_right=int(right[0]) if len(right) else 0,
+                             last=last, **{key: int(trace[key][last, b]) if last else -1
+                                           for key in ("core_failed", "core_flips", "ext_lanes", "ext_flipped",
+                                                       "syndrome")}))
+        out["results"][label] = rows
+    return out
+
+
+def probe_summary(results, labels):
+    lines = []
+    points = sorted({(r["curve"], r["esn0"]) for r in results})
+    for name, esn0 in points:
+        lines.append(f"{name} at Es/N0 {esn0} dB")
+        lines.append("  setting         blocks  errors  iterations  converged  right, not converged  "
+                     "first codeword  converged lag  ending on a codeword")
+        causes = []
+        for label in labels:
+            rows = [row for r in results if (r["curve"], r["esn0"]) == (name, esn0)
+                    for row in r["results"].get(label, [])]
+            if not rows:
+                continue
+            errors = sum(row["error"] for row in rows)
+            conv = [row for row in rows if row["converged"]]
+            open_right = [row for row in rows if not row["converged"] and not row["error"]]
+            found = [row["first_codeword"] for row in rows if row["first_codeword"]]
+            lag = [row["iters"] - row["first_codeword"] for row in conv if row["first_codeword"]]
+            ending = sum(1 for row in open_right if row["syndrome"] == 0)
+            lines.append(f"  {label:14s}  {len(rows):6d}  {errors:6d}  {np.mean([row['iters'] for row in rows]):10.2f}  "
+                         f"{len(conv):9d}  {len(open_right):20d}  "
+                         f"{(np.mean(found) if found else 0):14.2f}  {(np.mean(lag) if lag else 0):13.2f}  "
+                         f"{ending:20d}")
+            if open_right and label != "sum-product":
+                tally = dict(core_lanes=sum(row["core_failed"] > 0 for row in open_right),
+                             core_flip=sum(row["core_flips"] > 0 for row in open_right),
+                             ext_lanes=sum(row["ext_lanes"] > 0 for row in open_right),
+                             ext_flip=sum(row["ext_flipped"] > 0 for row in open_right),
+                             flip_only=sum(row["core_failed"] == 0 and row["ext_lanes"] == 0 for row in open_right))
+                causes.append(f"  {label}: of {len(open_right)} right blocks not converged, in the last iteration "
+                              f"{tally['core_lanes']} failed core lanes, {tally['core_flip']} flipped a core sign, "
+                              f"{tally['ext_lanes']} failed extension lanes, {tally['ext_flip']} flipped a sign in "
+                              f"an extension layer, {tally['flip_only']} failed by flips alone; median core flips "
+                              f"{np.median([row['core_flips'] for row in open_right]):.0f}, median failed "
+                              f"extension lanes {np.median([row['ext_lanes'] for row in open_right]):.0f}")
+        lines += causes
+    return lines
 
 
 def tune(args, opts):
@@ -554,6 +695,8 @@ def main():
                         help="fixed-point arithmetic: the chapter's or the proposed change")
     parser.add_argument("--decoders", default="float,fixed", help="decoders to run: float, fixed or both")
     parser.add_argument("--ladder", action="store_true", help="run every step from sum-product to fixed point")
+    parser.add_argument("--probe", action="store_true",
+                        help="trace the stop rule per block for the --rows settings on the grids")
     parser.add_argument("--tune", action="store_true", help="search the α codes and thresholds on these blocks")
     parser.add_argument("--tune-sweeps", type=int, default=2)
     parser.add_argument("--tune-classes", default="0,1,2,3", help="degree classes whose codes are searched")
@@ -579,6 +722,26 @@ def main():
         print(f"tuned alpha {alpha:#018x} thresh {thresh:#08x}")
         return
 
+    if args.probe:
+        rows = (args.rows or "sum-product,min-sum,core-early,proposed").split(",")
+        settings = [(label, setting) for label, _, setting in LADDER if label in rows]
+        jobs = []
+        for name, grid in grids.items():
+            for i, esn0 in enumerate(float(v) for v in grid.split(",") if v):
+                for b in range(0, args.blocks, args.batch):
+                    jobs.append((name, esn0, args.seed * 1000003 + 7919 * i + b, min(args.batch, args.blocks - b),
+                                 dict(opts, settings=settings)))
+        os.makedirs(args.out, exist_ok=True)
+        with Pool(args.workers) as pool:
+            results = pool.map(probe_batch, jobs)
+        with open(os.path.join(args.out, "probe.jsonl"), "w") as handle:
+            handle.writelines(json.dumps(r) + "\n" for r in results)
+        lines = probe_summary(results, [label for label, _ in settings])
+        with open(os.path.join(args.out, "probe.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        print("\n".join(lines))
+        return
+
     if args.ladder:
         settings = [(label, setting) for label, _, setting in LADDER
                     if not args.rows or label in args.rows.split(",")]
@@ -589,10 +752,7 @@ def main():
                     if label in wanted]
         reference = "float"
     labels = [label for label, _ in settings]
-    if REF_ARITHMETIC is None:
-        print("note: gen_dec_ref.py models residue reads, which this study leaves out, so no setting is "
-              "compared with it")
-    elif args.check and not args.ladder and ARITHMETIC[args.fixed] != ARITHMETIC[REF_ARITHMETIC]:
+    if args.check and not args.ladder and ARITHMETIC[args.fixed] != ARITHMETIC[REF_ARITHMETIC]:
         print(f"note: gen_dec_ref.py holds the {REF_ARITHMETIC} arithmetic, so the {args.fixed} arithmetic "
               f"is not compared with it")
 
@@ -630,7 +790,15 @@ def main():
     lines = []
     curves = summarize(results, grids, labels, reference, lines)
     checked = sum(r["checked"] for r in results)
-    lines.append(f"blocks compared with gen_dec_ref.py: {checked}")
+    lines.append(f"blocks compared with gen_dec_ref.py without residue reads: {checked}, all equal")
+    for name in grids:
+        rows = [r for r in results if r["curve"] == name and r["checked"]]
+        if rows:
+            same = sum(r.get("residue_same", 0) for r in rows)
+            total = sum(r["checked"] for r in rows)
+            differ = sum(1 for r in rows for d in r.get("residue_detail", []) if d["bits"] or d["iters"][0] != d["iters"][1])
+            lines.append(f"{name}: with the residue reads of the decoder ({rows[0].get('residue_reads', 0)} an "
+                         f"iteration) {same} of {total} blocks equal, {differ} differ in bits or iterations")
     lines.append(f"{len(results)} batches summarized, {len(jobs)} planned in this run, {time.time() - start:.0f} s")
     summary = {"settings": dict(vars(args), alpha=hex(opts["alpha"]), thresh=hex(opts["thresh"])), "curves": curves}
     with open(os.path.join(args.out, "perf.json"), "w") as handle:
