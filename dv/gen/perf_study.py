@@ -68,6 +68,7 @@ LADDER = [
     ("floor", "chapter with α rounding down, (m a) >> 4", FLOOR),
     ("core-columns", "+ flips counted on core columns only", CORE_COLUMNS),
     ("offset", "floor, minus 1 and at least 0, tuned α table", OFFSET),
+    ("offset-syndrome", "offset with the zero-syndrome stop", dict(OFFSET, rule="syndrome")),
     ("core-early", "+ decision after the core layers of an iteration", CORE_EARLY),
     ("proposed", "+ extension checks in use, decisions after the core layers and at the end", PROPOSED),
 ]
@@ -512,7 +513,7 @@ def probe_summary(results, labels):
     points = sorted({(r["curve"], r["esn0"]) for r in results})
     for name, esn0 in points:
         lines.append(f"{name} at Es/N0 {esn0} dB")
-        lines.append("  setting         blocks  errors  iterations  converged  right, not converged  "
+        lines.append("  setting           blocks  errors  iterations  converged  right, not converged  "
                      "first codeword  converged lag  ending on a codeword")
         causes = []
         for label in labels:
@@ -526,7 +527,7 @@ def probe_summary(results, labels):
             found = [row["first_codeword"] for row in rows if row["first_codeword"]]
             lag = [row["iters"] - row["first_codeword"] for row in conv if row["first_codeword"]]
             ending = sum(1 for row in open_right if row["syndrome"] == 0)
-            lines.append(f"  {label:14s}  {len(rows):6d}  {errors:6d}  {np.mean([row['iters'] for row in rows]):10.2f}  "
+            lines.append(f"  {label:16s}  {len(rows):6d}  {errors:6d}  {np.mean([row['iters'] for row in rows]):10.2f}  "
                          f"{len(conv):9d}  {len(open_right):20d}  "
                          f"{(np.mean(found) if found else 0):14.2f}  {(np.mean(lag) if lag else 0):13.2f}  "
                          f"{ending:20d}")
@@ -619,7 +620,7 @@ def tune_run(item):
     return int(np.any(hard != info.astype(bool), axis=0).sum()), int(iters.sum())
 
 
-def summarize(results, grids, labels, reference, lines):
+def summarize(results, grids, labels, reference, lines, given=None):
     curves = {}
     for name in grids:
         rows = [r for r in results if r["curve"] == name]
@@ -653,6 +654,10 @@ def summarize(results, grids, labels, reference, lines):
                              f"{p['iters'] / p['blocks']:10.2f}  {p.get('work', p['iters']) / p['blocks']:4.2f}  {p['converged']:9d}  {p['right_unconverged']:20d}  "
                              f"{p['message_limit']:13d}  {p['q_limit']:7d}  {p['p_limit']:7d}")
         base = summary["decoders"].get(reference)
+        if base is None and name in (given or {}):
+            cross, fit = given[name]
+            base = dict(esn0_db=cross, fit_esn0_db=fit)
+            lines.append(f"  {reference}: BLER 1e-2 at Es/N0 {cross:.3f} dB, fit {fit:.3f} dB, given by --float-db")
         for label, dec in summary["decoders"].items():
             def show(v):
                 return "not found" if v is None else f"{v:.3f} dB ({v + offset:.3f} dB Eb/N0)"
@@ -705,6 +710,9 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--summary-only", action="store_true", help="summarize the batches already written")
     parser.add_argument("--merge", nargs="*", default=[], help="batch files of other runs to add to the summary")
+    parser.add_argument("--float-db", default="",
+                        help="floating-point crossing and fit per curve, as curve=crossing/fit,..., for a summary "
+                             "without floating-point batches")
     parser.add_argument("--bg1-esn0", default="-0.9,-0.85,-0.8,-0.65,-0.6,-0.55,-0.5")
     parser.add_argument("--bg2-esn0", default="-3.0,-2.9,-2.8,-2.7,-2.65,-2.6,-2.55,-2.5")
     args = parser.parse_args()
@@ -788,7 +796,11 @@ def main():
                 labels.append(label)
 
     lines = []
-    curves = summarize(results, grids, labels, reference, lines)
+    given = {}
+    for item in (v for v in args.float_db.split(",") if v):
+        name, values = item.split("=")
+        given[name] = tuple(float(v) for v in values.split("/"))
+    curves = summarize(results, grids, labels, reference, lines, given)
     checked = sum(r["checked"] for r in results)
     lines.append(f"blocks compared with gen_dec_ref.py without residue reads: {checked}, all equal")
     for name in grids:
@@ -796,9 +808,14 @@ def main():
         if rows:
             same = sum(r.get("residue_same", 0) for r in rows)
             total = sum(r["checked"] for r in rows)
-            differ = sum(1 for r in rows for d in r.get("residue_detail", []) if d["bits"] or d["iters"][0] != d["iters"][1])
+            detail = [d for r in rows for d in r.get("residue_detail", [])]
+            iters = sum(d["iters"][0] != d["iters"][1] for d in detail)
+            conv = sum(d["converged"][0] != d["converged"][1] for d in detail)
+            bits = sum(d["bits"] > 0 for d in detail)
+            outcome = sum((d["errors"][0] > 0) != (d["errors"][1] > 0) for d in detail)
             lines.append(f"{name}: with the residue reads of the decoder ({rows[0].get('residue_reads', 0)} an "
-                         f"iteration) {same} of {total} blocks equal, {differ} differ in bits or iterations")
+                         f"iteration) {same} of {total} blocks equal; {iters} differ in iterations, {conv} in the "
+                         f"converged flag, {bits} in information bits, {outcome} in block error")
     lines.append(f"{len(results)} batches summarized, {len(jobs)} planned in this run, {time.time() - start:.0f} s")
     summary = {"settings": dict(vars(args), alpha=hex(opts["alpha"]), thresh=hex(opts["thresh"])), "curves": curves}
     with open(os.path.join(args.out, "perf.json"), "w") as handle:
@@ -806,8 +823,7 @@ def main():
     with open(os.path.join(args.out, "perf.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
-    if not args.ladder and any(c["decoders"].get(label, {}).get("esn0_db") is None
-                               for c in curves.values() for label in ("float", "fixed")):
+    if not args.ladder and any(dec["esn0_db"] is None for c in curves.values() for dec in c["decoders"].values()):
         raise SystemExit("a curve does not bracket BLER 1e-2")
 
 
