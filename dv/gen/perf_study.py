@@ -802,7 +802,7 @@ def main():
         given[name] = tuple(float(v) for v in values.split("/"))
     curves = summarize(results, grids, labels, reference, lines, given)
     checked = sum(r["checked"] for r in results)
-    lines.append(f"blocks compared with gen_dec_ref.py without residue reads: {checked}, all equal")
+    lines.append(f"blocks compared with gen_dec_ref.py without residue reads: {checked}" + (", all equal" if checked else ""))
     for name in grids:
         rows = [r for r in results if r["curve"] == name and r["checked"]]
         if rows:
