@@ -70,17 +70,18 @@ Missed targets
   clock in the whole build, the closest being the CRC attach stage
   (+0.38 ns) and the rate matcher (+0.40 ns). The layout estimate of
   synthesis meets the clock by 0.02 ns.
-* Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.38 dB,
-  target 0.3 dB (``make perf``), after two fixes (rounding down with a
-  one-step offset and α code 14, the convergence decision after the core
-  layers). α variants, LLR scales 3 and 5 and a partial search of the α
-  table gave no further gain. BG1 Zc 384 at rate 1/3 is 0.29 dB, within
-  the target by less than the accuracy of the crossings. Both figures were
-  measured with the convergence decision after the core layers alone. The
-  decoder now also needs the extension checks before it stops. A paired
-  probe of 200 BG2 blocks at -2.6 and -2.5 dB gave the same block errors
-  with both rules, but the crossings were not measured again, and BG1 was
-  not run with the new rule.
+* Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
+  target 0.3 dB (``make perf``), measured with the present convergence
+  rule. Rounding down with a one-step offset and α code 14 and the
+  decision after the core layers brought it down from 0.82 dB. α
+  variants, LLR scales 3 and 5 and a partial search of the α table gave
+  no further gain. BG1 Zc 384 at rate 1/3 is 0.28 dB (0.29 dB from the
+  fit), within the target by less than the accuracy of the crossings. The
+  floating-point curves are those of the earlier runs, which smaller
+  check runs on other blocks matched. At -2.55 dB
+  the BG2 block error rate is 0.79 %, against 1.22 % in the earlier run
+  with the previous rule, a difference larger than the spread of the runs
+  whose cause was not found.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
   (target one beat a cycle, ``make test ONLY=dma``). A burst that returns
   early waits in its slot until the earlier bursts of its stream have been
@@ -158,12 +159,19 @@ Weaknesses
   scrubbing.
 * The loss study (``make perf``) decodes strictly in sequence and leaves out
   residue reads, so its figures may differ a little from the decoder's. It
-  is not compared with ``gen_dec_ref.py`` for the present arithmetic, and
-  its table of loss sources was run on BG2 only.
+  matched ``gen_dec_ref.py`` with residue reads taken as fresh reads on
+  every block compared (88), and the reference with its residue reads
+  agreed with it on 67 of them.
+  Its table of loss sources was run on BG2 only.
 * At the BG1 crossing the fixed-point decoder runs to 8 iterations in
-  nearly every block, and about a third of its correct blocks end without
-  converging. The α table is one code (14) everywhere, and the search by
-  degree class and bin was not finished.
+  nearly every block, and between a third and a half of its correct blocks
+  end without converging. On 300 blocks at -0.55 dB its arithmetic first
+  reaches a codeword in iteration 7 or 8, about one iteration after
+  sum-product, and the stop rule cannot accept a codeword that appears in
+  the last iteration. With 10 iterations all 300 blocks converged. α code
+  15 converged more of these blocks than code 14 with the same errors. The
+  α table is one code (14) everywhere, and the search by degree class and
+  bin was not finished.
 * In an extension layer, a lane whose extension column receives the
   layer's largest message is taken as satisfied, because a degree-1
   extension bit with a strong wrong channel value could otherwise never

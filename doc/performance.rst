@@ -16,33 +16,34 @@ layer order of the schedule image ``dv/tests/cases/sched/sched_image.hex``
 and the same maximum iteration count. A setting differs from the one above
 it in the table by the step named, unless the table says otherwise.
 
-================ ===========================================================
-setting          decoder
-================ ===========================================================
-``sum-product``  exact check-node update in double precision, stop when the
-                 hard decisions of all columns satisfy every check
-``min-sum``      normalized min-sum in double precision, minima multiplied by
-                 ``a/16`` from the same α table, bins and thresholds as the
-                 fixed-point decoder, same stop as ``sum-product``
-``min-sum-core`` ``min-sum`` with the stop rule of the arithmetic chapter
-                 (core checks and no sign flip in the iteration)
-``channel``      ``min-sum`` on the received values of the fixed-point
-                 decoder: scaled, rounded, saturated to 6 bits
-``message``      minima limited to 31
-``p-limit``      ``Q`` and ``P`` saturated to 127
-``nearest``      ``(m * a + 8) >> 4``, rounding to nearest
-``chapter``      stop rule of the arithmetic chapter, which makes this
-                 the fixed-point decoder as the chapter stood
-``floor``        ``chapter`` with ``(m * a) >> 4``, rounding down
-``core-columns`` ``floor`` with flips counted on core columns only
-``offset``       ``floor`` with ``max(((m * a) >> 4) - 1, 0)`` and the
-                 proposed α table
-``core-early``   ``offset`` with the convergence decision after the core
-                 layers (see below)
-``proposed``     ``core-early`` with the extension checks and the second
-                 decision at the end of the iteration, the rule of the
-                 decoder arithmetic chapter
-================ ===========================================================
+=================== ===========================================================
+setting             decoder
+=================== ===========================================================
+``sum-product``     exact check-node update in double precision, stop when the
+                    hard decisions of all columns satisfy every check
+``min-sum``         normalized min-sum in double precision, minima multiplied by
+                    ``a/16`` from the same α table, bins and thresholds as the
+                    fixed-point decoder, same stop as ``sum-product``
+``min-sum-core``    ``min-sum`` with the stop rule of the arithmetic chapter
+                    (core checks and no sign flip in the iteration)
+``channel``         ``min-sum`` on the received values of the fixed-point
+                    decoder: scaled, rounded, saturated to 6 bits
+``message``         minima limited to 31
+``p-limit``         ``Q`` and ``P`` saturated to 127
+``nearest``         ``(m * a + 8) >> 4``, rounding to nearest
+``chapter``         stop rule of the arithmetic chapter, which makes this
+                    the fixed-point decoder as the chapter stood
+``floor``           ``chapter`` with ``(m * a) >> 4``, rounding down
+``core-columns``    ``floor`` with flips counted on core columns only
+``offset``          ``floor`` with ``max(((m * a) >> 4) - 1, 0)`` and the
+                    proposed α table
+``offset-syndrome`` ``offset`` with the stop of ``sum-product``
+``core-early``      ``offset`` with the convergence decision after the core
+                    layers (see below)
+``proposed``        ``core-early`` with the extension checks and the second
+                    decision at the end of the iteration, the rule of the
+                    decoder arithmetic chapter
+=================== ===========================================================
 
 Information bits are random. Codewords come from py3gpp's encoder (for BG2
 as sums of the codewords of the unit vectors, which its encoder gives once
@@ -76,19 +77,38 @@ early termination         on                  on
 LLR scale                 4 steps per unit    4 steps per unit
 ========================= =================== ===================
 
-While the per-block implementation ``dv/gen/gen_dec_ref.py`` held the
-chapter's arithmetic without residue reads, the ``chapter`` setting was
-compared with it on two blocks of every point (iteration count, converged
-flag and information bits), and the run stopped with an error on any
-difference. ``gen_dec_ref.py`` is itself compared with the SystemVerilog
-model by the model check. It now models residue reads, so its values
-depend on the timing of the edge stream, which the study leaves out, and
-no setting is compared. The study prints a note when it compares none. The study's decoder is strictly
-sequential layered decoding, so the residue reads of the decoder can move
-the figures a little. Every fixed-point setting counts how often each limit changed
-a value: lanes in which the message limit changed a message (at most one
-edge at or below the limit), and values of ``Q`` and ``P`` that were
-saturated. A setting that never changes a value shows zero there.
+The study's decoder is strictly sequential layered decoding. The
+decoder's Python reference ``dv/gen/gen_dec_ref.py``, which the model
+check compares with the SystemVerilog model, also takes the residue reads
+of the decoder chapter. The ``proposed`` setting is compared with the
+reference on the first blocks of every point (two by default,
+``--check``), with every residue read of the reference taken as a fresh
+read for the comparison. The iteration count, the converged flag and the
+information bits must be equal, and the run stops with an error on any
+difference. The same blocks are then decoded by the reference with its
+residue reads, and the study counts the blocks that agree. Only the
+residue reads (13 of the 316 reads of a BG1 iteration, 5 of the 197 of
+BG2) may make the two differ. They change the check-node update of the
+layer that reads by residue, hide a saturation in the write of the layer
+before it, and saturate the write once over three terms, as the
+arithmetic chapter describes. Every fixed-point setting counts how often
+each limit changed a value: lanes in which the message limit changed a
+message (at most one edge at or below the limit), and values of ``Q`` and
+``P`` that were saturated. A setting that never changes a value shows
+zero there.
+
+A check run of 12 blocks at each of -0.8 and -0.55 dB on BG1 and -3.3,
+-2.8 and -2.5 dB on BG2 (``make perf`` with ``PERF_BLOCKS=12
+PERF_BATCH=12`` and ``PERF_ARGS="--decoders fixed --check 12 --seed 31
+--bg1-esn0=-0.8,-0.55 --bg2-esn0=-3.3,-2.8,-2.5"``) found the study and
+the sequential reference equal on all 60 blocks. The run ends with the
+bracket error, because its points form no curve. With its residue reads
+the reference agreed with the study on 42 of the 60 blocks. It differed
+in the information bits of 13 blocks at -0.8 and -3.3 dB, in the iteration
+count of 4 BG2 blocks at -2.8 and -2.5 dB, and in the converged flag of
+one BG1 block at -0.55 dB. The number of block errors was the same at
+every point, but 4 BG1 blocks at -0.8 dB were in error with one decoder
+only, two each way.
 
 Sources of the loss
 -------------------
@@ -209,30 +229,50 @@ the end of the iteration. On 200 BG2 blocks at each of -2.6 and -2.5 dB
 --bg1-esn0= --bg2-esn0=-2.6,-2.5" PERF_BLOCKS=200 PERF_WORKERS=1``, seed 1)
 both settings gave the same errors (2 and 0), iterations (6.84 and 6.51)
 and converged blocks (187 and 197). The iterations processed rose from
-6.08 to 6.34 and from 5.71 to 5.93. The crossings of the results below were
-not measured again with ``proposed``, and BG1 was not run with it.
+6.08 to 6.34 and from 5.71 to 5.93. The results below were measured with
+``proposed``.
 
 Results
 -------
 
-The figures below were measured with the ``core-early`` arithmetic (then
-named ``proposed``), α code
-14 in every class and bin and thresholds 8, 32 and 96. The floating-point
-and the fixed-point curves were run on separate blocks (``--decoders``),
-so that each run could be spent on the points that bracket its own
-crossing.
+The fixed-point figures below were measured with the ``proposed``
+arithmetic, α code 14 in every class and bin and thresholds 8, 32 and 96.
+The floating-point curves were run on separate blocks (``--decoders``), so
+that each run could be spent on the points that bracket its own crossing.
+They are those of the earlier runs, because the floating-point decoder has
+not changed since, and the summary takes their crossings and fits with
+``--float-db``.
 
 =========================== ============== ============== =========== ===========
 curve                       floating point fixed point    gap         gap (fit)
                             Es/N0 (Eb/N0)  Es/N0 (Eb/N0)
 =========================== ============== ============== =========== ===========
-BG1 Zc = 384, rate 1/3      -0.83 (0.93)   -0.55 (1.22)   0.29 dB     0.29 dB
-BG2 Zc = 52, rate 1/5       -2.92 (1.06)   -2.54 (1.44)   0.38 dB     0.37 dB
+BG1 Zc = 384, rate 1/3      -0.83 (0.93)   -0.55 (1.21)   0.28 dB     0.29 dB
+BG2 Zc = 52, rate 1/5       -2.92 (1.06)   -2.57 (1.41)   0.35 dB     0.35 dB
 =========================== ============== ============== =========== ===========
 
-The target of 0.3 dB is met on BG1, by a margin smaller than the accuracy
-of the crossings, and missed on BG2. Before the change the gaps were 0.70
-and 0.82 dB.
+The target of 0.3 dB is met on BG1, by a margin smaller than the
+accuracy of the crossings, and missed on BG2 by 0.05 dB. The BG1 point at
+-0.55 dB lies just below BLER 10^-2 (0.995 %), so its crossing rests on
+the points at -0.575 and -0.55 dB, while the fit over the three points
+from -0.575 to -0.535 dB gives -0.544 dB. With the ``core-early`` rule, on
+other blocks, the gaps were 0.29 and 0.38 dB, and before the offset and
+the rounding down they were 0.70 and 0.82 dB.
+
+The rule does not explain the shift of the BG2 crossing. On the same
+blocks both rules gave the same block errors and converged blocks: 23
+errors and 2882 converged of 3000 BG2 blocks at -2.55 dB, and 10 errors
+and 587 converged of 1000 BG1 blocks at -0.55 dB (``--probe --rows
+core-early,proposed`` with seeds 51 and 55). At -2.55 dB the earlier run
+had 73 errors in 6000 blocks (1.22 %), against 73 in 9200 (0.79 %) and
+23 in 3000 (0.77 %) now, which is more than the spread of the runs would
+give. Its cause was not found. The floating-point decoder was run again
+on other blocks as a check (``--decoders float``). Seed 53 gave 26 errors
+in 1500 blocks at -0.85 dB on BG1 (1.7 %, 1.6 % before) and 15 in 1500 at
+-2.9 dB on BG2 (1.0 %, 0.9 % before). Seed 54 gave 52 and 29 errors in
+3000 BG2 blocks at -3.0 and -2.9 dB (1.7 % and 1.0 %, 1.8 % and 0.9 %
+before). The mean iterations were within 0.02 of the earlier runs. These
+blocks are not counted in the tables.
 
 ====== ========== ======== ======= ======== =============== ==========
 curve  decoder    Es/N0    blocks  errors   mean iterations right, not
@@ -241,62 +281,120 @@ curve  decoder    Es/N0    blocks  errors   mean iterations right, not
 BG1    float      -0.90    6000    260      7.66            107
 BG1    float      -0.85    6000    97       7.47            35
 BG1    float      -0.80    14450   59       7.27            52
-BG1    fixed      -0.65    300     23       8.00 (7.83)     211
-BG1    fixed      -0.60    1900    80       8.00 (7.72)     1126
-BG1    fixed      -0.575   1600    35       7.99 (7.63)     804
-BG1    fixed      -0.55    4900    61       7.99 (7.55)     2040
-BG1    fixed      -0.525   11550   53       7.98 (7.47)     3791
-BG1    fixed      -0.50    250     1        7.95 (7.38)     62
+BG1    fixed      -0.575   3000    66       7.99 (7.77)     1505
+BG1    fixed      -0.55    10650   106      7.99 (7.70)     4385
+BG1    fixed      -0.535   12000   108      7.98 (7.66)     4298
+BG1    fixed      -0.525   225     0        7.99 (7.65)     75
 BG2    float      -3.00    6000    106      5.96            21
 BG2    float      -2.90    6000    53       5.69            13
 BG2    float      -2.80    6000    22       5.49            4
-BG2    fixed      -2.70    6000    170      7.02 (6.29)     455
-BG2    fixed      -2.65    6000    127      6.92 (6.18)     387
-BG2    fixed      -2.60    6000    83       6.81 (6.04)     272
-BG2    fixed      -2.55    6000    73       6.70 (5.92)     217
-BG2    fixed      -2.50    15000   88       6.58 (5.79)     363
+BG2    fixed      -2.70    6000    164      7.04 (6.55)     467
+BG2    fixed      -2.65    6000    113      6.92 (6.43)     396
+BG2    fixed      -2.60    6300    86       6.80 (6.29)     284
+BG2    fixed      -2.55    9200    73       6.68 (6.15)     330
+BG2    fixed      -2.50    9200    49       6.58 (6.04)     249
 ====== ========== ======== ======= ======== =============== ==========
 
 Every point that brackets BLER 10^-2 has at least 50 block errors of its
 decoder. No fixed-point block converged with errors. Near its crossing
 the BG1 fixed-point decoder nearly always runs to the maximum iteration
-count, and about a third of its correct blocks end without converging,
-so BG1 at these points needs more than 8 iterations of the fixed-point
-decoder.
+count, and about 40 % of its correct blocks end without converging (see
+below).
 
-The figures were produced by ``make perf`` runs with these ``PERF_ARGS``,
-summarized together with ``--summary-only --merge``:
+The figures were produced by ``make perf`` runs with these ``PERF_ARGS``:
 
-================================================================= ===========
+================================================================= ============
 ``PERF_ARGS``                                                     blocks
-================================================================= ===========
+================================================================= ============
 ``--decoders float --seed 1 --bg1-esn0=-0.9,-0.85,-0.8``          6000 a
 ``--bg2-esn0=-3.0,-2.9,-2.8``                                     point
 ``--decoders float --seed 9 --bg1-esn0=-0.8 --bg2-esn0=``         8450
-``--fixed core-early --decoders fixed --seed 3``                    250 to 300
-``--bg1-esn0=-0.65,-0.6,-0.55,-0.5 --bg2-esn0=``                  a point
-``--fixed core-early --decoders fixed --seed 4``                    1550 to 1600
-``--bg1-esn0=-0.6,-0.575,-0.55 --bg2-esn0=``                      a point
-``--fixed core-early --decoders fixed --seed 5``                    3100 a
-``--bg1-esn0=-0.55,-0.525 --bg2-esn0=``                           point
-``--fixed core-early --decoders fixed --seed 7``                    8450
-``--bg1-esn0=-0.525 --bg2-esn0=``
-``--fixed core-early --decoders fixed --seed 6 --bg1-esn0=``        6000 a
-``--bg2-esn0=-2.7,-2.65,-2.6,-2.55,-2.5``                         point
-``--decoders fixed --seed 8 --bg1-esn0= --bg2-esn0=-2.5``         9000
-================================================================= ===========
+``--decoders fixed --seed 21 --bg1-esn0=-0.55 --bg2-esn0=``       150
+``--decoders fixed --seed 41 --bg1-esn0=-0.55 --bg2-esn0=``       200, cut
+``--decoders fixed --seed 45 --bg1-esn0=-0.55 --bg2-esn0=``       4300
+``--decoders fixed --seed 42 --bg1-esn0=-0.525 --bg2-esn0=``      225, cut
+``--decoders fixed --seed 44 --bg1-esn0=-0.535 --bg2-esn0=``      12000
+``--decoders fixed --seed 49 --bg1-esn0=-0.575 --bg2-esn0=``      3000
+``--decoders fixed --seed 43 --bg1-esn0=``                        200 to 300,
+``--bg2-esn0=-2.6,-2.55,-2.5``                                    cut
+``--decoders fixed --seed 47 --bg1-esn0= --bg2-esn0=-2.55,-2.5``  9000 a point
+``--decoders fixed --seed 48 --bg1-esn0=``                        6000 a point
+``--bg2-esn0=-2.7,-2.65,-2.6``
+================================================================= ============
 
-Runs that were cut short are counted with the batches they had written.
-The ``core-early`` arithmetic was not compared with ``gen_dec_ref.py`` in
-these runs, which still held the chapter's arithmetic.
+The fixed-point runs were summarized together by ``make perf`` with
+``PERF_ARGS="--summary-only --decoders fixed
+--bg1-esn0=-0.575,-0.55,-0.535,-0.525
+--bg2-esn0=-2.7,-2.65,-2.6,-2.55,-2.5
+--float-db bg1_z384_r13=-0.833/-0.835,bg2_z52_r15=-2.918/-2.924
+--merge <batch files>"``. The floating-point values are the crossings and
+fits of the floating-point points in the table. Runs that were cut short
+are counted with the batches they had written. The run of seed 21
+compared no block with ``gen_dec_ref.py``. The other runs compared 28
+blocks with the reference read in sequence, and every one was equal. With
+its residue reads the reference agreed on 25 of
+them, and the other 3 differed in the converged flag only.
+
+Convergence at the BG1 crossing
+-------------------------------
+
+The probe (``--probe``) decodes the same blocks with several settings and
+records, at the end of every iteration, whether the hard decisions of all
+columns satisfy every active check (a codeword), whether the block is in
+error, and the terms of the stop rule. The table gives 300 BG1 blocks at
+-0.55 dB, seed 50, from ``make perf`` with ``PERF_BLOCKS=300
+PERF_BATCH=25 PERF_WORKERS=1`` and ``PERF_ARGS="--probe --rows
+sum-product,offset-syndrome,core-early,proposed --seed 50
+--bg1-esn0=-0.55 --bg2-esn0="``, and again with ``--rows
+offset-syndrome,proposed`` and one of ``--alpha 0xFFFFFFFFFFFFFFFF``,
+``--alpha 0xCCCCCCCCCCCCCCCC`` or ``--max-iter 10``.
+
+=================== ====== ======= ====== ========= ========== ===================
+setting             α code maximum errors converged mean       first codeword at
+                           iter.                    iterations 6, 7, 8, 9, none
+=================== ====== ======= ====== ========= ========== ===================
+``sum-product``     \-     8       0      300       6.34       198, 102, 0, 0, 0
+``offset-syndrome`` 14     8       4      258       7.71       0, 87, 171, \-, 42
+``core-early``      14     8       4      160       7.99       \-
+``proposed``        14     8       4      160       7.99       0, 87, 171, \-, 42
+``offset-syndrome`` 15     8       4      283       7.52       0, 144, 139, \-, 17
+``proposed``        15     8       4      175       7.99       0, 144, 139, \-, 17
+``offset-syndrome`` 12     8       83     29        8.00       0, 1, 28, \-, 271
+``proposed``        12     8       83     23        8.00       0, 1, 28, \-, 271
+``offset-syndrome`` 14     10      0      272       7.94       0, 87, 171, 14, 28
+``proposed``        14     10      0      300       8.49       0, 87, 171, 14, 28
+=================== ====== ======= ====== ========= ========== ===================
+
+The late convergence comes from the arithmetic and the limit of 8
+iterations, and the stop rule adds one confirming pass to it. With the
+zero-syndrome stop the fixed-point decoder finds its codeword in iteration
+7 or 8, about one iteration after sum-product on the same blocks. Of the
+42 blocks without a codeword after 8 iterations, 14 find one in iteration
+9. The other 28 converge within 10 iterations and end correct, but their
+hard decisions never satisfy every check, which only settled lanes whose
+extension bits disagree with their rows can cause.
+
+The stop rule needs an iteration in which no write flips a core sign, so
+a codeword that first appears during the last iteration cannot be
+accepted. Of the 136 correct blocks that end without converging, 113 hold
+a codeword at the end of iteration 8 and converge in iteration 9 when 10
+are allowed, and the other 23 converge in iteration 9 or 10. ``core-early`` and ``proposed`` converge the same number of
+blocks, so the extension checks cost nothing here. With 10 iterations
+every block converges, at 8.49 iterations on average, and the 4 block
+errors of 8 iterations are gone.
+
+The α code sets the speed. Code 15 finds a codeword by iteration 7 in 144
+blocks against 87 with code 14 and converges 175 blocks against 160, with
+the same errors, while code 12 leaves 83 blocks in error. The α table and
+the arithmetic were not changed. The 300 blocks are too few to compare the
+block error rates of codes 14 and 15.
 
 Running the study
 -----------------
 
 ``make perf`` writes ``batches.jsonl`` (one line per batch), ``perf.txt``
 and ``perf.json`` to ``PERF_OUT`` (default ``build/perf``) and fails when a
-curve of the floating-point or the fixed-point decoder does not bracket
-BLER 10^-2. The variables are:
+curve of a decoder in the run does not bracket BLER 10^-2. The variables are:
 
 ================ ========== ====================================================
 variable         default    meaning
@@ -328,6 +426,12 @@ option                 meaning
 ``--merge``            runs' batch files
 ``--tune``             coordinate search of the α codes and thresholds on the
                        blocks of the grids, fixed-point errors only
+``--check``            blocks per point compared with ``gen_dec_ref.py``
+``--float-db``         floating-point crossing and fit per curve, as
+                       ``curve=crossing/fit``, for a summary without
+                       floating-point batches
+``--probe``            trace the stop rule of every block for the ``--rows``
+                       settings and write ``probe.txt``
 ====================== =====================================================
 
 Decoder cycles

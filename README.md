@@ -138,8 +138,8 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), and 300 of 300 with flops only, with this release's testbench on the previous release's RTL; that RTL's one earlier miss, a flop of the output stage's hard-decision input register, now has a parity check. Not run on this release's RTL | `make seu SEU_RUNS=4`, `make seu-flops` |
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, one flagged (FAULT from the rate matcher fill's checking copy); 300 of 300 with flops only; on the previous release's RTL | `make seu-codec`, `make seu-codec-flops` |
-| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.29 dB | `make perf` |
-| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.38 dB | `make perf` |
+| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
+| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.65 ns with ideal clocks before repair (the layout estimate meets the clock by 0.11 ns), on the previous release's RTL | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -4.48 ns with ideal clocks before repair, all failing paths in units shared with the decode-only build; every encode unit meets the clock | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
