@@ -169,7 +169,8 @@ Weaknesses
   reaches a codeword in iteration 7 or 8, about one iteration after
   sum-product, and the stop rule cannot accept a codeword that appears in
   the last iteration. With 10 iterations all 300 blocks converged. α code
-  15 converged more of these blocks than code 14 with the same errors. The
+  15 converged 1842 of 3000 blocks against 1686 with code 14, with 34
+  block errors against 42, a difference within the spread of the run. The
   α table is one code (14) everywhere, and the search by degree class and
   bin was not finished.
 * In an extension layer, a lane whose extension column receives the

@@ -298,8 +298,8 @@ BG2    fixed      -2.50    9200    49       6.58 (6.04)     249
 Every point that brackets BLER 10^-2 has at least 50 block errors of its
 decoder. No fixed-point block converged with errors. Near its crossing
 the BG1 fixed-point decoder nearly always runs to the maximum iteration
-count, and about 40 % of its correct blocks end without converging (see
-below).
+count, and between a third and a half of its correct blocks end without
+converging (see below).
 
 The figures were produced by ``make perf`` runs with these ``PERF_ARGS``:
 
@@ -385,9 +385,14 @@ errors of 8 iterations are gone.
 
 The α code sets the speed. Code 15 finds a codeword by iteration 7 in 144
 blocks against 87 with code 14 and converges 175 blocks against 160, with
-the same errors, while code 12 leaves 83 blocks in error. The α table and
-the arithmetic were not changed. The 300 blocks are too few to compare the
-block error rates of codes 14 and 15.
+the same errors, while code 12 leaves 83 blocks in error. On 3000 other
+blocks at -0.55 dB (seed 56, ``PERF_BLOCKS=3000 PERF_WORKERS=3`` and
+``PERF_ARGS="--probe --rows proposed --seed 56 --bg1-esn0=-0.55
+--bg2-esn0="``, once more with ``--alpha 0xFFFFFFFFFFFFFFFF``) code 15
+converged 1842 blocks against 1686 and failed 34 against 42. Of these, 24
+failed with both codes, 18 with code 14 alone and 10 with code 15 alone,
+which is within the spread of so few errors. The α table and the
+arithmetic were not changed.
 
 Running the study
 -----------------
