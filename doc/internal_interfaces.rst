@@ -82,28 +82,28 @@ The codec build adds three stages for encode jobs. Each takes the block
 command of job control on its own stream and answers with a done record,
 under the same retry rule as the decode stages.
 
-================= =============== ======================== ===================================
-stream            from → to       struct                   meaning
-================= =============== ======================== ===================================
-tbin_cmd          fault → crc     ``mnc_blk_cmd_t``        read, attach CRCs to and segment
-                                                           block ``cb`` of the transport block
-tbin_done         crc → fault     ``mnc_load_done_t``      every information column of the
-                                                           block has been passed to the encoder
-enc_cmd           fault → enc     ``mnc_blk_cmd_t``        encode block ``cb``
-enc_done          enc → fault     ``mnc_load_done_t``      codeword checked and passed to the
-                                                           rate matcher
-rm_cmd            fault → ratmatch ``mnc_blk_cmd_t``       select, interleave and write block
-                                                           ``cb``
-rm_done           ratmatch → fault ``mnc_unload_done_t``   block written; on the last block of
-                                                           a job every write has its BRESP
-info_col          crc → enc       ``mnc_col_t``            information column ``col`` of the
-                                                           block, ``ZMax`` bits beside it
-cw_col            enc → ratmatch  ``mnc_col_t``            codeword column ``col`` from 2 to
-                                                           ``C_bg - 1``, ``ZMax`` bits beside it
-enc_sched_cmd     enc → sched     ``mnc_sched_cmd_t``      one pass over every layer of ``bg``
-enc_edge          sched → enc     ``mnc_edge_t``           edges of that pass in image order,
-                                                           ``iter_last`` on the final edge
-================= =============== ======================== ===================================
+================= ================= ======================== ===================================
+stream            from → to         struct                   meaning
+================= ================= ======================== ===================================
+tbin_cmd          fault → crc       ``mnc_blk_cmd_t``        read, attach CRCs to and segment
+                                                             block ``cb`` of the transport block
+tbin_done         crc → fault       ``mnc_load_done_t``      every information column of the
+                                                             block has been passed to the encoder
+enc_cmd           fault → enc       ``mnc_blk_cmd_t``        encode block ``cb``
+enc_done          enc → fault       ``mnc_load_done_t``      codeword checked and passed to the
+                                                             rate matcher
+rm_cmd            fault → ratmatch  ``mnc_blk_cmd_t``        select, interleave and write block
+                                                             ``cb``
+rm_done           ratmatch → fault  ``mnc_unload_done_t``    block written; on the last block of
+                                                             a job every write has its BRESP
+info_col          crc → enc         ``mnc_col_t``            information column ``col`` of the
+                                                             block, ``ZMax`` bits beside it
+cw_col            enc → ratmatch    ``mnc_col_t``            codeword column ``col`` from 2 to
+                                                             ``C_bg - 1``, ``ZMax`` bits beside it
+enc_sched_cmd     enc → sched       ``mnc_sched_cmd_t``      one pass over every layer of ``bg``
+enc_edge          sched → enc       ``mnc_edge_t``           edges of that pass in image order,
+                                                             ``iter_last`` on the final edge
+================= ================= ======================== ===================================
 
 Lane ``j`` of column ``c`` carries bit ``c * Zc + j`` of the block, and lanes
 at or above ``Zc`` are zero. Filler bits enter the encoder as zero. An
