@@ -42,6 +42,7 @@ Features not built
   burst sizes are package constants, so no small instance can be built.
   The descriptor data through the queues is checked to a depth of 8 cycles
   only (``make formal``).
+
 Missed targets
 --------------
 
@@ -95,17 +96,8 @@ Missed targets
 Failing tests
 -------------
 
-* ``upset_class_dma_deliver``: none of its 8 upsets in the DMA read
-  delivery was detected or counted on the merged RTL of this release. The
-  read output queues now correct a single upset and count it, so only an
-  upset in a word that is read later can show, and the draws of the merged
-  flop list landed in queue entries and residue words that were not read
-  again, or in voted pointer copies whose masked upsets the DMA does not
-  count. The same class passed on the branch that added the correction,
-  with other draws. The class needs the live rule of the rate-recovery
-  classes.
-
-The coverage build's own failures are listed below.
+No test of ``dv/tests.list`` is marked ``known``. The coverage build's
+own failures are listed below.
 
 Other checks not met
 --------------------
@@ -140,7 +132,7 @@ Other checks not met
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
   priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
-  above). At half size in ``make ci`` it passed in 234 s.
+  before it took the live rule). At half size in ``make ci`` it passed in 234 s.
 * In CI each upset campaign runs with half of its upsets, rounded up
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
@@ -187,6 +179,16 @@ Weaknesses
   caught and its burst sent again. A second upset on the same write burst,
   or one after a first SLVERR of it, ends the request with an error. Two
   wrong bits in one word of the read realign residue are not seen.
+* ``upset_class_dma_deliver`` finds live state only where the reads of its
+  plain job meet it. In its runs with seeds 1 to 3 every live upset lay in
+  client 0's output queue. The realign residue, the queues of the other
+  clients and the unchecked arbiter pointer and pending-count flops of the
+  class never held live state at a drawn cycle, so the class shows nothing
+  about them. A voted copy is taken as dead once it reads known at three
+  checks 8 cycles apart with no X at the DMA's outputs, so an X that left
+  the copy for other state and showed later would be missed. At full size
+  one run took 846 s on a loaded machine, near the runner's limit of
+  1,200 s.
 * On the RTL before the W output queue was checked, ``make
   seu-codec-flops`` (run 2, upset 115, a flip of
   ``u_dma.u_wr.u_wout.g_plain_data.storage_q`` bit 92) ended a HARQ

@@ -493,7 +493,8 @@ detected  correct or flagged, and at least one of the eight must be flagged
 config    correct or flagged, with CFG_ERR and STATUS.CFG_PARITY set after
           the job and clear once the configuration registers are written
           again
-live      flagged, for each of eight upsets that a probe showed to be live
+live      as its unit requires, for each of eight upsets that a probe
+          showed to be live (see below)
 ========= ================================================================
 
 The live rule serves data that stay in a register for a few cycles, where
@@ -502,16 +503,33 @@ starts from reset, with the memory at a fixed latency of 24 cycles, in
 order and without backpressure, so that two runs of the job see the same
 states. The upset cycle is drawn from the cycles of the upset-free run
 that lie within 2 cycles (boundary slices) or 8 cycles (stream engines)
-of an LLR, HARQ or write-back beat of rate recovery. In a probe run a known bit of the class is set to X at that
-cycle, drawn again in the same cycle while the drawn bit is unknown. The
-bit is live when an X reaches an output of rate recovery (the done
-records, write-back data, error events, handshakes, or the lanes below Zc
-of a channel read) or a channel-buffer write, or when the probe's job ends
-other than clean. A second run from reset then flips the live bit at the
-same cycle and must end flagged. A dead bit is drawn again, and so is a
-pair whose hash of the unit's input handshakes at the upset differs
-between the two runs. The run fails when 48 draws per required upset give
-too few live ones.
+of an LLR, HARQ or write-back beat of rate recovery, or, for the DMA read
+delivery, from the cycles in which the DMA presents a read beat to a
+client. In a probe run a known bit of the class is set to X at that
+cycle, drawn again in the same cycle while the drawn bit is unknown, or
+while it lies in the output queue of a DMA client that sees no valid beat
+in that cycle, because such a queue is empty. The bit is live when an X
+reaches an output of the unit or a channel-buffer write, or when the
+probe's job ends other than clean. The outputs watched
+in rate recovery are the done records, write-back data, error events,
+handshakes and the lanes below Zc of a channel read. In the DMA they are
+the read data valid bits, the data of a presented read beat, the error
+event, the client handshakes and the AXI valid and ready signals that the
+DMA drives. A second run from reset then flips the live bit at the same
+cycle. A dead bit is drawn again, and so is a pair whose hash of the
+unit's handshakes at the upset differs between the two runs. The run
+fails when 48 draws per required upset give too few live ones.
+
+A live upset in rate recovery must end flagged. A live upset in the DMA
+read delivery must end correct or flagged. Where it lies in a word under
+SECDED (an entry of a client output queue, or the realign residue with its
+parity and check bits) it must also be counted or retried, because the DMA
+chapter requires such an upset to be corrected and counted. At least one
+of the eight must be counted or flagged. The voted copies of the delivery
+state and of the output-queue pointers leave no trace by design, so an X
+there is normally outvoted. The probe of such a copy ends as dead once the
+copy has read as known at three checks 8 cycles apart with no X at the
+outputs, which saves running the rest of the job.
 
 The rules follow the upset tables of the unit chapters. Voted state that a
 chapter reports as a corrected event is counted, and voted state without
@@ -536,7 +554,7 @@ KEY                  class              flops under ``u_dut``                   
 ``regs_pointers``    queue, ring and    the copies of ``u_queue.u_push_count``,      plain job      counted   pass
                      log pointers       ``u_queue.u_pop_state``,
                                         ``u_ring.u_pointers``, ``u_log.u_pointers``
-``dma_deliver``      DMA read delivery  ``u_dma.u_rd.u_deliver``                     plain DMA      detected  known
+``dma_deliver``      DMA read delivery  ``u_dma.u_rd.u_deliver``                     plain DMA beat live      pass
 ``dma_read``         DMA read slots and the rest of ``u_dma.u_rd``                   plain reads    recovered pass
                      bursts
 ``dma_wout``         DMA W output queue ``u_dma.u_wr.u_wout``                        plain W beat   detected  pass
@@ -597,6 +615,17 @@ The stream engines flagged all 8 live upsets after 11 dead draws, and the
 boundary slices all 8 after 50 dead draws, each live upset with a load or
 write-back retry and the model's output. No pair diverged from its probe.
 The two runs took 459 s and 457 s on a loaded machine.
+
+``upset_class_dma_deliver`` failed on the merged RTL of this release under
+the detected rule, because none of its eight draws met a word that was
+read again, and it now runs under the live rule (``make test
+ONLY=upset_class_dma_deliver`` with seed 1, and the same line with seeds 2
+and 3 run by hand). All three passed, with 45, 116 and 100 dead draws, of
+which 39, 96 and 78 were outvoted copies. Every one of the 24 live upsets
+lay in an entry of client 0's output queue, showed an X at the read data
+in its probe, and ended with the model's output and one corrected event
+in the record. No pair diverged from its probe. The runs took 567 s,
+846 s and 567 s (265 s, 265 s and 414 s of CPU) on a loaded machine.
 
 ``upset_class_ratrec_wb`` and ``upset_class_sched_held`` failed on an
 earlier RTL (a write-back funnel byte with no check, and a corrected
@@ -854,12 +883,9 @@ and its block state, which the decode-only testbench does not contain.
 Known issues
 ------------
 
-``upset_class_dma_deliver`` is marked ``known`` in ``dv/tests.list``:
-none of its 8 upsets was detected or counted on the merged RTL, because the
-read output queues now correct and count a single upset, and the draws
-landed in words that were not read again or in voted copies whose masked
-upsets the DMA does not count. Tests that failed on earlier RTL and pass
-now are described with their classes and campaigns above.
+No test is marked ``known`` in ``dv/tests.list``. Tests that failed on
+earlier RTL and pass now are described with their classes and campaigns
+above.
 
 The following are known limits of the testbench:
 

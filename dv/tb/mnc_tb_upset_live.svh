@@ -52,6 +52,15 @@ logic [MaxFlopWidth-1:0] poison_value;
   `MNC_TB_POISON(path.used_q) \
   `MNC_TB_POISON(path.vals_q)
 
+`define MNC_TB_POISON_OUT(path) \
+  `MNC_TB_POISON(path.g_plain_data.storage_q) \
+  `MNC_TB_POISON_TMR(path.u_ptr)
+
+`define MNC_TB_POISON_RESIDUE(path, client) \
+  `MNC_TB_POISON(path.residue_q[client]) \
+  `MNC_TB_POISON(path.residue_par_q[client]) \
+  `MNC_TB_POISON(path.residue_check_q[client])
+
 // reads one flop bit by name and, when poison is set, makes it unknown until its next write
 task automatic flop_poison(input string name, input int unsigned bit_index, input bit poison,
                            output bit found, output bit known);
@@ -77,6 +86,22 @@ task automatic flop_poison(input string name, input int unsigned bit_index, inpu
   `MNC_TB_POISON(u_dut.u_ratrec.u_engines.u_grant.storage_q[0])
   `MNC_TB_POISON(u_dut.u_ratrec.u_engines.u_grant.storage_q[1])
   `MNC_TB_POISON_TMR(u_dut.u_ratrec.u_engines.u_grant.u_ptr)
+  `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[0].u_out)
+  `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[1].u_out)
+  `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[2].u_out)
+  `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[3].u_out)
+  `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 0)
+  `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 1)
+  `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 2)
+  `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 3)
+  `MNC_TB_POISON(u_dut.u_dma.u_rd.u_deliver.out_fixed_q)
+  `MNC_TB_POISON(u_dut.u_dma.u_rd.u_deliver.out_job_q)
+  `MNC_TB_POISON(u_dut.u_dma.u_rd.u_deliver.residue_fixed_q)
+  `MNC_TB_POISON(u_dut.u_dma.u_rd.u_deliver.residue_job_q)
+  `MNC_TB_POISON(u_dut.u_dma.u_rd.u_deliver.u_arb.last_q)
+  `MNC_TB_POISON_TMR(u_dut.u_dma.u_rd.u_deliver.u_check)
+  `MNC_TB_POISON_TMR(u_dut.u_dma.u_rd.u_deliver.u_clients)
+  `MNC_TB_POISON_TMR(u_dut.u_dma.u_rd.u_deliver.u_queue)
 `endif
 `endif
 endtask
@@ -85,23 +110,27 @@ endtask
 `undef MNC_TB_POISON_TMR
 `undef MNC_TB_POISON_SKID
 `undef MNC_TB_POISON_STREAM
+`undef MNC_TB_POISON_OUT
+`undef MNC_TB_POISON_RESIDUE
 
-// X at the outputs of rate recovery, and a running hash of its input handshakes since reset,
-// kept only in the tests that use the probe
+// X at the outputs of the unit under test (rate recovery or the DMA), and a running hash of its
+// handshakes since reset, kept only in the tests that use the probe
 bit              live_probe_on;
+string           live_unit;
 bit              xwatch_on;
 int unsigned     xwatch_lanes;
 longint unsigned xwatch_cycle;
 string           xwatch_what;
 bit              xwatch_reads[$];
-longint unsigned ratrec_input_hash;
+longint unsigned live_input_hash;
 
 initial begin
   live_probe_on = 1'b0;
+  live_unit = "ratrec";
   xwatch_on = 1'b0;
   xwatch_lanes = 0;
   xwatch_what = "";
-  ratrec_input_hash = 0;
+  live_input_hash = 0;
 end
 
 function automatic bit lanes_unknown(input logic [Cfg.ZMax-1:0][Cfg.ChWidth-1:0] data,
@@ -110,10 +139,45 @@ function automatic bit lanes_unknown(input logic [Cfg.ZMax-1:0][Cfg.ChWidth-1:0]
   return 1'b0;
 endfunction
 
+function automatic bit dma_read_data_unknown();
+  for (int unsigned c = 0; c < $bits(u_dut.u_dma.rd_data_valid_o); c++) begin
+    if (u_dut.u_dma.rd_data_valid_o[c] === 1'b1 && $isunknown(u_dut.u_dma.rd_data_o[c]))
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 always @(negedge clk) begin
   if (live_probe_on && !rst_n) begin
-    ratrec_input_hash = 0;
+    live_input_hash = 0;
     xwatch_reads.delete();
+  end else if (live_probe_on && live_unit == "dma") begin
+    bit [63:0] handshakes;
+    handshakes = 64'({
+      u_dut.u_dma.rd_req_valid_i, u_dut.u_dma.rd_req_ready_o,
+      u_dut.u_dma.rd_data_valid_o, u_dut.u_dma.rd_data_ready_i,
+      u_dut.u_dma.wr_req_valid_i, u_dut.u_dma.wr_req_ready_o,
+      u_dut.u_dma.wr_data_valid_i, u_dut.u_dma.wr_data_ready_o,
+      u_dut.u_dma.wr_resp_valid_o, u_dut.u_dma.wr_resp_ready_i,
+      axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid, axi_req.r_ready, axi_req.b_ready,
+      axi_resp.ar_ready, axi_resp.aw_ready, axi_resp.w_ready, axi_resp.r_valid, axi_resp.b_valid,
+      u_dut.u_dma.abort_job_i
+    });
+    live_input_hash = (live_input_hash ^ handshakes) * 64'h0000_0100_0000_01b3;
+
+    if (xwatch_on && xwatch_what == "") begin
+      if ($isunknown(u_dut.u_dma.rd_data_valid_o)) xwatch_what = "read data valid";
+      else if (dma_read_data_unknown()) xwatch_what = "read data";
+      else if ($isunknown(u_dut.u_dma.err_o.valid) ||
+               (u_dut.u_dma.err_o.valid === 1'b1 && $isunknown(u_dut.u_dma.err_o)))
+        xwatch_what = "error event";
+      else if ($isunknown({u_dut.u_dma.rd_req_ready_o, u_dut.u_dma.wr_req_ready_o,
+                           u_dut.u_dma.wr_data_ready_o, u_dut.u_dma.wr_resp_valid_o,
+                           u_dut.u_dma.idle_job_o, axi_req.ar_valid, axi_req.aw_valid,
+                           axi_req.w_valid, axi_req.r_ready, axi_req.b_ready}))
+        xwatch_what = "handshake";
+      if (xwatch_what != "") xwatch_cycle = cycle;
+    end
   end else if (live_probe_on) begin
     logic [23:0] handshakes;
     handshakes = {
@@ -130,7 +194,7 @@ always @(negedge clk) begin
       u_dut.u_ratrec.wb_resp_valid_i === 1'b1, u_dut.u_ratrec.wb_resp_ready_o === 1'b1,
       u_dut.u_ratrec.ch_rd_en_i === 1'b1, u_dut.u_ratrec.abort_job_i !== 2'b00
     };
-    ratrec_input_hash = (ratrec_input_hash ^ 64'(handshakes)) * 64'h0000_0100_0000_01b3;
+    live_input_hash = (live_input_hash ^ 64'(handshakes)) * 64'h0000_0100_0000_01b3;
 
     xwatch_reads.push_back(u_dut.u_ratrec.ch_rd_en_i === 1'b1);
     if (xwatch_reads.size() > ChReadLatency + 1) void'(xwatch_reads.pop_front());
@@ -160,8 +224,8 @@ always @(negedge clk) begin
   end
 end
 
-// true in the cycles of the clean run in which rate recovery took an LLR or HARQ beat or sent a
-// write-back beat within the last window cycles
+// true in the cycles of the clean run in which rate recovery took an LLR or HARQ beat, sent a
+// write-back beat, or the DMA presented a read beat to a client within the last window cycles
 longint unsigned last_beat_cycle;
 
 function automatic bit beat_recent(input int unsigned window, input string streams);
@@ -170,10 +234,27 @@ function automatic bit beat_recent(input int unsigned window, input string strea
       (has_prefix("harq", streams) &&
        u_dut.u_ratrec.harq_data_valid_i === 1'b1 && u_dut.u_ratrec.harq_data_ready_o === 1'b1) ||
       (has_prefix("wb", streams) &&
-       u_dut.u_ratrec.wb_data_valid_o === 1'b1 && u_dut.u_ratrec.wb_data_ready_i === 1'b1)) begin
+       u_dut.u_ratrec.wb_data_valid_o === 1'b1 && u_dut.u_ratrec.wb_data_ready_i === 1'b1) ||
+      (has_prefix("dma", streams) && |u_dut.u_dma.rd_data_valid_o === 1'b1)) begin
     last_beat_cycle = cycle;
   end
   return last_beat_cycle != 0 && cycle - last_beat_cycle <= 64'(window);
+endfunction
+
+// true for a copy of a voted register
+function automatic bit voted_copy(input string name);
+  for (int i = 0; i + 7 <= name.len(); i++) if (name.substr(i, i + 6) == ".u_copy") return 1'b1;
+  return 1'b0;
+endfunction
+
+// true for the entries of a DMA client output queue while its client sees no valid beat, which
+// means that the queue is empty and every entry is written again before it is read
+function automatic bit empty_output_queue(input string name);
+  for (int unsigned c = 0; c < $bits(u_dut.u_dma.rd_data_valid_o); c++) begin
+    if (name == $sformatf("u_dut.u_dma.u_rd.u_deliver.g_out[%0d].u_out.g_plain_data.storage_q", c))
+      return u_dut.u_dma.rd_data_valid_o[c] !== 1'b1;
+  end
+  return 1'b0;
 endfunction
 
 // waits for the record of a job, or gives up after bound cycles
@@ -188,11 +269,14 @@ task automatic await_record(input mnc_tb_job job, input longint unsigned bound, 
 endtask
 
 // Class runs for data that live a few cycles. A probe run first makes a known bit of the class
-// unknown. The bit is live when an X reaches an output of rate recovery or a channel-buffer
-// write, or when the probe's job ends other than clean. A live bit is then flipped in a second
-// run, which must end flagged. Both runs start from reset with the same job and a memory of fixed
-// latency, in-order responses and no backpressure, and the hash of the unit's input handshakes
-// at the upset must equal the probe's, or the pair is drawn again. Dead bits are drawn again.
+// unknown. The bit is live when an X reaches an output of the unit (rate recovery or the DMA) or
+// a channel-buffer write, or when the probe's job ends other than clean. A live bit is then
+// flipped in a second run. In rate recovery that run must end flagged. In the DMA read delivery
+// it must end correct or flagged, and an upset in a word under SECDED (output queue entries and
+// the realign residue) must also be counted or retried. Both runs start from reset with the same
+// job and a memory of fixed latency, in-order responses and no backpressure, and the hash of the
+// unit's handshakes at the upset must equal the probe's, or the pair is drawn again. Dead bits
+// are drawn again.
 task automatic test_upset_class_live(input upset_class_t upset_class, input int unsigned upsets,
                                      input int unsigned wdog);
   mnc_desc_t       desc;
@@ -211,15 +295,18 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   int unsigned     unknown_draws;
   int unsigned     diverged;
   int unsigned     probe_x;
+  int unsigned     outvoted_draws;
   int unsigned     window;
   string           streams;
   string           prefix;
+  string           counted_words;
 
   // the beats that time the upsets, and optionally a narrower set of the class's flops
   // slice data leave within two cycles of their beat, engine data stay longer
   live_probe_on = 1'b1;
-  window = upset_class.key == "ratrec_slices" ? 2 : 8;
-  streams = "llr,harq,wb";
+  live_unit = upset_class.unit == "dma" ? "dma" : "ratrec";
+  window = upset_class.key == "ratrec_slices" ? 2 : live_unit == "dma" ? 0 : 8;
+  streams = live_unit == "dma" ? "dma" : "llr,harq,wb";
   prefix = "";
   void'($value$plusargs("live_window=%d", window));
   void'($value$plusargs("live_streams=%s", streams));
@@ -228,6 +315,16 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   u_mem.set_backpressure(100, 100);
   u_mem.interleave = 1'b0;
   u_mem.in_order = 1'b1;
+
+  // DMA words under SECDED, whose live upsets must be counted
+  counted_words = "";
+  for (int unsigned c = 0; c < 4; c++) begin
+    string base;
+    base = "u_dut.u_dma.u_rd.u_deliver.";
+    counted_words = {counted_words, $sformatf("%sg_out[%0d].u_out.g_plain_data.,", base, c),
+                     $sformatf("%sresidue_q[%0d],%sresidue_par_q[%0d],%sresidue_check_q[%0d],",
+                               base, c, base, c, base, c)};
+  end
 
   // the job once without an upset, with no X at the unit's outputs
   seu_bring_up(wdog);
@@ -251,13 +348,13 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   xwatch_on = 1'b0;
   if (ring_write_cycles.size() == 0) $fatal(1, "the job without an upset posted no record");
   if (xwatch_what != "") begin
-    $fatal(1, "the job without an upset shows X at the rate-recovery %s at cycle %0d",
+    $fatal(1, "the job without an upset shows X at the %s %s at cycle %0d", live_unit,
            xwatch_what, xwatch_cycle);
   end
   duration = ring_write_cycles[0] - job.push_cycle;
   $display("upset_class: job kind %0d takes %0d cycles without an upset, %0d cycles near a beat",
            upset_class.job_kind, duration, busy.size());
-  if (busy.size() == 0) $fatal(1, "rate recovery took no beat of the job");
+  if (busy.size() == 0) $fatal(1, "the %s took no beat of the job", live_unit);
   sb.jobs.delete();
   sb.posted.delete();
 
@@ -270,6 +367,7 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   unknown_draws = 0;
   diverged      = 0;
   probe_x       = 0;
+  outvoted_draws = 0;
   for (int unsigned n = 0; landed < upsets; n++) begin
     upset_t          upset;
     upset_outcome_e  outcome;
@@ -282,6 +380,8 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     bit              good;
     string           detail;
     string           live_at;
+    string           expected;
+    int unsigned     outvoted;
 
     if (n >= 48 * upsets) begin
       sb.fail($sformatf("%0d probes gave only %0d live upsets (%0d dead, %0d on unknown bits, %0d diverged)",
@@ -305,31 +405,43 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
       upset = draw_upset(draw_place());
       flop_poison(upset_places[upset.place].name, upset.bit_index, 1'b0, found, known);
       if (!found) $fatal(1, "no liveness probe for flop %s", upset_places[upset.place].name);
+      if (live_unit == "dma" && empty_output_queue(upset_places[upset.place].name)) known = 1'b0;
     end
     if (!known) begin
       unknown_draws++;
-      $display("upset_class %0d: no known bit in 1000 draws at %0d cycles after the push", n,
-               offset);
+      $display("upset_class %0d: no known bit to probe in 1000 draws at %0d cycles after the push",
+               n, offset);
       sb.jobs.delete();
       sb.posted.delete();
       continue;
     end
-    probe_hash  = ratrec_input_hash;
+    probe_hash  = live_input_hash;
     upset.cycle = cycle;
     xwatch_what = "";
     xwatch_on   = 1'b1;
     flop_poison(upset_places[upset.place].name, upset.bit_index, 1'b1, found, known);
     got  = 1'b0;
     lost = 1'b0;
-    while (xwatch_what == "" && !got && cycle - job.push_cycle < 4 * duration) begin
+
+    // An X in one voted copy of the DMA is gone once the copy reloads from the vote, so that
+    // probe ends early when the copy reads known at three checks and no X reached the outputs.
+    outvoted = 0;
+    while (xwatch_what == "" && !got && cycle - job.push_cycle < 4 * duration && outvoted < 3)
+    begin
       host.idle(8);
       take_record(got, lost, rec);
+      if (live_unit == "dma" && voted_copy(upset_places[upset.place].name)) begin
+        flop_poison(upset_places[upset.place].name, upset.bit_index, 1'b0, found, known);
+        outvoted = known ? outvoted + 1 : 0;
+      end
     end
     xwatch_on = 1'b0;
     watch_writes = 1'b0;
     live_at = xwatch_what;
     if (live_at != "") begin
       live_at = {"X at the ", live_at};
+    end else if (outvoted >= 3) begin
+      outvoted_draws++;
     end else begin
       job.seen = 1;
       judge_upset(job, got, lost, rec, 4 * duration, last_counts, outcome, flagged, detail);
@@ -341,8 +453,9 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     sb.posted.delete();
     if (live_at == "") begin
       dead++;
-      $display("upset_class %0d: %s, the probe changed nothing, drawn again", n,
-               upset_text(upset));
+      $display("upset_class %0d: %s, %s, drawn again", n, upset_text(upset),
+               outvoted >= 3 ? "outvoted, the copy known again and no X at the outputs" :
+                               "the probe changed nothing");
       continue;
     end
 
@@ -354,7 +467,7 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     clear_writes();
     push_quiet(desc, 0, job);
     while (cycle - job.push_cycle < offset) @(negedge clk);
-    if (ratrec_input_hash != probe_hash) begin
+    if (live_input_hash != probe_hash) begin
       diverged++;
       $display("upset_class %0d: the run diverged from its probe before %0d cycles, drawn again",
                n, offset);
@@ -372,17 +485,27 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
     judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
     retried = got && !lost && rec.retries != job.model.record.retries;
-    good = outcome inside {UpsetCorrect, UpsetFlagged} && (flagged || retried);
+    good = outcome inside {UpsetCorrect, UpsetFlagged};
+    if (live_unit != "dma") begin
+      good &= flagged || retried;
+      expected = "flagged";
+    end else if (has_prefix(upset_places[upset.place].name, counted_words)) begin
+      good &= flagged || retried;
+      expected = "correct and counted, or flagged";
+    end else begin
+      expected = "correct or flagged";
+    end
     landed++;
     if (has_prefix(live_at, "X at")) probe_x++;
     if (flagged || retried) flagged_count++;
     if (!good) failures++;
-    $display("upset_class %0d: %s, %0d cycles after the push, live (%s): %s%s, %s, expected flagged",
+    $display("upset_class %0d: %s, %0d cycles after the push, live (%s): %s%s, %s, expected %s",
              n, upset_text(upset), upset.cycle - job.push_cycle, live_at, outcome.name(),
-             flagged ? " and counted" : "", detail);
+             flagged ? " and counted" : "", detail, expected);
     if (!good) begin
-      sb.fail($sformatf("%s: live %s ended %s%s, expected flagged", upset_class.name,
-                        upset_text(upset), outcome.name(), flagged ? " and counted" : ""));
+      sb.fail($sformatf("%s: live %s ended %s%s, expected %s", upset_class.name,
+                        upset_text(upset), outcome.name(), flagged ? " and counted" : "",
+                        expected));
     end
     if (got && rec.status inside {StatusFault, StatusDescLost}) begin
       host.apb_write(RegHaltClear, 32'h1);
@@ -392,9 +515,11 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     sb.posted.delete();
   end
 
-  $display("upset_class: %s, %0d live upsets (%0d shown by an X at the outputs), %0d flagged, %0d not as expected, %0d dead draws, %0d draws found no known bit, %0d runs diverged from their probe",
-           upset_class.name, landed, probe_x, flagged_count, failures, dead, unknown_draws,
-           diverged);
+  $display("upset_class: %s, %0d live upsets (%0d shown by an X at the outputs), %0d flagged or counted, %0d not as expected, %0d dead draws (%0d of them outvoted), %0d draws found no known bit, %0d runs diverged from their probe",
+           upset_class.name, landed, probe_x, flagged_count, failures, dead, outvoted_draws,
+           unknown_draws, diverged);
+  if (live_unit == "dma" && landed != 0 && flagged_count == 0)
+    sb.fail($sformatf("no live upset in %s was counted or flagged", upset_class.name));
 endtask
 
 // X written into a channel-buffer bank
