@@ -131,16 +131,43 @@ testbench stopped at a flip of the reset synchronizer, which reset the
 block. The synchronizer is now voted. Neither campaign has been run on
 this release's RTL.
 
-``make seu-codec`` (seeds 1 and 2, 1,000 upsets each) gave 2,000 of 2,000
-upsets correct or flagged (100.00 %), 1,001 of them in encode jobs. 197
+On the previous release's RTL, ``make seu-codec`` (seeds 1 and 2, 1,000
+upsets each) gave 2,000 of 2,000 upsets correct or flagged (100.00 %),
+1,001 of them in encode jobs. 197
 upsets landed in flops and 1,803 in RAM bits, and 64 hit an encode unit
 while an encode job ran. The one flagged upset was a flip of the checking
 copy of the rate matcher's fill (``u_ratmatch.g_fill[1].u_fill.acc_q``),
 which ended the job with FAULT although its data were right.
 
-``make seu-codec-flops`` (300 flop upsets, seeds 1 and 2) gave 300 of 300
-correct or flagged. After one of its two flagged upsets, a flip of the
-DMA's W output queue data (``u_dma.u_wr.u_wout.g_plain_data.storage_q``)
+On that RTL, ``make seu-codec-flops`` (300 flop upsets, seeds 1 and 2) gave
+300 of 300 correct or flagged. After one of its two flagged upsets, a flip
+of the DMA's W output queue data (``u_dma.u_wr.u_wout.g_plain_data.storage_q``)
 that ended a HARQ combine job with FAULT, the next job of the same kind
 without an upset was also wrong, and the block was reset.
+
+On this release's RTL the codec campaigns gave the figures below. Seed 2
+of ``make seu-codec`` was stopped after 178 upsets for lack of time, so
+the campaign has 1,000 of its 2,000 upsets and fails its count. The flop
+campaign ran as one run of 300 upsets on seed 1.
+
+====================================== ====== ======= ======= ====== ====
+campaign                               upsets correct flagged missed hung
+====================================== ====== ======= ======= ====== ====
+``make seu-codec``, seed 1             1,000  1,000   0       0      0
+``make seu-codec``, seed 2, stopped    178    178     0       0      0
+``make seu-codec-flops``, one run      300    298     2       0      0
+====================================== ====== ======= ======= ====== ====
+
+In seed 1 of ``make seu-codec``, 500 upsets met encode jobs, 100 landed
+in flops and 900 in RAM bits, and 118 of the correct ones were counted.
+By unit, the decoder took 509 upsets, rate recovery 298, the schedule unit
+64, the encoder 36, the DMA 34, the rate matcher 18, the register unit 18,
+the output stage 10, job control 7 and the CRC attach stage 6. In the flop
+campaign the decoder took 136, rate recovery 64, the DMA 33, the schedule
+unit 19, the rate matcher 14, job control 13, the encoder 9, the output
+stage 6, and the CRC attach stage and the register unit 3 each. Its two
+flagged upsets were flips in one lockstep copy of the decoder control,
+each of which left the decoder wrong until a reset (see the known issues).
+The summary accounted for every upset of the finished runs, and each run
+that was not stopped ended by itself.
 

@@ -133,6 +133,12 @@ Other checks not met
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
   priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
   before it took the live rule). At half size in ``make ci`` it passed in 234 s.
+* ``make seu-codec`` has not completed on this release's RTL. Its seed 1
+  gave 1,000 of 1,000 upsets correct (118 counted, none flagged, 500 in
+  encode jobs), but the run of seed 2 was stopped after 178 upsets, all
+  correct, because the two runs could not end in the time available on a
+  loaded machine (seed 1 took 4,645 s). The summary therefore fails with
+  1,000 of the 2,000 upsets, and the target is not shown on this RTL.
 * In CI each upset campaign runs with half of its upsets, rounded up
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
@@ -195,7 +201,19 @@ Weaknesses
   combine job with FAULT, and the next job of the same kind without an
   upset was also wrong until the block was reset. That upset is now caught
   and its burst sent again, but the wrong second job was not explained,
-  and the case was not run again on this release.
+  and the case was not run again on this release. The flop campaign of
+  this release drew two upsets in that queue, both correct.
+* A single flip in one lockstep copy of the decoder control can leave the
+  two copies different for good. In ``make seu-codec-flops
+  SEU_CODEC_RUNS=1`` on this release's RTL, a flip of
+  ``u_dec.u_ctl.u_lockstep.g_copy[1].u_wseq.pos_q`` bit 3 (upset 213, a
+  decode job) ended the job with FAULT after 5 retries, and a flip of
+  ``u_dec.u_ctl.u_lockstep.g_copy[0].u_issue.last_earliest_q`` bit 3
+  (upset 275, a HARQ combine job) ended with FAULT after 3 retries. In both
+  cases the next job of the same kind without an upset was wrong too, and
+  only a reset of the block cleared it. The decoder chapter allows one
+  extra retry in the next block, not a lasting fault. The campaign still
+  counts both upsets as flagged.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.

@@ -137,7 +137,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | the same with HARQ combine | none | 150.3 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), and 300 of 300 with flops only, with this release's testbench on the previous release's RTL; that RTL's one earlier miss, a flop of the output stage's hard-decision input register, now has a parity check. Not run on this release's RTL | `make seu SEU_RUNS=4`, `make seu-flops` |
-| single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, one flagged (FAULT from the rate matcher fill's checking copy); 300 of 300 with flops only; on the previous release's RTL | `make seu-codec`, `make seu-codec-flops` |
+| single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | not measured in full on this release's RTL: seed 1 gave 1,000 of 1,000 correct (500 in encode jobs, none flagged), and seed 2 was stopped after 178 upsets, all correct, so the campaign fails its count; 300 of 300 with flops only (one run on seed 1), two of them flagged, each leaving the decoder wrong until a reset (see doc/known_issues.rst) | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=1` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.29 dB | `make perf` |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.38 dB | `make perf` |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.65 ns with ideal clocks before repair (the layout estimate meets the clock by 0.11 ns), on the previous release's RTL | `make synth` |
