@@ -124,8 +124,9 @@ Other checks not met
   previous release's ``.ci/run`` took 140 CPU minutes. This release halves
   the campaigns in CI and runs lint, elab and formal beside the tests, but
   adds new tests, among them the codec tests (about 18 minutes of
-  simulation on a loaded machine) and the two live class runs (about 7.5
-  minutes each). ``.ci/run`` on a fresh clone of this release with an
+  simulation on a loaded machine), the two rate-recovery live class runs
+  (about 7.5 minutes each) and ``upset_class_dma_deliver`` (87 s at half
+  size). ``.ci/run`` on a fresh clone of this release with an
   empty HOME, on 8 cores beside a full ``make test`` at low priority, took
   27 minutes (161 CPU minutes) and ended 245 passed, 0 failed.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
@@ -213,7 +214,12 @@ Weaknesses
   cases the next job of the same kind without an upset was wrong too, and
   only a reset of the block cleared it. The decoder chapter allows one
   extra retry in the next block, not a lasting fault. The campaign still
-  counts both upsets as flagged.
+  counts both upsets as flagged. The campaign test of the decode-only
+  testbench (``+test=seu``) with ``+upset_place=`` set to each of the two
+  flops and 20 upsets each (seeds 5 and 6) repeats it: 15 of 20 flips of
+  the ``u_wseq.pos_q`` copy and 8 of 20 of the ``u_issue.last_earliest_q``
+  copy ended with FAULT, and every one of them was followed by a wrong
+  clean job and a reset. The other upsets ended correct.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
