@@ -99,17 +99,8 @@ Missed targets
 Failing tests
 -------------
 
-* ``upset_class_dma_deliver``: none of its 8 upsets in the DMA read
-  delivery was detected or counted on the merged RTL of this release. The
-  read output queues now correct a single upset and count it, so only an
-  upset in a word that is read later can show, and the draws of the merged
-  flop list landed in queue entries and residue words that were not read
-  again, or in voted pointer copies whose masked upsets the DMA does not
-  count. The same class passed on the branch that added the correction,
-  with other draws. The class needs the live rule of the rate-recovery
-  classes.
-
-The coverage build's own failures are listed below.
+No test of ``dv/tests.list`` is marked ``known``. The coverage build's
+own failures are listed below.
 
 Other checks not met
 --------------------
@@ -140,15 +131,22 @@ Other checks not met
   previous release's ``.ci/run`` took 140 CPU minutes. This release halves
   the campaigns in CI and runs lint, elab and formal beside the tests, but
   adds new tests, among them the codec tests (about 18 minutes of
-  simulation on a loaded machine) and the two live class runs (about 7.5
-  minutes each). ``.ci/run`` on a fresh clone of this release with an
+  simulation on a loaded machine), the two rate-recovery live class runs
+  (about 7.5 minutes each) and ``upset_class_dma_deliver`` (87 s at half
+  size). ``.ci/run`` on a fresh clone of this release with an
   empty HOME, on 8 cores beside a full ``make test`` at low priority, took
   27 minutes (161 CPU minutes) and ended 245 passed, 0 failed.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
   priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
-  above). At half size in ``make ci`` it passed in 234 s.
+  before it took the live rule). At half size in ``make ci`` it passed in 234 s.
+* ``make seu-codec`` has not completed on this release's RTL. Its seed 1
+  gave 1,000 of 1,000 upsets correct (118 counted, none flagged, 500 in
+  encode jobs), but the run of seed 2 was stopped after 178 upsets, all
+  correct, because the two runs could not end in the time available on a
+  loaded machine (seed 1 took 4,645 s). The summary therefore fails with
+  1,000 of the 2,000 upsets, and the target is not shown on this RTL.
 * In CI each upset campaign runs with half of its upsets, rounded up
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
@@ -203,13 +201,40 @@ Weaknesses
   caught and its burst sent again. A second upset on the same write burst,
   or one after a first SLVERR of it, ends the request with an error. Two
   wrong bits in one word of the read realign residue are not seen.
+* ``upset_class_dma_deliver`` finds live state only where the reads of its
+  plain job meet it. In its runs with seeds 1 to 3 every live upset lay in
+  client 0's output queue. The realign residue, the queues of the other
+  clients and the unchecked arbiter pointer and pending-count flops of the
+  class never held live state at a drawn cycle, so the class shows nothing
+  about them. A voted copy is taken as dead once it reads known at three
+  checks 8 cycles apart with no X at the DMA's outputs, so an X that left
+  the copy for other state and showed later would be missed. At full size
+  one run took 846 s on a loaded machine, near the runner's limit of
+  1,200 s.
 * On the RTL before the W output queue was checked, ``make
   seu-codec-flops`` (run 2, upset 115, a flip of
   ``u_dma.u_wr.u_wout.g_plain_data.storage_q`` bit 92) ended a HARQ
   combine job with FAULT, and the next job of the same kind without an
   upset was also wrong until the block was reset. That upset is now caught
   and its burst sent again, but the wrong second job was not explained,
-  and the case was not run again on this release.
+  and the case was not run again on this release. The flop campaign of
+  this release drew two upsets in that queue, both correct.
+* A single flip in one lockstep copy of the decoder control can leave the
+  two copies different for good. In ``make seu-codec-flops
+  SEU_CODEC_RUNS=1`` on this release's RTL, a flip of
+  ``u_dec.u_ctl.u_lockstep.g_copy[1].u_wseq.pos_q`` bit 3 (upset 213, a
+  decode job) ended the job with FAULT after 5 retries, and a flip of
+  ``u_dec.u_ctl.u_lockstep.g_copy[0].u_issue.last_earliest_q`` bit 3
+  (upset 275, a HARQ combine job) ended with FAULT after 3 retries. In both
+  cases the next job of the same kind without an upset was wrong too, and
+  only a reset of the block cleared it. The decoder chapter allows one
+  extra retry in the next block, not a lasting fault. The campaign still
+  counts both upsets as flagged. The campaign test of the decode-only
+  testbench (``+test=seu``) with ``+upset_place=`` set to each of the two
+  flops and 20 upsets each (seeds 5 and 6) repeats it: 15 of 20 flips of
+  the ``u_wseq.pos_q`` copy and 8 of 20 of the ``u_issue.last_earliest_q``
+  copy ended with FAULT, and every one of them was followed by a wrong
+  clean job and a reset. The other upsets ended correct.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
