@@ -58,14 +58,19 @@ and the leading beats that arrived without error.
 Delivery follows request order per client. Every client has an order queue
 of 16 entries that names its bursts in stream order. A single arbiter
 picks, each cycle, one client whose head burst has its next beat in the
-buffer and whose four-beat output queue has room, and reads that beat. The
-beat is checked and realigned one cycle later. A client that waits for a
+buffer and whose four-beat output queue has room for it and for the beats
+of the client still in the pipeline, and reads that beat. The buffer word is
+registered at the end of the next cycle (the read stage) and checked and
+realigned in the cycle after that (the check stage). A beat that fails its
+parity check rewinds its client to that beat. A read of the same client in
+the read stage is then dropped, and the client is not picked in that cycle.
+A client that waits for a
 slot, or whose output queue is full, is skipped, so one stream never blocks
 the data of another. There is no limit on the slots a single stream may
 hold. This is safe because every client consumes each stream it requested
 without waiting for another DMA stream (Internal interfaces, section DMA
 client ports). A slot is released when its last beat has
-passed the parity check.
+passed the parity check, and a new burst can take it in the same cycle.
 
 Stream byte ``i`` leaves in lane ``i mod 16`` of beat ``i / 16``. With a
 start offset ``o = addr mod 16`` different from zero, output beat ``k`` is
@@ -227,6 +232,8 @@ state                                    protection                     result o
 ======================================== ============================== ==============================
 reassembly buffer                        parity per byte                burst sent again, or the
                                                                         stream ends with ``err``
+buffer read register (``mem_word_q``)   parity per byte, as in the     burst sent again, or the
+                                         buffer                         stream ends with ``err``
 realign residue (``residue_q``) and      SECDED over the data and the   corrected and counted; the
 client output queues (``u_out``)         buffer's byte parity, which    flags outvoted
                                          still travels to the client
@@ -248,7 +255,8 @@ read splitters and their request queues  triplicated                    correcte
 queue of new read bursts (``u_new``)     triplicated                    corrected
 AR stage, RREADY, open stream counts     triplicated                    corrected
 order queues and delivery state per      triplicated                    corrected
-client, check stage of the delivery
+client, read and check stages of the
+delivery
 pointers of the client output queues     triplicated                    corrected
 (``u_out``)
 write request tables, splitters and      triplicated                    corrected

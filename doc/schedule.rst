@@ -213,9 +213,12 @@ valid when it falls. ``ready_o`` is low from the start of the load.
 
 The load reads the header word as one 16-byte DMA stream from
 ``ctrl_i.sched_base``, checks it, and then reads the remaining
-``total - 1`` words as a second stream from ``sched_base + 16``. Every
-word is accepted in the cycle it arrives, converted and written, so a load
-of the generated image takes 647 beats plus two DMA latencies. The load
+``total - 1`` words as a second stream from ``sched_base + 16``. The beats
+pass through a two-entry input register (``u_load.u_skid``) whose ready is a
+register, so no path runs from the DMA's output queues into the loader's
+control. The register takes one beat a cycle, and every word is converted
+and written as it leaves it, so a load of the generated image takes 647
+beats plus two DMA latencies and one cycle. The load
 fails, and ``load_err_o`` stays high until the next load starts, when:
 
 * a stream ends with a beat that has ``err`` set,
@@ -233,7 +236,10 @@ fails, and ``load_err_o`` stays high until the next load starts, when:
 A failed load leaves ``ready_o`` low, so no decode can start until a load
 succeeds. A word whose staged data or address fails its parity check is not
 written, and the load reads the whole image again once the second stream
-has ended, so the result then follows one more pass.
+has ended, so the result then follows one more pass. A body beat that fails
+the lane parity of the input register is handled in the same way, and its
+own checks are left to that pass. A header beat that fails it makes the
+load read the header again.
 
 Edge stream
 -----------
@@ -441,6 +447,13 @@ repair address and data             parity bits of the read,     the repair is d
 ``repair_data_q``)                                               event, the scrubber repairs
                                                                  the word later
 loader control (``u_load.u_ctl``)   triplicated                  none, outvoted
+loader input register flags         triplicated                  none, outvoted
+(``u_load.u_skid.u_state``)
+loader input register words         parity per byte, ``last``    a header beat is read again,
+(``u_load.u_skid.main_q``,          and ``err`` held three       a body beat drops its word and
+``spare_q``)                        times and voted              the load reads the image
+                                                                 again, a corrected
+                                                                 ``FaultParity`` event
 loader staged word and address      parity bits from the         the word is not written and
 (``wr_data_q``, ``wr_addr_q``,      conversion, checked at the   the load reads the image
 ``entries_q``, ``edge_q``)          write                        again, a corrected
@@ -461,14 +474,16 @@ unchanged and the held edge stays until taken, and the events. It also
 raises two masked upsets in one cycle and checks the count, and upsets one
 copy of the loader's control and one staged word of a load, after which
 the load reads the image twice and the RAM ends equal to its contents
-before the load.
+before the load. It then upsets a data bit of a header beat and of a body
+beat in the loader's input register, and checks the number of image
+requests (three and four), the RAM contents and the corrected event.
 
 Error counts
 ^^^^^^^^^^^^
 
 ``err_o`` carries one event a cycle in the order of the section above
 (uncorrectable read, read word parity, disagreement of a pair, list parity,
-corrected read, dropped repair or staged word, masked upset). The other events of the same
+corrected read, dropped repair, staged word or input beat, masked upset). The other events of the same
 cycle are added to ``more_uncorrectable`` and ``more_corrected`` of the
 event that goes out, saturated at 3, and are charged to its job.
 

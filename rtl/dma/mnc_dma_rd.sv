@@ -151,12 +151,13 @@ module mnc_dma_rd
     );
   end
 
-  // lowest free slot
+  // Lowest free slot. A slot released in this cycle counts as free, because every cycle of
+  // the slot loop costs read rate at a memory latency of 100 cycles.
   always_comb begin
     free_found = 1'b0;
     free_slot  = '0;
     for (int s = RdSlots - 1; s >= 0; s--) begin
-      if (!busy_q[s]) begin
+      if (!busy_q[s] || (release_valid && release_slot == RdSlotWidth'(s))) begin
         free_found = 1'b1;
         free_slot  = RdSlotWidth'(s);
       end
@@ -599,7 +600,8 @@ module mnc_dma_rd
   a_new_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> new_room);
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> !busy_q[free_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid |-> !busy_q[free_slot] || (release_valid && release_slot == free_slot));
   a_release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_valid |-> busy_q[release_slot] && !inflight_q[release_slot] &&

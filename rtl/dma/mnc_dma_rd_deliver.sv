@@ -87,9 +87,13 @@ module mnc_dma_rd_deliver
   clients_t                               clients_next;
   check_t                                 check;
   check_t                                 check_next;
+  check_t                                 verify;
+  check_t                                 verify_next;
+  logic              [AxiDataWidth+Lanes-1:0] mem_word_q;
   logic                                   queue_mismatch;
   logic                                   clients_mismatch;
   logic                                   check_mismatch;
+  logic                                   verify_mismatch;
   logic              [  NumRdClients-1:0] out_mismatch;
   ptr_t                                   wr_ptr_q         [NumRdClients];
   ptr_t                                   rd_ptr_q         [NumRdClients];
@@ -186,7 +190,8 @@ module mnc_dma_rd_deliver
           op[c] = OpErrEnd;
         end
       end
-      credit = out_count[c] + OutCountWidth'(s1_valid_q && s1_client_q == ClientWidth'(c)) <
+      credit = out_count[c] + OutCountWidth'(check.valid && check.client == ClientWidth'(c)) +
+               OutCountWidth'(s1_valid_q && s1_client_q == ClientWidth'(c)) <
                OutCountWidth'(RdOutDepth);
 
       // a failed parity check rewinds the client this cycle
@@ -229,12 +234,14 @@ module mnc_dma_rd_deliver
       clients_next[s1_client_q].commit_ptr = commit_ptr_q[s1_client_q] + 1'b1;
     end
 
-    // rewind to the state before the failed read
+    // Rewind to the state before the failed read. The client's next operation may have been
+    // issued meanwhile and is dropped in the read stage, so discard is restored as well.
     if (s1_perr) begin
-      clients_next[s1_client_q].rd_ptr = s1_rd_ptr_q;
-      clients_next[s1_client_q].beat   = s1_snap_beat_q;
-      clients_next[s1_client_q].flush  = 1'b0;
-      clients_next[s1_client_q].done   = s1_done_q;
+      clients_next[s1_client_q].rd_ptr  = s1_rd_ptr_q;
+      clients_next[s1_client_q].beat    = s1_snap_beat_q;
+      clients_next[s1_client_q].flush   = 1'b0;
+      clients_next[s1_client_q].discard = 1'b0;
+      clients_next[s1_client_q].done    = s1_done_q;
     end
 
     unique case (grant_op)
@@ -321,10 +328,12 @@ module mnc_dma_rd_deliver
 
   for (genvar c = 0; c < NumRdClients; c++) begin : g_client_status
     assign queue_space_o[c] = ptr_t'(wr_ptr_q[c] - commit_ptr_q[c]) < ptr_t'(RdQueueDepth);
-    assign cut_o[c]         = discard_q[c] && pushed_last_q[c] == done_q[c];
+    // a discard may still be undone by a rewind while a read of the client is checked
+    assign cut_o[c]         = discard_q[c] && pushed_last_q[c] == done_q[c] &&
+                              !(s1_valid_q && s1_client_q == ClientWidth'(c) && s1_op_q == OpRead);
   end
 
-  // check stage
+  // issue stage
   always_comb begin
     check_next = check;
     check_next.valid = grant_op != OpNone;
@@ -358,26 +367,53 @@ module mnc_dma_rd_deliver
     .mismatch_o(check_mismatch)
   );
 
-  assign s1_valid_q     = check.valid;
-  assign s1_client_q    = check.client;
-  assign s1_op_q        = check.op;
-  assign s1_slot_q      = check.slot;
-  assign s1_beat_q      = check.beat;
-  assign s1_offset_q    = check.offset;
-  assign s1_prime_q     = check.prime;
-  assign s1_last_q      = check.last;
-  assign s1_job_q       = check.job;
-  assign s1_pop_q       = check.pop;
-  assign s1_marker_q    = check.marker;
-  assign s1_rd_ptr_q    = check.rd_ptr;
-  assign s1_snap_beat_q = check.snap_beat;
-  assign s1_done_q      = check.done;
+  // Buffer read stage. The macro's read data is registered before it is checked, because
+  // its access time leaves too little of the cycle for the parity check and the rewind.
+  // A read of the client that is rewound in the check stage is dropped here.
+  always_comb begin
+    verify_next       = check;
+    verify_next.valid = check.valid && !(s1_perr && check.client == s1_client_q);
+  end
 
-  assign s1_mem     = ram_rd_data_i[AxiDataWidth-1:0];
-  assign s1_mem_par = ram_rd_data_i[AxiDataWidth+:Lanes];
+  mnc_tmr_reg #(
+    .T(check_t)
+  ) u_verify (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (verify_next),
+    .q_o       (verify),
+    .mismatch_o(verify_mismatch)
+  );
+
+  // an upset here fails the byte parity like one in the buffer
+  always_ff @(posedge clk_i) begin
+    if (check.valid && check.op == OpRead) begin
+      mem_word_q <= ram_rd_data_i;
+    end
+  end
+
+  // check stage
+  assign s1_valid_q     = verify.valid;
+  assign s1_client_q    = verify.client;
+  assign s1_op_q        = verify.op;
+  assign s1_slot_q      = verify.slot;
+  assign s1_beat_q      = verify.beat;
+  assign s1_offset_q    = verify.offset;
+  assign s1_prime_q     = verify.prime;
+  assign s1_last_q      = verify.last;
+  assign s1_job_q       = verify.job;
+  assign s1_pop_q       = verify.pop;
+  assign s1_marker_q    = verify.marker;
+  assign s1_rd_ptr_q    = verify.rd_ptr;
+  assign s1_snap_beat_q = verify.snap_beat;
+  assign s1_done_q      = verify.done;
+
+  assign s1_mem     = mem_word_q[AxiDataWidth-1:0];
+  assign s1_mem_par = mem_word_q[AxiDataWidth+:Lanes];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_parity
-    assign s1_parity[lane] = ^{ram_rd_data_i[AxiDataWidth+lane], s1_mem[lane*8+:8]};
+    assign s1_parity[lane] = ^{mem_word_q[AxiDataWidth+lane], s1_mem[lane*8+:8]};
   end
 
   assign s1_perr = s1_valid_q && s1_op_q == OpRead && |s1_parity;
@@ -391,7 +427,7 @@ module mnc_dma_rd_deliver
   mnc_secded_enc #(
     .DataWidth(AxiDataWidth + Lanes)
   ) u_residue_enc (
-    .data_i (ram_rd_data_i),
+    .data_i (mem_word_q),
     .check_o(s1_mem_check)
   );
 
@@ -559,7 +595,8 @@ module mnc_dma_rd_deliver
     end
   end
 
-  assign tmr_mismatch_o = queue_mismatch || clients_mismatch || check_mismatch || (|out_mismatch);
+  assign tmr_mismatch_o = queue_mismatch || clients_mismatch || check_mismatch || verify_mismatch ||
+                          (|out_mismatch);
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -577,6 +614,9 @@ module mnc_dma_rd_deliver
   a_rewind_no_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_perr |-> !(grant_valid && grant == s1_client_q));
+  a_rewind_drops_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_perr |=> !(s1_valid_q && s1_client_q == $past(s1_client_q)));
 `endif
   // verilog_format: on
 

@@ -76,6 +76,27 @@ module mnc_sched_load
   mnc_sched_header_t header_q;
   logic              wr_valid_q;
   logic              beat;
+  logic              ctl_mismatch;
+
+  // image beats from the dma, behind a registered handshake
+  logic              img_valid;
+  logic              img_ready;
+  mnc_dma_rdata_t    img_data;
+  logic              img_perr;
+  logic              skid_mismatch;
+
+  mnc_sched_skid u_skid (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .in_valid_i    (img_data_valid_i),
+    .in_ready_o    (img_data_ready_o),
+    .in_data_i     (img_data_i),
+    .out_valid_o   (img_valid),
+    .out_ready_i   (img_ready),
+    .out_data_o    (img_data),
+    .out_perr_o    (img_perr),
+    .tmr_mismatch_o(skid_mismatch)
+  );
 
   assign state_q     = ctl_q.state;
   assign section_q   = ctl_q.section;
@@ -89,16 +110,16 @@ module mnc_sched_load
   assign done_o      = ctl_q.done;
   assign fail_o      = ctl_q.fail;
 
-  assign beat             = img_data_valid_i && img_data_ready_o;
-  assign img_data_ready_o = state_q == StHeadData || state_q == StBody;
-  assign busy_o           = state_q != StIdle;
+  assign beat      = img_valid && img_ready;
+  assign img_ready = state_q == StHeadData || state_q == StBody;
+  assign busy_o    = state_q != StIdle;
 
   // header check
   mnc_sched_header_t header;
   logic              header_ok;
   logic [15:0]       expected_total;
 
-  assign header = mnc_sched_header_t'(img_data_i.data);
+  assign header = mnc_sched_header_t'(img_data.data);
 
   always_comb begin
     expected_total = 16'd1 + 16'(header.bg1_layers) + header.bg1_edge_words
@@ -147,8 +168,8 @@ module mnc_sched_load
   logic                   edge_ok;
   logic                   section_end;
 
-  assign image_layer = mnc_sched_image_layer_t'(img_data_i.data);
-  assign image_edge  = mnc_sched_image_edge_t'(img_data_i.data);
+  assign image_layer = mnc_sched_image_layer_t'(img_data.data);
+  assign image_edge  = mnc_sched_image_edge_t'(img_data.data);
   assign section_end = count_q == section_words - 16'd1;
 
   always_comb begin
@@ -177,7 +198,9 @@ module mnc_sched_load
   end
 
   // Staging of a ram word. Every staged part carries a parity bit from its conversion to the
-  // write, and a word that fails it is not written and makes the load start again.
+  // write, and a word that fails it is not written and makes the load start again. A beat that
+  // failed its lane parity in the input register stages its part with the parity bit inverted,
+  // so that its word is dropped in the same way.
   mnc_sched_entry_t [EntriesPerWord-1:0] entries_q;
   logic [EntriesPerWord-1:0]             entries_parity_q;
   mnc_sched_ram_edge_t                   edge_q;
@@ -198,7 +221,7 @@ module mnc_sched_load
     entries_next                    = entries_q;
     entries_parity_next             = entries_parity_q;
     entries_next[entry_slot]        = entry;
-    entries_parity_next[entry_slot] = ^entry;
+    entries_parity_next[entry_slot] = ^entry ^ img_perr;
     for (int unsigned e = 0; e < EntriesPerWord; e++) begin
       if (e > entry_slot) begin
         entries_next[e]        = '0;
@@ -219,14 +242,14 @@ module mnc_sched_load
       wr_addr_parity_q <= ^wr_addr_next;
       if (is_layer) begin
         entries_q[entry_slot]        <= entry;
-        entries_parity_q[entry_slot] <= ^entry;
+        entries_parity_q[entry_slot] <= ^entry ^ img_perr;
         wr_data_q                    <= {TablePad'(0), entries_next};
         wr_data_parity_q             <= ^entries_parity_next;
       end else begin
         edge_q           <= ram_edge;
-        edge_parity_q    <= ^ram_edge;
+        edge_parity_q    <= ^ram_edge ^ img_perr;
         wr_data_q        <= {ram_edge, edge_q};
-        wr_data_parity_q <= ^ram_edge ^ edge_parity_q;
+        wr_data_parity_q <= ^ram_edge ^ edge_parity_q ^ img_perr;
       end
     end
   end
@@ -234,7 +257,8 @@ module mnc_sched_load
   assign wr_err     = wr_valid_q && ((^wr_addr_q != wr_addr_parity_q) ||
                                      (^wr_data_q != wr_data_parity_q));
   assign wr_valid_o = wr_valid_q && !wr_err;
-  assign wr_err_o   = wr_err;
+  // a spoilt header beat is reported here, a spoilt body beat through the word it drops
+  assign wr_err_o   = wr_err || (beat && img_perr && state_q == StHeadData);
   assign wr_addr_o  = wr_addr_q;
   assign wr_data_o  = wr_data_q;
 
@@ -242,8 +266,8 @@ module mnc_sched_load
   logic stream_end;
   logic body_ok;
 
-  assign stream_end = beat && img_data_i.last;
-  assign body_ok = section_q == SecBg2Edges && section_end && !img_data_i.err;
+  assign stream_end = beat && img_data.last;
+  assign body_ok = section_q == SecBg2Edges && section_end && !img_data.err;
 
   always_comb begin
     ctl_d          = ctl_q;
@@ -275,9 +299,12 @@ module mnc_sched_load
       StHeadData: begin
         if (beat) begin
           ctl_d.header = header;
-          if (!img_data_i.last) begin
+          if (!img_data.last) begin
             ctl_d.bad = 1'b1;
-          end else if (img_data_i.err || !header_ok || bad_q) begin
+          end else if (img_perr && !img_data.err && !bad_q) begin
+            // an upset in the input register: ask for the header again
+            ctl_d.state = StHeadReq;
+          end else if (img_data.err || !header_ok || bad_q) begin
             ctl_d.fail  = 1'b1;
             ctl_d.state = StIdle;
           end else begin
@@ -298,11 +325,14 @@ module mnc_sched_load
       StBody: begin
         if (beat) begin
           ctl_d.remaining = remaining_q - 16'd1;
-          if (is_layer ? !layer_ok : !edge_ok) begin
+          // a beat spoilt in the input register is checked again on the second pass
+          if (img_perr) begin
+            ctl_d.redo = 1'b1;
+          end else if (is_layer ? !layer_ok : !edge_ok) begin
             ctl_d.bad = 1'b1;
           end
           if (is_layer ? (entry_slot == 2'd3 || section_end) : count_q[0]) begin
-            ctl_d.wr_valid = !img_data_i.err;
+            ctl_d.wr_valid = !img_data.err;
           end
           if (section_end) begin
             ctl_d.count   = '0;
@@ -310,12 +340,12 @@ module mnc_sched_load
           end else begin
             ctl_d.count = count_q + 16'd1;
           end
-          if (img_data_i.last != (remaining_q == 16'd1)) begin
+          if (img_data.last != (remaining_q == 16'd1)) begin
             ctl_d.bad = 1'b1;
           end
 
           if (stream_end) begin
-            if (body_ok && !bad_q && (is_layer ? layer_ok : edge_ok)) begin
+            if (body_ok && !bad_q && (img_perr || (is_layer ? layer_ok : edge_ok))) begin
               ctl_d.state = StFinish;
             end else begin
               ctl_d.fail  = 1'b1;
@@ -349,8 +379,10 @@ module mnc_sched_load
     .en_i      (1'b1),
     .d_i       (ctl_d),
     .q_o       (ctl_q),
-    .mismatch_o(tmr_err_o)
+    .mismatch_o(ctl_mismatch)
   );
+
+  assign tmr_err_o = ctl_mismatch || skid_mismatch;
 
   // dma requests
   always_comb begin

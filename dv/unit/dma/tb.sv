@@ -550,7 +550,15 @@ module tb;
     forever begin
       repeat ($urandom_range(upset_gap * 3, upset_gap)) @(negedge clk);
       if (!upsets_on) continue;
-      if ($urandom_range(1, 0) == 0) begin
+      if ($urandom_range(7, 0) == 0) begin
+        // the buffer read register, which only matters while its word is checked
+        logic [AxiDataWidth+15:0] word_value;
+        word_value = u_dut.u_rd.u_deliver.mem_word_q;
+        word_value[$urandom_range(AxiDataWidth + 15, 0)] ^= 1'b1;
+        force u_dut.u_rd.u_deliver.mem_word_q = word_value;
+        release u_dut.u_rd.u_deliver.mem_word_q;
+        upsets_rd++;
+      end else if ($urandom_range(1, 0) == 0) begin
         int unsigned word;
         int unsigned lane;
         word = (rd_flips * 37) % 128;
@@ -587,7 +595,7 @@ module tb;
     default: `DMA_TB_COPY(path.u_copy2) \
   endcase
 
-  localparam int unsigned StateClasses = 30;
+  localparam int unsigned StateClasses = 31;
 
   task automatic state_flip(input int unsigned index);
     case (index)
@@ -620,6 +628,7 @@ module tb;
       26: `DMA_TB_TMR(u_dut.u_rd_err.g_tmr_data.u_storage)
       27: `DMA_TB_TMR(u_dut.u_wr_err.u_ptr)
       28: `DMA_TB_TMR(u_dut.u_wr_err.g_tmr_data.u_storage)
+      29: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_verify)
       default: `DMA_TB_TMR(u_dut.u_rd.g_split[0].u_split.u_queue.g_tmr_data.u_storage)
     endcase
   endtask

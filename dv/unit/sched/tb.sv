@@ -744,6 +744,55 @@ module tb;
     err_seen.delete();
   endtask
 
+  // An upset of a beat in the loader's input register makes the load ask for the header again,
+  // or run a second pass over the image. Either way the RAM ends as before and one corrected
+  // parity event is seen.
+  var type(u_dut.u_load.u_skid.main_q) flip_beat;
+
+  task automatic upset_input(input bit header);
+    logic [RamBits-1:0] saved_words[Cfg.SchedWords];
+    int unsigned        requests_before;
+    int unsigned        requests_expected;
+    bit                 found;
+    for (int unsigned w = 0; w < Cfg.SchedWords; w++) saved_words[w] = u_dut.u_ram.mem[w];
+    err_seen.delete();
+    requests_before   = image_requests;
+    requests_expected = header ? 3 : 4;
+    fork
+      load_image();
+      begin
+        @(negedge clk);
+        if (header) begin
+          while (!(u_dut.u_load.img_valid && u_dut.u_load.state_q == u_dut.u_load.StHeadData)) begin
+            @(negedge clk);
+          end
+        end else begin
+          while (u_dut.u_load.state_q != u_dut.u_load.StBody) @(negedge clk);
+          repeat (40) @(negedge clk);
+          while (!u_dut.u_load.img_valid) @(negedge clk);
+        end
+        // a data bit above the parity and the stream flags
+        flip_beat = u_dut.u_load.u_skid.main_q ^ (type(flip_beat)'(1) << 70);
+        force u_dut.u_load.u_skid.main_q = flip_beat;
+        release u_dut.u_load.u_skid.main_q;
+      end
+    join
+    if (image_requests - requests_before != requests_expected) begin
+      fail($sformatf("an input beat upset gave %0d image requests, expected %0d",
+                     image_requests - requests_before, requests_expected));
+    end
+    for (int unsigned w = 0; w < Cfg.SchedWords; w++) begin
+      if (u_dut.u_ram.mem[w] !== saved_words[w]) fail($sformatf("word %0d differs after the load", w));
+    end
+    found = 1'b0;
+    foreach (err_seen[i]) begin
+      if (err_seen[i].kind == FaultParity && err_seen[i].corrected) found = 1'b1;
+      if (err_seen[i].uncorrectable) fail("an input beat upset gave an uncorrectable event");
+    end
+    if (!found) fail("an input beat upset gave no corrected parity event");
+    err_seen.delete();
+  endtask
+
   initial begin
     int unsigned enc_cycles;
     int unsigned dec_first;
@@ -816,6 +865,8 @@ module tb;
     upset_held_edge();
     more_events();
     upset_loader();
+    upset_input(1'b1);
+    upset_input(1'b0);
     enc_pass(1'b0, 384, 1'b0, 100, enc_cycles);
     dec_stream(1'b1, 96, 1'b1, dec_first, dec_cycles);
 
