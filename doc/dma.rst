@@ -199,26 +199,27 @@ latency of 100 cycles (address handshake to first read beat, last write
 beat to BRESP), no backpressure and no beat-level interleaving, on one read
 client and one write client with streams of 256 KB. Read beats are counted
 at the client from the first to the last beat, write beats at the client's
-data port. The figures below are from seeds 1 to 10.
+data port. The figures below are from seeds 1 to 10 (``dma@1`` to ``dma@3``
+of ``make test ONLY=dma@``, and seeds 4 to 10 from a copy of the test list).
 
 ============================== ================= =================
 case                           read beats/cycle  write beats/cycle
 ============================== ================= =================
 read alone                     0.994 to 0.997
 write alone                                      0.530
-read and write together        0.990 to 0.996    0.540 to 0.543
+read and write together        0.988 to 0.996    0.537 to 0.543
 ============================== ================= =================
 
-The read figure misses the target of one beat a cycle by 0.3 to 1 %. The
+The read figure misses the target of one beat a cycle by 0.3 to 1.2 %. The
 memory model returns bursts that are due at the same time in random order,
 and a burst that arrives ahead of an earlier one of the same stream holds
 its slot until the earlier one has been delivered. The slot loop (about
 121 cycles for 16 beats) leaves only 7 cycles of slack under 128 beats in
 flight, so such a reordering costs a few idle cycles on R. With a copy of
 the model changed to return the oldest due burst first, the same step gave
-1.000 beats a cycle alone and together with writes. The testbench prints a
-warning when the read rate is below 1.0. As a guard against regressions it
-fails below 0.95 reads or 0.5 writes a cycle.
+1.000 beats a cycle alone and together with writes (seeds 1 and 2). The
+testbench prints a warning when the read rate is below 1.0. As a guard
+against regressions it fails below 0.95 reads or 0.5 writes a cycle.
 
 Upset protection
 ----------------
@@ -266,6 +267,12 @@ queues of filled bursts and of W slots   triplicated                    correcte
 (``u_full``, ``u_wq``)
 AW stage, W beat count, W check stage,   triplicated                    corrected
 BREADY
+round-robin pointers of the five         triplicated                    corrected
+arbiters
+pending parity-event counts of the read  triplicated                    corrected
+engine (``u_pend``)
+request ready held low in the first      triplicated                    corrected
+cycle after reset (``u_live``)
 pointers of the W output queue           triplicated                    corrected
 error event queues of ``err_o``          triplicated                    corrected
 ======================================== ============================== ==============================
@@ -274,11 +281,7 @@ The triplicated registers are voted every cycle and each copy reloads from
 the vote. The port list has no count of masked upsets, so a corrected
 upset of the DMA leaves no trace in a record or register.
 
-Some flops remain without a check: the round-robin pointers of the
-arbiters (an upset changes only the order of service), the ready that is
-held low in the first cycle after reset, and the pending parity-event
-counts of the read engine (an upset there adds or drops one error count of
-a job but changes no data). A spoilt W beat is sent once more, so a second
+A spoilt W beat is sent once more, so a second
 upset in the W queue on the same burst, or an upset after a first SLVERR
 of the burst, gives a response with ``err``. An upset in the head of the
 W queue while its beat waits for WREADY changes WDATA or WSTRB during the
@@ -288,19 +291,27 @@ parity and the burst is sent again.
 Timing
 ------
 
+The reassembly buffer's read data is registered before its parity check.
+The macro's access time (5.3 ns at the slow corner) left too little of the
+cycle for the check, the rewind of the client and the arbiter that follows
+it, and a whole-build synthesis (``make synth``) missed the delivery state
+by 0.63 ns on that path before the register was added.
+
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``) meets 15.625 ns with
-0.21 ns of slack at worst, with ideal clocks and before repair, on the path
-from the reassembly buffer read through the parity check into the
-triplicated delivery state of a client. The unit has 15,933 flops and
-65,381 cells in that run. The slack of this path varies by some tenths of
-a nanosecond from run to run of synthesis (0.40 ns on the unit without the
-output-queue SECDED, 0.75 ns on an earlier run with it). The corrected events of the output queues and the residue are
+0.63 ns of slack at worst, with ideal clocks and before repair, on the path
+from the pointers of a client output queue through the SECDED decoder to
+the read data ports, which are timed against the output delay of 6 ns in
+``syn/mnc.sdc``. The path from the same pointers through the event counts
+into the read engine's event register follows with 0.95 ns, and the
+delivery state with 2.24 ns. The unit has 16,221 flops and 66,806 cells in
+that run. The whole build has not been synthesized with the registered
+buffer read. The corrected events of the output queues and the residue are
 counted one cycle after their handshake, because counting them in the
 same cycle put the decoders on the paths into the delivery state and the
-event register (-1.07 ns). The client handshakes of rate recovery are
-registered on the rate-recovery side, so no path runs from one unit into
-the other.
+event register (-1.07 ns). The client handshakes of rate recovery and of
+the schedule unit are registered on the client side, so no path runs from
+one unit into the other.
 
 A read splitter advances its burst address to the next 16-beat boundary
 after every burst that is not its last, instead of adding the burst
@@ -335,7 +346,13 @@ random     48 read streams per client and 32 write requests per client, both job
            requests with an injected SLVERR once, SLVERR twice or DECERR, and
            single-bit upsets in both buffers
 upsets     24 read streams per client with a single-bit upset in the reassembly
-           buffer about every 120 cycles
+           buffer or the buffer read register about every 120 cycles
+state      24 read streams and 16 write requests per client with a single-bit upset
+           in one copy of a triplicated register about every 40 cycles, every
+           register in turn; no data or event may change
+control    one copy of each arbiter pointer, of the pending event counts and of the
+           first-cycle ready flipped on a quiet unit, the ready checked in the first
+           cycle after reset and no event allowed
 queues     24 read streams and 16 write requests per client with single-bit upsets
            in the client output queues, the realign residue and the entries of the
            W output queue behind its head, about one every 8 cycles; a queue is hit

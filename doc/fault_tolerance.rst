@@ -51,7 +51,9 @@ every unit        RAM words                                SECDED              c
 ``mnc_fault``     job contexts, dispatch, watchdogs,       voting              masked, counted                   ``upset_tmr_all``, ``upset_flops_fault``
                   statistics, log, encode sequencer
 ``mnc_dma``       slot tables, counters, splitters, order  voting              masked, not counted               ``dma@1``, ``upset_dma_tmr``
-                  queues, stage registers, queue pointers
+                  queues, stage registers, queue pointers,
+                  arbiter pointers, pending event counts,
+                  first-cycle ready
 ``mnc_dma``       read output queues and realign residue   SECDED              corrected                         ``dma@1``, ``upset_dma_deliver``
 ``mnc_dma``       W output queue data                      parity, slot voted  burst sent again from its slot    ``dma@1``, ``upset_dma_deliver``
 ``mnc_ratrec``    stream engines and load control          voting, two copies  masked, or load retried           ``upset_ratrec_tmr``, ``upset_ratrec_dup``
@@ -100,8 +102,6 @@ each:
 
 * the decoder's read shifter, old message registers and row parity
 * the value path of the rate recovery split (gather and ingress saturation)
-* the arbiter pointers of the DMA, where one upset changes only the order
-  of service
 
 Upset campaign
 --------------

@@ -15,10 +15,9 @@ Features not built
   figure has been measured.
 * Some registers still have no check: the decoder's read shifter, old
   message registers, row parity, settled bits (``ext_sure_q``) and
-  largest-message register (``top_q``), the value path of the
-  rate-recovery split, and the DMA's arbiter pointers, first-cycle ready
-  and pending parity counts. The fault-tolerance chapter lists the
-  protected classes.
+  largest-message register (``top_q``) and the value path of the
+  rate-recovery split. The fault-tolerance chapter lists the protected
+  classes.
 * An uncorrectable buffer word in the output stage's emit pass ends the
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
@@ -82,9 +81,13 @@ Missed targets
   with both rules, but the crossings were not measured again, and BG1 was
   not run with the new rule.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
-  (target one beat a cycle, ``make test ONLY=dma``). A burst that returns
-  early waits in its slot until the earlier bursts of its stream have been
-  delivered.
+  alone and 0.988 to 0.996 together with writes (target one beat a cycle,
+  ``make test ONLY=dma``, seeds 1 to 10). A burst that returns early waits
+  in its slot until the earlier bursts of its stream have been delivered.
+  Over the same seeds the mean read rate together with writes is 0.991,
+  against 0.993 before the buffer read data got its own register stage,
+  while a memory model that returns the oldest due burst first gives
+  1.000 with both designs.
 * DMA write rate at 100 cycles of latency is 0.53 beats a cycle
   (``make test ONLY=dma``). Four outstanding bursts of 16 beats cannot
   cover the latency. The interface fixes four writes.
@@ -237,7 +240,9 @@ Weaknesses
   blocks are still checked by CRC.
 * Masked upsets of the DMA's triplicated control state leave no count in
   any record or register, because the DMA has no port for the count. The
-  DMA state-upset tests were not run against a copy without the vote.
+  DMA state-upset tests were run against copies without the vote only for
+  the pending event counts and the first-cycle ready (both failed
+  ``dma@1``), not for the other registers.
 * The rate-recovery split's value path (gather and ingress saturation) is
   not duplicated, so a transient there is not caught. A combining load
   waits one DMA latency between its HARQ preload and its LLR stream,

@@ -60,16 +60,21 @@ module mnc_dma
   logic                                  wr_mismatch;
   logic                                  rd_err_mismatch;
   logic                                  wr_err_mismatch;
+  logic                                  live_mismatch;
+  logic                                  err_arb_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // no request is taken in reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  // no request is taken in reset or in the first cycle after it
+  mnc_tmr_reg #(
+    .T(logic)
+  ) u_live (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (1'b1),
+    .q_o       (live_q),
+    .mismatch_o(live_mismatch)
+  );
 
   assign rd_req_ready_o = live_q ? rd_req_ready : '0;
   assign wr_req_ready_o = live_q ? wr_req_ready : '0;
@@ -213,7 +218,8 @@ module mnc_dma
     .request_i({wr_err_valid, rd_err_valid}),
     .advance_i(1'b1),
     .valid_o  (err_pick_valid),
-    .index_o  (err_pick)
+    .index_o  (err_pick),
+    .tmr_mismatch_o(err_arb_mismatch)
   );
 
   always_comb begin

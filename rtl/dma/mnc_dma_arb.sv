@@ -7,7 +7,8 @@ module mnc_dma_arb #(
   input  logic [     Width-1:0] request_i,
   input  logic                  advance_i,
   output logic                  valid_o,
-  output logic [IndexWidth-1:0] index_o
+  output logic [IndexWidth-1:0] index_o,
+  output logic                  tmr_mismatch_o
 );
 
   logic [IndexWidth-1:0] last_q;
@@ -34,13 +35,18 @@ module mnc_dma_arb #(
   assign valid_o = |request_i;
   assign index_o = upper_found ? upper_index : lower_index;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_q <= IndexWidth'(Width - 1);
-    end else if (advance_i && valid_o) begin
-      last_q <= index_o;
-    end
-  end
+  // an upset here would only reorder service, but it is voted like the rest of the control
+  mnc_tmr_reg #(
+    .T         (logic [IndexWidth-1:0]),
+    .ResetValue(IndexWidth'(Width - 1))
+  ) u_last (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (advance_i && valid_o),
+    .d_i       (index_o),
+    .q_o       (last_q),
+    .mismatch_o(tmr_mismatch_o)
+  );
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -85,6 +85,8 @@ module mnc_dma_rd
   logic [NumRdClients-1:0] split_mismatch;
   logic new_mismatch;
   logic deliver_mismatch;
+  logic alloc_arb_mismatch;
+  logic pend_mismatch;
 
   // allocation
   logic [NumRdClients-1:0] alloc_request;
@@ -177,7 +179,8 @@ module mnc_dma_rd
     .request_i(alloc_request),
     .advance_i(1'b1),
     .valid_o  (alloc_grant_valid),
-    .index_o  (alloc_client)
+    .index_o  (alloc_client),
+    .tmr_mismatch_o(alloc_arb_mismatch)
   );
 
   assign alloc_burst = burst[alloc_client];
@@ -514,8 +517,16 @@ module mnc_dma_rd
   // several errors in one cycle leave one event with a further count.
   localparam int unsigned PendWidth = 2;
 
+  // pending counts per job, triplicated
+  typedef struct packed {
+    logic [1:0][PendWidth-1:0] uncorr;
+    logic [1:0][PendWidth-1:0] corr;
+  } pend_t;
+
   logic                               perr_final;
   logic                               perr_job;
+  pend_t                              pend;
+  pend_t                              pend_next;
   logic [1:0][PendWidth-1:0]          pend_q;
   logic [1:0][PendWidth:0]            pend_now;
   logic                               emit_job;
@@ -541,23 +552,33 @@ module mnc_dma_rd
     emit_corr  = (PendWidth + 3)'(corr_now[emit_job]) + (PendWidth + 3)'(perr_valid && !perr_final);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q      <= '0;
-      pend_corr_q <= '0;
-    end else begin
-      for (int j = 0; j < 2; j++) begin
-        if (1'(j) == emit_job) begin
-          pend_q[j]      <= '0;
-          pend_corr_q[j] <= '0;
-        end else begin
-          pend_q[j] <= (pend_now[j] > (PendWidth + 1)'({PendWidth{1'b1}})) ? '1 : PendWidth'(pend_now[j]);
-          pend_corr_q[j] <= (corr_now[j] > (PendWidth + 2)'({PendWidth{1'b1}})) ? '1 :
-                            PendWidth'(corr_now[j]);
-        end
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      if (1'(j) == emit_job) begin
+        pend_next.uncorr[j] = '0;
+        pend_next.corr[j]   = '0;
+      end else begin
+        pend_next.uncorr[j] = (pend_now[j] > (PendWidth + 1)'({PendWidth{1'b1}})) ? '1 :
+                              PendWidth'(pend_now[j]);
+        pend_next.corr[j]   = (corr_now[j] > (PendWidth + 2)'({PendWidth{1'b1}})) ? '1 :
+                              PendWidth'(corr_now[j]);
       end
     end
   end
+
+  mnc_tmr_reg #(
+    .T(pend_t)
+  ) u_pend (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (pend_next),
+    .q_o       (pend),
+    .mismatch_o(pend_mismatch)
+  );
+
+  assign pend_q      = pend.uncorr;
+  assign pend_corr_q = pend.corr;
 
   always_comb begin
     err_d               = '0;
@@ -586,7 +607,8 @@ module mnc_dma_rd
   );
 
   assign tmr_mismatch_o = slots_mismatch || channel_mismatch || streams_mismatch || new_mismatch
-                       || (|split_mismatch) || deliver_mismatch;
+                       || (|split_mismatch) || deliver_mismatch || alloc_arb_mismatch
+                       || pend_mismatch;
 
   // verilog_format: off
 `ifndef SYNTHESIS

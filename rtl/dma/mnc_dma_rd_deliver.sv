@@ -95,6 +95,7 @@ module mnc_dma_rd_deliver
   logic                                   check_mismatch;
   logic                                   verify_mismatch;
   logic              [  NumRdClients-1:0] out_mismatch;
+  logic                                   arb_mismatch;
   ptr_t                                   wr_ptr_q         [NumRdClients];
   ptr_t                                   rd_ptr_q         [NumRdClients];
   ptr_t                                   commit_ptr_q     [NumRdClients];
@@ -208,7 +209,8 @@ module mnc_dma_rd_deliver
     .request_i(eligible),
     .advance_i(1'b1),
     .valid_o  (grant_valid),
-    .index_o  (grant)
+    .index_o  (grant),
+    .tmr_mismatch_o(arb_mismatch)
   );
 
   assign grant_op         = grant_valid ? op[grant] : OpNone;
@@ -596,7 +598,7 @@ module mnc_dma_rd_deliver
   end
 
   assign tmr_mismatch_o = queue_mismatch || clients_mismatch || check_mismatch || verify_mismatch ||
-                          (|out_mismatch);
+                          arb_mismatch || (|out_mismatch);
 
   // verilog_format: off
 `ifndef SYNTHESIS

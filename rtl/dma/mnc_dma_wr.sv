@@ -107,6 +107,8 @@ module mnc_dma_wr
   logic                                          full_mismatch;
   logic                                          wq_mismatch;
   logic                                          wout_mismatch;
+  logic                                          alloc_arb_mismatch;
+  logic                                          fill_arb_mismatch;
 
   // requests in order, answered at the head
   mnc_dma_req_t                                  req_q            [NumWrClients] [WrReqDepth];
@@ -235,7 +237,8 @@ module mnc_dma_wr
     .request_i(alloc_request),
     .advance_i(1'b1),
     .valid_o  (alloc_valid),
-    .index_o  (alloc_client)
+    .index_o  (alloc_client),
+    .tmr_mismatch_o(alloc_arb_mismatch)
   );
 
   assign alloc_req_index = split_q[alloc_client][ReqIndexWidth-1:0];
@@ -269,7 +272,8 @@ module mnc_dma_wr
     .request_i(fill_request),
     .advance_i(1'b1),
     .valid_o  (fill_valid),
-    .index_o  (fill_client)
+    .index_o  (fill_client),
+    .tmr_mismatch_o(fill_arb_mismatch)
   );
 
   always_comb begin
@@ -699,7 +703,8 @@ module mnc_dma_wr
   end
 
   assign tmr_mismatch_o = requests_mismatch || clients_mismatch || slots_mismatch
-                       || channel_mismatch || full_mismatch || wq_mismatch || wout_mismatch;
+                       || channel_mismatch || full_mismatch || wq_mismatch || wout_mismatch
+                       || alloc_arb_mismatch || fill_arb_mismatch;
 
   always_comb begin
     busy_job_o = '0;

@@ -595,7 +595,7 @@ module tb;
     default: `DMA_TB_COPY(path.u_copy2) \
   endcase
 
-  localparam int unsigned StateClasses = 31;
+  localparam int unsigned StateClasses = 38;
 
   task automatic state_flip(input int unsigned index);
     case (index)
@@ -629,6 +629,13 @@ module tb;
       27: `DMA_TB_TMR(u_dut.u_wr_err.u_ptr)
       28: `DMA_TB_TMR(u_dut.u_wr_err.g_tmr_data.u_storage)
       29: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_verify)
+      30: `DMA_TB_TMR(u_dut.u_rd.u_alloc_arb.u_last)
+      31: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_arb.u_last)
+      32: `DMA_TB_TMR(u_dut.u_wr.u_alloc_arb.u_last)
+      33: `DMA_TB_TMR(u_dut.u_wr.u_fill_arb.u_last)
+      34: `DMA_TB_TMR(u_dut.u_err_arb.u_last)
+      35: `DMA_TB_TMR(u_dut.u_rd.u_pend)
+      36: `DMA_TB_TMR(u_dut.u_live)
       default: `DMA_TB_TMR(u_dut.u_rd.g_split[0].u_split.u_queue.g_tmr_data.u_storage)
     endcase
   endtask
@@ -769,6 +776,60 @@ module tb;
   end
 
   // a stuck bit in one beat of a read burst: three re-issues, then the stream ends with err
+  // One copy of each arbiter pointer, of the pending event counts and of the first-cycle
+  // ready is flipped on a quiet unit. The vote must hide it and the copy must be reloaded at
+  // the next edge.
+`define DMA_TB_ARB_FLIP(path) \
+  begin \
+    logic [1:0] held; \
+    held = 2'(path.q_o); \
+    force path.u_copy2.value_q = ~path.u_copy2.value_q; \
+    release path.u_copy2.value_q; \
+    #1; \
+    if (2'(path.q_o) != held) fail($sformatf("%m: one flipped copy changed an arbiter pointer")); \
+    @(posedge clk); \
+    #1; \
+    if (path.mismatch_o) fail($sformatf("%m: an arbiter pointer copy was not reloaded")); \
+  end
+
+  task automatic run_control_directed();
+    int unsigned corrected_before;
+    int unsigned uncorrectable_before;
+
+    // first cycle after a reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    force u_dut.u_live.u_copy1.value_q = 1'b1;
+    release u_dut.u_live.u_copy1.value_q;
+    #1;
+    if (rd_req_ready != '0 || wr_req_ready != '0) begin
+      fail("request ready in the first cycle after reset with one flipped copy");
+    end
+    repeat (8) @(negedge clk);
+
+    // arbiter pointers
+    `DMA_TB_ARB_FLIP(u_dut.u_rd.u_alloc_arb.u_last)
+    `DMA_TB_ARB_FLIP(u_dut.u_rd.u_deliver.u_arb.u_last)
+    `DMA_TB_ARB_FLIP(u_dut.u_wr.u_alloc_arb.u_last)
+    `DMA_TB_ARB_FLIP(u_dut.u_wr.u_fill_arb.u_last)
+    `DMA_TB_ARB_FLIP(u_dut.u_err_arb.u_last)
+
+    // a pending uncorrectable count of job 0 and a pending corrected count of job 1
+    corrected_before     = corrected_events;
+    uncorrectable_before = uncorrectable_events;
+    @(negedge clk);
+    force u_dut.u_rd.u_pend.u_copy0.value_q = u_dut.u_rd.u_pend.u_copy0.value_q ^ 8'b0001_0100;
+    release u_dut.u_rd.u_pend.u_copy0.value_q;
+    repeat (20) @(negedge clk);
+    if (corrected_events != corrected_before || uncorrectable_events != uncorrectable_before) begin
+      fail("an event from one flipped copy of the pending counts");
+    end
+  endtask
+
+`undef DMA_TB_ARB_FLIP
+
   task automatic run_parity_directed();
     rd_stream    stream;
     rd_stream    plan                 [$];
@@ -1214,6 +1275,10 @@ module tb;
       if (corrected_events != corrected_before || uncorrectable_events != uncorrectable_before)
         fail("buffer events during the state upsets");
     end
+
+    // directed upsets of the arbiter pointers, pending counts and first-cycle ready
+    run_control_directed();
+    $display("control: directed upsets of the arbiter pointers, pending counts and ready done");
 
     // single upsets in the output queues and the residue are corrected
     begin
