@@ -270,7 +270,9 @@ BREADY
 round-robin pointers of the five         triplicated                    corrected
 arbiters
 pending parity-event counts of the read  triplicated                    corrected
-engine (``u_pend``)
+engine (``u_pend``) and the event flags
+of the output queues and the residue
+(``u_late``)
 request ready held low in the first      triplicated                    corrected
 cycle after reset (``u_live``)
 pointers of the W output queue           triplicated                    corrected
@@ -299,17 +301,20 @@ by 0.63 ns on that path before the register was added.
 
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``) meets 15.625 ns with
-0.63 ns of slack at worst, with ideal clocks and before repair, on the path
-from the pointers of a client output queue through the SECDED decoder to
-the read data ports, which are timed against the output delay of 6 ns in
-``syn/mnc.sdc``. The path from the same pointers through the event counts
-into the read engine's event register follows with 0.95 ns, and the
-delivery state with 2.24 ns. The unit has 16,221 flops and 66,806 cells in
-that run. The whole build has not been synthesized with the registered
-buffer read. The corrected events of the output queues and the residue are
-counted one cycle after their handshake, because counting them in the
-same cycle put the decoders on the paths into the delivery state and the
-event register (-1.07 ns). The client handshakes of rate recovery and of
+0.49 ns of slack at worst, with ideal clocks and before repair, on the loop
+of the delivery state through the order queue head, the slot's beat count,
+the credit of the output queue and the arbiter. The read data ports follow
+with 0.67 ns, on the path from the pointers of a client output queue
+through the SECDED decoder, timed against the output delay of 6 ns in
+``syn/mnc.sdc``. The unit has 16,253 flops and 66,490 cells in that run.
+The slack of the delivery loop varies by some tenths of a nanosecond and
+more between runs of nearly the same RTL (2.24 ns in the run before the
+event flags were voted). The whole build has not been synthesized with the registered
+buffer read. The corrected and failed words of the output queues and the
+corrected residue are counted one cycle after their handshake, because
+counting them in the same cycle put the SECDED decoders on the paths into
+the delivery state and the event register (-1.07 ns for the corrected
+words, and -1.16 ns in a codec-build synthesis for the failed ones). The client handshakes of rate recovery and of
 the schedule unit are registered on the client side, so no path runs from
 one unit into the other.
 

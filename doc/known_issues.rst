@@ -69,6 +69,16 @@ Missed targets
   clock in the whole build, the closest being the CRC attach stage
   (+0.38 ns) and the rate matcher (+0.40 ns). The layout estimate of
   synthesis meets the clock by 0.02 ns.
+* The DMA's reassembly buffer read data and the schedule unit's image
+  input are now registered, so the failing DMA and schedule-unit paths
+  named above no longer exist in the RTL. Alone, the DMA meets the clock
+  by 0.49 ns and the schedule unit by 1.48 ns (``make synth
+  SYNTH_TOP=mnc_dma SYNTH_KEEP=`` and ``SYNTH_TOP=mnc_sched``), but
+  neither build has been synthesized whole with these changes. The DMA's
+  worst path alone is now the loop of its delivery state (0.49 ns), which
+  gave 2.24 ns in a run of nearly the same RTL, and its event path from
+  the output queues missed by 1.16 ns in the codec build before those
+  events were counted a cycle late.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.38 dB,
   target 0.3 dB (``make perf``), after two fixes (rounding down with a
   one-step offset and α code 14, the convergence decision after the core

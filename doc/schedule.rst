@@ -492,9 +492,13 @@ Timing
 
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_sched SYNTH_KEEP=``) meets 15.625 ns with
-1.05 ns of slack. The worst path runs from the schedule RAM through the
+1.48 ns of slack. The worst path runs from the schedule RAM through the
 SECDED decoder into the parity bit of the corrected word
-(``read_parity_q2``). The unit has 34,150 cells in that run.
+(``read_parity_q2``). The unit has 35,430 cells in that run. The loader's
+input register keeps the DMA's output queues and SECDED decoder off the
+paths into the loader control, which a whole-build synthesis
+(``make synth``) had missed by 2.53 ns before the register was added. The
+whole build has not been synthesized with it.
 
 Limitations
 -----------

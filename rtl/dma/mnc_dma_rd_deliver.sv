@@ -161,7 +161,9 @@ module mnc_dma_rd_deliver
   logic                                   residue_fixed_q;
   logic                                   residue_job_q;
   logic              [  NumRdClients-1:0] out_fixed_q;
+  logic              [  NumRdClients-1:0] out_failed_q;
   logic              [  NumRdClients-1:0] out_job_q;
+  logic                                   late_mismatch;
   // verilator lint_off UNUSEDSIGNAL
   // two errors in the residue are past the single-upset protection and go unseen
   logic                                   s1_residue_uncorrectable;
@@ -554,33 +556,59 @@ module mnc_dma_rd_deliver
     end
   end
 
-  // output-queue parity errors per job, several clients can meet one in a cycle
+  // Queue events. A queue word that fails its parity and a corrected one count at their
+  // handshake, and a corrected residue when its bytes are used, which needs a start offset.
+  // The residue of a stream at offset zero is never written, so its check is not looked at.
+  typedef struct packed {
+    logic                    residue_fixed;
+    logic                    residue_job;
+    logic [NumRdClients-1:0] fixed;
+    logic [NumRdClients-1:0] failed;
+    logic [NumRdClients-1:0] job;
+  } late_t;
+
+  late_t late;
+  late_t late_next;
+
   always_comb begin
-    out_perr_count_o = '0;
+    late_next               = '0;
+    late_next.residue_fixed = s1_push && s1_op_q != OpErrEnd && s1_offset_q != '0 &&
+                              s1_residue_corrected;
+    late_next.residue_job   = s1_job_q;
     for (int c = 0; c < NumRdClients; c++) begin
+      late_next.fixed[c] = data_valid_o[c] && data_ready_i[c] && out_corrected[c] && !out_bad[c];
+      late_next.job[c]   = data_o[c].job;
       if (out_bad[c] && data_ready_i[c]) begin
-        out_perr_count_o[data_o[c].job] += 1'b1;
+        late_next.failed[c] = 1'b1;
       end
     end
   end
 
-  // Corrected queue words count at their handshake, and a corrected residue when its bytes
-  // are used, which needs a start offset. The residue of a stream at offset zero is never
-  // written, so its check is not looked at. Both are counted a cycle late, which keeps the
-  // decoders off the paths into the delivery state and the event register.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      residue_fixed_q <= 1'b0;
-      residue_job_q   <= 1'b0;
-      out_fixed_q     <= '0;
-      out_job_q       <= '0;
-    end else begin
-      residue_fixed_q <= s1_push && s1_op_q != OpErrEnd && s1_offset_q != '0 &&
-                         s1_residue_corrected;
-      residue_job_q   <= s1_job_q;
-      for (int c = 0; c < NumRdClients; c++) begin
-        out_fixed_q[c] <= data_valid_o[c] && data_ready_i[c] && out_corrected[c] && !out_bad[c];
-        out_job_q[c]   <= data_o[c].job;
+  // Every event is counted a cycle late, which keeps the decoders off the paths into the
+  // delivery state and the event register. The flags are voted like the counts they feed.
+  mnc_tmr_reg #(
+    .T(late_t)
+  ) u_late (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (late_next),
+    .q_o       (late),
+    .mismatch_o(late_mismatch)
+  );
+
+  assign residue_fixed_q = late.residue_fixed;
+  assign residue_job_q   = late.residue_job;
+  assign out_fixed_q     = late.fixed;
+  assign out_failed_q    = late.failed;
+  assign out_job_q       = late.job;
+
+  // several clients can meet an event in one cycle
+  always_comb begin
+    out_perr_count_o = '0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (out_failed_q[c]) begin
+        out_perr_count_o[out_job_q[c]] += 1'b1;
       end
     end
   end
@@ -598,7 +626,7 @@ module mnc_dma_rd_deliver
   end
 
   assign tmr_mismatch_o = queue_mismatch || clients_mismatch || check_mismatch || verify_mismatch ||
-                          arb_mismatch || (|out_mismatch);
+                          arb_mismatch || late_mismatch || (|out_mismatch);
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -595,7 +595,7 @@ module tb;
     default: `DMA_TB_COPY(path.u_copy2) \
   endcase
 
-  localparam int unsigned StateClasses = 38;
+  localparam int unsigned StateClasses = 39;
 
   task automatic state_flip(input int unsigned index);
     case (index)
@@ -636,6 +636,7 @@ module tb;
       34: `DMA_TB_TMR(u_dut.u_err_arb.u_last)
       35: `DMA_TB_TMR(u_dut.u_rd.u_pend)
       36: `DMA_TB_TMR(u_dut.u_live)
+      37: `DMA_TB_TMR(u_dut.u_rd.u_deliver.u_late)
       default: `DMA_TB_TMR(u_dut.u_rd.g_split[0].u_split.u_queue.g_tmr_data.u_storage)
     endcase
   endtask
