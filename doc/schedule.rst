@@ -218,8 +218,8 @@ pass through a two-entry input register (``u_load.u_skid``) whose ready is a
 register, so no path runs from the DMA's output queues into the loader's
 control. The register takes one beat a cycle, and every word is converted
 and written as it leaves it, so a load of the generated image takes 647
-beats plus two DMA latencies and one cycle. The load
-fails, and ``load_err_o`` stays high until the next load starts, when:
+beats plus two DMA latencies and one cycle of the input register per
+stream. The load fails, and ``load_err_o`` stays high until the next load starts, when:
 
 * a stream ends with a beat that has ``err`` set,
 * the header has the wrong magic or version, a layer count of zero or more
