@@ -58,14 +58,19 @@ and the leading beats that arrived without error.
 Delivery follows request order per client. Every client has an order queue
 of 16 entries that names its bursts in stream order. A single arbiter
 picks, each cycle, one client whose head burst has its next beat in the
-buffer and whose four-beat output queue has room, and reads that beat. The
-beat is checked and realigned one cycle later. A client that waits for a
+buffer and whose four-beat output queue has room for it and for the beats
+of the client still in the pipeline, and reads that beat. The buffer word is
+registered at the end of the next cycle (the read stage) and checked and
+realigned in the cycle after that (the check stage). A beat that fails its
+parity check rewinds its client to that beat. A read of the same client in
+the read stage is then dropped, and the client is not picked in that cycle.
+A client that waits for a
 slot, or whose output queue is full, is skipped, so one stream never blocks
 the data of another. There is no limit on the slots a single stream may
 hold. This is safe because every client consumes each stream it requested
 without waiting for another DMA stream (Internal interfaces, section DMA
 client ports). A slot is released when its last beat has
-passed the parity check.
+passed the parity check, and a new burst can take it in the same cycle.
 
 Stream byte ``i`` leaves in lane ``i mod 16`` of beat ``i / 16``. With a
 start offset ``o = addr mod 16`` different from zero, output beat ``k`` is
@@ -194,26 +199,27 @@ latency of 100 cycles (address handshake to first read beat, last write
 beat to BRESP), no backpressure and no beat-level interleaving, on one read
 client and one write client with streams of 256 KB. Read beats are counted
 at the client from the first to the last beat, write beats at the client's
-data port. The figures below are from seeds 1 to 10.
+data port. The figures below are from seeds 1 to 10 (``dma@1`` to ``dma@3``
+of ``make test ONLY=dma@``, and seeds 4 to 10 from a copy of the test list).
 
 ============================== ================= =================
 case                           read beats/cycle  write beats/cycle
 ============================== ================= =================
 read alone                     0.994 to 0.997
 write alone                                      0.530
-read and write together        0.990 to 0.996    0.540 to 0.543
+read and write together        0.988 to 0.996    0.537 to 0.543
 ============================== ================= =================
 
-The read figure misses the target of one beat a cycle by 0.3 to 1 %. The
+The read figure misses the target of one beat a cycle by 0.3 to 1.2 %. The
 memory model returns bursts that are due at the same time in random order,
 and a burst that arrives ahead of an earlier one of the same stream holds
 its slot until the earlier one has been delivered. The slot loop (about
 121 cycles for 16 beats) leaves only 7 cycles of slack under 128 beats in
 flight, so such a reordering costs a few idle cycles on R. With a copy of
 the model changed to return the oldest due burst first, the same step gave
-1.000 beats a cycle alone and together with writes. The testbench prints a
-warning when the read rate is below 1.0. As a guard against regressions it
-fails below 0.95 reads or 0.5 writes a cycle.
+1.000 beats a cycle alone and together with writes (seeds 1 and 2). The
+testbench prints a warning when the read rate is below 1.0. As a guard
+against regressions it fails below 0.95 reads or 0.5 writes a cycle.
 
 Upset protection
 ----------------
@@ -227,6 +233,8 @@ state                                    protection                     result o
 ======================================== ============================== ==============================
 reassembly buffer                        parity per byte                burst sent again, or the
                                                                         stream ends with ``err``
+buffer read register (``mem_word_q``)   parity per byte, as in the     burst sent again, or the
+                                         buffer                         stream ends with ``err``
 realign residue (``residue_q``) and      SECDED over the data and the   corrected and counted; the
 client output queues (``u_out``)         buffer's byte parity, which    flags outvoted
                                          still travels to the client
@@ -248,7 +256,8 @@ read splitters and their request queues  triplicated                    correcte
 queue of new read bursts (``u_new``)     triplicated                    corrected
 AR stage, RREADY, open stream counts     triplicated                    corrected
 order queues and delivery state per      triplicated                    corrected
-client, check stage of the delivery
+client, read and check stages of the
+delivery
 pointers of the client output queues     triplicated                    corrected
 (``u_out``)
 write request tables, splitters and      triplicated                    corrected
@@ -258,6 +267,14 @@ queues of filled bursts and of W slots   triplicated                    correcte
 (``u_full``, ``u_wq``)
 AW stage, W beat count, W check stage,   triplicated                    corrected
 BREADY
+round-robin pointers of the five         triplicated                    corrected
+arbiters
+pending parity-event counts of the read  triplicated                    corrected
+engine (``u_pend``) and the event flags
+of the output queues and the residue
+(``u_late``)
+request ready held low in the first      triplicated                    corrected
+cycle after reset (``u_live``)
 pointers of the W output queue           triplicated                    corrected
 error event queues of ``err_o``          triplicated                    corrected
 ======================================== ============================== ==============================
@@ -266,11 +283,7 @@ The triplicated registers are voted every cycle and each copy reloads from
 the vote. The port list has no count of masked upsets, so a corrected
 upset of the DMA leaves no trace in a record or register.
 
-Some flops remain without a check: the round-robin pointers of the
-arbiters (an upset changes only the order of service), the ready that is
-held low in the first cycle after reset, and the pending parity-event
-counts of the read engine (an upset there adds or drops one error count of
-a job but changes no data). A spoilt W beat is sent once more, so a second
+A spoilt W beat is sent once more, so a second
 upset in the W queue on the same burst, or an upset after a first SLVERR
 of the burst, gives a response with ``err``. An upset in the head of the
 W queue while its beat waits for WREADY changes WDATA or WSTRB during the
@@ -280,19 +293,30 @@ parity and the burst is sent again.
 Timing
 ------
 
+The reassembly buffer's read data is registered before its parity check.
+The macro's access time (5.3 ns at the slow corner) left too little of the
+cycle for the check, the rewind of the client and the arbiter that follows
+it, and a whole-build synthesis (``make synth``) missed the delivery state
+by 0.63 ns on that path before the register was added.
+
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``) meets 15.625 ns with
-0.21 ns of slack at worst, with ideal clocks and before repair, on the path
-from the reassembly buffer read through the parity check into the
-triplicated delivery state of a client. The unit has 15,933 flops and
-65,381 cells in that run. The slack of this path varies by some tenths of
-a nanosecond from run to run of synthesis (0.40 ns on the unit without the
-output-queue SECDED, 0.75 ns on an earlier run with it). The corrected events of the output queues and the residue are
-counted one cycle after their handshake, because counting them in the
-same cycle put the decoders on the paths into the delivery state and the
-event register (-1.07 ns). The client handshakes of rate recovery are
-registered on the rate-recovery side, so no path runs from one unit into
-the other.
+0.49 ns of slack at worst, with ideal clocks and before repair, on the loop
+of the delivery state through the order queue head, the slot's beat count,
+the credit of the output queue and the arbiter. The read data ports follow
+with 0.67 ns, on the path from the pointers of a client output queue
+through the SECDED decoder, timed against the output delay of 6 ns in
+``syn/mnc.sdc``. The unit has 16,253 flops and 66,490 cells in that run.
+The slack of the delivery loop varies by some tenths of a nanosecond and
+more between runs of nearly the same RTL (2.24 ns in the run before the
+event flags were voted). The whole build has not been synthesized with the registered
+buffer read. The corrected and failed words of the output queues and the
+corrected residue are counted one cycle after their handshake, because
+counting them in the same cycle put the SECDED decoders on the paths into
+the delivery state and the event register (-1.07 ns for the corrected
+words, and -1.16 ns in a codec-build synthesis for the failed ones). The client handshakes of rate recovery and of
+the schedule unit are registered on the client side, so no path runs from
+one unit into the other.
 
 A read splitter advances its burst address to the next 16-beat boundary
 after every burst that is not its last, instead of adding the burst
@@ -327,7 +351,13 @@ random     48 read streams per client and 32 write requests per client, both job
            requests with an injected SLVERR once, SLVERR twice or DECERR, and
            single-bit upsets in both buffers
 upsets     24 read streams per client with a single-bit upset in the reassembly
-           buffer about every 120 cycles
+           buffer or the buffer read register about every 120 cycles
+state      24 read streams and 16 write requests per client with a single-bit upset
+           in one copy of a triplicated register about every 40 cycles, every
+           register in turn; no data or event may change
+control    one copy of each arbiter pointer, of the pending event counts and of the
+           first-cycle ready flipped on a quiet unit, the ready checked in the first
+           cycle after reset and no event allowed
 queues     24 read streams and 16 write requests per client with single-bit upsets
            in the client output queues, the realign residue and the entries of the
            W output queue behind its head, about one every 8 cycles; a queue is hit

@@ -15,10 +15,9 @@ Features not built
   figure has been measured.
 * Some registers still have no check: the decoder's read shifter, old
   message registers, row parity, settled bits (``ext_sure_q``) and
-  largest-message register (``top_q``), the value path of the
-  rate-recovery split, and the DMA's arbiter pointers, first-cycle ready
-  and pending parity counts. The fault-tolerance chapter lists the
-  protected classes.
+  largest-message register (``top_q``) and the value path of the
+  rate-recovery split. The fault-tolerance chapter lists the protected
+  classes.
 * An uncorrectable buffer word in the output stage's emit pass ends the
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
@@ -73,6 +72,16 @@ Missed targets
   schedule unit -2.40 ns, DMA -1.97 ns, APB write response -0.35 ns). The
   encoder, the rate matcher (+0.23 ns) and the encode sequencer meet the
   clock. The layout estimate of synthesis meets the clock by 0.02 ns.
+* The DMA's reassembly buffer read data and the schedule unit's image
+  input are now registered, so the failing DMA and schedule-unit paths
+  named above no longer exist in the RTL. Alone, the DMA meets the clock
+  by 0.49 ns and the schedule unit by 1.48 ns (``make synth
+  SYNTH_TOP=mnc_dma SYNTH_KEEP=`` and ``SYNTH_TOP=mnc_sched``), but
+  neither build has been synthesized whole with these changes. The DMA's
+  worst path alone is now the loop of its delivery state (0.49 ns), which
+  gave 2.24 ns in a run of nearly the same RTL, and its event path from
+  the output queues missed by 1.16 ns in the codec build before those
+  events were counted a cycle late.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the
@@ -86,9 +95,13 @@ Missed targets
   with the previous rule, a difference larger than the spread of the runs
   whose cause was not found.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
-  (target one beat a cycle, ``make test ONLY=dma``). A burst that returns
-  early waits in its slot until the earlier bursts of its stream have been
-  delivered.
+  alone and 0.988 to 0.996 together with writes (target one beat a cycle,
+  ``make test ONLY=dma``, seeds 1 to 10). A burst that returns early waits
+  in its slot until the earlier bursts of its stream have been delivered.
+  Over the same seeds the mean read rate together with writes is 0.991,
+  against 0.993 before the buffer read data got its own register stage,
+  while a memory model that returns the oldest due burst first gives
+  1.000 with both designs.
 * DMA write rate at 100 cycles of latency is 0.53 beats a cycle
   (``make test ONLY=dma``). Four outstanding bursts of 16 beats cannot
   cover the latency. The interface fixes four writes.
@@ -278,7 +291,9 @@ Weaknesses
   blocks are still checked by CRC.
 * Masked upsets of the DMA's triplicated control state leave no count in
   any record or register, because the DMA has no port for the count. The
-  DMA state-upset tests were not run against a copy without the vote.
+  DMA state-upset tests were run against copies without the vote only for
+  the pending event counts and the first-cycle ready (both failed
+  ``dma@1``), not for the other registers.
 * The rate-recovery split's value path (gather and ingress saturation) is
   not duplicated, so a transient there is not caught. A combining load
   waits one DMA latency between its HARQ preload and its LLR stream,

@@ -85,6 +85,8 @@ module mnc_dma_rd
   logic [NumRdClients-1:0] split_mismatch;
   logic new_mismatch;
   logic deliver_mismatch;
+  logic alloc_arb_mismatch;
+  logic pend_mismatch;
 
   // allocation
   logic [NumRdClients-1:0] alloc_request;
@@ -151,12 +153,13 @@ module mnc_dma_rd
     );
   end
 
-  // lowest free slot
+  // Lowest free slot. A slot released in this cycle counts as free, because every cycle of
+  // the slot loop costs read rate at a memory latency of 100 cycles.
   always_comb begin
     free_found = 1'b0;
     free_slot  = '0;
     for (int s = RdSlots - 1; s >= 0; s--) begin
-      if (!busy_q[s]) begin
+      if (!busy_q[s] || (release_valid && release_slot == RdSlotWidth'(s))) begin
         free_found = 1'b1;
         free_slot  = RdSlotWidth'(s);
       end
@@ -176,7 +179,8 @@ module mnc_dma_rd
     .request_i(alloc_request),
     .advance_i(1'b1),
     .valid_o  (alloc_grant_valid),
-    .index_o  (alloc_client)
+    .index_o  (alloc_client),
+    .tmr_mismatch_o(alloc_arb_mismatch)
   );
 
   assign alloc_burst = burst[alloc_client];
@@ -513,8 +517,16 @@ module mnc_dma_rd
   // several errors in one cycle leave one event with a further count.
   localparam int unsigned PendWidth = 2;
 
+  // pending counts per job, triplicated
+  typedef struct packed {
+    logic [1:0][PendWidth-1:0] uncorr;
+    logic [1:0][PendWidth-1:0] corr;
+  } pend_t;
+
   logic                               perr_final;
   logic                               perr_job;
+  pend_t                              pend;
+  pend_t                              pend_next;
   logic [1:0][PendWidth-1:0]          pend_q;
   logic [1:0][PendWidth:0]            pend_now;
   logic                               emit_job;
@@ -540,23 +552,33 @@ module mnc_dma_rd
     emit_corr  = (PendWidth + 3)'(corr_now[emit_job]) + (PendWidth + 3)'(perr_valid && !perr_final);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q      <= '0;
-      pend_corr_q <= '0;
-    end else begin
-      for (int j = 0; j < 2; j++) begin
-        if (1'(j) == emit_job) begin
-          pend_q[j]      <= '0;
-          pend_corr_q[j] <= '0;
-        end else begin
-          pend_q[j] <= (pend_now[j] > (PendWidth + 1)'({PendWidth{1'b1}})) ? '1 : PendWidth'(pend_now[j]);
-          pend_corr_q[j] <= (corr_now[j] > (PendWidth + 2)'({PendWidth{1'b1}})) ? '1 :
-                            PendWidth'(corr_now[j]);
-        end
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      if (1'(j) == emit_job) begin
+        pend_next.uncorr[j] = '0;
+        pend_next.corr[j]   = '0;
+      end else begin
+        pend_next.uncorr[j] = (pend_now[j] > (PendWidth + 1)'({PendWidth{1'b1}})) ? '1 :
+                              PendWidth'(pend_now[j]);
+        pend_next.corr[j]   = (corr_now[j] > (PendWidth + 2)'({PendWidth{1'b1}})) ? '1 :
+                              PendWidth'(corr_now[j]);
       end
     end
   end
+
+  mnc_tmr_reg #(
+    .T(pend_t)
+  ) u_pend (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (pend_next),
+    .q_o       (pend),
+    .mismatch_o(pend_mismatch)
+  );
+
+  assign pend_q      = pend.uncorr;
+  assign pend_corr_q = pend.corr;
 
   always_comb begin
     err_d               = '0;
@@ -585,7 +607,8 @@ module mnc_dma_rd
   );
 
   assign tmr_mismatch_o = slots_mismatch || channel_mismatch || streams_mismatch || new_mismatch
-                       || (|split_mismatch) || deliver_mismatch;
+                       || (|split_mismatch) || deliver_mismatch || alloc_arb_mismatch
+                       || pend_mismatch;
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -599,7 +622,8 @@ module mnc_dma_rd
   a_new_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> new_room);
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> !busy_q[free_slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid |-> !busy_q[free_slot] || (release_valid && release_slot == free_slot));
   a_release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_valid |-> busy_q[release_slot] && !inflight_q[release_slot] &&
