@@ -225,20 +225,30 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) misses 15.625 ns by
-1.23 ns at worst, with 720 failing endpoints and 333,896 cells. The paths
-that remain start at the triplicated control registers, whose voters add a
-level to every path. The checks added for upset protection are not among
-them.
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 335,939 cells and
+misses 15.625 ns by 0.88 ns at worst, with 3,270 failing endpoints. Of
+these, 3,073 are the decoder read outputs, which come straight from the
+RAM read and its correction and are timed there against the 6 ns output
+delay that the constraints give every port. In the whole build they end at
+the decoder's own input register instead. The worst paths are these.
 
 =============================================== =============
 path                                            worst slack
 =============================================== =============
-load control to chosen-chunk queue              -1.23 ns
-engine counters to chosen-chunk queue           -1.21 ns
-write-back control to funnel bytes (``acc_q``)  -1.17 ns
-load control to split register (``split_q``)    -0.14 ns
+RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -0.88 ns
+RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.83 ns
+engine run position to pending chunks           -0.40 ns
+write-back fill level to beat register          -0.32 ns
 =============================================== =============
+
+The decoder's request is registered at the unit boundary (``u_ch_req``).
+The split source and the engines' value count follow the load state one
+cycle late in ``u_mode``, so the state decode reaches neither the split
+register nor the chunk arbiter. The slot clear holds its filler bounds
+relative to the column being cleared (``u_clear``). Each stream engine
+selects the carry into the upper 16 bits of its keys and frontier instead
+of rippling it, and the write-back funnel places a piece by the registered
+fill level, so only the take of the cycle is late.
 
 Channel buffer
 --------------
@@ -260,12 +270,22 @@ uncorrectable read.
 Decoder read port
 -----------------
 
-The decoder's request reads every bank of the slot at once and is answered
-exactly ``ChReadLatency`` (2) cycles later with all ``ZMax`` lanes
-corrected. ``ch_rd_err_o`` is high with the data when any bank word was
-uncorrectable. The decoder has absolute priority: a chunk write or a
-write-back read that needs a bank of the same slot in that cycle waits. The
-decoder must not read the slot being loaded, which an assertion checks.
+The decoder's request (``ch_rd_en_i``, ``ch_rd_slot_i``, ``ch_rd_col_i``)
+is registered at the unit boundary in a triplicated register
+(``u_buf.u_ch_req``). In the next cycle it reads every bank of the slot at
+once, and in the cycle after that the words come out of the RAMs, are
+corrected by one SECDED decoder per bank and leave as ``ch_rd_data_o``
+without a further register. The answer thus arrives exactly
+``ChReadLatency`` (2) cycles after the request with all ``ZMax`` lanes
+corrected, late in its cycle, and the decoder must register it before any
+other logic of depth. ``ch_rd_err_o`` is high with the data when any bank
+word was uncorrectable, and it is equally late. The data is defined only
+in the cycle of the answer.
+
+The decoder has absolute priority: a chunk write or a write-back read that
+needs a bank of the same slot in the cycle of the registered request
+waits. The decoder must not read the slot being loaded, which an assertion
+checks.
 
 Every bank has its own read address. In a cycle without a decoder read of
 the slot, a bank serves a write-back read first and a chunk write second.
@@ -448,8 +468,13 @@ sum (``w_base_q``, ``last_gran_q``) decoder or the adder to the
                                     write stage
 read-modify-write valid flags and   triplicated (``u_stage``)      none, outvoted
 forwarding select
+decoder read request and its stage  triplicated (``u_ch_req``)     none, outvoted
+flags
 saturating adder                    built twice and compared       load RETRY
-slot clear counter (``u_clear``)    triplicated                    none, outvoted
+slot clear counter and filler       triplicated (``u_clear``)      none, outvoted
+bounds
+split source and engine value       triplicated (``u_mode``)       none, outvoted
+count
 column activity flags               triplicated                    none, outvoted
 (``u_activity``)
 held error events (``u_held_err``)  triplicated                    none, outvoted

@@ -213,6 +213,34 @@ module mnc_ratrec
   logic                                               upset;
 
   assign in_preload = state_q == StPreInit || state_q == StPreRun;
+
+  // The split's source and the engines' value count follow the state a cycle late, to keep the
+  // state decode off the chunk arbiter and the split register. Neither is used in the first
+  // cycle of a state that changes them, because StPreRun always follows StPreInit and StRun
+  // follows StStreams, and no stream runs before its init.
+  typedef struct packed {
+    logic              preload;
+    logic [EWidth-1:0] eq;
+  } mode_t;
+
+  mode_t mode_q;
+  mode_t mode_d;
+  logic  unused_mode_mismatch;
+
+  assign mode_d.preload = in_preload;
+  assign mode_d.eq      = in_preload ? EWidth'(len_q) : eq_q;
+
+  mnc_tmr_reg #(
+    .T(mode_t)
+  ) u_mode (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (mode_d),
+    .q_o       (mode_q),
+    .mismatch_o(unused_mode_mismatch)
+  );
+
   // a beat with a parity error may still be loaded, because the block is flushed a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,7 +279,7 @@ module mnc_ratrec
     .kf_i         (kf_q),
     .len_i        (len_q),
     .kb_col_i     (bg_q ? ColWidth'(InfoColsBg2) : ColWidth'(InfoColsBg1)),
-    .eq_i         (in_preload ? EWidth'(len_q) : eq_q),
+    .eq_i         (mode_q.eq),
     .init_i       (init),
     .active_i     (active),
     .v_i          (in_preload ? '0 : v_cur_q),
@@ -275,7 +303,7 @@ module mnc_ratrec
   logic [ByteCntWidth-1:0] cut_hi;
   logic [             2:0] phase_next;
 
-  assign beat_bytes = in_preload ? harq_bytes_q : llr_bytes_q;
+  assign beat_bytes = mode_q.preload ? harq_bytes_q : llr_bytes_q;
   assign cut_lo     = cut_lo_q;
   assign cut_hi     = cut_hi_q;
 
@@ -283,13 +311,13 @@ module mnc_ratrec
     .Cfg       (Cfg),
     .NumStreams(NumStreams)
   ) u_split (
-    .preload_i   (in_preload),
-    .qm_i        (in_preload ? 4'd1 : qm_q),
-    .phase_i     (in_preload ? 3'd0 : phase_q),
+    .preload_i   (mode_q.preload),
+    .qm_i        (mode_q.preload ? 4'd1 : qm_q),
+    .phase_i     (mode_q.preload ? 3'd0 : phase_q),
     .bytes_i     (beat_bytes),
     .cut_lo_i    (cut_lo),
     .cut_hi_i    (cut_hi),
-    .data_i      (in_preload ? harq_beat.data : llr_beat.data),
+    .data_i      (mode_q.preload ? harq_beat.data : llr_beat.data),
     .vals_o      (gather_vals),
     .cnt_o       (gather_cnt),
     .phase_next_o(phase_next)

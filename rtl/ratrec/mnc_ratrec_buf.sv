@@ -105,11 +105,12 @@ module mnc_ratrec_buf
     end
   end
 
-  // clear with fillers set, its counter triplicated
+  // clear with fillers set, counter and filler bounds triplicated
   typedef struct packed {
-    logic                busy;
-    logic [AddrW-1:0]    addr;
-    logic [NcbWidth-1:0] base;
+    logic                       busy;
+    logic [AddrW-1:0]           addr;
+    logic signed [NcbWidth+1:0] lo;
+    logic signed [NcbWidth+1:0] hi;
   } clear_t;
 
   clear_t                                     clr_q;
@@ -117,7 +118,6 @@ module mnc_ratrec_buf
   logic                                       clr_mismatch;
   logic                                       clr_busy_q;
   logic        [   AddrW-1:0]                 clr_addr_q;
-  logic        [NcbWidth-1:0]                 clr_base_q;
   logic signed [NcbWidth+1:0]                 fill_lo;
   logic signed [NcbWidth+1:0]                 fill_hi;
   logic        [   AddrW-1:0]                 clr_last;
@@ -125,8 +125,8 @@ module mnc_ratrec_buf
   gran_t       [NumBanks-1:0]                 clr_gran;
 
   assign clr_last = bg_i ? AddrW'(ColsBg2 - 3) : AddrW'(ColsBg1 - 3);
-  assign fill_lo  = $signed({2'b00, fill_start_i}) - $signed({2'b00, clr_base_q});
-  assign fill_hi  = $signed({2'b00, fill_end_i}) - $signed({2'b00, clr_base_q});
+  assign fill_lo  = clr_q.lo;
+  assign fill_hi  = clr_q.hi;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -140,13 +140,17 @@ module mnc_ratrec_buf
     end
   end
 
+  // the filler bounds are held relative to the column being cleared and step down by Zc, so the
+  // lane masks need no subtraction
   always_comb begin
     clr_d = clr_q;
     if (clear_start_i) begin
-      clr_d = '{busy: 1'b1, addr: '0, base: '0};
+      clr_d = '{busy: 1'b1, addr: '0, lo: $signed({2'b00, fill_start_i}),
+                hi: $signed({2'b00, fill_end_i})};
     end else if (clr_busy_q) begin
       clr_d.addr = clr_addr_q + 1'b1;
-      clr_d.base = clr_base_q + NcbWidth'(zc_i);
+      clr_d.lo   = clr_q.lo - $signed({{(NcbWidth + 2 - ZcWidth) {1'b0}}, zc_i});
+      clr_d.hi   = clr_q.hi - $signed({{(NcbWidth + 2 - ZcWidth) {1'b0}}, zc_i});
       clr_d.busy = clr_addr_q != clr_last;
     end
   end
@@ -164,7 +168,6 @@ module mnc_ratrec_buf
 
   assign clr_busy_q = clr_q.busy;
   assign clr_addr_q = clr_q.addr;
-  assign clr_base_q = clr_q.base;
 
   assign clear_busy_o = clr_busy_q;
 
@@ -194,13 +197,53 @@ module mnc_ratrec_buf
   logic  [     AddrW-1:0]          g_addr;
   logic                            g_hits_write;
 
+  // The decoder's request is registered at the unit boundary, triplicated, and the word comes
+  // straight from the RAM read and its decoder in the next cycle, so the read latency stays two.
+  typedef struct packed {
+    logic                rd_en;
+    logic                rd_slot;
+    logic [ColWidth-1:0] rd_col;
+    logic                dec_valid;
+    logic                dec_slot;
+  } ch_req_t;
+
+  ch_req_t             ch_req_q;
+  ch_req_t             ch_req_d;
+  logic                ch_req_mismatch;
+  logic                ch_en_q;
+  logic                ch_slot_q;
+  logic [ColWidth-1:0] ch_col_q;
+
+  always_comb begin
+    ch_req_d.rd_en     = ch_rd_en_i;
+    ch_req_d.rd_slot   = ch_rd_slot_i;
+    ch_req_d.rd_col    = ch_rd_col_i;
+    ch_req_d.dec_valid = ch_req_q.rd_en;
+    ch_req_d.dec_slot  = ch_req_q.rd_slot;
+  end
+
+  mnc_tmr_reg #(
+    .T(ch_req_t)
+  ) u_ch_req (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (ch_req_d),
+    .q_o       (ch_req_q),
+    .mismatch_o(ch_req_mismatch)
+  );
+
+  assign ch_en_q   = ch_req_q.rd_en;
+  assign ch_slot_q = ch_req_q.rd_slot;
+  assign ch_col_q  = ch_req_q.rd_col;
+
   // write-back reads yield to the decoder, and a chunk write yields to a write-back read of its
   // bank, which only happens when the two work on the same half of one slot
   logic                            wb_grant;
 
-  assign wb_rd_ready_o = !(ch_rd_en_i && ch_rd_slot_i == wb_rd_slot_i);
+  assign wb_rd_ready_o = !(ch_en_q && ch_slot_q == wb_rd_slot_i);
   assign wb_grant = wb_rd_valid_i && wb_rd_ready_o;
-  assign rmw_ready_o   = !clr_busy_q && !(ch_rd_en_i && ch_rd_slot_i == slot_i) &&
+  assign rmw_ready_o   = !clr_busy_q && !(ch_en_q && ch_slot_q == slot_i) &&
                          !(wb_grant && wb_rd_slot_i == slot_i && wb_rd_bank_i == rmw_i.bank);
   assign grant = rmw_valid_i && rmw_ready_o;
   assign g_addr = AddrW'(rmw_i.col - ColWidth'(2));
@@ -401,9 +444,9 @@ module mnc_ratrec_buf
     rd_addr = '0;
     for (int unsigned s = 0; s < 2; s++) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (ch_rd_en_i && ch_rd_slot_i == s[0]) begin
+        if (ch_en_q && ch_slot_q == s[0]) begin
           rd_en[s][b]   = 1'b1;
-          rd_addr[s][b] = AddrW'(ch_rd_col_i - ColWidth'(2));
+          rd_addr[s][b] = AddrW'(ch_col_q - ColWidth'(2));
         end else if (wb_grant && wb_rd_slot_i == s[0] && wb_rd_bank_i == BankWidth'(b)) begin
           rd_en[s][b]   = 1'b1;
           rd_addr[s][b] = AddrW'(wb_rd_col_i - ColWidth'(2));
@@ -454,7 +497,7 @@ module mnc_ratrec_buf
 
   assign wb_rd_uncorrectable_o = wb_valid_q && wb_uncorrectable;
 
-  // decoder read
+  // decoder read, corrected on its way out
   logic                 dec_valid_q;
   logic                 dec_slot_q;
   logic                 out_valid_q;
@@ -464,7 +507,9 @@ module mnc_ratrec_buf
   gran_t [NumBanks-1:0] dec_gran;
   logic  [NumBanks-1:0] dec_corrected;
   logic  [NumBanks-1:0] dec_uncorrectable;
-  logic  [  ChBits-1:0] dec_lanes;
+
+  assign dec_valid_q = ch_req_q.dec_valid;
+  assign dec_slot_q  = ch_req_q.dec_slot;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_dec
     mnc_secded_dec #(
@@ -479,31 +524,28 @@ module mnc_ratrec_buf
   end
 
   always_comb begin
-    dec_lanes = '0;
+    ch_rd_data_o = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned o = 0; o < ChunkLanes; o++) begin
         int lane;
         lane = lane_full(b, o);
         if (lane >= 0) begin
-          dec_lanes[lane*ChW+:ChW] = dec_gran[b][o];
+          ch_rd_data_o[lane*ChW+:ChW] = dec_gran[b][o];
         end
       end
     end
   end
 
+  assign ch_rd_err_o = dec_valid_q && |dec_uncorrectable;
+
+  // the flags of the decoder's read are registered before they become an event
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_valid_q         <= 1'b0;
-      dec_slot_q          <= 1'b0;
       out_valid_q         <= 1'b0;
       out_slot_q          <= 1'b0;
       out_corrected_q     <= 1'b0;
       out_uncorrectable_q <= 1'b0;
     end else begin
-      dec_valid_q <= ch_rd_en_i;
-      if (ch_rd_en_i) begin
-        dec_slot_q <= ch_rd_slot_i;
-      end
       out_valid_q         <= dec_valid_q;
       out_slot_q          <= dec_slot_q;
       out_corrected_q     <= dec_valid_q && |dec_corrected;
@@ -511,13 +553,6 @@ module mnc_ratrec_buf
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (dec_valid_q) begin
-      ch_rd_data_o <= dec_lanes;
-    end
-  end
-
-  assign ch_rd_err_o = out_uncorrectable_q;
   // memory error events, the decoder's first
   mnc_err_t dec_err;
   mnc_err_t load_err;
@@ -577,7 +612,8 @@ module mnc_ratrec_buf
   );
 
   assign fresh_err = {wb_err_q, load_err_q};
-  assign tmr_event = clr_mismatch || stage_mismatch || activity_mismatch || held_mismatch;
+  assign tmr_event = clr_mismatch || stage_mismatch || activity_mismatch || held_mismatch ||
+                     ch_req_mismatch;
 
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
@@ -711,7 +747,7 @@ module mnc_ratrec_buf
   a_no_clear_overlap: assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_start_i |-> !clr_busy_q && !rmw_busy_o);
   a_write_slot_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |wr_en[slot_i] |-> !(ch_rd_en_i && ch_rd_slot_i == slot_i));
+    |wr_en[slot_i] |-> !(ch_en_q && ch_slot_q == slot_i));
   a_wb_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_grant |-> wb_rd_col_i >= ColWidth'(2) && wb_rd_col_i < ColWidth'(NumColsMax) &&
                  wb_rd_bank_i < BankWidth'(NumBanks));

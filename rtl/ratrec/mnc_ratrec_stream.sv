@@ -186,6 +186,15 @@ module mnc_ratrec_stream
   // the value count is added a cycle late, to keep the adder off the consumption path, and is
   // complete in m_now
   assign m_now    = m_q + EWidth'(taken_q);
+
+  // The keys and the frontier add a step below 256 to m_q. The carry into the upper bits selects
+  // an increment instead of rippling through them, because both feed the chunk arbiter.
+  function automatic logic [EWidth-1:0] m_plus(logic [EWidth-1:0] m, logic [7:0] step);
+    logic [8:0] low;
+    low = {1'b0, m[7:0]} + {1'b0, step};
+    return {low[8] ? m[EWidth-1:8] + 1'b1 : m[EWidth-1:8], low[7:0]};
+  endfunction
+
   assign finished = m_q == eq_i && taken_q == '0;
   assign rem_a    = runs[0].len - used_q;
   assign off_a    = runs[0].off + OffWidth'(used_q);
@@ -286,7 +295,7 @@ module mnc_ratrec_stream
 
   always_comb begin
     entry_a      = '0;
-    entry_a.key  = KeyWidth'({m_now + EWidth'(rem_a), 3'(StreamId)});
+    entry_a.key  = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'(rem_a)), 3'(StreamId)});
     entry_a.col  = runs[0].col;
     entry_a.bank = runs[0].bank;
     entry_a.mask = acc_mask_q | lanes_a;
@@ -296,14 +305,15 @@ module mnc_ratrec_stream
     end
 
     entry_b      = '0;
-    entry_b.key  = KeyWidth'({m_now + EWidth'(rem_a) + EWidth'(runs[1].len), 3'(StreamId)});
+    entry_b.key  = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'(rem_a) + 8'(runs[1].len)),
+                              3'(StreamId)});
     entry_b.col  = runs[1].col;
     entry_b.bank = runs[1].bank;
     entry_b.mask = lanes_b;
     entry_b.data = data_b;
 
     entry_final      = '0;
-    entry_final.key  = KeyWidth'({m_now + EWidth'(rem_a), 3'(StreamId)});
+    entry_final.key  = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'(rem_a)), 3'(StreamId)});
     entry_final.col  = runs[0].col;
     entry_final.bank = runs[0].bank;
     entry_final.mask = acc_mask_q;
@@ -511,7 +521,7 @@ module mnc_ratrec_stream
 
   // lower bound on the key of every chunk still to come, the unfinished last chunk included
   assign frontier_o = (running && !(finished && acc_mask_q == '0)) ?
-                      KeyWidth'({m_q + EWidth'(taken_q) + 1'b1, 3'(StreamId)}) : '1;
+                      KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'd1), 3'(StreamId)}) : '1;
 
   // parity of the write address, bank and mask of the head chunk, which travels with it
   logic [ColWidth-1:0] head_addr;

@@ -257,9 +257,15 @@ module mnc_ratrec_wb
   logic                  advance;
   logic                  from_piece;
   gran_t                 src;
-  logic  [ NcbWidth-1:0] src_left;
+  logic  [ CurWidth-1:0] src_left;
   logic  [BeatWidth-1:0] space;
+  logic  [BeatWidth-1:0] wr_clip;
+  logic  [BeatWidth-1:0] limit;
   logic  [BeatWidth-1:0] take;
+  logic  [BeatWidth-1:0] fill_end;
+  beat_t                 placed;
+  logic  [ BeatBytes-1:0] placed_par;
+  logic  [ BeatBytes-1:0] take_byte;
   beat_t                 merged;
   gran_t                 rest;
   logic                  beat_full;
@@ -269,34 +275,45 @@ module mnc_ratrec_wb
   assign from_piece = cur_left_q == '0;
   assign space = BeatWidth'(BeatBytes) - fill_q;
 
+  // the room in the beat and the bytes left in the region are known from registers, so only the
+  // piece's own count is late
+  assign wr_clip = (wr_left_q >= NcbWidth'(BeatBytes)) ? BeatWidth'(BeatBytes) :
+                                                         BeatWidth'(wr_left_q);
+  assign limit   = (wr_clip < space) ? wr_clip : space;
+
   // an aborted block still sends every beat of its request, with zero data
   always_comb begin
     src      = from_piece ? piece_data : cur_q;
-    src_left = from_piece ? (piece_valid ? NcbWidth'(piece_cnt) : '0) : NcbWidth'(cur_left_q);
+    src_left = from_piece ? (piece_valid ? piece_cnt : '0) : cur_left_q;
     for (int unsigned a = 0; a < ChunkLanes; a++) begin
       src_par[a] = from_piece ? ^piece_data[a] : cur_par_q[a];
     end
     if (aborted_q) begin
-      src      = '0;
-      src_left = wr_left_q;
-      src_par  = '0;
-    end
-    take = (src_left < NcbWidth'(space)) ? BeatWidth'(src_left) : space;
-    if (wr_left_q < NcbWidth'(take)) begin
-      take = BeatWidth'(wr_left_q);
+      src     = '0;
+      src_par = '0;
+      take    = limit;
+    end else begin
+      take = (CurWidth'(limit) > src_left) ? BeatWidth'(src_left) : limit;
     end
   end
 
+  // the piece is placed at the fill level by the registered fill, and the take only picks bytes
   always_comb begin
+    placed     = '0;
+    placed_par = '0;
     for (int unsigned i = 0; i < BeatBytes; i++) begin
-      merged[i]     = acc_q[i];
-      merged_par[i] = acc_par_q[i];
       for (int unsigned f = 0; f <= i; f++) begin
-        if (BeatWidth'(f) == fill_q && BeatWidth'(i - f) < take) begin
-          merged[i]     = src[i-f];
-          merged_par[i] = src_par[i-f];
+        if (BeatWidth'(f) == fill_q) begin
+          placed[i]     = src[i-f];
+          placed_par[i] = src_par[i-f];
         end
       end
+    end
+    fill_end = fill_q + take;
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      take_byte[i]  = BeatWidth'(i) >= fill_q && BeatWidth'(i) < fill_end;
+      merged[i]     = take_byte[i] ? placed[i] : acc_q[i];
+      merged_par[i] = take_byte[i] ? placed_par[i] : acc_par_q[i];
     end
     rest     = src >> (ChW * take);
     rest_par = src_par >> take;
@@ -309,7 +326,7 @@ module mnc_ratrec_wb
     end
   end
 
-  assign beat_full = advance && fill_q + take == BeatWidth'(BeatBytes);
+  assign beat_full = advance && take == space;
   assign beat_end  = advance && wr_left_q == NcbWidth'(take);
   assign piece_pop = advance && from_piece && piece_valid && !aborted_q;
 
@@ -379,9 +396,9 @@ module mnc_ratrec_wb
     if (advance) begin
       ctl_d.wr_left = wr_left_q - NcbWidth'(take);
       if (!aborted_q) begin
-        ctl_d.cur_left = CurWidth'(src_left - NcbWidth'(take));
+        ctl_d.cur_left = src_left - CurWidth'(take);
       end
-      ctl_d.fill = (beat_full || beat_end) ? '0 : fill_q + take;
+      ctl_d.fill = (beat_full || beat_end) ? '0 : fill_end;
     end
     if (aborted_q) begin
       ctl_d.cur_left = '0;
