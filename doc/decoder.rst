@@ -115,10 +115,18 @@ cycle   action
 ``I+1`` P RAM read, if a half reads P
 ``I+2`` source select per half (P, forwarded value, channel value or
         zero), P parity check, shifter input, record and sign RAM read
-``I+3`` old message from the record and sign, checked against their parity
-``I+4`` shifter output ``r``, ``Q = sat(r - L_old)``, check-node update,
-        push of ``Q``, the old message sign and ``sgn(r)`` into the Q FIFO
+``I+3`` old message from the record and sign, checked against their
+        parity, shifter output ``r``, ``Q = sat(r - L_old)``, ``|Q|``
+        limited to the largest message, ``sgn(r)`` and the old message sign
+        registered
+``I+4`` check-node update, push of ``Q``, the old message sign and
+        ``sgn(r)`` into the Q FIFO
 ======= ===================================================================
+
+The read shifter has no output register. Its second cycle ends in the
+subtraction of the old message, so that the check-node update starts from
+registered ``Q`` and ``|Q|``. ``sgn(r)`` is registered with them and gives
+``hd`` in the read-out.
 
 The Q FIFO entry keeps ``sgn(r)`` because a saturated ``Q`` no longer
 gives the sign of the value read, which the flip flag needs. It keeps the
@@ -167,15 +175,24 @@ edge in the cycle of its update. To keep the multiplication off this path,
 each lane scales ``|Q|`` of the last edge and both registered minima by
 ``α`` beside the compare, which then only selects two of the three scaled
 values. Because ``max(((m * a) >> 4) - 1, 0)`` is computed on the same
-operands, the record is the same as when the minima are selected first. The
-remaining path (old message register, ``Q``, compare, select, new message,
-add, saturation, P parity, P RAM) is one of the longest of the decoder. The
+operands, the record is the same as when the minima are selected first.
+The offset of one step is subtracted from the product before the shift
+(``(m * a - 16) >> 4``, zero when negative), which gives the same value
+without a decrement after the multiplier. The new message is added to
+``Q + D`` as its ones' complement with a carry in, so no negation precedes
+the adder. ``Q`` itself is formed in the shifter's second cycle for both
+signs of the old message, and the sign read from the sign RAM only selects
+between the two, which keeps that macro's read off the adders.
+
+The remaining path (registered ``α``, scaling, select, new message, add,
+saturation, P parity, P RAM) is one of the longest of the decoder. The
 paths that start at a RAM macro output are as long, because the macros'
 read access at the slow corner takes 5 to 7 ns of the cycle: the Q FIFO
 read through the new P value into the P RAM and into the source select of
-a forwarded read, and the sign and record parity checks through the fault
-flush into the scoreboard. ``Q + D`` is added beside the new message, so
-the residue adds one adder to the P path, not two.
+a forwarded read, the record and sign reads into the ``Q`` registers, and
+the sign and record parity checks through the fault flush into the
+scoreboard. ``Q + D`` is added beside the new message, so the residue adds
+one adder to the P path, not two.
 
 Every write of a half that has stopped, or of a layer inactive for the
 half, is masked: P, sign and record RAM, offset table, written and record
@@ -541,14 +558,15 @@ then matches by chance in about one case in 256.
 The following flops are not checked. An upset there can change the
 values of one edge or one layer, which later iterations may repair, and
 the delivered word can differ from an upset-free decode without a flag:
-the old message registers, the row parity and settled bits of the written
-layer, the registered largest message of each half and the registers of the
-read shifter. An upset of a settled bit or of the largest message can also
-let a block converge one decision early, which its CRC still checks. A
-check of the old message registers and of the row parity would add a parity tree to paths that start at a RAM
-macro output or end at the P RAM, which are the longest of the decoder, and
-the sum check is not applied to the read shifter for the same reason,
-because its input is the end of the forwarded read path.
+the ``Q`` registers (``Q``, ``|Q|``, ``sgn(r)`` and the old message sign),
+the row parity and settled bits of the written layer, the registered largest
+message of each half and the input register of the read shifter. An upset
+of a settled bit or of the largest message can also let a block converge
+one decision early, which its CRC still checks. A check of the ``Q``
+registers and of the row parity would add a parity tree to paths that start
+at a RAM macro output or end at the P RAM, which are the longest of the
+decoder, and the sum check is not applied to the read shifter for the same
+reason, because its input is the end of the forwarded read path.
 
 Faults and abort
 ----------------

@@ -98,7 +98,7 @@ Unprotected state
 These classes have no check. The known issues list gives the effect of
 each:
 
-* the decoder's read shifter, old message registers and row parity
+* the decoder's read shifter, ``Q`` registers and row parity
 * the value path of the rate recovery split (gather and ingress saturation)
 * the arbiter pointers of the DMA, where one upset changes only the order
   of service

@@ -178,3 +178,7 @@ half ``h`` of ``ZMax/2`` elements rotates on its own: output element
 ``h ZMax/2 + j`` is input element ``h ZMax/2 + (j + shift_i[h]) mod Zc``
 for ``j < Zc``. Output elements at or above ``Zc`` within their half (or
 within the vector in full mode) are zero. Shifts are below ``Zc``.
+With the parameter ``RegisterOutput`` cleared the output register is left
+out, so ``data_o`` and ``valid_o`` come one cycle earlier, from the merge
+of the second cycle. The decoder's read shifter is built this way and
+registers the rotated value after the old message has been subtracted.

@@ -13,8 +13,8 @@ Features not built
   block, because the rate matcher takes one block at a time and its
   command must precede the encoder's. No top-level encode throughput
   figure has been measured.
-* Some registers still have no check: the decoder's read shifter, old
-  message registers, row parity, settled bits (``ext_sure_q``) and
+* Some registers still have no check: the decoder's read shifter, ``Q``
+  registers, row parity, settled bits (``ext_sure_q``) and
   largest-message register (``top_q``), the value path of the
   rate-recovery split, and the DMA's arbiter pointers, first-cycle ready
   and pending parity counts. The fault-tolerance chapter lists the
@@ -216,13 +216,14 @@ Weaknesses
   100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
   as read, so a beat that had a corrected buffer error and then takes an
   upset while held becomes uncorrectable and costs a retry.
-* The decoder's read shifter, old message registers and row parity have no
+* The decoder's read shifter, ``Q`` registers and row parity have no
   check, and an upset there can change the output of a failing block with
   nothing counted. An upset of a settled bit or of the largest-message
   register can let a block converge one decision early, which its CRCs
   still check. Bit 0 of ``top_q`` is constant and removed by synthesis, but
   the flop list still holds it. These were the only misses of the upset campaigns (for
-  example ``u_dec.u_shift.data_o`` and ``u_dec.u_dp.old_mag_q``). A check
+  example the read shifter's output and the old message magnitude, which
+  are now held in ``u_dec.u_dp.q_value_q`` and ``q_mag_q``). A check
   would lengthen the forwarded read path. An upset of a registered shift
   amount of the residue shifter escapes its lane-sum check in about 1 of
   256 cases. A flop check that fails while the decoder's done record is

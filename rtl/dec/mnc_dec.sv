@@ -245,8 +245,9 @@ module mnc_dec
   );
 
   mnc_shift #(
-    .ZMax     (ZMax),
-    .ElemWidth(Cfg.PWidth)
+    .ZMax          (ZMax),
+    .ElemWidth     (Cfg.PWidth),
+    .RegisterOutput(1'b0)
   ) u_shift (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -550,7 +550,7 @@ module mnc_dec_ctl
       || sb_land - now_q >= TimeWidth'(1 << (TimeWidth - 1)));
   a_shift_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !flush && flush_history_q == 2'b00 |-> shift_valid_i == s4_q.valid);
+    !flush && flush_history_q == 2'b00 |-> shift_valid_i == s3_q.valid);
   a_decide_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) norm |-> !decide);
   a_push_address :

@@ -122,6 +122,11 @@ module mnc_dec_dp
     return sign ? -wide_t'({1'b0, mag}) : wide_t'({1'b0, mag});
   endfunction
 
+  function automatic mag_t magnitude(value_t x);
+    wide_t size = x[ValueWidth-1] ? -wide_t'(x) : wide_t'(x);
+    return (size > wide_t'(MagMax)) ? MagMax : mag_t'(size);
+  endfunction
+
   // lanes counted in checks and flips
   logic [ZMax-1:0] lane_used;
 
@@ -313,19 +318,28 @@ module mnc_dec_dp
     end
   end
 
-  // old message, zero while the layer has no record
-  logic [ZMax-1:0] old_sign_q;
-  mag_t [ZMax-1:0] old_mag_q;
+  // Q is registered in the shifter's last cycle, off the path from the update into the first write
+  value_t [ZMax-1:0] q_value_q;
+  mag_t   [ZMax-1:0] q_mag_q;
+  logic   [ZMax-1:0] read_sign_q;
+  logic   [ZMax-1:0] old_sign_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      if (!old_valid_i[j/Half]) begin
-        old_sign_q[j] <= 1'b0;
-        old_mag_q[j]  <= '0;
-      end else begin
-        old_sign_q[j] <= sign_rdata[(j/Half)*SignSeg+(j%Half)];
-        old_mag_q[j]  <= (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
-      end
+      logic   old_sign;
+      mag_t   old_mag;
+      value_t read_value;
+      value_t q_plus, q_minus;
+      old_sign   = old_valid_i[j/Half] && sign_rdata[(j/Half)*SignSeg+(j%Half)];
+      old_mag    = !old_valid_i[j/Half] ? '0 : (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
+      read_value = value_t'(shift_data_i[j*ValueWidth+:ValueWidth]);
+      // Q for either old sign, chosen last because the sign RAM is the slowest macro to read
+      q_plus  = saturate(wide_t'(read_value) - wide_t'({1'b0, old_mag}));
+      q_minus = saturate(wide_t'(read_value) + wide_t'({1'b0, old_mag}));
+      q_value_q[j]   <= old_sign ? q_minus : q_plus;
+      q_mag_q[j]     <= old_sign ? magnitude(q_minus) : magnitude(q_plus);
+      read_sign_q[j] <= read_value[ValueWidth-1];
+      old_sign_q[j]  <= old_sign;
     end
   end
 
@@ -356,27 +370,13 @@ module mnc_dec_dp
   end
 
   // variable-to-check values and the serial check-node update
-  value_t [ZMax-1:0]            q_value;
-  logic   [ZMax-1:0]            read_sign;
-  mag_t   [ZMax-1:0]            q_mag;
   logic   [QData-1:0]           q_wdata;
   logic   [QPar-1:0]            q_wpar;
 
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      value_t read_value;
-      wide_t  diff;
-      read_value   = value_t'(shift_data_i[j*ValueWidth+:ValueWidth]);
-      diff         = wide_t'(read_value) - message(old_sign_q[j], old_mag_q[j]);
-      q_value[j]   = saturate(diff);
-      read_sign[j] = read_value[ValueWidth-1];
-      if (q_value[j][ValueWidth-1]) begin
-        q_mag[j] = (-wide_t'(q_value[j]) > wide_t'(MagMax)) ? MagMax : mag_t'(-q_value[j]);
-      end else begin
-        q_mag[j] = (wide_t'(q_value[j]) > wide_t'(MagMax)) ? MagMax : mag_t'(q_value[j]);
-      end
-      q_wdata[j*QWidth+:QWidth] = {read_sign[j], old_sign_q[j], q_value[j]};
-      hd_bits_o[j] = read_sign[j];
+      q_wdata[j*QWidth+:QWidth] = {read_sign_q[j], old_sign_q[j], q_value_q[j]};
+      hd_bits_o[j] = read_sign_q[j];
     end
   end
 
@@ -402,25 +402,25 @@ module mnc_dec_dp
 
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      below1[j] = q_mag[j] < min1_q[j];
-      below2[j] = q_mag[j] < min2_q[j];
+      below1[j] = q_mag_q[j] < min1_q[j];
+      below2[j] = q_mag_q[j] < min2_q[j];
       if (cnu_first_i) begin
-        min1_next[j] = q_mag[j];
+        min1_next[j] = q_mag_q[j];
         min2_next[j] = MagMax;
         idx_next[j]  = cnu_pos_i;
-        prod_next[j] = q_value[j][ValueWidth-1];
+        prod_next[j] = q_value_q[j][ValueWidth-1];
       end else begin
         min1_next[j] = min1_q[j];
         min2_next[j] = min2_q[j];
         idx_next[j]  = idx_q[j];
         if (below1[j]) begin
-          min1_next[j] = q_mag[j];
+          min1_next[j] = q_mag_q[j];
           min2_next[j] = min1_q[j];
           idx_next[j]  = cnu_pos_i;
         end else if (below2[j]) begin
-          min2_next[j] = q_mag[j];
+          min2_next[j] = q_mag_q[j];
         end
-        prod_next[j] = prod_q[j] ^ q_value[j][ValueWidth-1];
+        prod_next[j] = prod_q[j] ^ q_value_q[j][ValueWidth-1];
       end
     end
   end
@@ -534,8 +534,9 @@ module mnc_dec_dp
 
   function automatic mag_t normalize(mag_t mag, logic [AlphaWidth-1:0] alpha);
     scaled_t scaled;
-    scaled = (scaled_t'(mag) * scaled_t'(alpha)) >> 4;
-    return (scaled == '0) ? '0 : mag_t'(scaled - scaled_t'(1));
+    // the offset of one step is taken off the product before the shift, inside the multiplier's sum
+    scaled = scaled_t'(mag) * scaled_t'(alpha) - scaled_t'(16);
+    return scaled[$bits(scaled_t)-1] ? '0 : mag_t'(scaled >> 4);
   endfunction
 
   // Every candidate minimum is scaled beside the compare, which then only
@@ -545,7 +546,7 @@ module mnc_dec_dp
       mag_t norm_q;
       mag_t norm_min1;
       mag_t norm_min2;
-      norm_q    = normalize(q_mag[j], alpha_i[j/Half]);
+      norm_q    = normalize(q_mag_q[j], alpha_i[j/Half]);
       norm_min1 = normalize(min1_q[j], alpha_i[j/Half]);
       norm_min2 = normalize(min2_q[j], alpha_i[j/Half]);
       if (cnu_first_i) begin
@@ -679,6 +680,7 @@ module mnc_dec_dp
       mag_t   mag;
       mag_t   old_mag;
       wide_t  message_new;
+      wide_t  addend;
       res_t   residue;
       wide_t  sum;
       logic   before_sign;
@@ -705,7 +707,9 @@ module mnc_dec_dp
       end else begin
         sum = wide_t'(q);
       end
-      p_new[j*ValueWidth+:ValueWidth] = saturate(sum + message_new);
+      // the message is added as its ones' complement and a carry, so no negation comes first
+      addend = wide_t'({1'b0, mag}) ^ {$bits(wide_t){sign_new[j]}};
+      p_new[j*ValueWidth+:ValueWidth] = saturate(sum + addend + wide_t'({1'b0, sign_new[j]}));
       new_sign[j] = p_new[j*ValueWidth+ValueWidth-1];
 
       // residue of this write and the sign it writes, for a read that went ahead of it, zero

@@ -3,6 +3,8 @@ module mnc_shift
 #(
   parameter int unsigned ZMax = 384,
   parameter int unsigned ElemWidth = 8,
+  // cleared, the output is the merge of the second cycle, which the caller registers
+  parameter bit RegisterOutput = 1'b1,
   localparam int unsigned DataWidth = ZMax * ElemWidth
 ) (
   input  logic                       clk_i,
@@ -123,20 +125,31 @@ module mnc_shift
         take_down_q[j] ? down_last[j] : up_last[j];
   end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_mid_q) begin
-      data_o <= merged;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_mid_q <= 1'b0;
-      valid_o     <= 1'b0;
     end else begin
       valid_mid_q <= valid_i;
-      valid_o     <= valid_mid_q;
     end
+  end
+
+  if (RegisterOutput) begin : g_output_rank
+    always_ff @(posedge clk_i) begin
+      if (valid_mid_q) begin
+        data_o <= merged;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_o <= 1'b0;
+      end else begin
+        valid_o <= valid_mid_q;
+      end
+    end
+  end else begin : g_no_output_rank
+    assign data_o  = merged;
+    assign valid_o = valid_mid_q;
   end
 
 `ifndef SYNTHESIS
