@@ -103,9 +103,13 @@ Read pipeline
 Edges enter a two-entry buffer, and the edge at its head issues. The
 buffer keeps the hazard check of an edge out of the path from ``edge`` to
 ``edge_ready``, and adds one cycle between an edge being taken and its
-earliest issue. It is emptied whenever the decoder is not decoding, which
-drops the edges of an iteration that is not run. Cycles are counted from
-the issue cycle ``I`` of an edge.
+earliest issue. It is emptied at a flush and whenever the decoder is not
+decoding, which drops the edges of an iteration that is not run. The
+column looked up in the offset tables and the scoreboard is the head
+edge's column ORed with the read-out column, because the first is zero
+outside the run and the second is zero outside the read-out. This keeps
+the voted block state off the lookup. Cycles are counted from the issue
+cycle ``I`` of an edge.
 
 ======= ===================================================================
 cycle   action
@@ -170,27 +174,31 @@ record at ``T+4``, before the layer's writes. One set of registers is
 enough, because the next layer's last edge issues at ``T + d`` or later and
 so loads them in or after the cycle of this layer's last write.
 
-Normalization and the first write use the check-node state of the last
-edge in the cycle of its update. To keep the multiplication off this path,
-each lane scales ``|Q|`` of the last edge and both registered minima by
-``α`` beside the compare, which then only selects two of the three scaled
-values. Because ``max(((m * a) >> 4) - 1, 0)`` is computed on the same
-operands, the record is the same as when the minima are selected first.
-The offset of one step is subtracted from the product before the shift
-(``(m * a - 16) >> 4``, zero when negative), which gives the same value
-without a decrement after the multiplier. The new message is added to
-``Q + D`` as its ones' complement with a carry in, so no negation precedes
-the adder. ``Q`` itself is formed in the shifter's second cycle for both
-signs of the old message, and the sign read from the sign RAM only selects
-between the two, which keeps that macro's read off the adders.
+Normalization and the first write use the check-node state of the last edge
+in the cycle of its update. To keep the multiplication off this path, each
+lane scales ``|Q|`` of the last edge and both registered minima by ``α``
+beside the compare, which then only selects two of the three scaled values.
+Because ``max(((m * a) >> 4) - 1, 0)`` is computed on the same operands,
+the record is the same as when the minima are selected first. The offset of
+one step is subtracted from the product before the shift (``(m * a - 16) >>
+4``, zero when negative), which gives the same value without a decrement
+after the multiplier. The new message is added to ``Q + D`` as its ones'
+complement with a carry in, so no negation precedes the adder. Each lane's
+share of the P parity is taken from the sum beside the saturation, so the
+parity tree does not wait for the saturated value. ``Q`` itself is formed
+in the shifter's second cycle for both signs of the old message, and the
+sign read from the sign RAM only selects between the two, which keeps that
+macro's read off the adders.
 
-The remaining path (registered ``α``, scaling, select, new message, add,
-saturation, P parity, P RAM) is one of the longest of the decoder. The
-paths that start at a RAM macro output are as long, because the macros'
-read access at the slow corner takes 5 to 7 ns of the cycle: the Q FIFO
-read through the new P value into the P RAM and into the source select of
-a forwarded read, the record and sign reads into the ``Q`` registers, and
-the sign and record parity checks through the fault flush into the
+The remaining path (registered ``α`` through its fan-out to every lane,
+scaling, select, new message, add, saturation, P parity, P RAM) is one of
+the longest of the decoder, with the scoreboard lookup (edge buffer head,
+column select, landing cycle, read class) into the issue and the check hold
+flag. The paths that start at a RAM macro output are as long, because the
+macros' read access at the slow corner takes 5 to 7 ns of the cycle: the Q
+FIFO read through the new P value into the P RAM and into the source select
+of a forwarded read, the record and sign reads into the ``Q`` registers,
+and the sign and record parity checks through the fault flush into the
 scoreboard. ``Q + D`` is added beside the new message, so the residue adds
 one adder to the P path, not two.
 
@@ -537,7 +545,9 @@ residue write enables          one parity bit, checked where  block retried    `
                                the residue is read
 read-out column counter,       one parity bit on the counter  block retried    ``UpsetReadoutColumn``
 output FIFO data and pointers  and on each entry, columns
-                               checked in order and counted
+                               checked in order and counted,
+                               counter checked to be zero
+                               while the stream runs
 block state, command, cycle    triplicated (``u_control``)    masked, one      ``UpsetBlockState``
 counter, alpha, done record                                   ``FaultTmr``
                                                               event

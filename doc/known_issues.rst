@@ -56,9 +56,10 @@ Missed targets
   state), the output stage -0.68 ns, the APB write response -0.30 ns and
   the schedule unit -0.08 ns. These figures are from the previous
   release, and the decode-only build was not synthesized whole again after
-  this release's changes. Alone, the decoder gives -4.77 ns with its
-  changed convergence logic (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
-  the same P RAM flop bank path, not on the new logic) and the rate
+  this release's changes. Alone, the decoder gives -1.82 ns with 3,253
+  failing endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, from the
+  edge buffer's read pointer through the scoreboard lookup into the check
+  hold flag, the P RAM flop bank path at -1.21 ns) and the rate
   recovery -2.96 ns (``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from
   write-back control into ``u_wb.acc_q``, -1.23 ns on the previous RTL in
   the same flow).

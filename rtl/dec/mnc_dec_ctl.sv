@@ -186,8 +186,10 @@ module mnc_dec_ctl
   logic                       hazard;
   logic                       issue_residue;
 
-  assign look_col      = (state_q == StReadout) ? ro_col : head.col;
-  assign look_shift    = (state_q == StReadout) ? '0 : head.shift;
+  // The head edge is zero outside the run state and the read-out column is zero outside the
+  // read-out, so the lookup needs no select by the voted block state.
+  assign look_col      = ro_col | head.col;
+  assign look_shift    = head.shift;
   assign hazard        = look_class == ReadStall;
   assign issue_residue = issue && look_class == ReadResidue;
 
@@ -470,8 +472,9 @@ module mnc_dec_ctl
     parity_sources[7:6] = (wr_valid && wr_residue) ? res_par_err_i & layer_we : 2'b00;
   end
 
+  // the lookup takes the read-out column unselected, so an upset of it during the run is caught here
   assign check_err = lockstep_mismatch || stage_err || look_check_err || ro_check_err
-                  || dp_check_err_i;
+                  || dp_check_err_i || state_q == StRun && ro_col != '0;
   assign abort_now = state_q != StIdle && abort_job_i[cmd_q.job];
 
   mnc_dec_block #(
@@ -548,6 +551,9 @@ module mnc_dec_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && sb_pending && look_class == ReadFresh |-> sb_land == now_q
       || sb_land - now_q >= TimeWidth'(1 << (TimeWidth - 1)));
+  a_look_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StReadout || ro_col != '0 |-> !head_valid);
   a_shift_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !flush && flush_history_q == 2'b00 |-> shift_valid_i == s3_q.valid);

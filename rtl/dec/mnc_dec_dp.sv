@@ -144,15 +144,16 @@ module mnc_dec_dp
   logic [2*PSeg-1:0]        p_rdata;
   logic [2*PSeg-1:0]        p_wdata;
   logic [DataWidth-1:0]     p_new;
+  logic [ZMax-1:0]          p_lane_par;
   logic [1:0][PHalfPar-1:0] p_wpar;
   logic [1:0][PHalfPar-1:0] p_rpar;
 
   for (genvar h = 0; h < 2; h++) begin : g_p_par
     mnc_dec_parity #(
-      .Width     (PHalfData),
-      .GroupWidth(PGroup)
+      .Width     (Half),
+      .GroupWidth(PGroup / ValueWidth)
     ) u_wpar (
-      .data_i  (p_new[h*PHalfData+:PHalfData]),
+      .data_i  (p_lane_par[h*Half+:Half]),
       .parity_o(p_wpar[h])
     );
 
@@ -681,6 +682,7 @@ module mnc_dec_dp
       mag_t   old_mag;
       wide_t  message_new;
       wide_t  addend;
+      wide_t  total;
       res_t   residue;
       wide_t  sum;
       logic   before_sign;
@@ -709,7 +711,17 @@ module mnc_dec_dp
       end
       // the message is added as its ones' complement and a carry, so no negation comes first
       addend = wide_t'({1'b0, mag}) ^ {$bits(wide_t){sign_new[j]}};
-      p_new[j*ValueWidth+:ValueWidth] = saturate(sum + addend + wide_t'({1'b0, sign_new[j]}));
+      total  = sum + addend + wide_t'({1'b0, sign_new[j]});
+      p_new[j*ValueWidth+:ValueWidth] = saturate(total);
+
+      // the lane's check bit is taken from the sum beside the saturation, not after it
+      if (total > wide_t'(ValueMax)) begin
+        p_lane_par[j] = ^value_t'(ValueMax);
+      end else if (total < -wide_t'(ValueMax)) begin
+        p_lane_par[j] = ^value_t'(-ValueMax);
+      end else begin
+        p_lane_par[j] = ^total[ValueWidth-1:0];
+      end
       new_sign[j] = p_new[j*ValueWidth+ValueWidth-1];
 
       // residue of this write and the sign it writes, for a read that went ahead of it, zero
@@ -803,7 +815,7 @@ module mnc_dec_dp
     .wr_en_i  (res_wr_en_i),
     .wr_addr_i(res_wr_addr_i),
     .wr_data_i(res_wdata),
-    .wr_mask_i(1'b1),
+    .wr_mask_i('1),
     .rd_en_i  (res_rd_en_i),
     .rd_addr_i(res_rd_addr_i),
     .rd_data_o(res_rdata)

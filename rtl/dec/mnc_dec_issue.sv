@@ -41,8 +41,8 @@ module mnc_dec_issue
 
   // edge buffer
   // Edges wait in a two-entry buffer, so that edge_ready does not depend on
-  // the hazard check of the edge it takes. It is emptied outside the run
-  // state, which drops the edges of an iteration that is not run.
+  // the hazard check of the edge it takes. A flush or any state but run
+  // empties it, which drops the edges of an iteration that is not run.
   logic       head_valid;
   mnc_edge_t  buf_head;
   mnc_edge_t  head;
@@ -56,7 +56,7 @@ module mnc_dec_issue
   ) u_edge_buf (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (!run_i),
+    .flush_i    (!run_i || flush_i),
     .in_valid_i (edge_valid_i),
     .in_ready_o (buf_ready),
     .in_data_i  (edge_i),
