@@ -334,7 +334,7 @@ module mnc_dec_dp
       old_sign   = old_valid_i[j/Half] && sign_rdata[(j/Half)*SignSeg+(j%Half)];
       old_mag    = !old_valid_i[j/Half] ? '0 : (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
       read_value = value_t'(shift_data_i[j*ValueWidth+:ValueWidth]);
-      // Q for either old sign, chosen last because the sign RAM is the slowest macro to read
+      // Q for either old sign, the sign chosen last to keep the sign RAM's read off the adders
       q_plus  = saturate(wide_t'(read_value) - wide_t'({1'b0, old_mag}));
       q_minus = saturate(wide_t'(read_value) + wide_t'({1'b0, old_mag}));
       q_value_q[j]   <= old_sign ? q_minus : q_plus;
