@@ -13,8 +13,8 @@ Features not built
   block, because the rate matcher takes one block at a time and its
   command must precede the encoder's. No top-level encode throughput
   figure has been measured.
-* Some registers still have no check: the decoder's read shifter, old
-  message registers, row parity, settled bits (``ext_sure_q``) and
+* Some registers still have no check: the decoder's read shifter, ``Q``
+  registers, row parity, settled bits (``ext_sure_q``) and
   largest-message register (``top_q``) and the value path of the
   rate-recovery split. The fault-tolerance chapter lists the protected
   classes.
@@ -57,12 +57,8 @@ Missed targets
   -1.02 ns (descriptor queue read into the status counters) and ``mnc_dma``
   -0.63 ns (reassembly buffer into its voted client state). The output
   stage (+0.46 ns) and the APB write response (+0.11 ns) meet the clock.
-  Alone, the decoder gave -4.77 ns with its changed convergence logic
-  (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, the same P RAM flop bank
-  path, not on the new logic) and the rate recovery -2.96 ns (``make synth
-  SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from write-back control into
-  ``u_wb.acc_q``, -1.23 ns on the previous RTL in the same flow). Those
-  runs of single units were not repeated.
+  These figures are from the RTL before the timing changes below, and
+  neither build was synthesized whole after them.
 * The codec build (``make synth-codec``, on the RTL of this release) does
   not meet 64 MHz either: worst -4.78 ns (``mnc_dec``) with ideal clocks
   before repair and 35,837 failing endpoints. The CRC attach stage fails
@@ -82,6 +78,19 @@ Missed targets
   gave 2.24 ns in a run of nearly the same RTL, and its event path from
   the output queues missed by 1.16 ns in the codec build before those
   events were counted a cycle late.
+* The decoder now registers ``Q`` in the read shifter's second cycle and
+  shortens its write arithmetic. Alone it misses the clock by 1.82 ns with
+  3,253 failing endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
+  -4.77 ns before), from the edge buffer's read pointer through the
+  scoreboard lookup into the check hold flag. The P RAM flop bank path,
+  from the voted α, is at -1.21 ns.
+* Rate recovery now registers the decoder's channel-buffer read request at
+  its boundary. Alone it misses the clock by 0.88 ns (``make synth
+  SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, -2.96 ns before), where 3,073 of its
+  3,270 failing endpoints are the read data outputs timed against the
+  constraints' output delay. Its own worst paths are a stream's used count
+  into its pending flag (-0.40 ns) and the write-back fill level
+  (-0.32 ns).
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the
@@ -112,8 +121,15 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked ``known``. The coverage build's
-own failures are listed below.
+* ``upset_flops_dec``: 1 of its 20 flop upsets is missed (bit 542 of
+  ``u_dec.u_dp.q_value_q``), so 95 % end correct or flagged against the
+  target of 99 %. The decoder's ``Q`` registers took over the role of the
+  read shifter's output register and the old message registers, which had
+  no check either, and the regenerated flop list moved the test's draws
+  onto them. The ``Q`` registers hold 384 more bits than the registers
+  they replaced (``sgn(r)``). A check would form the Q FIFO check bits
+  beside ``Q`` in the shifter's second cycle, register them with it, and
+  compare ``|Q|`` with the magnitude of the registered ``Q``.
 
 Other checks not met
 --------------------
@@ -270,13 +286,14 @@ Weaknesses
   100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
   as read, so a beat that had a corrected buffer error and then takes an
   upset while held becomes uncorrectable and costs a retry.
-* The decoder's read shifter, old message registers and row parity have no
+* The decoder's read shifter, ``Q`` registers and row parity have no
   check, and an upset there can change the output of a failing block with
   nothing counted. An upset of a settled bit or of the largest-message
   register can let a block converge one decision early, which its CRCs
   still check. Bit 0 of ``top_q`` is constant and removed by synthesis, but
   the flop list still holds it. These were the only misses of the upset campaigns (for
-  example ``u_dec.u_shift.data_o`` and ``u_dec.u_dp.old_mag_q``). A check
+  example the read shifter's output and the old message magnitude, which
+  are now held in ``u_dec.u_dp.q_value_q`` and ``q_mag_q``). A check
   would lengthen the forwarded read path. An upset of a registered shift
   amount of the residue shifter escapes its lane-sum check in about 1 of
   256 cases. A flop check that fails while the decoder's done record is
