@@ -94,8 +94,12 @@ a flop bank beside the macros. The job-control path is the next-state
 function of the block sequencing state, which takes the stage reports of
 the same cycle. The rate-recovery path starts in the decoder, because the
 channel-buffer read port of the decoder has no register at the unit
-boundary. The APB path from ``apb_req_i`` to ``apb_resp_o`` is the write
-response, which has no wait state.
+boundary. The APB path from ``apb_req_i`` to ``apb_resp_o`` was the write
+response, which had no wait state. Writes now take one wait state like
+reads (registers chapter), so PSLVERR comes from a register. The register
+unit alone then gives +0.61 ns (``make synth SYNTH_TOP=mnc_regs
+SYNTH_KEEP=``), on a path from ``apb_req_i`` into the staging words. The
+whole build has not been synthesized again since.
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
 SYNTH_KEEP=``, and the same for the other units, with the unit test file

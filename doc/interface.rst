@@ -70,6 +70,14 @@ therefore be reset together with the block, because a response to a
 transaction issued before the reset would otherwise arrive at a block that
 no longer expects it. The schedule image is lost and must be loaded again.
 
+APB4 subordinate
+----------------
+
+Every APB transfer, read or write, takes one wait state and completes in
+its second access cycle. PSLVERR and PRDATA are driven from registers in
+that cycle. A write takes effect in its first access cycle. PREADY is
+low in every setup cycle and in the first access cycle.
+
 AXI4 manager
 ------------
 
@@ -224,9 +232,9 @@ push and dispatch on one queue in      both happen; the dispatched descriptor is
 one cycle                              and a push to a queue that is full at the start of the
                                        cycle is refused with PSLVERR
 push of a higher-priority descriptor   the higher-priority descriptor is dispatched first when
-while a lower-priority one waits       its DESC_PUSH access phase ends at least one cycle
-                                       before job control requests the next descriptor (see
-                                       job control, dispatch)
+while a lower-priority one waits       the first access cycle of its DESC_PUSH is at least
+                                       one cycle before job control requests the next
+                                       descriptor (see job control, dispatch)
 ring read while a record is posted     the read returns the record at the address read;
                                        RING_HEAD moves after the posted record is complete
 ring full                              posting stalls and no record is dropped; jobs finish

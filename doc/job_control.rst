@@ -39,10 +39,10 @@ configuration register had a parity error, a schedule was loaded
 no earlier request was still in the pipeline. The register unit pops the
 head of the highest-priority queue in cycle ``t``, with queue 0 the
 highest, and answers in cycle ``t + 2``. The descriptor is checked in that
-cycle and dispatched in cycle ``t + 3``. A descriptor whose DESC_PUSH
-access phase ends in cycle ``t - 1`` or earlier therefore takes part in the
-choice of cycle ``t``, and a descriptor pushed in cycle ``t`` or later waits
-for the next request. Jobs take the job numbers 0 and 1 in turn.
+cycle and dispatched in cycle ``t + 3``. A descriptor whose DESC_PUSH has
+its first access cycle in cycle ``t - 1`` or earlier therefore takes part
+in the choice of cycle ``t``, and a descriptor pushed in cycle ``t`` or
+later waits for the next request. Jobs take the job numbers 0 and 1 in turn.
 
 CTRL.OVERLAP, CTRL.DUAL_EN, RETRY_LIMIT and WDOG_LIMIT are sampled per job
 in cycle ``t + 2``. Changing them affects only later jobs. When a

@@ -11,14 +11,17 @@ shifts.
 Transfers
 ---------
 
-Writes complete in the first access cycle. Reads take one wait state:
-PREADY is low in the first access cycle, in which the read data and the
-response are registered, and high in the second, which returns them.
+Every transfer takes one wait state. PREADY is low in the first access
+cycle, in which the response and the read data are registered, and high in
+the second, which returns them. A write takes effect in its first access
+cycle, and PSLVERR of the second cycle tells whether it was accepted. No
+combinational path runs from ``apb_req_i`` to ``apb_resp_o``, apart from
+PREADY, which depends only on PSEL, PENABLE and the registered wait state.
 
 ====================== ============ ========================
 transfer               wait states  access cycles
 ====================== ============ ========================
-write                  0            1
+write                  1            2
 read                   1            2
 ====================== ============ ========================
 

@@ -95,9 +95,21 @@ module mnc_regs_prove
   assign full_write   = apb_req_i.psel && apb_req_i.penable && apb_req_i.pwrite
                      && apb_req_i.paddr == AddrDescPush && push_to_full;
 
+  // a push refused in the first access cycle answers PSLVERR in the second
+  logic refused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+    end else begin
+      refused_q <= full_write && !apb_resp.pready;
+    end
+  end
+
   // verilog_format: off
   a_full_no_push: assert property (@(posedge clk_i) !rst_ni || !(push_i && push_to_full));
-  a_full_slverr: assert property (@(posedge clk_i) !rst_ni || !full_write || apb_resp.pslverr);
+  a_full_slverr: assert property (@(posedge clk_i)
+    !rst_ni || !refused_q || !(apb_req_i.psel && apb_req_i.penable) || apb_resp.pslverr);
 
   c_full_write: cover property (@(posedge clk_i) rst_ni && full_write);
   // verilog_format: on

@@ -22,7 +22,7 @@ module mnc_regs_push_check
   a_full_no_push: assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> !push_to_full);
   a_full_slverr: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    full_write |-> apb_resp_o.pslverr);
+    full_write && !apb_resp_o.pready |=> apb_resp_o.pslverr);
 
   c_full_write: cover property (@(posedge clk_i) disable iff (!rst_ni)
     full_write);

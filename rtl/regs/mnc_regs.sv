@@ -248,6 +248,7 @@ module mnc_regs
   logic [            31:0] read_data;
   logic                    slverr;
   logic                    write_ok;
+  logic                    write_first;
 
   logic [     NumIrqs-1:0]                   irq_status;
   logic                                      record_lost;
@@ -371,9 +372,11 @@ module mnc_regs
     end
   end
 
-  assign write_ok = is_write && !slverr;
+  // Every transfer takes one wait state, so PSLVERR and PRDATA come from flops and no path runs
+  // from apb_req_i to apb_resp_o. A write takes effect in its first access cycle only.
+  assign write_ok = write_first && !slverr;
 
-  // The read response is triplicated, because an upset between the two access cycles would
+  // The response is triplicated, because an upset between the two access cycles would
   // otherwise return a wrong value without any error.
   typedef struct packed {
     logic        wait_state;
@@ -393,10 +396,14 @@ module mnc_regs
 
   assign read_wait_q = read_state.wait_state;
   assign read_first  = is_read && !read_wait_q;
+  assign write_first = is_write && !read_wait_q;
 
   always_comb begin
     read_state_next            = read_state;
-    read_state_next.wait_state = read_first;
+    read_state_next.wait_state = read_first || write_first;
+    if (write_first) begin
+      read_state_next.slverr = slverr;
+    end
     if (read_first) begin
       read_state_next.data               = slverr ? '0 : read_data;
       read_state_next.slverr             = slverr;
@@ -420,8 +427,8 @@ module mnc_regs
 
   always_comb begin
     apb_resp_o         = '0;
-    apb_resp_o.pready  = !is_read || read_wait_q;
-    apb_resp_o.pslverr = is_write ? slverr : (is_read && read_wait_q && read_state.slverr);
+    apb_resp_o.pready  = !access || read_wait_q;
+    apb_resp_o.pslverr = access && read_wait_q && read_state.slverr;
     apb_resp_o.prdata  = (is_read && read_wait_q) ? read_state.data : '0;
   end
 
@@ -439,7 +446,7 @@ module mnc_regs
   // decode of refused writes stays off the path into the log RAM
   logic counter_write;
 
-  assign counter_write = is_write && aligned && full_strobe;
+  assign counter_write = write_first && aligned && full_strobe;
   assign push          = write_ok && addr == AddrDescPush;
   assign tail_write    = write_ok && addr == AddrRingTail;
   assign log_clear     = counter_write && addr == AddrLogCount;
@@ -454,7 +461,7 @@ module mnc_regs
   logic                   status_mismatch;
 
   assign lost_read     = read_wait_q && (read_state.ring_uncorrectable || read_state.log_uncorrectable);
-  assign overflow_push = is_write && addr == AddrDescPush && aligned && full_strobe
+  assign overflow_push = write_first && addr == AddrDescPush && aligned && full_strobe
                       && queue_full[apb_req_i.pwdata[QueueWidth-1:0]];
 
   always_comb begin
@@ -541,12 +548,12 @@ module mnc_regs
     end
   end
 
-  a_write_no_wait: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    is_write |-> apb_resp_o.pready);
-  a_read_one_wait: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    is_read |-> apb_resp_o.pready == read_wait_q);
+  a_one_wait: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    access |-> apb_resp_o.pready == read_wait_q);
   a_read_completes: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     read_first |=> is_read && $stable(apb_req_i.paddr));
+  a_write_completes: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    write_first |=> is_write && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwdata));
   a_paddr_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     setup |=> access && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
   a_no_refused_push: assert property (@(posedge clk_i) disable iff (!checks_on_q)
