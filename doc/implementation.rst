@@ -94,7 +94,15 @@ a flop bank beside the macros. The job-control path is the next-state
 function of the block sequencing state, which takes the stage reports of
 the same cycle. The rate-recovery path starts in the decoder, because the
 channel-buffer read port of the decoder has no register at the unit
-boundary. The APB path from ``apb_req_i`` to ``apb_resp_o`` was the write
+boundary. Job control now registers the stage reports, the command
+handshakes and the descriptor answer at its boundary, and a job fault takes
+effect one cycle after its event (job control chapter). Alone it then gives
+-1.11 ns with 237 failing endpoints (``make synth SYNTH_TOP=mnc_fault
+SYNTH_KEEP=``), against -1.12 ns with 2,107 on the RTL of the table. The
+worst path runs from a registered load report into the job-event entry of
+the fault log, and the next ones end in the block sequencing state
+(-0.46 ns) and the job statistics (-0.59 ns). The APB path from
+``apb_req_i`` to ``apb_resp_o`` was the write
 response, which had no wait state. Writes now take one wait state like
 reads (registers chapter), so PSLVERR comes from a register. The register
 unit alone then gives +0.61 ns (``make synth SYNTH_TOP=mnc_regs

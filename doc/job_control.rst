@@ -22,6 +22,8 @@ module                   function
 ``mnc_fault``            job contexts, slots, block sequencing and aborts
 ``mnc_fault_events``     the stage reports of a cycle (combinational)
 ``mnc_fault_issue``      slot allocation and command issue (combinational)
+``mnc_fault_ports``      registers for the stage reports and the command
+                         handshakes at the unit boundary
 ``mnc_fault_wdog``       the four stage watchdogs
 ``mnc_fault_enc``        encode jobs in the codec build, with their three
                          stage watchdogs
@@ -32,23 +34,23 @@ module                   function
 Dispatch
 --------
 
-Dispatch runs as a short pipeline of four cycles. Job control requests a
+Dispatch runs as a short pipeline of five cycles. Job control requests a
 descriptor in cycle ``t`` when, in cycle ``t - 1``, CTRL.ENABLE was set, no
 configuration register had a parity error, a schedule was loaded
 (SCHED_LOAD.READY), a queue held an entry, the next job context was free and
 no earlier request was still in the pipeline. The register unit pops the
 head of the highest-priority queue in cycle ``t``, with queue 0 the
-highest, and answers in cycle ``t + 2``. The descriptor is checked in that
-cycle and dispatched in cycle ``t + 3``. A descriptor whose DESC_PUSH has
-its first access cycle in cycle ``t - 1`` or earlier therefore takes part
-in the choice of cycle ``t``, and a descriptor pushed in cycle ``t`` or
-later waits for the next request. Jobs take the job numbers 0 and 1 in turn.
+highest, and answers in cycle ``t + 2``. The answer is registered, checked
+in cycle ``t + 3`` and dispatched in cycle ``t + 4``. A descriptor whose
+DESC_PUSH has its first access cycle in cycle ``t - 1`` or earlier
+therefore takes part in the choice of cycle ``t``, and a descriptor pushed
+in cycle ``t`` or later waits for the next request. Jobs take the job numbers 0 and 1 in turn.
 
 CTRL.OVERLAP, CTRL.DUAL_EN, RETRY_LIMIT and WDOG_LIMIT are sampled per job
-in cycle ``t + 2``. Changing them affects only later jobs. When a
-configuration register has a parity error in cycle ``t + 2``, the
+in cycle ``t + 3``. Changing them affects only later jobs. When a
+configuration register has a parity error in cycle ``t + 3``, the
 descriptor is held, and the four settings are sampled again in the first
-cycle without a parity error, which is then cycle ``t + 2`` for the rest of
+cycle without a parity error, which is then cycle ``t + 3`` for the rest of
 the pipeline. A setting that an upset changed between the check in cycle
 ``t - 1`` and the sample therefore never reaches the job.
 
@@ -152,9 +154,20 @@ is between its unload command and its commit at any time. A slot whose
 blocks are all committed but still wait for their write-back does not hold
 up the unload of the next slot.
 
+Every stage report (``load_done``, ``wb_done``, ``dec_done``, the verdict
+and ``unload_done``) and every handshake of a command, a commit or a
+record is registered at the boundary of job control before the sequencing
+state sees it, so no path runs from another unit into that state. A report
+is therefore taken one cycle after it is received. A command, commit or
+record is taken from the port in the cycle of its handshake, and in the
+next cycle its valid is held low while the sequencing state still holds
+it, so it is never transferred twice. A verdict is accepted into a
+register of its own, and ``verdict_ready`` is low while that register is
+full. Each stage thus takes at most one command every two cycles.
+
 Slot release, slot allocation and the choice of the next command of each
 stage are made on the voted state, so a stage report takes effect on the
-commands one cycle after it is received. A choice is applied only if the
+commands one cycle after it is taken. A choice is applied only if the
 reports of the same cycle leave it valid (the block still waits for that
 command, the slot is still in the same phase), and otherwise it is made
 again in the next cycle. This keeps the command search out of the path
@@ -369,7 +382,10 @@ abort begins (see below).
 Faults and halt
 ---------------
 
-A job faults on a FATAL stage status or when it exceeds its retries. Job
+A job faults on a FATAL stage status or when it exceeds its retries. The
+fault takes effect in the cycle after the event that caused it, and the
+job cannot finish in between. A descriptor with HARQ_COMBINE or FENCE
+dispatched in that cycle already counts as dispatched while halted. Job
 control then:
 
 1. sets STATUS.HALTED and writes the fault log entry,
@@ -514,8 +530,8 @@ case                                       outcome
 fault and HALT_CLEAR in one cycle          the halt stays set
 done record of an aborted job              accepted and ignored
 several stages report in one cycle         all reports are taken in that cycle
-verdict while a commit is waiting          the verdict waits, with ``verdict_ready``
-                                           low
+verdict while a commit is waiting          the verdict waits in its register, with
+                                           ``verdict_ready`` low
 HARQ preload or write-back of a later job  the command is not presented until the
 overlapping the held store range of the    earlier job's ``wb_done`` for the
 earlier job                                overlapped block has moved the held part

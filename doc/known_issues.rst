@@ -62,6 +62,16 @@ Missed targets
   recovery -2.96 ns (``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from
   write-back control into ``u_wb.acc_q``, -1.23 ns on the previous RTL in
   the same flow).
+* Job control alone still misses 64 MHz by 1.11 ns with 237 failing
+  endpoints (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its stage
+  reports, handshakes and descriptor answer were registered at the
+  boundary and job faults were delayed by one cycle. The failing paths end
+  in the job-event entry of the fault log (from a registered load report
+  through the retry count check), in the block sequencing state and in the
+  job statistics. A run of the same RTL with a constraint file that gave
+  every input of job control 1 ns of input delay found -1.63 ns, all on
+  paths inside job control. The whole build has not been synthesized with
+  these changes.
 * The codec build (``make synth-codec``) does not meet 64 MHz either:
   worst -4.48 ns (``mnc_fault``) with ideal clocks before repair and 33,277
   failing endpoints, all in units it shares with the decode-only build
@@ -304,3 +314,13 @@ Weaknesses
   the same figures each time, which costs about 25 CPU seconds a campaign.
   Parallel simulator runs share one compile cache, so the run that ends
   last replaces what the others added.
+* The boundary registers of job control let each stage take at most one
+  command every two cycles and the verdict port one verdict every two
+  cycles, and every stage report is seen a cycle later. The throughput
+  tests (``throughput``, ``throughput_steady``, ``throughput_store``,
+  ``throughput_combine``) were not run again after this change, so the
+  throughput figures of the README are from the RTL before it.
+* The watchdog bound ``T`` and the abort bound of the job control chapter
+  were not derived again for the cycle that the boundary registers and the
+  delayed fault add. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
+  pass with them.

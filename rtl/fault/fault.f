@@ -5,6 +5,7 @@ rtl/fault/mnc_fault_wdog.sv
 rtl/fault/mnc_fault_log.sv
 rtl/fault/mnc_fault_stats.sv
 rtl/fault/mnc_fault_out.sv
+rtl/fault/mnc_fault_ports.sv
 rtl/fault/mnc_fault_events.sv
 rtl/fault/mnc_fault_issue.sv
 rtl/fault/mnc_fault_enc.sv

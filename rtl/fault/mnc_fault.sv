@@ -143,27 +143,104 @@ module mnc_fault
   assign wb_done_ready_o = 1'b1;
   assign dec_done_ready_o = 1'b1;
   assign unload_done_ready_o = 1'b1;
-  assign verdict_ready_o = !q.commit_valid;
 
   // outputs of the voted state
+  logic load_pres;
+  logic wb_pres;
+  logic dec_pres;
+  logic unload_pres;
+  logic commit_pres;
+  logic record_pres;
+
   mnc_fault_out u_out (
     .state_i           (q),
     .stats_i           (stats),
-    .load_cmd_valid_o  (load_cmd_valid_o),
+    .load_cmd_valid_o  (load_pres),
     .load_cmd_o        (load_cmd_o),
-    .wb_cmd_valid_o    (wb_cmd_valid_o),
+    .wb_cmd_valid_o    (wb_pres),
     .wb_cmd_o          (wb_cmd_o),
-    .dec_cmd_valid_o   (dec_cmd_valid_o),
+    .dec_cmd_valid_o   (dec_pres),
     .dec_cmd_o         (dec_cmd_o),
-    .unload_cmd_valid_o(unload_cmd_valid_o),
+    .unload_cmd_valid_o(unload_pres),
     .unload_cmd_o      (unload_cmd_o),
-    .commit_valid_o    (commit_valid_o),
+    .commit_valid_o    (commit_pres),
     .commit_o          (commit_o),
-    .record_valid_o    (record_valid_o),
+    .record_valid_o    (record_pres),
     .record_o          (record_o),
     .abort_job_o       (abort_job_o),
     .halted_o          (halted_o),
     .busy_o            (jobs_busy)
+  );
+
+  // Handshakes and stage reports are registered at the boundary, so no path runs from another
+  // unit into the sequencing state. Every report and handshake is seen one cycle late.
+  logic             load_taken;
+  logic             wb_taken;
+  logic             dec_taken;
+  logic             unload_taken;
+  logic             commit_taken;
+  logic             load_done_valid;
+  mnc_load_done_t   load_done;
+  logic             wb_done_valid;
+  mnc_load_done_t   wb_done;
+  logic             dec_done_valid;
+  mnc_dec_done_t    dec_done;
+  logic             unload_done_valid;
+  mnc_unload_done_t unload_done;
+  logic             verdict_valid;
+  mnc_verdict_t     verdict;
+  logic             ports_mismatch;
+
+  mnc_fault_ports u_ports (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .load_pres_i        (load_pres),
+    .load_cmd_valid_o   (load_cmd_valid_o),
+    .load_cmd_ready_i   (load_cmd_ready_i),
+    .load_taken_o       (load_taken),
+    .wb_pres_i          (wb_pres),
+    .wb_cmd_valid_o     (wb_cmd_valid_o),
+    .wb_cmd_ready_i     (wb_cmd_ready_i),
+    .wb_taken_o         (wb_taken),
+    .dec_pres_i         (dec_pres),
+    .dec_cmd_valid_o    (dec_cmd_valid_o),
+    .dec_cmd_ready_i    (dec_cmd_ready_i),
+    .dec_taken_o        (dec_taken),
+    .unload_pres_i      (unload_pres),
+    .unload_cmd_valid_o (unload_cmd_valid_o),
+    .unload_cmd_ready_i (unload_cmd_ready_i),
+    .unload_taken_o     (unload_taken),
+    .commit_pres_i      (commit_pres),
+    .commit_valid_o     (commit_valid_o),
+    .commit_ready_i     (commit_ready_i),
+    .commit_taken_o     (commit_taken),
+    .record_pres_i      (record_pres),
+    .record_valid_o     (record_valid_o),
+    .record_ready_i     (record_ready_i),
+    .record_taken_o     (record_post),
+    .load_done_valid_i  (load_done_valid_i),
+    .load_done_i        (load_done_i),
+    .load_done_valid_o  (load_done_valid),
+    .load_done_o        (load_done),
+    .wb_done_valid_i    (wb_done_valid_i),
+    .wb_done_i          (wb_done_i),
+    .wb_done_valid_o    (wb_done_valid),
+    .wb_done_o          (wb_done),
+    .dec_done_valid_i   (dec_done_valid_i),
+    .dec_done_i         (dec_done_i),
+    .dec_done_valid_o   (dec_done_valid),
+    .dec_done_o         (dec_done),
+    .unload_done_valid_i(unload_done_valid_i),
+    .unload_done_i      (unload_done_i),
+    .unload_done_valid_o(unload_done_valid),
+    .unload_done_o      (unload_done),
+    .verdict_valid_i    (verdict_valid_i),
+    .verdict_ready_o    (verdict_ready_o),
+    .verdict_i          (verdict_i),
+    .verdict_take_i     (verdict_valid && !q.commit_valid),
+    .verdict_valid_o    (verdict_valid),
+    .verdict_o          (verdict),
+    .tmr_mismatch_o     (ports_mismatch)
   );
 
   // a block waiting in a stage, as the watchdog of that stage sees it
@@ -217,21 +294,21 @@ module mnc_fault
     .disp_ok_i          (disp_ok),
     .disp_ordered_i     (disp_ordered),
     .record_post_i      (record_post),
-    .load_cmd_ready_i   (load_cmd_ready_i),
-    .load_done_valid_i  (load_done_valid_i),
-    .load_done_i        (load_done_i),
-    .wb_cmd_ready_i     (wb_cmd_ready_i),
-    .wb_done_valid_i    (wb_done_valid_i),
-    .wb_done_i          (wb_done_i),
-    .dec_cmd_ready_i    (dec_cmd_ready_i),
-    .dec_done_valid_i   (dec_done_valid_i),
-    .dec_done_i         (dec_done_i),
-    .unload_cmd_ready_i (unload_cmd_ready_i),
-    .verdict_valid_i    (verdict_valid_i),
-    .verdict_i          (verdict_i),
-    .commit_ready_i     (commit_ready_i),
-    .unload_done_valid_i(unload_done_valid_i),
-    .unload_done_i      (unload_done_i),
+    .load_cmd_taken_i   (load_taken),
+    .load_done_valid_i  (load_done_valid),
+    .load_done_i        (load_done),
+    .wb_cmd_taken_i     (wb_taken),
+    .wb_done_valid_i    (wb_done_valid),
+    .wb_done_i          (wb_done),
+    .dec_cmd_taken_i    (dec_taken),
+    .dec_done_valid_i   (dec_done_valid),
+    .dec_done_i         (dec_done),
+    .unload_cmd_taken_i (unload_taken),
+    .verdict_valid_i    (verdict_valid),
+    .verdict_i          (verdict),
+    .commit_taken_i     (commit_taken),
+    .unload_done_valid_i(unload_done_valid),
+    .unload_done_i      (unload_done),
     .state_o            (ev),
     .fault_o            (fault_ev),
     .log_o              (log_ev),
@@ -390,20 +467,21 @@ module mnc_fault
             h     = 1'((k % NumHalves) != 0);
           end
         end
+        // a block still waiting keeps its job and number, so those are read from the voted state
         if (found && trip_waiting(d, st, sl, h)) begin
-          j = d.slot[sl].block[h].job;
+          j = q.slot[sl].block[h].job;
           d.slot[sl].block[h].retries = bump(d.slot[sl].block[h].retries);
           retry_trip[j] = retry_trip[j] + 1'b1;
           log_req[trip_log(st)] = make_log(
-            d.job[j].tag,
-            d.slot[sl].block[h].cb,
+            q.job[j].tag,
+            q.slot[sl].block[h].cb,
             (st == StageDec) ? UnitDec : UnitRatrec,
             FaultWatchdog
           );
-          if (d.slot[sl].block[h].retries > d.job[j].retry_limit) begin
+          if (d.slot[sl].block[h].retries > q.job[j].retry_limit) begin
             fault_req[j] = 1'b1;
             log_req[LogJob] =
-              make_log(d.job[j].tag, d.slot[sl].block[h].cb, UnitFault, FaultRetries);
+              make_log(q.job[j].tag, q.slot[sl].block[h].cb, UnitFault, FaultRetries);
           end
         end
       end
@@ -441,7 +519,7 @@ module mnc_fault
 
     // masked upsets of this state
     if (tmr_mismatch || disp_mismatch || wdog_mismatch || log_mismatch || stats_mismatch
-        || enc_mismatch) begin
+        || enc_mismatch || ports_mismatch) begin
       upset = 1'b1;
       if (!log_req[LogJob].valid) begin
         log_req[LogJob] = make_log('0, CbNone, UnitFault, FaultTmr);
@@ -453,15 +531,17 @@ module mnc_fault
       d.halted = 1'b0;
     end
 
-    // job faults
+    // A fault takes effect in the cycle after its event, which keeps the retry counts and
+    // report checks off the abort and slot release logic. The job cannot finish meanwhile.
     for (int jj = 0; jj < NumJobs; jj++) begin
-      if (fault_req[jj] && d.job[jj].phase == JobRun) begin
+      if (q.fault_pend[jj] && d.job[jj].phase == JobRun) begin
         d.job[jj].phase        = JobAbort;
         d.job[jj].status_fixed = 1'b1;
         d.job[jj].status       = StatusFault;
         d.job[jj].abort_age    = '0;
         d.halted               = 1'b1;
       end
+      d.fault_pend[jj] = fault_req[jj] && d.job[jj].phase == JobRun;
     end
 
     // the halt also ends a later job in flight that combines or fences, because it may be
@@ -543,10 +623,12 @@ module mnc_fault
         d.job[jj].out_done = 1'b1;
       end
       if (d.job[jj].phase == JobRun && d.job[jj].next_cb == d.job[jj].num_cb
-          && d.job[jj].final_count == d.job[jj].num_cb && d.job[jj].out_done && slot_done) begin
+          && d.job[jj].final_count == d.job[jj].num_cb && d.job[jj].out_done && slot_done
+          && !fault_req[jj]) begin
         d.job[jj].phase = JobPost;
       end
-      if (d.job[jj].phase == JobRun && enc_job(d.job[jj]) && d.job[jj].out_done) begin
+      if (d.job[jj].phase == JobRun && enc_job(d.job[jj]) && d.job[jj].out_done
+          && !fault_req[jj]) begin
         d.job[jj].phase = JobPost;
       end
     end
@@ -596,10 +678,8 @@ module mnc_fault
   logic       [NumJobs-1:0]      stats_counting;
   logic       [NumJobs-1:0][3:0] retry_add;
 
-  // a job counts from its dispatch until its record is taken, which the voted state gives
-  // without waiting for the next state
-  assign record_post = record_valid_o && record_ready_i;
-  assign upset_job   = record_post ? !q.oldest_job : q.oldest_job;
+  // a job counts from its dispatch until its record is taken
+  assign upset_job = record_post ? !q.oldest_job : q.oldest_job;
 
   always_comb begin
     for (int jj = 0; jj < NumJobs; jj++) begin
@@ -620,8 +700,8 @@ module mnc_fault
     .retry_add_i   (retry_add),
     .block_end_i   (block_end),
     .tb_valid_i    (tb_valid),
-    .tb_job_i      (unload_done_i.job),
-    .tb_crc_ok_i   (unload_done_i.tb_crc_ok),
+    .tb_job_i      (unload_done.job),
+    .tb_crc_ok_i   (unload_done.tb_crc_ok),
     .fail_valid_i  (enc_fail),
     .fail_cb_i     (enc_fail_cb),
     .upset_i       (upset),

@@ -27,16 +27,18 @@ module mnc_fault_dispatch
     DispAsk,
     DispRead,
     DispTake,
+    DispCheck,
     DispHold,
     DispReady
   } disp_phase_e;
 
   typedef struct packed {
-    disp_phase_e phase;
-    logic        lost;
-    logic        desc_ok;
-    logic        ordered;
-    job_t        job;
+    disp_phase_e     phase;
+    mnc_desc_entry_t entry;
+    logic            lost;
+    logic            desc_ok;
+    logic            ordered;
+    job_t            job;
   } disp_state_t;
 
   disp_state_t q;
@@ -53,13 +55,14 @@ module mnc_fault_dispatch
     .mismatch_o(tmr_mismatch_o)
   );
 
-  // checks on the registered answer
+  // The answer is registered here before it is checked, because the checks and the job setup
+  // take most of a cycle and the answer leaves the queue RAM late.
   logic desc_ok;
 
   mnc_fault_check #(
     .Cfg(Cfg)
   ) u_check (
-    .desc_i (desc_i.desc),
+    .desc_i (q.entry.desc),
     .valid_o(desc_ok)
   );
 
@@ -78,12 +81,16 @@ module mnc_fault_dispatch
         // the queue answers exactly two cycles after the request, or not at all
         d.phase = DispIdle;
         if (desc_valid_i) begin
-          d.phase   = ctrl_i.cfg_ok ? DispReady : DispHold;
-          d.lost    = desc_i.lost;
-          d.desc_ok = desc_ok;
-          d.ordered = desc_i.desc.harq_combine || desc_i.desc.fence;
-          d.job     = job_from_desc(desc_i, ctrl_i);
+          d.phase = DispCheck;
+          d.entry = desc_i;
         end
+      end
+      DispCheck: begin
+        d.phase   = ctrl_i.cfg_ok ? DispReady : DispHold;
+        d.lost    = q.entry.lost;
+        d.desc_ok = desc_ok;
+        d.ordered = q.entry.desc.harq_combine || q.entry.desc.fence;
+        d.job     = job_from_desc(q.entry, ctrl_i);
       end
       // a parity error in the sampling cycle may have reached the limits, so they are taken
       // again once the register has been rewritten

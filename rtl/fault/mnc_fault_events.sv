@@ -9,19 +9,19 @@ module mnc_fault_events
   input  logic                                  disp_ok_i,
   input  logic                                  disp_ordered_i,
   input  logic                                  record_post_i,
-  input  logic                                  load_cmd_ready_i,
+  input  logic                                  load_cmd_taken_i,
   input  logic                                  load_done_valid_i,
   input  mnc_load_done_t                        load_done_i,
-  input  logic                                  wb_cmd_ready_i,
+  input  logic                                  wb_cmd_taken_i,
   input  logic                                  wb_done_valid_i,
   input  mnc_load_done_t                        wb_done_i,
-  input  logic                                  dec_cmd_ready_i,
+  input  logic                                  dec_cmd_taken_i,
   input  logic                                  dec_done_valid_i,
   input  mnc_dec_done_t                         dec_done_i,
-  input  logic                                  unload_cmd_ready_i,
+  input  logic                                  unload_cmd_taken_i,
   input  logic                                  verdict_valid_i,
   input  mnc_verdict_t                          verdict_i,
-  input  logic                                  commit_ready_i,
+  input  logic                                  commit_taken_i,
   input  logic                                  unload_done_valid_i,
   input  mnc_unload_done_t                      unload_done_i,
   output state_t                                state_o,
@@ -102,7 +102,7 @@ module mnc_fault_events
       if (disp_lost_i) begin
         ev.job[j].status = StatusDescLost;
         log_ev[LogJob]   = make_log(ev.job[j].tag, CbNone, UnitRegs, FaultDescLost);
-      end else if (q.halted && disp_ordered_i) begin
+      end else if ((q.halted || q.fault_pend != '0) && disp_ordered_i) begin
         ev.job[j].status = StatusAborted;
       end else if (!disp_ok_i) begin
         ev.job[j].status = StatusInvalid;
@@ -131,7 +131,7 @@ module mnc_fault_events
     end
 
     // load stream
-    if (q.load_pres.valid && load_cmd_ready_i) begin
+    if (q.load_pres.valid && load_cmd_taken_i) begin
       progress[StageLoad] = 1'b1;
       ev.load_pres.valid  = 1'b0;
       if (q.job[q.slot[q.load_pres.slot].block[q.load_pres.half].job].phase == JobRun) begin
@@ -177,7 +177,7 @@ module mnc_fault_events
     end
 
     // write-back stream
-    if (q.wb_pres.valid && wb_cmd_ready_i) begin
+    if (q.wb_pres.valid && wb_cmd_taken_i) begin
       progress[StageWb] = 1'b1;
       ev.wb_pres.valid  = 1'b0;
       if (q.job[q.slot[q.wb_pres.slot].block[q.wb_pres.half].job].phase == JobRun) begin
@@ -218,7 +218,7 @@ module mnc_fault_events
     end
 
     // decode stream
-    if (q.dec_pres.valid && dec_cmd_ready_i) begin
+    if (q.dec_pres.valid && dec_cmd_taken_i) begin
       progress[StageDec] = 1'b1;
       ev.dec_pres.valid  = 1'b0;
     end
@@ -279,7 +279,7 @@ module mnc_fault_events
     end
 
     // unload stream and verdicts
-    if (q.unload_pres.valid && unload_cmd_ready_i) begin
+    if (q.unload_pres.valid && unload_cmd_taken_i) begin
       progress[StageUnload] = 1'b1;
       ev.unload_pres.valid  = 1'b0;
       ev.unload_wait        = q.unload_pres;
@@ -343,7 +343,7 @@ module mnc_fault_events
       end
     end
 
-    if (q.commit_valid && commit_ready_i) begin
+    if (q.commit_valid && commit_taken_i) begin
       progress[StageUnload] = 1'b1;
       ev.commit_valid       = 1'b0;
     end

@@ -176,6 +176,7 @@ package mnc_fault_pkg;
     logic                                next_job;
     logic                                oldest_job;
     logic                                halted;
+    logic [NumJobs-1:0]                  fault_pend;
   } state_t;
 
   // helpers
