@@ -211,7 +211,8 @@ The register that presents the head of a queue to job control keeps a
 parity bit per 32-bit word. An upset there while the entry waits for job
 control makes the entry lost. It completes as DESC_LOST with its queue and
 sequence number, like an entry that was read uncorrectable, and
-ECC_QUEUE.UNCORRECTABLE counts it.
+ECC_QUEUE.UNCORRECTABLE counts it. ECC_QUEUE counts a queue read one cycle
+after the read.
 
 Completion ring
 ---------------

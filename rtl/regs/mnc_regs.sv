@@ -477,16 +477,33 @@ module mnc_regs
     end
   end
 
+  // queue read errors are counted a cycle late, which keeps the SECDED decode of the queue RAM
+  // off the counter adders
+  logic [1:0] queue_errors;
+  logic       queue_errors_mismatch;
+
+  mnc_tmr_reg #(
+    .T(logic [1:0])
+  ) u_queue_errors (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       ({queue_uncorrectable, queue_corrected}),
+    .q_o       (queue_errors),
+    .mismatch_o(queue_errors_mismatch)
+  );
+
   always_comb begin
     count                          = '0;
-    count[CountQueueCorrected]     = queue_corrected;
-    count[CountQueueUncorrectable] = queue_uncorrectable;
+    count[CountQueueCorrected]     = queue_errors[0];
+    count[CountQueueUncorrectable] = queue_errors[1];
     count[CountRingCorrected]      = read_wait_q && read_state.ring_corrected;
     count[CountRingUncorrectable]  = read_wait_q && read_state.ring_uncorrectable;
     count[CountLogCorrected]       = read_wait_q && read_state.log_corrected;
     count[CountLogUncorrectable]   = read_wait_q && read_state.log_uncorrectable;
     count[CountTmrMismatch]        = queue_mismatch || ring_mismatch || log_mismatch
-                                  || cfg_mismatch || read_mismatch || status_mismatch;
+                                  || cfg_mismatch || read_mismatch || status_mismatch
+                                  || queue_errors_mismatch;
     count_clear                          = '0;
     count_clear[CountQueueCorrected]     = counter_write && addr == AddrEccQueue;
     count_clear[CountQueueUncorrectable] = counter_write && addr == AddrEccQueue;

@@ -38,8 +38,9 @@ manager.
 - APB4 register file with four strict-priority descriptor queues of 16
   entries and a completion ring of 16 records, both in SECDED RAM, per-queue
   sequence numbers in TMR counters, a fault log and interrupt coalescing.
-  Reads take one wait state. Job control fetches each descriptor by a
-  registered request, so the priority rule holds at the moment of dispatch.
+  Every transfer takes one wait state. Job control fetches each descriptor
+  by a registered request, so the priority rule holds at the moment of
+  dispatch.
 - Job control as small controllers with their own TMR state (dispatch and
   validation, block sequencing, watchdog, fault log, statistics):
   descriptor validation, k0 and block addresses, load, decode and unload of
