@@ -317,9 +317,9 @@ Weaknesses
 * The boundary registers of job control let each stage take at most one
   command every two cycles and the verdict port one verdict every two
   cycles, and every stage report is seen a cycle later. The throughput
-  tests (``throughput``, ``throughput_steady``, ``throughput_store``,
-  ``throughput_combine``) were not run again after this change, so the
-  throughput figures of the README are from the RTL before it.
+  tests still give 207.0 Mb/s in steady state, 171.5 Mb/s with HARQ store
+  and 150.6 Mb/s with HARQ combine, and 187.3 Mb/s from the first push
+  (0.2 Mb/s less than before).
 * The watchdog bound ``T`` and the abort bound of the job control chapter
   were not derived again for the cycle that the boundary registers and the
   delayed fault add. ``watchdog``, ``codec_watchdog`` and ``abort_idle``

@@ -133,9 +133,9 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 |---|---|---|---|
 | cycles per iteration, BG1, Zc 384 | at most 395 | 350 (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled) | `make test ONLY=dec@paths` |
 | cycles per iteration, BG2, Zc 384 | at most 246 | 222 (181 fresh, 11 forwarded, 5 residue, 0 stalled) | `make test ONLY=dec@paths` |
-| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.5 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
+| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.3 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
-| the same with HARQ combine | none | 150.3 Mb/s | `make test ONLY=throughput_combine` |
+| the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), and 300 of 300 with flops only, with this release's testbench on the previous release's RTL; that RTL's one earlier miss, a flop of the output stage's hard-decision input register, now has a parity check. Not run on this release's RTL | `make seu SEU_RUNS=4`, `make seu-flops` |
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, one flagged (FAULT from the rate matcher fill's checking copy); 300 of 300 with flops only; on the previous release's RTL | `make seu-codec`, `make seu-codec-flops` |
