@@ -105,9 +105,20 @@ macros, because the decoder drives the channel-buffer read port without a
 register at the unit boundary. The schedule-unit path starts in the DMA
 and crosses about 55 gates into the loader control. The register-unit
 path runs from a read of the descriptor queue macro through about 30
-gates, many of them XNOR, into the status counters. The APB path from
-``apb_req_i`` to ``apb_resp_o`` is the write response, which has no wait
-state.
+gates, many of them XNOR, into the status counters. Job control now registers the stage reports, the command
+handshakes and the descriptor answer at its boundary, and a job fault takes
+effect one cycle after its event (job control chapter). Alone it then gives
+-1.11 ns with 237 failing endpoints (``make synth SYNTH_TOP=mnc_fault
+SYNTH_KEEP=``), against -1.12 ns with 2,107 on the RTL of the table. The
+worst path runs from a registered load report into the job-event entry of
+the fault log, and the next ones end in the block sequencing state
+(-0.46 ns) and the job statistics (-0.59 ns). The APB path from
+``apb_req_i`` to ``apb_resp_o`` was the write
+response, which had no wait state. Writes now take one wait state like
+reads (registers chapter), so PSLVERR comes from a register. The register
+unit alone then gives +0.61 ns (``make synth SYNTH_TOP=mnc_regs
+SYNTH_KEEP=``), on a path from ``apb_req_i`` into the staging words. The
+whole build has not been synthesized again since.
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
 SYNTH_KEEP=``, and the same for the other units, with the unit test file

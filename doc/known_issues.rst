@@ -91,6 +91,16 @@ Missed targets
   constraints' output delay. Its own worst paths are a stream's used count
   into its pending flag (-0.40 ns) and the write-back fill level
   (-0.32 ns).
+* Job control alone still misses 64 MHz by 1.11 ns with 237 failing
+  endpoints (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its stage
+  reports, handshakes and descriptor answer were registered at the
+  boundary and job faults were delayed by one cycle. The failing paths end
+  in the job-event entry of the fault log (from a registered load report
+  through the retry count check), in the block sequencing state and in the
+  job statistics. A run of the same RTL with a constraint file that gave
+  every input of job control 1 ns of input delay found -1.63 ns, all on
+  paths inside job control. The whole build has not been synthesized with
+  these changes.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the
@@ -408,3 +418,13 @@ Weaknesses
   the same figures each time, which costs about 25 CPU seconds a campaign.
   Parallel simulator runs share one compile cache, so the run that ends
   last replaces what the others added.
+* The boundary registers of job control let each stage take at most one
+  command every two cycles and the verdict port one verdict every two
+  cycles, and every stage report is seen a cycle later. The throughput
+  tests still give 207.0 Mb/s in steady state, 171.5 Mb/s with HARQ store
+  and 150.6 Mb/s with HARQ combine, and 187.3 Mb/s from the first push
+  (0.2 Mb/s less than before).
+* The watchdog bound ``T`` and the abort bound of the job control chapter
+  were not derived again for the cycle that the boundary registers and the
+  delayed fault add. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
+  pass with them.

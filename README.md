@@ -38,8 +38,9 @@ manager.
 - APB4 register file with four strict-priority descriptor queues of 16
   entries and a completion ring of 16 records, both in SECDED RAM, per-queue
   sequence numbers in TMR counters, a fault log and interrupt coalescing.
-  Reads take one wait state. Job control fetches each descriptor by a
-  registered request, so the priority rule holds at the moment of dispatch.
+  Every transfer takes one wait state. Job control fetches each descriptor
+  by a registered request, so the priority rule holds at the moment of
+  dispatch.
 - Job control as small controllers with their own TMR state (dispatch and
   validation, block sequencing, watchdog, fault log, statistics):
   descriptor validation, k0 and block addresses, load, decode and unload of
@@ -132,9 +133,9 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 |---|---|---|---|
 | cycles per iteration, BG1, Zc 384 | at most 395 | 350 (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled) | `make test ONLY=dec@paths` |
 | cycles per iteration, BG2, Zc 384 | at most 246 | 222 (181 fresh, 11 forwarded, 5 residue, 0 stalled) | `make test ONLY=dec@paths` |
-| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.5 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
+| decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.3 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
-| the same with HARQ combine | none | 150.3 Mb/s | `make test ONLY=throughput_combine` |
+| the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none flagged, missed or hung, 403 of the correct ones counted; 300 of 300 with flops only, 85 counted | `make seu SEU_RUNS=2`, `make seu-flops` |
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | not measured in full on this release's RTL: seed 1 gave 1,000 of 1,000 correct (500 in encode jobs, none flagged), and seed 2 was stopped after 178 upsets, all correct, so the campaign fails its count; 300 of 300 with flops only (one run on seed 1), two of them flagged, each leaving the decoder wrong until a reset (see doc/known_issues.rst) | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=1` |
