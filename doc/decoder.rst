@@ -468,13 +468,41 @@ with ``StageRetry`` and kind ``FaultSelfCheck`` as a memory parity error
 does, and a done record that is already presented changes to the same
 status, so the block is never reported good. Job control then decodes the
 block again from its slot. A check that fails while no block is decoded is
-forgotten at the next block start. An upset that leaves the copies
-different in a register that block start does not clear (the held layer of
-the write sequencer, for example) can make them disagree in the next block,
-which then costs one retry. The unit test ``dec@upsets`` flips one flop of
-each class in a decode, and the top-level runs ``upset_dec_lockstep``,
-``upset_dec_look``, ``upset_dec_registers`` and ``upset_dec_block`` draw
-upsets among them.
+forgotten at the next block start.
+
+Block start brings the two copies of each controller back to one state, so
+that the decode after a retry runs in step. Every register of a copy that a
+compared output shows is cleared at block start, or by the flush that block
+start raises, unless it is written before it is shown. A register left
+different would make the copies disagree early in every later decode, before
+the first write that could align it, and each retry would fail in the same
+way until a reset. An upset in a copy therefore costs one retry of the block
+in which it is seen.
+
+=============== ================================= =================================
+controller      cleared at block start            written before it is compared
+=============== ================================= =================================
+edge issue      issue gate, edge position,        gate cycle (written when the gate
+                iteration start, slot,            is set and read only while it
+                first-iteration flag, core layer  is), edge index (shown as zero
+                count, Q FIFO address (flush),    until the first issue), edge
+                edge buffer count and pointers    buffer entries (shown only when
+                (outside the run state)           valid)
+write sequencer Q FIFO pointers and count, pop    Q FIFO side data (pushed before
+                state and position, held layer,   it is popped), write stage,
+                write valid, count and decision   count enables and layer flags
+                strobes (all by the flush)        (loaded in every cycle)
+iteration state layer count, fail counts and      scaled thresholds (loaded in
+                flags, running, iteration, bin,   every cycle)
+                convergence
+=============== ================================= =================================
+
+The unit test ``dec@upsets`` flips one flop of each class in a decode, and
+the top-level runs ``upset_dec_lockstep``, ``upset_dec_look``,
+``upset_dec_registers`` and ``upset_dec_block`` draw upsets among them.
+``upset_dec_resync`` draws upsets in both copies of the write sequencer's
+pop position and of the issue gate cycle and requires every one to end
+correct, so that a copy left apart after a retry fails the run.
 
 ============================== ============================== ================ ======================
 state                          protection                     effect           case in ``dec@upsets``

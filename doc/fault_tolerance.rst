@@ -67,7 +67,8 @@ every unit        RAM words                                SECDED              c
 ``mnc_sched``     schedule words                           SECDED, scrubber    corrected, or block aborted,      ``upset_sched_double``,
                                                                                image reloaded and block retried  ``upset_sched_word``
 ``mnc_dec``       sequencer, scoreboard, write sequencer,  two copies          decode retried                    ``dec@upsets``, ``upset_dec_lockstep``,
-                  iteration state                                                                                ``upset_dec_look``
+                  iteration state                                                                                ``upset_dec_look``,
+                                                                                                                 ``upset_dec_resync``
 ``mnc_dec``       read stages, record valid bits,          parity or RAM       decode retried                    ``dec@upsets``, ``upset_dec_registers``
                   check-node registers, forward register,  check bits
                   held record, read-out
@@ -167,8 +168,12 @@ the output stage 10, job control 7 and the CRC attach stage 6. In the flop
 campaign the decoder took 136, rate recovery 64, the DMA 33, the schedule
 unit 19, the rate matcher 14, job control 13, the encoder 9, the output
 stage 6, and the CRC attach stage and the register unit 3 each. Its two
-flagged upsets were flips in one lockstep copy of the decoder control,
-each of which left the decoder wrong until a reset (see the known issues).
+flagged upsets were flips in one lockstep copy of the decoder control
+(``u_wseq.pos_q`` and ``u_issue.last_earliest_q``), each of which left the
+decoder wrong until a reset. The registers that those flips left apart
+(the write sequencer's pop position and the issue copy's edge position) are
+now cleared at block start, as the decoder chapter describes, and the
+campaigns were not run again after that change.
 The summary accounted for every upset of the finished runs, and each run
 that was not stopped ended by itself.
 

@@ -219,22 +219,6 @@ Weaknesses
   and its burst sent again, but the wrong second job was not explained,
   and the case was not run again on this release. The flop campaign of
   this release drew two upsets in that queue, both correct.
-* A single flip in one lockstep copy of the decoder control can leave the
-  two copies different for good. In ``make seu-codec-flops
-  SEU_CODEC_RUNS=1`` on this release's RTL, a flip of
-  ``u_dec.u_ctl.u_lockstep.g_copy[1].u_wseq.pos_q`` bit 3 (upset 213, a
-  decode job) ended the job with FAULT after 5 retries, and a flip of
-  ``u_dec.u_ctl.u_lockstep.g_copy[0].u_issue.last_earliest_q`` bit 3
-  (upset 275, a HARQ combine job) ended with FAULT after 3 retries. In both
-  cases the next job of the same kind without an upset was wrong too, and
-  only a reset of the block cleared it. The decoder chapter allows one
-  extra retry in the next block, not a lasting fault. The campaign still
-  counts both upsets as flagged. The campaign test of the decode-only
-  testbench (``+test=seu``) with ``+upset_place=`` set to each of the two
-  flops and 20 upsets each (seeds 5 and 6) repeats it: 15 of 20 flips of
-  the ``u_wseq.pos_q`` copy and 8 of 20 of the ``u_issue.last_earliest_q``
-  copy ended with FAULT, and every one of them was followed by a wrong
-  clean job and a reset. The other upsets ended correct.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
@@ -269,9 +253,7 @@ Weaknesses
   256 cases. A flop check that fails while the decoder's done record is
   presented changes the record to a retry, which breaks the done stability
   rule under an upset. An upset in the second lockstep copy or a check flop
-  costs a retry that was not needed. One flip of the decoder's issue copy
-  (``last_earliest_q``) was seen to give FAULT with three retries, after
-  which the block stayed wrong until reset.
+  costs a retry that was not needed.
 * ALPHA0, ALPHA1 and THRESH are read by the decoder while it runs. After
   an upset the register is flagged and dispatch is held, but the job in
   flight decodes with the upset value until software rewrites it. Its

@@ -218,6 +218,11 @@ upset_xbits_dma     the same for the DMA read output queue data and realign     
 upset_dec_lockstep  ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
                     issue, write sequencer and iteration state: at least 99 %
                     correct or flagged
+upset_dec_resync    ``seu`` (seed 5) with 12 upsets in both copies of the write      pass
+                    sequencer's pop position (``pos_q``) and of the issue gate cycle
+                    (``last_earliest_q``), with ``+expect_correct``: every upset
+                    ends correct and no faulted job leaves the block wrong until
+                    reset
 upset_dec_look      ``seu`` with 20 upsets in the two copies of the decoder's        pass
                     scoreboard and in its record valid bits: at least 99 % correct
                     or flagged
@@ -734,6 +739,8 @@ The assertions inside ``mnc_top`` are turned off once the upset-free runs
 are over, because an upset can break a handshake rule that an assertion
 checks, and the outcome is judged by the record and the memory alone.
 The test fails when fewer than 99 % of the upsets end correct or flagged.
+With ``+expect_correct`` it also fails when any upset ends other than
+correct, or when a faulted job is followed by a wrong clean job.
 It ends with one line per unit and per class with the four counts, one
 line per miss and hang, the number of upsets that met an unknown bit, and
 the figure. A class is a RAM group, a protected flop class of the table

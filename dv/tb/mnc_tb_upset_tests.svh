@@ -217,6 +217,7 @@ task automatic test_seu();
   string           place_prefix;
   string           unit_name;
   string           kind_name;
+  bit              expect_correct;
   int unsigned     unknown_bits;
   int unsigned     redrawn;
   int unsigned     landed;
@@ -243,6 +244,7 @@ task automatic test_seu();
   void'($value$plusargs("upset_prefix=%s", place_prefix));
   void'($value$plusargs("upset_unit=%s", unit_name));
   void'($value$plusargs("upset_kind=%s", kind_name));
+  expect_correct = $test$plusargs("expect_correct");
   select_places(place_name, place_prefix, unit_name, kind_name);
   $display("seu: %0d places, %0d bits to draw from (%0d flop bits in %0d variables)",
            draw_places.size(), draw_total, FlopBits, FlopVariables);
@@ -450,6 +452,15 @@ task automatic test_seu();
   if (upsets == 0 || good_percent < 99.0) begin
     sb.fail($sformatf("%0.2f %% of %0d upsets ended correct or flagged, below 99 %%", good_percent,
                       upsets));
+  end
+
+  // places whose upsets must be retried or masked, never a fault
+  if (expect_correct && tally[UpsetCorrect] != landed) begin
+    sb.fail($sformatf("%0d of %0d upsets did not end correct", landed - tally[UpsetCorrect],
+                      landed));
+  end
+  if (expect_correct && lasting != 0) begin
+    sb.fail($sformatf("%0d faulted jobs left the block wrong until reset", lasting));
   end
 endtask
 

@@ -123,6 +123,7 @@ module mnc_dec_issue
       slot_q       <= '0;
       first_iter_q <= 1'b1;
       core_done_q  <= '0;
+      pos_q        <= '0;
     end else begin
       // the gate opens for good once its cycle is reached, so a long gap in
       // the edge stream cannot wrap the cycle comparison

@@ -135,7 +135,9 @@ module mnc_dec_wseq
       rd_ptr_q      <= '0;
       outstanding_q <= '0;
       busy_q        <= 1'b0;
+      pos_q         <= '0;
       wr_valid_q    <= 1'b0;
+      wl_q          <= '0;
     end else begin
       if (push_i) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
