@@ -501,8 +501,9 @@ The unit test ``dec@upsets`` flips one flop of each class in a decode, and
 the top-level runs ``upset_dec_lockstep``, ``upset_dec_look``,
 ``upset_dec_registers`` and ``upset_dec_block`` draw upsets among them.
 ``upset_dec_resync`` draws upsets in both copies of the write sequencer's
-pop position and of the issue gate cycle and requires every one to end
-correct, so that a copy left apart after a retry fails the run.
+pop position and of the issue gate cycle. It and ``upset_dec_lockstep``
+require every upset to end correct, so that a copy left apart after a retry
+fails the run.
 
 ============================== ============================== ================ ======================
 state                          protection                     effect           case in ``dec@upsets``

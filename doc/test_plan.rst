@@ -216,8 +216,8 @@ upset_xbits_ratrec  ``seu`` with 20 upsets in the stream engine registers that h
 upset_xbits_dma     the same for the DMA read output queue data and realign          pass
                     residue
 upset_dec_lockstep  ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
-                    issue, write sequencer and iteration state: at least 99 %
-                    correct or flagged
+                    issue, write sequencer and iteration state, with
+                    ``+expect_correct``: every upset ends correct
 upset_dec_resync    ``seu`` (seed 5) with 12 upsets in both copies of the write      pass
                     sequencer's pop position (``pos_q``) and of the issue gate cycle
                     (``last_earliest_q``), with ``+expect_correct``: every upset
