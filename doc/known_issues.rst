@@ -219,6 +219,12 @@ Weaknesses
   and its burst sent again, but the wrong second job was not explained,
   and the case was not run again on this release. The flop campaign of
   this release drew two upsets in that queue, both correct.
+* Only ``upset_dec_lockstep`` and ``upset_dec_resync`` fail when a faulted
+  job leaves the block wrong until reset. The other ``seu`` runs and the
+  upset class tests count such an upset as flagged and only print how many
+  there were, so a lasting fault in another unit passes them. The codec
+  campaigns were not run again after the lockstep copies of the decoder
+  were made to clear at block start.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
