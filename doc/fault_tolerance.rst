@@ -172,8 +172,14 @@ flagged upsets were flips in one lockstep copy of the decoder control
 (``u_wseq.pos_q`` and ``u_issue.last_earliest_q``), each of which left the
 decoder wrong until a reset. The registers that those flips left apart
 (the write sequencer's pop position and the issue copy's edge position) are
-now cleared at block start, as the decoder chapter describes, and the
-campaigns were not run again after that change.
+now cleared at block start, as the decoder chapter describes.
+
+After that change ``make seu-codec-flops SEU_CODEC_RUNS=1`` was run again:
+300 of 300 upsets ended correct, 55 of them counted, with none flagged and
+no faulted job. Upset 213, the same flip of ``u_wseq.pos_q`` bit 3 at cycle
+398,830, ended correct with its retry counted. The draws after it differ
+from the earlier run, so the flip of ``u_issue.last_earliest_q`` was not
+drawn again. ``make seu-codec`` was not run again after the change.
 The summary accounted for every upset of the finished runs, and each run
 that was not stopped ended by itself.
 

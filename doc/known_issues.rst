@@ -222,8 +222,8 @@ Weaknesses
 * Only ``upset_dec_lockstep`` and ``upset_dec_resync`` fail when a faulted
   job leaves the block wrong until reset. The other ``seu`` runs and the
   upset class tests count such an upset as flagged and only print how many
-  there were, so a lasting fault in another unit passes them. The codec
-  campaigns were not run again after the lockstep copies of the decoder
+  there were, so a lasting fault in another unit passes them. ``make
+  seu-codec`` was not run again after the lockstep copies of the decoder
   were made to clear at block start.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
