@@ -147,7 +147,8 @@ of the DMA's W output queue data (``u_dma.u_wr.u_wout.g_plain_data.storage_q``)
 that ended a HARQ combine job with FAULT, the next job of the same kind
 without an upset was also wrong, and the block was reset.
 
-On this release's RTL the codec campaigns gave the figures below. Seed 2
+On this release's RTL, before the change to the decoder's lockstep copies
+described below, the codec campaigns gave the figures below. Seed 2
 of ``make seu-codec`` was stopped after 178 upsets for lack of time, so
 the campaign has 1,000 of its 2,000 upsets and fails its count. The flop
 campaign ran as one run of 300 upsets on seed 1.
