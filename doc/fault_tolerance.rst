@@ -69,7 +69,8 @@ every unit        RAM words                                SECDED              c
 ``mnc_sched``     schedule words                           SECDED, scrubber    corrected, or block aborted,      ``upset_sched_double``,
                                                                                image reloaded and block retried  ``upset_sched_word``
 ``mnc_dec``       sequencer, scoreboard, write sequencer,  two copies          decode retried                    ``dec@upsets``, ``upset_dec_lockstep``,
-                  iteration state                                                                                ``upset_dec_look``
+                  iteration state                                                                                ``upset_dec_look``,
+                                                                                                                 ``upset_dec_resync``
 ``mnc_dec``       read stages, record valid bits,          parity or RAM       decode retried                    ``dec@upsets``, ``upset_dec_registers``
                   check-node registers, forward register,  check bits
                   held record, read-out
@@ -146,7 +147,8 @@ of the DMA's W output queue data (``u_dma.u_wr.u_wout.g_plain_data.storage_q``)
 that ended a HARQ combine job with FAULT, the next job of the same kind
 without an upset was also wrong, and the block was reset.
 
-On this release's RTL the codec campaigns gave the figures below. Seed 2
+On this release's RTL, before the change to the decoder's lockstep copies
+described below, the codec campaigns gave the figures below. Seed 2
 of ``make seu-codec`` was stopped after 178 upsets for lack of time, so
 the campaign has 1,000 of its 2,000 upsets and fails its count. The flop
 campaign ran as one run of 300 upsets on seed 1.
@@ -167,8 +169,18 @@ the output stage 10, job control 7 and the CRC attach stage 6. In the flop
 campaign the decoder took 136, rate recovery 64, the DMA 33, the schedule
 unit 19, the rate matcher 14, job control 13, the encoder 9, the output
 stage 6, and the CRC attach stage and the register unit 3 each. Its two
-flagged upsets were flips in one lockstep copy of the decoder control,
-each of which left the decoder wrong until a reset (see the known issues).
+flagged upsets were flips in one lockstep copy of the decoder control
+(``u_wseq.pos_q`` and ``u_issue.last_earliest_q``), each of which left the
+decoder wrong until a reset. The registers that those flips left apart
+(the write sequencer's pop position and the issue copy's edge position) are
+now cleared at block start, as the decoder chapter describes.
+
+After that change ``make seu-codec-flops SEU_CODEC_RUNS=1`` was run again:
+300 of 300 upsets ended correct, 55 of them counted, with none flagged and
+no faulted job. Upset 213, the same flip of ``u_wseq.pos_q`` bit 3 at cycle
+398,830, ended correct with its retry counted. The draws after it differ
+from the earlier run, so the flip of ``u_issue.last_earliest_q`` was not
+drawn again. ``make seu-codec`` was not run again after the change.
 The summary accounted for every upset of the finished runs, and each run
 that was not stopped ended by itself.
 
