@@ -233,7 +233,7 @@ state                                    protection                     result o
 ======================================== ============================== ==============================
 reassembly buffer                        parity per byte                burst sent again, or the
                                                                         stream ends with ``err``
-buffer read register (``mem_word_q``)   parity per byte, as in the     burst sent again, or the
+buffer read register (``mem_word_q``)    parity per byte, as in the     burst sent again, or the
                                          buffer                         stream ends with ``err``
 realign residue (``residue_q``) and      SECDED over the data and the   corrected and counted; the
 client output queues (``u_out``)         buffer's byte parity, which    flags outvoted
