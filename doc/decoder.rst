@@ -136,6 +136,16 @@ The Q FIFO entry keeps ``sgn(r)`` because a saturated ``Q`` no longer
 gives the sign of the value read, which the flip flag needs. It keeps the
 old message sign for the residue of the layer's own writes.
 
+Each lane registers a parity bit over ``Q``, the old message sign and
+``sgn(r)`` beside them. It is formed from both candidate values of ``Q``
+before the old sign selects one, so the select and the parity run side by
+side. In the next cycle the bit is compared with the parity of the
+registered lane, and ``|Q|`` is compared with the magnitude of the
+registered ``Q``. ``|Q|`` has no parity bit of its own because the limiter
+already ends the longest path into these registers. A mismatch counts
+while stage ``I+4`` holds an edge or a read-out column, and it reaches the
+hold flag through the datapath's registered check.
+
 Write pipeline
 --------------
 
@@ -539,6 +549,11 @@ check-node update registers    record RAM layout check bits   block retried    `
 (``min1``, ``min2``, ``idx``,  and sign parity per 16 lanes,
 product sign)                  checked at every update after
                                the first
+``Q`` registers (``Q``,        one parity bit per lane, and   block retried    ``UpsetQValue``,
+``|Q|``, ``sgn(r)``, old       ``|Q|`` compared with the                       ``UpsetQMagnitude``,
+message sign)                  magnitude of ``Q``, checked                     ``UpsetOldSign``,
+                               at every stage ``I+4`` edge                     ``UpsetReadSign``
+                               and read-out column
 residue shifter                sum of the used lanes before   block retried    ``UpsetResidueShift``
                                and after the rotation
 residue write enables          one parity bit, checked where  block retried    ``UpsetResidueHalves``
@@ -568,15 +583,14 @@ then matches by chance in about one case in 256.
 The following flops are not checked. An upset there can change the
 values of one edge or one layer, which later iterations may repair, and
 the delivered word can differ from an upset-free decode without a flag:
-the ``Q`` registers (``Q``, ``|Q|``, ``sgn(r)`` and the old message sign),
 the row parity and settled bits of the written layer, the registered largest
 message of each half and the input register of the read shifter. An upset
 of a settled bit or of the largest message can also let a block converge
-one decision early, which its CRC still checks. A check of the ``Q``
-registers and of the row parity would add a parity tree to paths that start
-at a RAM macro output or end at the P RAM, which are the longest of the
-decoder, and the sum check is not applied to the read shifter for the same
-reason, because its input is the end of the forwarded read path.
+one decision early, which its CRC still checks. A check of the row parity
+would add a parity tree to a path that ends at the P RAM, one of the
+longest of the decoder, and the sum check is not applied to the read
+shifter for the same reason, because its input is the end of the forwarded
+read path.
 
 Faults and abort
 ----------------

@@ -67,9 +67,9 @@ every unit        RAM words                                SECDED              c
                                                                                image reloaded and block retried  ``upset_sched_word``
 ``mnc_dec``       sequencer, scoreboard, write sequencer,  two copies          decode retried                    ``dec@upsets``, ``upset_dec_lockstep``,
                   iteration state                                                                                ``upset_dec_look``
-``mnc_dec``       read stages, record valid bits,          parity or RAM       decode retried                    ``dec@upsets``, ``upset_dec_registers``
-                  check-node registers, forward register,  check bits
-                  held record, read-out
+``mnc_dec``       read stages, record valid bits, ``Q``    parity or RAM       decode retried                    ``dec@upsets``, ``upset_dec_registers``
+                  registers, check-node registers,         check bits, ``|Q|``
+                  forward register, held record, read-out  compared
 ``mnc_dec``       residue shifter                          lane-sum check      decode retried                    ``dec@upsets``
 ``mnc_dec``       block state and done record              voting              masked, counted                   ``upset_dec_block``
 ``mnc_crc``       check and emit passes, TB CRC            two copies, parity, block decoded again or job fault  ``upset_flops_crc``
@@ -98,7 +98,7 @@ Unprotected state
 These classes have no check. The known issues list gives the effect of
 each:
 
-* the decoder's read shifter, ``Q`` registers and row parity
+* the decoder's read shifter, row parity, settled bits and largest message
 * the value path of the rate recovery split (gather and ingress saturation)
 * the arbiter pointers of the DMA, where one upset changes only the order
   of service

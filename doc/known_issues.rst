@@ -13,12 +13,11 @@ Features not built
   block, because the rate matcher takes one block at a time and its
   command must precede the encoder's. No top-level encode throughput
   figure has been measured.
-* Some registers still have no check: the decoder's read shifter, ``Q``
-  registers, row parity, settled bits (``ext_sure_q``) and
-  largest-message register (``top_q``), the value path of the
-  rate-recovery split, and the DMA's arbiter pointers, first-cycle ready
-  and pending parity counts. The fault-tolerance chapter lists the
-  protected classes.
+* Some registers still have no check: the decoder's read shifter, row
+  parity, settled bits (``ext_sure_q``) and largest-message register
+  (``top_q``), the value path of the rate-recovery split, and the DMA's
+  arbiter pointers, first-cycle ready and pending parity counts. The
+  fault-tolerance chapter lists the protected classes.
 * An uncorrectable buffer word in the output stage's emit pass ends the
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
@@ -56,10 +55,11 @@ Missed targets
   state), the output stage -0.68 ns, the APB write response -0.30 ns and
   the schedule unit -0.08 ns. These figures are from the previous
   release, and the decode-only build was not synthesized whole again after
-  this release's changes. Alone, the decoder gives -1.82 ns with 3,253
+  this release's changes. Alone, the decoder gives -1.44 ns with 1,944
   failing endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, from the
-  edge buffer's read pointer through the scoreboard lookup into the check
-  hold flag, the P RAM flop bank path at -1.21 ns) and the rate
+  edge buffer's entry count through the scoreboard lookup into its
+  previous pending bits, the P RAM flop bank path at -1.26 ns and the
+  record RAM read into ``|Q|`` at -0.43 ns) and the rate
   recovery -2.96 ns (``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, from
   write-back control into ``u_wb.acc_q``, -1.23 ns on the previous RTL in
   the same flow).

@@ -65,6 +65,7 @@ module mnc_dec
   logic                       cnu_first;
   logic [PosWidth-1:0]        cnu_pos;
   logic [ZMax-1:0]            hd_bits;
+  logic                       q_valid;
   logic                       q_push;
   logic [QAddrWidth-1:0]      q_push_addr;
   logic                       norm;
@@ -154,6 +155,7 @@ module mnc_dec
     .cnu_first_o       (cnu_first),
     .cnu_pos_o         (cnu_pos),
     .hd_bits_i         (hd_bits),
+    .q_valid_o         (q_valid),
     .q_push_o          (q_push),
     .q_push_addr_o     (q_push_addr),
     .norm_o            (norm),
@@ -213,6 +215,7 @@ module mnc_dec
     .cnu_first_i   (cnu_first),
     .cnu_pos_i     (cnu_pos),
     .shift_data_i  (shift_out),
+    .q_valid_i     (q_valid),
     .hd_bits_o     (hd_bits),
     .q_push_i      (q_push),
     .q_push_addr_i (q_push_addr),

@@ -66,6 +66,7 @@ module mnc_dec_ctl
   output logic                            cnu_first_o,
   output logic [PosWidth-1:0]             cnu_pos_o,
   input  logic [ZMax-1:0]                 hd_bits_i,
+  output logic                            q_valid_o,
   output logic                            q_push_o,
   output logic [QAddrWidth-1:0]           q_push_addr_o,
   output logic                            norm_o,
@@ -288,6 +289,7 @@ module mnc_dec_ctl
   assign old_pos_o      = s3_q.pos;
   assign rec_hold_o     = s3_edge && s3_q.last;
   assign cnu_valid_o    = s4_edge;
+  assign q_valid_o      = s4_q.valid;
   assign cnu_first_o    = s4_q.first;
   assign cnu_pos_o      = s4_q.pos;
 

@@ -39,6 +39,7 @@ module mnc_dec_dp
   input  logic                           cnu_first_i,
   input  logic [PosWidth-1:0]            cnu_pos_i,
   input  logic [DataWidth-1:0]           shift_data_i,
+  input  logic                           q_valid_i,
   output logic [ZMax-1:0]                hd_bits_o,
   input  logic                           q_push_i,
   input  logic [QAddrWidth-1:0]          q_push_addr_i,
@@ -324,6 +325,7 @@ module mnc_dec_dp
   mag_t   [ZMax-1:0] q_mag_q;
   logic   [ZMax-1:0] read_sign_q;
   logic   [ZMax-1:0] old_sign_q;
+  logic   [ZMax-1:0] q_par_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < ZMax; j++) begin
@@ -341,8 +343,23 @@ module mnc_dec_dp
       q_mag_q[j]     <= old_sign ? magnitude(q_minus) : magnitude(q_plus);
       read_sign_q[j] <= read_value[ValueWidth-1];
       old_sign_q[j]  <= old_sign;
+      q_par_q[j]     <= read_value[ValueWidth-1] ^ old_sign ^ (old_sign ? ^q_minus : ^q_plus);
     end
   end
+
+  // The magnitude is checked against Q rather than given a parity bit, to keep
+  // the parity off the end of the magnitude's path in the shifter.
+  logic [ZMax-1:0] q_lane_err;
+  logic            q_err;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ZMax; j++) begin
+      q_lane_err[j] = ^{q_par_q[j], read_sign_q[j], old_sign_q[j], q_value_q[j]}
+                   || q_mag_q[j] != magnitude(q_value_q[j]);
+    end
+  end
+
+  assign q_err = q_valid_i && q_lane_err != '0;
 
   // old record of the layer being written, which the record RAM no longer holds
   mag_t [ZMax-1:0]            hold_n1_q;
@@ -849,7 +866,7 @@ module mnc_dec_dp
       check_err_o <= 1'b0;
     end else begin
       check_err_o <= fwd_err != '0 || hold_err != '0 || n_err != '0 || cnu_err != '0
-                  || res_wrote_err || res_shift_err;
+                  || q_err || res_wrote_err || res_shift_err;
     end
   end
 

@@ -1157,6 +1157,10 @@ module tb;
     UpsetHeldRecord,
     UpsetNormRecord,
     UpsetCheckNode,
+    UpsetQValue,
+    UpsetQMagnitude,
+    UpsetOldSign,
+    UpsetReadSign,
     UpsetResidueShift,
     UpsetResidueHalves,
     UpsetReadoutColumn,
@@ -1187,6 +1191,8 @@ module tb;
       UpsetNormRecord:
       return u_dut.u_dp.wr_valid_i && !u_dut.u_dp.wr_first_i && u_dut.u_dp.wr_we_i[0];
       UpsetCheckNode: return u_dut.u_dp.cnu_valid_i && !u_dut.u_dp.cnu_first_i;
+      UpsetQValue, UpsetQMagnitude, UpsetOldSign: return u_dut.u_dp.cnu_valid_i;
+      UpsetReadSign: return u_dut.u_ctl.s4_q.valid && u_dut.u_ctl.s4_q.readout;
       UpsetResidueShift: return u_dut.u_dp.u_res_shift.valid_mid_q;
       UpsetResidueHalves: return u_dut.u_dp.wr_residue_i;
       UpsetReadoutColumn: return u_dut.u_ctl.u_readout.active_i;
@@ -1207,6 +1213,10 @@ module tb;
       UpsetHeldRecord: `MNC_TB_FLIP(u_dut.u_dp.hold_n1_q, 0)
       UpsetNormRecord: `MNC_TB_FLIP(u_dut.u_dp.n1_q, 0)
       UpsetCheckNode: `MNC_TB_FLIP(u_dut.u_dp.min1_q, 0)
+      UpsetQValue: `MNC_TB_FLIP(u_dut.u_dp.q_value_q, 7)
+      UpsetQMagnitude: `MNC_TB_FLIP(u_dut.u_dp.q_mag_q, 0)
+      UpsetOldSign: `MNC_TB_FLIP(u_dut.u_dp.old_sign_q, 0)
+      UpsetReadSign: `MNC_TB_FLIP(u_dut.u_dp.read_sign_q, 0)
       UpsetResidueShift: `MNC_TB_FLIP(u_dut.u_dp.u_res_shift.data_q[0], 0)
       UpsetResidueHalves: `MNC_TB_FLIP(u_dut.u_dp.res_wrote_q, 0)
       UpsetReadoutColumn: `MNC_TB_FLIP(u_dut.u_ctl.u_readout.col_q, 0)
