@@ -96,15 +96,6 @@ Missed targets
 Failing tests
 -------------
 
-* ``upset_flops_dec``: 1 of its 20 flop upsets is missed (bit 542 of
-  ``u_dec.u_dp.q_value_q``), so 95 % end correct or flagged against the
-  target of 99 %. The decoder's ``Q`` registers took over the role of the
-  read shifter's output register and the old message registers, which had
-  no check either, and the regenerated flop list moved the test's draws
-  onto them. The ``Q`` registers hold 384 more bits than the registers
-  they replaced (``sgn(r)``). A check would form the Q FIFO check bits
-  beside ``Q`` in the shifter's second cycle, register them with it, and
-  compare ``|Q|`` with the magnitude of the registered ``Q``.
 * ``upset_class_dma_deliver``: none of its 8 upsets in the DMA read
   delivery was detected or counted on the merged RTL of this release. The
   read output queues now correct a single upset and count it, so only an
