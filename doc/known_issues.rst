@@ -13,11 +13,10 @@ Features not built
   block, because the rate matcher takes one block at a time and its
   command must precede the encoder's. No top-level encode throughput
   figure has been measured.
-* Some registers still have no check: the decoder's read shifter, ``Q``
-  registers, row parity, settled bits (``ext_sure_q``) and
-  largest-message register (``top_q``) and the value path of the
-  rate-recovery split. The fault-tolerance chapter lists the protected
-  classes.
+* Some registers still have no check: the decoder's read shifter, row
+  parity, settled bits (``ext_sure_q``) and largest-message register
+  (``top_q``) and the value path of the rate-recovery split. The
+  fault-tolerance chapter lists the protected classes.
 * An uncorrectable buffer word in the output stage's emit pass ends the
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
@@ -46,61 +45,31 @@ Missed targets
 --------------
 
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``, on the RTL of this release). Worst setup slack with
-  ideal clocks before repair is -4.42 ns, with 29,164 failing endpoints,
-  although the layout estimate of synthesis meets the clock by 0.15 ns.
-  The worst paths per unit are in the implementation chapter: ``mnc_dec``
-  -4.42 ns (P RAM flop bank write), ``mnc_fault`` -4.23 ns (block
-  sequencing state), the rate recovery -2.67 ns (decoder block control
-  into a channel-slot macro enable), the schedule unit -2.53 ns (DMA
-  output-queue pointer into the loader control), the register unit
-  -1.02 ns (descriptor queue read into the status counters) and ``mnc_dma``
-  -0.63 ns (reassembly buffer into its voted client state). The output
-  stage (+0.46 ns) and the APB write response (+0.11 ns) meet the clock.
-  These figures are from the RTL before the timing changes below, and
-  neither build was synthesized whole after them.
-* The codec build (``make synth-codec``, on the RTL of this release) does
-  not meet 64 MHz either: worst -4.78 ns (``mnc_dec``) with ideal clocks
-  before repair and 35,837 failing endpoints. The CRC attach stage fails
-  by 1.57 ns on 32 endpoints, from a DMA output-queue pointer into the
-  write data of its beat buffer. The other failing units are shared with
-  the decode-only build (job control -4.55 ns, rate recovery -3.75 ns,
-  schedule unit -2.40 ns, DMA -1.97 ns, APB write response -0.35 ns). The
-  encoder, the rate matcher (+0.23 ns) and the encode sequencer meet the
-  clock. The layout estimate of synthesis meets the clock by 0.02 ns.
-* The DMA's reassembly buffer read data and the schedule unit's image
-  input are now registered, so the failing DMA and schedule-unit paths
-  named above no longer exist in the RTL. Alone, the DMA meets the clock
-  by 0.49 ns and the schedule unit by 1.48 ns (``make synth
-  SYNTH_TOP=mnc_dma SYNTH_KEEP=`` and ``SYNTH_TOP=mnc_sched``), but
-  neither build has been synthesized whole with these changes. The DMA's
-  worst path alone is now the loop of its delivery state (0.49 ns), which
-  gave 2.24 ns in a run of nearly the same RTL, and its event path from
-  the output queues missed by 1.16 ns in the codec build before those
-  events were counted a cycle late.
-* The decoder now registers ``Q`` in the read shifter's second cycle and
-  shortens its write arithmetic. Alone it misses the clock by 1.82 ns with
-  3,253 failing endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
-  -4.77 ns before), from the edge buffer's read pointer through the
-  scoreboard lookup into the check hold flag. The P RAM flop bank path,
-  from the voted α, is at -1.21 ns.
-* Rate recovery now registers the decoder's channel-buffer read request at
-  its boundary. Alone it misses the clock by 0.88 ns (``make synth
-  SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, -2.96 ns before), where 3,073 of its
-  3,270 failing endpoints are the read data outputs timed against the
-  constraints' output delay. Its own worst paths are a stream's used count
-  into its pending flag (-0.40 ns) and the write-back fill level
-  (-0.32 ns).
-* Job control alone still misses 64 MHz by 1.11 ns with 237 failing
-  endpoints (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its stage
-  reports, handshakes and descriptor answer were registered at the
-  boundary and job faults were delayed by one cycle. The failing paths end
-  in the job-event entry of the fault log (from a registered load report
-  through the retry count check), in the block sequencing state and in the
-  job statistics. A run of the same RTL with a constraint file that gave
-  every input of job control 1 ns of input delay found -1.63 ns, all on
-  paths inside job control. The whole build has not been synthesized with
-  these changes.
+  (``make synth``) after three attempts at its failing paths. The last
+  run, on the RTL of this release before the decoder's ``Q`` register
+  check, gave a worst setup slack of -4.71 ns with ideal clocks before
+  repair, 9,190 failing endpoints and a total negative slack of -9,975 ns
+  (the run before the timing changes of this release gave -4.42 ns,
+  29,164 endpoints and -35,793 ns). The layout estimate of synthesis meets
+  the clock by 0.33 ns. The worst paths per unit are in the implementation
+  chapter: job control -4.71 ns (from its registered port state into the
+  fault log), the decoder -2.78 ns (from the edge buffer count through
+  the scoreboard lookup), the DMA -2.56 ns (the loop of its read delivery
+  state), rate recovery -0.75 ns (a stream's used count into its shadow
+  copy) and the register unit -0.41 ns (``apb_req_i`` into the
+  configuration staging words). The schedule unit (+1.08 ns), the output
+  stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
+  decoder with the ``Q`` register check gives -1.44 ns with 1,944 failing
+  endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
+  -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
+  the clock.
+* The codec build (``make synth-codec``) was synthesized whole only before
+  the timing changes of this release: worst -4.78 ns (``mnc_dec``) with
+  ideal clocks before repair and 35,837 failing endpoints. The CRC attach
+  stage failed by 1.57 ns on 32 endpoints, from a DMA output-queue pointer
+  into the write data of its beat buffer, and the other failing units were
+  those shared with the decode-only build. The encoder, the rate matcher
+  (+0.23 ns) and the encode sequencer met the clock.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the
@@ -131,15 +100,7 @@ Missed targets
 Failing tests
 -------------
 
-* ``upset_flops_dec``: 1 of its 20 flop upsets is missed (bit 542 of
-  ``u_dec.u_dp.q_value_q``), so 95 % end correct or flagged against the
-  target of 99 %. The decoder's ``Q`` registers took over the role of the
-  read shifter's output register and the old message registers, which had
-  no check either, and the regenerated flop list moved the test's draws
-  onto them. The ``Q`` registers hold 384 more bits than the registers
-  they replaced (``sgn(r)``). A check would form the Q FIFO check bits
-  beside ``Q`` in the shifter's second cycle, register them with it, and
-  compare ``|Q|`` with the magnitude of the registered ``Q``.
+No test of ``dv/tests.list`` is marked ``known``.
 
 Other checks not met
 --------------------
