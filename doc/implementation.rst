@@ -55,27 +55,30 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       25,731    1,017,098     11      578,830     -1.016        15
-mnc_fault      53,349      811,491      0            0     -4.225     2,352
-mnc_dma        63,622    2,189,775     10      962,666     -0.628       237
-mnc_ratrec    331,104   16,429,286    216   11,366,111     -2.671     4,476
-mnc_sched      34,057      999,907      3      450,307     -2.527        31
-mnc_dec       791,606   38,634,820    514   28,321,514     -4.415    22,053
-mnc_crc        28,083    1,099,387     13      684,071      0.457         0
-ports                                                       0.112         0
-total       1,327,926   61,185,057    767   42,363,499     -4.415    29,164
+mnc_regs       25,809    1,019,478     11      578,830     -0.411       122
+mnc_fault      57,607      914,608      0            0     -4.711       705
+mnc_dma        64,301    2,209,229     10      962,666     -2.557       245
+mnc_ratrec    322,261   16,246,882    216   11,366,111     -0.747       272
+mnc_sched      35,483    1,023,905      3      450,307      1.077         0
+mnc_dec       821,124   38,854,238    514   28,321,514     -2.777     7,846
+mnc_crc        28,038    1,096,624     13      684,071      0.905         0
+ports                                                       1.340         0
+total       1,354,885   61,367,463    767   42,363,499     -4.711     9,190
 =========== ========= ============ ====== ============ ========== =========
 
-The decode-only build holds 155,688 registers. The timing does not close
-with ideal clocks before repair, and the failing endpoints add up to a
-total negative slack of -35,793 ns. The estimate of the layout (wires,
-clock tree and port buffers) meets the 15.62 ns clock with 0.15 ns to
-spare, on a path from the decoder's shifter output (``u_shift.data_o``)
-into the iteration state of its lockstep sequencer
-(``u_ctl.u_lockstep``). The run took 10.4 CPU minutes and 3.9 GB of
-memory. The table records this run of ``make synth`` on the RTL of this
-release. Earlier runs gave -4.649 ns, -4.742 ns and -13.09 ns. The codec
-build is given in its own section below.
+The table records one run of ``make synth`` on the RTL of this release
+before the check of the decoder's ``Q`` registers was added, which adds
+384 flops and a parity tree per lane to the decoder. The build holds
+155,131 registers. The timing does not close with ideal clocks before
+repair, and the failing endpoints add up to a total negative slack of
+-9,975 ns. The estimate of the layout (wires, clock tree and port buffers)
+meets the 15.62 ns clock with 0.33 ns to spare, on a path from the
+decoder's block control into the iteration state of its lockstep
+sequencer. The run took 9.2 CPU minutes and 3.2 GB of memory. The run
+before the timing changes of this release gave -4.415 ns with 29,164
+failing endpoints and -35,793 ns, and earlier runs gave -4.649 ns,
+-4.742 ns and -13.09 ns. The codec build is given in its own section
+below.
 
 Worst paths
 -----------
@@ -83,53 +86,41 @@ Worst paths
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_dec         -4.415 ``u_dp.old_sign_q``                            flop bank of the P RAM (``u_dp.u_p_ram``)
-mnc_fault       -4.225 ``u_state`` copy 1                             ``u_state`` copy 1 (the sequencing state)
-mnc_ratrec      -2.671 block control of the decoder                   memory enable of a channel-slot macro (``u_buf``)
-                       (``u_dec/u_ctl.u_block.u_control``)
-mnc_sched       -2.527 DMA output-queue pointer copy                  loader control copy (``u_load.u_ctl``)
-mnc_regs        -1.016 read of the descriptor queue macro             status counter copy (``u_status.u_counters``)
-                       (``u_queue.u_ram``)
-mnc_dma         -0.628 read of the reassembly buffer macro            ``u_rd.u_deliver.u_clients`` copy 2
-ports            0.112 ``apb_req_i``                                  ``apb_resp_o``
-mnc_crc          0.457 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_fault       -4.711 registered port state (``u_ports.u_state``)    job-event entry of the fault log (``u_log.u_state``)
+mnc_dec         -2.777 edge buffer count of the issue controller      scoreboard mark address (``u_look``)
+                       (``u_lockstep.g_copy[0].u_issue``)
+mnc_dma         -2.557 voted client state (``u_rd.u_deliver``)        the same client state, another copy
+mnc_ratrec      -0.747 a stream's used count (``u_engines``)          the stream's shadow copy
+mnc_regs        -0.411 ``apb_req_i``                                  configuration staging word (``u_cfg.stage_q``)
+mnc_crc          0.905 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_sched        1.077 read of the schedule RAM macro                 ``read_parity_q2``
+ports            1.340 ``apb_req_i``                                  ``apb_resp_o``
 =========== ========== ============================================== =====================================================
 
-The decoder path writes the 65th to 68th words of the P RAM, which sit in
-a flop bank beside the macros, and the same logic also ends in the
-forwarding parity (``u_dp.fwd_par_q``) within 0.03 ns. The job-control
-path is the next-state function of the block sequencing state, which
-takes the stage reports of the same cycle. The rate-recovery path starts
-in the decoder and ends at the memory and read enables of the channel-slot
-macros, because the decoder drives the channel-buffer read port without a
-register at the unit boundary. The schedule-unit path starts in the DMA
-and crosses about 55 gates into the loader control. The register-unit
-path runs from a read of the descriptor queue macro through about 30
-gates, many of them XNOR, into the status counters. Job control now registers the stage reports, the command
-handshakes and the descriptor answer at its boundary, and a job fault takes
-effect one cycle after its event (job control chapter). Alone it then gives
--1.11 ns with 237 failing endpoints (``make synth SYNTH_TOP=mnc_fault
-SYNTH_KEEP=``), against -1.12 ns with 2,107 on the RTL of the table. The
-worst path runs from a registered load report into the job-event entry of
-the fault log, and the next ones end in the block sequencing state
-(-0.46 ns) and the job statistics (-0.59 ns). The APB path from
-``apb_req_i`` to ``apb_resp_o`` was the write
-response, which had no wait state. Writes now take one wait state like
-reads (registers chapter), so PSLVERR comes from a register. The register
-unit alone then gives +0.61 ns (``make synth SYNTH_TOP=mnc_regs
-SYNTH_KEEP=``), on a path from ``apb_req_i`` into the staging words. The
-whole build has not been synthesized again since.
+The timing changes of this release registered the decoder's ``Q`` in the
+read shifter's second cycle, the channel-buffer read request of the
+decoder at the boundary of rate recovery, the DMA's reassembly buffer read
+data before its parity check, the schedule loader's image input and the
+stage reports and handshakes at the boundary of job control, and gave APB
+writes a wait state. The paths of the previous table that crossed these
+boundaries are gone. Job control is now worse than before, because its
+registered port state feeds the fault log, the block sequencing state and
+the job statistics through long retry and count checks. The DMA path is
+the loop of its read delivery state (order queue head, slot beat count,
+credit and arbiter) through its vote.
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
-list for the encode units) gave these worst slacks before the runs above:
--1.12 ns for job control, -4.77 ns for the decoder, -2.96 ns for the rate
-recovery, +0.58 ns for the DMA, +0.46 ns for the register unit, +1.29 ns
-for the schedule unit, +1.59 ns for the CRC attach stage, +0.76 ns for the
-encode sequencer, +1.34 ns for the rate matcher and +3.07 ns for the
-encoder (the encode units on the RTL of the codec build below). The output
-stage gave +0.76 ns on the previous release. These runs were not repeated
-with the whole builds above.
+list for the encode units) gave these worst slacks after the changes:
+-1.44 ns for the decoder with the ``Q`` register check (-4.77 ns before),
+-1.11 ns for job control (-1.12 ns), -0.88 ns for rate recovery
+(-2.96 ns), +0.49 ns for the DMA (+0.21 ns), +1.48 ns for the schedule
+unit (+1.05 ns) and +0.95 ns for the register unit. The encode units were
+not run again alone: the CRC attach stage gave +1.59 ns, the encode
+sequencer +0.76 ns, the rate matcher +1.34 ns and the encoder +3.07 ns.
+A unit alone meets its ports with the constraints' default input and
+output delays, so a unit figure alone does not show that the build meets
+the clock.
 
 Codec build
 -----------
@@ -144,9 +135,9 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on the RTL of this release, and its columns are those of
-the decode-only table. The encode sequencer's figures are also counted in
-job control.
+records one run on the RTL of this release before its timing changes, and
+its columns are those of the decode-only table. The encode sequencer's
+figures are also counted in job control.
 
 ================= ========= ============ ====== ============ ========== =========
 unit              cells     area (um2)   macros macro area   worst      failing

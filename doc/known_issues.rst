@@ -29,7 +29,12 @@ Features not built
 * The TMR survival proof (``make formal-tmr-kept`` and
   ``make formal-tmr-merged`` per unit, outside CI) passes on every
   job-control controller, each check run on its own, including
-  ``mnc_fault`` (kept run 1,667 s) and ``mnc_fault_enc``. ``make
+  ``mnc_fault`` (kept run 1,667 s) and ``mnc_fault_enc``, on the RTL
+  before job control's port register (``mnc_fault_ports``) was added.
+  Since then only ``mnc_fault_dispatch`` was run again (both checks
+  pass). The kept run of ``mnc_fault``, which now holds the port
+  register, was stopped after 19 minutes without a result, so the port
+  register and the changed ``mnc_fault`` are not proved. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,

@@ -137,16 +137,16 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
 | the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 350.09 alone | `make test ONLY=codec_mixed` |
-| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none flagged, missed or hung, 403 of the correct ones counted; 300 of 300 with flops only, 85 counted | `make seu SEU_RUNS=2`, `make seu-flops` |
+| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none flagged, missed or hung, 403 of the correct ones counted; 300 of 300 with flops only, 85 counted; on the RTL of this release before its timing changes and the decoder's lockstep and `Q` register fixes | `make seu SEU_RUNS=2`, `make seu-flops` |
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | not measured in full on this release's RTL: before the decoder's lockstep copies were cleared at block start, seed 1 gave 1,000 of 1,000 correct (500 in encode jobs, none flagged), and seed 2 was stopped after 178 upsets, all correct, so the campaign fails its count; after that change, 300 of 300 with flops only (one run on seed 1), none flagged, 55 counted | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=1` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.42 ns with ideal clocks before repair, 29,164 failing endpoints (the layout estimate meets the clock by 0.15 ns) | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | -4.78 ns with ideal clocks before repair, 35,837 failing endpoints (the layout estimate meets the clock by 0.02 ns). The CRC attach stage misses the clock by 1.57 ns, the encoder and the rate matcher meet it | `make synth-codec` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.71 ns with ideal clocks before repair, 9,190 failing endpoints (-4.42 ns and 29,164 before this release's timing changes; the layout estimate meets the clock by 0.33 ns), before the decoder's `Q` register check | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | -4.78 ns with ideal clocks before repair, 35,837 failing endpoints (the layout estimate meets the clock by 0.02 ns), before this release's timing changes. The CRC attach stage misses the clock by 1.57 ns, the encoder and the rate matcher meet it | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
-| DMA read rate at latency 100 | 1 beat a cycle | 0.992 to 0.997 | `make test ONLY=dma` |
-| line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run) | `make coverage` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
+| line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run), on the RTL before this release's timing changes | `make coverage` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone, before job control's port register was added; since then run again on the dispatch controller only (passes), the `mnc_fault` run did not finish | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
