@@ -465,6 +465,8 @@ unit                    netlist   result                                    time
 ``mnc_fault_stats``     merged    FAIL on ``u_state.u_copy0``               8 s
 ``mnc_fault_dispatch``  kept      PASS, 3 copies                            103 s
 ``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               29 s
+``mnc_fault_ports``     kept      PASS, 3 copies                            202 s
+``mnc_fault_ports``     merged    FAIL on ``u_state.u_copy1``               37 s
 ``mnc_fault_enc``       kept      PASS, 6 copies                            109 s
 ``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               9 s
 ``mnc_fault``           kept      PASS, 15 copies                           1,667 s
@@ -475,7 +477,12 @@ The kept times include the Yosys synthesis of the unit, except for
 ``mnc_fault``. The merged times exclude it. The synthesis took less than 7
 seconds for every unit but ``mnc_fault``, whose kept netlist took 218
 seconds and merged netlist 170 seconds. Each check was run on its own, and
-``make formal-tmr`` has not been run as a whole.
+``make formal-tmr`` has not been run as a whole. The table was taken
+before job control registered its ports in ``mnc_fault_ports``. On the
+RTL with the port register, ``mnc_fault_ports`` and
+``mnc_fault_dispatch`` were run again, and both checks of each gave the
+results of the table. The ``mnc_fault`` rows are from the RTL before the
+change.
 
 On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
 ``u_log`` and ``u_stats`` with the partition of the outputs, because they

@@ -31,10 +31,10 @@ Features not built
   job-control controller, each check run on its own, including
   ``mnc_fault`` (kept run 1,667 s) and ``mnc_fault_enc``, on the RTL
   before job control's port register (``mnc_fault_ports``) was added.
-  Since then only ``mnc_fault_dispatch`` was run again (both checks
-  pass). The kept run of ``mnc_fault``, which now holds the port
-  register, was stopped after 19 minutes without a result, so the port
-  register and the changed ``mnc_fault`` are not proved. ``make
+  Since then ``mnc_fault_dispatch`` and ``mnc_fault_ports`` were run
+  (both checks of each pass). A kept run of the changed ``mnc_fault`` was
+  stopped after 19 minutes without a result, so ``mnc_fault`` as a whole
+  is not proved on this RTL. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,

@@ -1,7 +1,7 @@
 # triplicated flops survive synthesis, proved by equivalence against the RTL
 
 # the one-register wrapper, the job-control controllers and job control whole
-TMR_UNITS ?= mnc_tmr_probe mnc_fault_wdog mnc_fault_log mnc_fault_stats mnc_fault_dispatch mnc_fault_enc mnc_fault
+TMR_UNITS ?= mnc_tmr_probe mnc_fault_wdog mnc_fault_log mnc_fault_stats mnc_fault_dispatch mnc_fault_ports mnc_fault_enc mnc_fault
 TMR_UNIT_FILES ?= -f rtl/common/common.f -f rtl/fault/fault.f
 
 # the encode sequencer is read with the codec build's file list
