@@ -200,8 +200,12 @@ encoder delivers the columns.
 The encode stages are separate from the decode stages, so an encode job in
 one job context runs while a decode job runs in the other. Only the
 schedule read port and the DMA are shared, and the decoder's schedule reads
-come first. A second encode job waits until every block of the first has
-its ``rm_done``. Records are posted in dispatch order.
+come first. The ``tbin_cmd`` of an encode block is not presented while a
+decode block is between its slot allocation and its ``load_done``, so the
+decoder's load does not share the DMA reads with the TB input. A TB input
+that was already presented or under way when the load began is finished.
+A second encode job waits until every block of the first has its
+``rm_done``. Records are posted in dispatch order.
 
 A done record with ``StageRetry`` sends the same command again and counts a
 retry, except that ``StageRetry`` with kind ``FaultSlvErr`` from

@@ -416,3 +416,10 @@ Weaknesses
   were not derived again for the cycle that the boundary registers and the
   delayed fault add. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
   pass with them.
+* The TB input of an encode job waits while a decode block loads, so an
+  encode job beside a stream of decode jobs runs slower. Its throughput in
+  that case has not been measured. A TB input already under way when the
+  decode's load begins still shares the DMA with it.
+* The ``codec_mixed`` figures come from whole job spans, so they include
+  the decode job's load and unload, whose length depends on the DMA's
+  traffic and the memory's return order, and not the decode stage alone.

@@ -498,5 +498,5 @@ The stages overlap across blocks except that the rate matcher takes one
 block at a time, so a block costs at most the sum of the three rows, which
 is within the budget. No top-level encode throughput has been measured.
 The decoder's cycles per iteration with encode jobs running beside it are
-given by ``make test ONLY=codec_mixed`` (349.72 against 350.09 alone for BG1
+given by ``make test ONLY=codec_mixed`` (349.16 against 349.91 alone for BG1
 ``Zc = 384``).

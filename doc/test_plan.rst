@@ -440,14 +440,18 @@ decode_parity_only          decode-only build: the stream of ``bg2_z40_qm1`` (BG
                             extension parity bits only) must not end OK
 =========================== ================================================================ ======
 
-``make test ONLY=codec_mixed`` measured 350.47 cycles per iteration for
-BG1 Zc 384 alone and 348.62 with encode jobs. On an earlier revision of
-job control, which does not touch decoding, the figures were 349.25 and
-348.97. The figure alone moves because the schedule scrubber takes read
-cycles at points that depend on the start cycle. With encode jobs it was
-lower on both revisions, because the encoder's schedule reads leave the
-scrubber fewer cycles, so a lower figure is accepted. While encode jobs
-run, the scrubber is therefore held back.
+``make test ONLY=codec_mixed`` measured 349.91 cycles per iteration for
+BG1 Zc 384 alone and 349.16 with encode jobs. The spans contain the load,
+decode and unload of the decode job. The decode stage (``dec_cmd`` to
+``dec_done``) took 1,462 cycles at 4 iterations and 12,662 at 36, alone
+and with encode jobs, in traced runs of the revisions before and after
+the boundary registers of job control, which is exactly 350 cycles per
+iteration. The figures move with the length of the load instead, which
+depends on the order in which the memory returns the DMA bursts. While the
+encode jobs' TB input could read during the decode's load, a shift of one
+cycle in the encode commands lengthened that load by 40 cycles at 36
+iterations, and the test failed with 351.00 against 349.31 alone. A lower
+figure with encode jobs is accepted.
 
 ``codec_tbin_retry`` and ``codec_enc_retry`` reach ``tbin_done`` and
 ``enc_done`` with ``StageRetry`` at the top. The flipped places are named

@@ -342,12 +342,28 @@ module mnc_fault
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a decode block between its slot allocation and its load_done
+  logic dec_loading;
+
+  always_comb begin
+    dec_loading = 1'b0;
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        if (q.slot[ss].phase == SlotLoad && q.slot[ss].block[hh].valid
+            && !q.slot[ss].block[hh].loaded) begin
+          dec_loading = 1'b1;
+        end
+      end
+    end
+  end
+
   if (Cfg.HasEncoder) begin : g_enc
     mnc_fault_enc u_enc (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_i            (q.job),
       .oldest_job_i     (q.oldest_job),
+      .dec_loading_i    (dec_loading),
       .tbin_cmd_valid_o (tbin_cmd_valid_o),
       .tbin_cmd_ready_i (tbin_cmd_ready_i),
       .tbin_cmd_o       (tbin_cmd_o),
@@ -397,7 +413,7 @@ module mnc_fault
     logic unused_enc;
     assign unused_enc = ^{tbin_cmd_ready_i, tbin_done_valid_i, tbin_done_i, enc_cmd_ready_i,
                           enc_done_valid_i, enc_done_i, rm_cmd_ready_i, rm_done_valid_i,
-                          rm_done_i};
+                          rm_done_i, dec_loading};
   end
 
   // stage watchdogs, with the limit of the oldest running job

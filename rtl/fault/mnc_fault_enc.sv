@@ -9,6 +9,7 @@ module mnc_fault_enc
   input  job_t             [     NumJobs-1:0]      job_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                                     oldest_job_i,
+  input  logic                                     dec_loading_i,
   output logic                                     tbin_cmd_valid_o,
   input  logic                                     tbin_cmd_ready_i,
   output mnc_blk_cmd_t                             tbin_cmd_o,
@@ -295,7 +296,9 @@ module mnc_fault_enc
 
     // issue in block order, the rate matcher's command never after the encoder's
     if (running && !faulted) begin
-      if (!d.tbin_pres && !d.tbin_out && d.tbin_cb != job.num_cb) begin
+      // A block's TB input waits while a decode block loads, because its reads on the shared
+      // DMA would lengthen the decoder's load.
+      if (!d.tbin_pres && !d.tbin_out && d.tbin_cb != job.num_cb && !dec_loading_i) begin
         d.tbin_pres = 1'b1;
       end
       if (!d.rm_pres && !d.rm_out && d.rm_cb != job.num_cb
