@@ -4,7 +4,8 @@
 Tests start longest first, by the CPU seconds in the duration table, so that
 no long test starts last. Tests missing from the table start first.
 --upsets-divide K runs every upset campaign (a test with +upsets=N) with N/K
-upsets, rounded up, and --campaigns selects those tests alone.
+upsets, rounded up, except the tests marked whole, and --campaigns selects
+those tests alone.
 """
 
 import argparse
@@ -30,10 +31,11 @@ def parse_list(path):
             name, filelist, top, seed = fields[:4]
             rest = fields[4:]
             known = "known" in rest
+            whole = "whole" in rest
             random_start = next((word.split(":", 1)[1] for word in rest if word.startswith("random:")), "")
-            args = [word for word in rest if word != "known" and not word.startswith("random:")]
+            args = [word for word in rest if word not in ("known", "whole") and not word.startswith("random:")]
             tests.append(dict(name=name, filelist=filelist, top=top, seed=seed,
-                              args=args, known=known, random=random_start))
+                              args=args, known=known, whole=whole, random=random_start))
     return tests
 
 
@@ -153,7 +155,8 @@ def main():
     if arguments.upsets_divide < 1:
         sys.exit("--upsets-divide must be 1 or more")
     for test in tests:
-        test["args"] = divide_upsets(test["args"], arguments.upsets_divide)
+        if not test["whole"]:
+            test["args"] = divide_upsets(test["args"], arguments.upsets_divide)
     if not tests:
         sys.exit("no test selected")
     table = read_times(arguments.times)

@@ -121,8 +121,9 @@ make crcattach-faults # planted faults in copies of the CRC attach stage (outsid
 `.ci/run` installs the Python packages of `dv/requirements.txt` and runs
 `make ci`. `make ci` runs lint, elab and formal beside the tests, then the
 mutants. It runs each upset campaign of the test list (each test with
-`+upsets=N`) with half of its upsets, rounded up; `make test` and `make
-campaigns` run them at full size. Tests start longest first by
+`+upsets=N`) with half of its upsets, rounded up, except the tests marked
+`whole` in the list; `make test` and `make campaigns` run them at full
+size. Tests start longest first by
 `dv/tests.times`, and the simulator keeps compiled testbenches in
 `build/sim_cache`. The commands of the simulator, synthesis, the router and the
 equivalence checker are kept in `tools/` (see `tools/README.rst`).
