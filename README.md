@@ -101,6 +101,7 @@ make test          # every test of dv/tests.list, ONLY=name selects some
 make campaigns     # the upset campaigns of dv/tests.list alone, at full size
 make test-times    # enter the CPU times of the last test run into dv/tests.times
 make formal        # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
+make formal-long   # the queue control proof by abc pdr without helper invariants (outside CI)
 make coverage      # line and branch coverage of rtl/ in Verilator (outside CI)
 make mutants       # the mutants of dv/mutants.tsv against their tests
 make mutants-equiv # equivalence proofs of the mutant rows that no test can kill (outside CI)
