@@ -135,62 +135,57 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on the RTL of this release before its timing changes, and
-its columns are those of the decode-only table. The encode sequencer's
-figures are also counted in job control.
+records one run on the RTL of this release after its timing changes and
+the decoder's ``Q`` register check, before job control held encode input
+while a decode block loads (a change of a few gates in job control). Its
+columns are those of the decode-only table. The encode sequencer's figures
+are also counted in job control.
 
 ================= ========= ============ ====== ============ ========== =========
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             25,789    1,018,571     11      578,830      0.356         0
-mnc_fault            58,791      895,950      0            0     -4.549     2,517
-mnc_dma              65,354    2,206,851     10      962,666     -1.966       266
-mnc_ratrec          332,373   16,435,889    216   11,366,111     -3.750     7,581
-mnc_sched            59,046    1,391,791      3      450,307     -2.397        31
-mnc_dec             792,443   38,632,333    514   28,321,514     -4.782    25,409
-mnc_crc              27,898    1,096,568     13      684,071      0.650         0
-mnc_crc_attach       37,586      759,676      5      263,104     -1.571        32
-mnc_enc              69,999    2,403,675     26    1,368,143      3.293         0
-mnc_ratmatch         83,748    2,100,774     10      962,666      0.228         0
-mnc_fault_enc         2,675       38,103      0            0      2.902         0
-ports                                                            -0.353         1
-total             1,553,407   66,945,455    808   44,957,413     -4.782    35,837
+mnc_regs             25,808    1,019,060     11      578,830      0.611         0
+mnc_fault            62,506      991,910      0            0     -5.387       729
+mnc_dma              66,070    2,225,276     10      962,666     -1.276       183
+mnc_ratrec          322,255   16,249,104    216   11,366,111     -0.846       108
+mnc_sched            60,518    1,416,464      3      450,307      0.609         0
+mnc_dec             841,155   39,075,902    514   28,321,514     -2.826     7,301
+mnc_crc              28,027    1,096,277     13      684,071      0.864         0
+mnc_crc_attach       37,215      757,434      5      263,104     -0.711         4
+mnc_enc              69,905    2,402,151     26    1,368,143      2.133         0
+mnc_ratmatch         83,395    2,100,702     10      962,666     -0.618        21
+mnc_fault_enc         2,632       38,202      0            0      2.139         0
+ports                                                             1.444         0
+total             1,597,172   67,337,154    808   44,957,413     -5.387     8,346
 ================= ========= ============ ====== ============ ========== =========
 
-The build holds 182,767 registers, and the failing endpoints add up to a
-total negative slack of -45,117 ns. The layout estimate of synthesis meets
-the clock with 0.02 ns to spare, on a path of the same kind as in the
-decode-only build, from the decoder's shifter output into its lockstep
-sequencer. The encode path adds 31 macros of 64 words (26 for the
-encoder's codeword buffers and 5 for the CRC attach stage's beat buffer)
-and the rate matcher's 10 macros of 256 words to the macros of the
-decode-only build. The run took 13.4 CPU minutes and 4.2 GB of memory.
+The build holds 182,594 registers, and the failing endpoints add up to a
+total negative slack of -14,178 ns. The layout estimate of synthesis meets
+the clock with 0.12 ns to spare, on a path from the decoder's block control
+into its lockstep sequencer. The encode path adds 31 macros of 64 words
+(26 for the encoder's codeword buffers and 5 for the CRC attach stage's
+beat buffer) and the rate matcher's 10 macros of 256 words to the macros of
+the decode-only build. The run before the timing changes of this release
+gave -4.782 ns with 35,837 failing endpoints and -45,117 ns.
 
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
-mnc_dec             -4.782 ``u_dp.old_sign_q``                            forwarding parity (``u_dp.fwd_par_q``) and the P RAM
-                                                                          flop bank, both at the same slack
-mnc_fault           -4.549 loader control of rate recovery                ``u_state`` copy 1 (the sequencing state)
-                           (``u_ratrec/u_load.u_ctl``)
-mnc_ratrec          -3.750 block control of the decoder                   memory enable of a channel-slot macro (``u_buf``)
-mnc_sched           -2.397 DMA output-queue pointer copy                  loader control copy (``u_load.u_ctl``)
-mnc_dma             -1.966 read of the reassembly buffer macro            ``u_rd.u_deliver.u_clients`` copy 0
-mnc_crc_attach      -1.571 DMA output-queue pointer copy                  write data of the beat buffer flop bank (``u_buf``)
+mnc_fault           -5.387 dispatch state (``u_dispatch.u_state``)        the same dispatch state, another field
+mnc_dec             -2.826 edge buffer count of the issue controller      scoreboard mark address (``u_look``)
+mnc_dma             -1.276 voted client state (``u_rd.u_deliver``)        the same client state
+mnc_ratrec          -0.846 write-back control (``u_wb.u_ctl``)            write-back accumulator (``u_wb.acc_q``)
+mnc_crc_attach      -0.711 DMA output-queue pointer copy                  write data of the beat buffer flop bank (``u_buf``)
                            (``u_dma/u_rd.u_deliver.g_out[3]``)
-ports               -0.353 ``apb_req_i``                                  ``apb_resp_o``
+mnc_ratmatch        -0.618 lifting size of a fill (``g_fill[1]``)         the fill's second take
 =============== ========== ============================================== =====================================================
 
-The encoder, the rate matcher and the encode sequencer meet the clock in
-the whole build, the rate matcher by 0.228 ns. The CRC attach stage does
-not. Its path starts at a DMA output-queue pointer and crosses about 50
-gates, half of them XNOR and XOR, into the write data of the beat buffer,
-both the flop bank (-1.571 ns) and the macros (-0.605 ns). The stage had
-+0.379 ns in the run before this one. The other failing paths are in the
-units that the decode-only build shares. In job control the worst path
-starts in the loader control of rate recovery, where the decode-only build
-has it inside the sequencing state.
+The encoder and the encode sequencer meet the clock. The CRC attach stage
+and the rate matcher miss it by less than a nanosecond, the CRC attach
+stage on a path that starts at a DMA output-queue pointer. Job control is
+worst in its dispatch state, which the decode-only build does not show
+among its worst paths.
 
 The slacks of a unit can differ between the two builds by more than a
 nanosecond even where its RTL is the same. The rate recovery gave

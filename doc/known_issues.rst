@@ -68,13 +68,13 @@ Missed targets
   endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
   -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
   the clock.
-* The codec build (``make synth-codec``) was synthesized whole only before
-  the timing changes of this release: worst -4.78 ns (``mnc_dec``) with
-  ideal clocks before repair and 35,837 failing endpoints. The CRC attach
-  stage failed by 1.57 ns on 32 endpoints, from a DMA output-queue pointer
-  into the write data of its beat buffer, and the other failing units were
-  those shared with the decode-only build. The encoder, the rate matcher
-  (+0.23 ns) and the encode sequencer met the clock.
+* The codec build (``make synth-codec``) does not meet 64 MHz either. Its
+  last run, after the timing changes of this release, gave -5.39 ns with
+  8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job
+  control's dispatch state, then the decoder (-2.83 ns), the DMA
+  (-1.28 ns), rate recovery (-0.85 ns), the CRC attach stage (-0.71 ns,
+  from a DMA output-queue pointer into its beat buffer) and the rate
+  matcher (-0.62 ns). The encoder and the encode sequencer meet the clock.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the

@@ -144,7 +144,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.71 ns with ideal clocks before repair, 9,190 failing endpoints (-4.42 ns and 29,164 before this release's timing changes; the layout estimate meets the clock by 0.33 ns), before the decoder's `Q` register check | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | -4.78 ns with ideal clocks before repair, 35,837 failing endpoints (the layout estimate meets the clock by 0.02 ns), before this release's timing changes. The CRC attach stage misses the clock by 1.57 ns, the encoder and the rate matcher meet it | `make synth-codec` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | -5.39 ns with ideal clocks before repair, 8,346 failing endpoints (-4.78 ns and 35,837 before this release's timing changes; the layout estimate meets the clock by 0.12 ns), worst in job control's dispatch state | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run), on the RTL before this release's timing changes | `make coverage` |
