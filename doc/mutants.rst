@@ -95,10 +95,16 @@ row   module               proof        verdict      wall clock   make target
                            and checker
 ===== ==================== ============ ============ ============ ==================
 
-Before, row 16 ended with no answer from the equivalence checker after
+The table gives the first run of each proof. Before, row 16 ended with no answer from the equivalence checker after
 17.9 minutes on the synthesized mutant (80,640 cells), and row 29 was
 stopped while the whole mutated rate-recovery unit was still in synthesis
 after 10 minutes. The synthesized mutant of row 59 has 49,344 cells.
+
+The RTL of rows 16, 29, 51 and 59 changed after these proofs (the DMA
+write engine, the rate-recovery buffer, job control), so all four were run
+again on the RTL of this release, and each proved equivalent: row 16 in
+19 s, row 29 in 185 s, row 51 in 1 s and row 59 in 297 s, one after
+another on a machine with 8 cores under a load of about 30.
 
 Row 59 (the job statistics array of ``mnc_fault`` widened by two entries)
 is proved equivalent. The two added entries are not driven, and the output
@@ -114,5 +120,7 @@ run                      rows            result  wall clock      CPU
 ======================== =============== ======= =============== ========
 
 The run was made on a machine with 8 cores under a load of about 30 to 55,
-so the wall-clock time is that of a heavily shared machine. Before the simulator stopped at the first error,
+so the wall-clock time is that of a heavily shared machine. On the RTL of
+this release the mutant step of ``make ci`` gave 38 passed, 0 failed in
+127 s. Before the simulator stopped at the first error,
 the first 11 rows took 10 minutes and row 14 ran to the wall-clock limit.
