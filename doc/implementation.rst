@@ -476,8 +476,13 @@ seconds and merged netlist 170 seconds. Each check was run on its own, and
 before job control registered its ports in ``mnc_fault_ports``. On the
 RTL with the port register, ``mnc_fault_ports`` and
 ``mnc_fault_dispatch`` were run again, and both checks of each gave the
-results of the table. The ``mnc_fault`` rows are from the RTL before the
-change.
+results of the table. ``mnc_fault`` with the port register was run again
+as well: the kept netlist proved equal (PASS, 64 minutes on a loaded
+machine, on the RTL before job control held encode input during a decode
+load, a change of a few gates) and the merged netlist failed on
+``u_ports.u_state.u_copy0`` (on the RTL of this release). The
+``mnc_fault`` rows of the table are from the RTL before the port
+register.
 
 On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
 ``u_log`` and ``u_stats`` with the partition of the outputs, because they

@@ -32,9 +32,11 @@ Features not built
   ``mnc_fault`` (kept run 1,667 s) and ``mnc_fault_enc``, on the RTL
   before job control's port register (``mnc_fault_ports``) was added.
   Since then ``mnc_fault_dispatch`` and ``mnc_fault_ports`` were run
-  (both checks of each pass). A kept run of the changed ``mnc_fault`` was
-  stopped after 19 minutes without a result, so ``mnc_fault`` as a whole
-  is not proved on this RTL. ``make
+  (both checks of each pass), and ``mnc_fault`` with the port register
+  passed its kept check (64 minutes) on the RTL before job control held
+  encode input during a decode load, and its merged check on the RTL of
+  this release. The kept check of that last change of a few gates was not
+  run. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,

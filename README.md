@@ -148,7 +148,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run), on the RTL before this release's timing changes | `make coverage` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone, before job control's port register was added; since then run again on the dispatch controller and the new port register (both pass), not on `mnc_fault` as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone, before job control's port register was added; since then run again on the dispatch controller, the new port register and `mnc_fault` (all pass; the `mnc_fault` kept check before the last few-gate change of job control) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
