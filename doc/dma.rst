@@ -56,7 +56,10 @@ one even parity bit per byte. Each slot counts the beats it has received
 and the leading beats that arrived without error.
 
 Delivery follows request order per client. Every client has an order queue
-of 16 entries that names its bursts in stream order. A single arbiter
+of 16 entries that names its bursts in stream order. The head entry of each
+queue is also held in the client's delivery state and is reloaded in the
+cycle in which the client moves on, is rewound or has a burst pushed into its
+empty queue. A single arbiter
 picks, each cycle, one client whose head burst has its next beat in the
 buffer and whose four-beat output queue has room for it and for the beats
 of the client still in the pipeline, and reads that beat. The buffer word is
@@ -299,18 +302,31 @@ cycle for the check, the rewind of the client and the arbiter that follows
 it, and a whole-build synthesis (``make synth``) missed the delivery state
 by 0.63 ns on that path before the register was added.
 
+The delivery state loops through the arbiter every cycle, and the loop is
+kept short in three ways. The head entry of each order queue is held in the
+delivery state, so the lookup of the queue by its read pointer happens a
+cycle ahead. The next state of every client as if it were granted is formed
+beside the arbiter, so only a select by the grant follows it. Each client's
+realign residue has its own SECDED decoder, so the client of the check stage
+selects an already corrected residue.
+
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``) meets 15.625 ns with
-0.49 ns of slack at worst, with ideal clocks and before repair, on the loop
-of the delivery state through the order queue head, the slot's beat count,
-the credit of the output queue and the arbiter. The read data ports follow
-with 0.67 ns, on the path from the pointers of a client output queue
-through the SECDED decoder, timed against the output delay of 6 ns in
-``syn/mnc.sdc``. The unit has 16,253 flops and 66,490 cells in that run.
-The slack of the delivery loop varies by some tenths of a nanosecond and
-more between runs of nearly the same RTL (2.24 ns in the run before the
-event flags were voted). The whole build has not been synthesized with the registered
-buffer read. The corrected and failed words of the output queues and the
+0.73 ns of slack at worst, with ideal clocks and before repair, on the read
+data ports. That path runs from the pointers of a client output queue
+through the SECDED decoder and is timed against the output delay of 6 ns in
+``syn/mnc.sdc``. Inside the unit the worst path has 2.84 ns, from a realign
+residue through its decoder, the realign and the SECDED encoder of the
+output queue. Paths into the delivery state have 3.61 ns at worst, from the
+buffer read register through the parity check and the rewind, and paths
+into the read stage register have 4.41 ns. The unit has 16,397 flops and
+70,351 cells in that run. Before these changes the same target gave
+0.49 ns on the delivery loop, and the whole build (``make synth``) missed
+the clock on that loop by 2.56 ns and in a later run by 1.78 ns. The slack
+of one path varies by a nanosecond and more between runs of nearly the same
+RTL and between the unit alone and the whole build. The whole build has not
+been synthesized with these changes.
+The corrected and failed words of the output queues and the
 corrected residue are counted one cycle after their handshake, because
 counting them in the same cycle put the SECDED decoders on the paths into
 the delivery state and the event register (-1.07 ns for the corrected

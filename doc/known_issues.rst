@@ -69,7 +69,12 @@ Missed targets
   decoder with the ``Q`` register check gives -1.44 ns with 1,944 failing
   endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
   -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
-  the clock.
+  the clock. The DMA's delivery loop has since been shortened (head entry
+  of each order queue held in the delivery state, next state formed beside
+  the arbiter, one residue decoder per client). The whole build has not been
+  synthesized with that change. Alone, the DMA now meets the clock by
+  0.73 ns at its read data ports and by 2.84 ns inside the unit
+  (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``).
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, after the timing changes of this release, gave -5.39 ns with
   8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job

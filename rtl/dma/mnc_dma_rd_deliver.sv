@@ -60,6 +60,7 @@ module mnc_dma_rd_deliver
     logic                 discard;
     ptr_t                 done;
     ptr_t                 pushed_last;
+    mnc_dma_rd_entry_t    head;
   } client_t;
 
   typedef client_t [NumRdClients-1:0] clients_t;
@@ -122,6 +123,14 @@ module mnc_dma_rd_deliver
   logic              [     BeatWidth-1:0] grant_beat;
   logic                                   grant_burst_end;
   logic                                   grant_stream_end;
+  logic              [  NumRdClients-1:0] grant_hot;
+  logic              [  NumRdClients-1:0] burst_end;
+  logic              [  NumRdClients-1:0] stream_end;
+  clients_t                               clients_base;
+  clients_t                               clients_granted;
+  mnc_dma_rd_entry_t                      head_stay        [NumRdClients];
+  mnc_dma_rd_entry_t                      head_advance     [NumRdClients];
+  mnc_dma_rd_entry_t                      head_rewind;
 
   // check stage
   logic                                   s1_valid_q;
@@ -147,7 +156,6 @@ module mnc_dma_rd_deliver
   logic              [       2*Lanes-1:0] s1_joined_par;
   logic              [         Lanes-1:0] s1_mem_par;
   logic              [RdOutCheckWidth-1:0] s1_mem_check;
-  logic              [AxiDataWidth+Lanes-1:0] s1_residue;
   logic              [AxiDataWidth+Lanes-1:0] s1_residue_fixed;
   logic              [       LaneWidth:0] s1_shift;
   mnc_dma_rd_out_t                        s1_out;
@@ -164,9 +172,11 @@ module mnc_dma_rd_deliver
   logic              [  NumRdClients-1:0] out_failed_q;
   logic              [  NumRdClients-1:0] out_job_q;
   logic                                   late_mismatch;
+  logic              [AxiDataWidth+Lanes-1:0] residue_fixed [NumRdClients];
+  logic              [  NumRdClients-1:0] residue_corrected;
   // verilator lint_off UNUSEDSIGNAL
   // two errors in the residue are past the single-upset protection and go unseen
-  logic                                   s1_residue_uncorrectable;
+  logic              [  NumRdClients-1:0] residue_uncorrectable;
   // verilator lint_on UNUSEDSIGNAL
   logic              [  NumRdClients-1:0] out_corrected;
   logic              [  NumRdClients-1:0] out_uncorrectable;
@@ -176,7 +186,7 @@ module mnc_dma_rd_deliver
     for (int c = 0; c < NumRdClients; c++) begin
       logic [RdSlotWidth-1:0] slot;
       logic                   credit;
-      head[c] = queue_q[c][rd_ptr_q[c][QueueIndexWidth-1:0]];
+      head[c] = clients[c].head;
       slot    = head[c].slot;
       op[c]   = OpNone;
       if (flush_q[c]) begin
@@ -218,76 +228,118 @@ module mnc_dma_rd_deliver
   assign grant_op         = grant_valid ? op[grant] : OpNone;
   assign grant_head       = head[grant];
   assign grant_beat       = beat_q[grant];
-  assign grant_burst_end  = grant_beat == slot_last_beat_i[grant_head.slot];
+  assign grant_burst_end  = burst_end[grant];
   assign grant_stream_end = grant_burst_end && grant_head.last;
+
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_grant
+    assign grant_hot[c]  = grant_valid && grant == ClientWidth'(c);
+    assign burst_end[c]  = beat_q[c] == slot_last_beat_i[head[c].slot];
+    assign stream_end[c] = burst_end[c] && head[c].last;
+  end
 
   assign ram_rd_en_o      = grant_op == OpRead;
   assign ram_rd_addr_o    = {grant_head.slot, grant_beat};
 
+  // The head entry of each order queue is kept in the client state, so the queue lookup
+  // is made a cycle ahead and stays off the loop through the arbiter. Each candidate reads
+  // the queue as it will be after this cycle's push.
+  function automatic mnc_dma_rd_entry_t queue_entry(logic [ClientWidth-1:0] client, ptr_t ptr);
+    if (push_valid_i && push_client_i == client && wr_ptr_q[client] == ptr) begin
+      return push_entry_i;
+    end
+    return queue_q[client][ptr[QueueIndexWidth-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      head_stay[c]    = queue_entry(ClientWidth'(c), rd_ptr_q[c]);
+      head_advance[c] = queue_entry(ClientWidth'(c), rd_ptr_q[c] + 1'b1);
+    end
+    head_rewind = queue_entry(s1_client_q, s1_rd_ptr_q);
+  end
+
   // order queues and delivery state
   always_comb begin
-    clients_next = clients;
+    clients_base = clients;
+    for (int c = 0; c < NumRdClients; c++) begin
+      clients_base[c].head = head_stay[c];
+    end
     if (push_valid_i) begin
-      clients_next[push_client_i].wr_ptr = wr_ptr_q[push_client_i] + 1'b1;
+      clients_base[push_client_i].wr_ptr = wr_ptr_q[push_client_i] + 1'b1;
       if (push_entry_i.last) begin
-        clients_next[push_client_i].pushed_last = pushed_last_q[push_client_i] + 1'b1;
+        clients_base[push_client_i].pushed_last = pushed_last_q[push_client_i] + 1'b1;
       end
     end
 
     if (s1_valid_q && !s1_perr && s1_pop_q) begin
-      clients_next[s1_client_q].commit_ptr = commit_ptr_q[s1_client_q] + 1'b1;
+      clients_base[s1_client_q].commit_ptr = commit_ptr_q[s1_client_q] + 1'b1;
     end
 
     // Rewind to the state before the failed read. The client's next operation may have been
     // issued meanwhile and is dropped in the read stage, so discard is restored as well.
     if (s1_perr) begin
-      clients_next[s1_client_q].rd_ptr  = s1_rd_ptr_q;
-      clients_next[s1_client_q].beat    = s1_snap_beat_q;
-      clients_next[s1_client_q].flush   = 1'b0;
-      clients_next[s1_client_q].discard = 1'b0;
-      clients_next[s1_client_q].done    = s1_done_q;
+      clients_base[s1_client_q].rd_ptr  = s1_rd_ptr_q;
+      clients_base[s1_client_q].beat    = s1_snap_beat_q;
+      clients_base[s1_client_q].flush   = 1'b0;
+      clients_base[s1_client_q].discard = 1'b0;
+      clients_base[s1_client_q].done    = s1_done_q;
+      clients_base[s1_client_q].head    = head_rewind;
     end
+  end
 
-    unique case (grant_op)
-      OpRead: begin
-        clients_next[grant].beat = grant_beat + 1'b1;
-        if (grant_burst_end) begin
-          clients_next[grant].rd_ptr = rd_ptr_q[grant] + 1'b1;
-          clients_next[grant].beat   = '0;
-        end
-        if (grant_stream_end) begin
-          if (grant_head.flush) begin
-            clients_next[grant].flush        = 1'b1;
-            clients_next[grant].flush_offset = grant_head.offset;
-            clients_next[grant].flush_job    = grant_head.job;
-          end else begin
-            clients_next[grant].done = done_q[grant] + 1'b1;
+  // The state after a grant is formed for every client beside the arbiter, so only a
+  // select by the grant follows it on the loop back into the client state.
+  always_comb begin
+    clients_granted = clients_base;
+    for (int c = 0; c < NumRdClients; c++) begin
+      unique case (op[c])
+        OpRead: begin
+          clients_granted[c].beat = beat_q[c] + 1'b1;
+          if (burst_end[c]) begin
+            clients_granted[c].rd_ptr = rd_ptr_q[c] + 1'b1;
+            clients_granted[c].beat   = '0;
+            clients_granted[c].head   = head_advance[c];
+          end
+          if (stream_end[c]) begin
+            if (head[c].flush) begin
+              clients_granted[c].flush        = 1'b1;
+              clients_granted[c].flush_offset = head[c].offset;
+              clients_granted[c].flush_job    = head[c].job;
+            end else begin
+              clients_granted[c].done = done_q[c] + 1'b1;
+            end
           end
         end
-      end
-      OpFlush: begin
-        clients_next[grant].flush = 1'b0;
-        clients_next[grant].done  = done_q[grant] + 1'b1;
-      end
-      OpErrEnd: begin
-        clients_next[grant].rd_ptr = rd_ptr_q[grant] + 1'b1;
-        clients_next[grant].beat   = '0;
-        if (grant_head.last) begin
-          clients_next[grant].done = done_q[grant] + 1'b1;
-        end else begin
-          clients_next[grant].discard = 1'b1;
+        OpFlush: begin
+          clients_granted[c].flush = 1'b0;
+          clients_granted[c].done  = done_q[c] + 1'b1;
         end
-      end
-      OpDrop: begin
-        clients_next[grant].rd_ptr = rd_ptr_q[grant] + 1'b1;
-        clients_next[grant].beat   = '0;
-        if (grant_head.last) begin
-          clients_next[grant].discard = 1'b0;
-          clients_next[grant].done    = done_q[grant] + 1'b1;
+        OpErrEnd: begin
+          clients_granted[c].rd_ptr = rd_ptr_q[c] + 1'b1;
+          clients_granted[c].beat   = '0;
+          clients_granted[c].head   = head_advance[c];
+          if (head[c].last) begin
+            clients_granted[c].done = done_q[c] + 1'b1;
+          end else begin
+            clients_granted[c].discard = 1'b1;
+          end
         end
-      end
-      default: ;
-    endcase
+        OpDrop: begin
+          clients_granted[c].rd_ptr = rd_ptr_q[c] + 1'b1;
+          clients_granted[c].beat   = '0;
+          clients_granted[c].head   = head_advance[c];
+          if (head[c].last) begin
+            clients_granted[c].discard = 1'b0;
+            clients_granted[c].done    = done_q[c] + 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_next
+    assign clients_next[c] = grant_hot[c] ? clients_granted[c] : clients_base[c];
   end
 
   mnc_tmr_reg #(
@@ -435,17 +487,21 @@ module mnc_dma_rd_deliver
     .check_o(s1_mem_check)
   );
 
-  assign s1_residue = {residue_par_q[s1_client_q], residue_q[s1_client_q]};
+  // every client has its own decoder, so the client select follows the correction
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_residue
+    mnc_secded_dec #(
+      .DataWidth(AxiDataWidth + Lanes)
+    ) u_residue_dec (
+      .data_i         ({residue_par_q[c], residue_q[c]}),
+      .check_i        (residue_check_q[c]),
+      .data_o         (residue_fixed[c]),
+      .corrected_o    (residue_corrected[c]),
+      .uncorrectable_o(residue_uncorrectable[c])
+    );
+  end
 
-  mnc_secded_dec #(
-    .DataWidth(AxiDataWidth + Lanes)
-  ) u_residue_dec (
-    .data_i         (s1_residue),
-    .check_i        (residue_check_q[s1_client_q]),
-    .data_o         (s1_residue_fixed),
-    .corrected_o    (s1_residue_corrected),
-    .uncorrectable_o(s1_residue_uncorrectable)
-  );
+  assign s1_residue_fixed     = residue_fixed[s1_client_q];
+  assign s1_residue_corrected = residue_corrected[s1_client_q];
 
   // realign: stream byte i leaves in lane i mod 16
   assign s1_joined = {(s1_op_q == OpFlush) ? '0 : s1_mem, s1_residue_fixed[AxiDataWidth-1:0]};
@@ -640,6 +696,9 @@ module mnc_dma_rd_deliver
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ptr_t'(wr_ptr_q[c] - commit_ptr_q[c]) <= ptr_t'(RdQueueDepth) &&
       ptr_t'(rd_ptr_q[c] - commit_ptr_q[c]) <= ptr_t'(2));
+    a_head_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head[c] == queue_q[c][rd_ptr_q[c][QueueIndexWidth-1:0]]);
   end
   a_rewind_no_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
