@@ -17,10 +17,11 @@ module mnc_ram_1r1w #(
   localparam int unsigned SegWidth = Width / MaskWidth;
 
 `ifdef MNC_SRAM_MACROS
-  mnc_ram_1r1w_macro #(
+  mnc_ram_macro #(
     .Width    (Width),
     .Depth    (Depth),
-    .MaskWidth(MaskWidth)
+    .MaskWidth(MaskWidth),
+    .OnePort  (1'b0)
   ) u_macro (
     .clk_i    (clk_i),
     .wr_en_i  (wr_en_i),

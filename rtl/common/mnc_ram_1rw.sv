@@ -16,18 +16,20 @@ module mnc_ram_1rw #(
   localparam int unsigned SegWidth = Width / MaskWidth;
 
 `ifdef MNC_SRAM_MACROS
-  mnc_ram_1rw_macro #(
+  mnc_ram_macro #(
     .Width    (Width),
     .Depth    (Depth),
-    .MaskWidth(MaskWidth)
+    .MaskWidth(MaskWidth),
+    .OnePort  (1'b1)
   ) u_macro (
-    .clk_i  (clk_i),
-    .en_i   (en_i),
-    .we_i   (we_i),
-    .addr_i (addr_i),
-    .wdata_i(wdata_i),
-    .wmask_i(wmask_i),
-    .rdata_o(rdata_o)
+    .clk_i    (clk_i),
+    .wr_en_i  (en_i && we_i),
+    .wr_addr_i(addr_i),
+    .wr_data_i(wdata_i),
+    .wr_mask_i(wmask_i),
+    .rd_en_i  (en_i && !we_i),
+    .rd_addr_i(addr_i),
+    .rd_data_o(rdata_o)
   );
 `else
   logic [Width-1:0] mem [Depth];

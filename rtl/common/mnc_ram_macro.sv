@@ -1,7 +1,8 @@
-module mnc_ram_1r1w_macro #(
+module mnc_ram_macro #(
   parameter int unsigned Width = 32,
   parameter int unsigned Depth = 64,
   parameter int unsigned MaskWidth = 1,
+  parameter bit OnePort = 1'b0,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -15,7 +16,7 @@ module mnc_ram_1r1w_macro #(
 );
 
   localparam int unsigned SegWidth   = Width / MaskWidth;
-  localparam int unsigned CellWidth  = 32;
+  localparam int unsigned CellWidth  = OnePort ? 64 : 32;
   localparam int unsigned MacroDepth = (Depth <= 79) ? 64 : (Depth <= 256) ? 256 : (Depth <= 512) ? 512 : 1024;
   localparam int unsigned MacroAddr  = $clog2(MacroDepth);
   localparam int unsigned Columns    = (Width + CellWidth - 1) / CellWidth;
@@ -44,8 +45,9 @@ module mnc_ram_1r1w_macro #(
     assign macro_rd    = rd_en_i && (rd_addr_i < AddrWidth'(MacroDepth));
 
     for (genvar c = 0; c < Columns; c++) begin : g_column
-      mnc_sram_2p_cell #(
-        .Depth(MacroDepth)
+      mnc_sram_cell #(
+        .Depth  (MacroDepth),
+        .OnePort(OnePort)
       ) u_cell (
         .clk_i    (clk_i),
         .wr_en_i  (macro_wr),
@@ -103,7 +105,7 @@ module mnc_ram_1r1w_macro #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (!UseMacros || MacroDepth != 64 || MaskWidth == 1 || SegWidth % CellWidth == 0)
+    assert (OnePort || !UseMacros || MacroDepth != 64 || MaskWidth == 1 || SegWidth % CellWidth == 0)
     else $fatal(1, "write mask segments must cover whole 64-word macro columns");
   end
 `endif
