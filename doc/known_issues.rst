@@ -348,12 +348,15 @@ Weaknesses
   reduces the overlap between blocks.
 * ``mnc_dec_dp.sv`` (896 lines), ``mnc_crc.sv`` (840), ``mnc_ratmatch.sv``
   (836), ``mnc_fault.sv`` (817), ``mnc_dma_wr.sv`` (796),
-  ``mnc_ratrec_buf.sv`` (759) and ten more files of 600 to 700 lines are
-  above the 600-line split guide. The RTL of both builds holds 25,720
+  ``mnc_ratrec_buf.sv`` (759), ``mnc_dma_rd_deliver.sv`` (712) and nine
+  more files of 600 to 700 lines are above the 600-line split guide. The RTL of both builds holds 25,720
   lines, 22,332 without blank and comment lines, above the expected 15,000
-  to 20,000. Part of it repeats itself, for example between the DMA read
-  and write engines, between the two SRAM cell models and between the
-  output stage and the CRC attach stage.
+  to 20,000. Part of it repeats itself, for example between the output
+  stage and the CRC attach stage. Between the DMA read and write engines
+  the repeats are the triplicated registers with their field aliases and
+  the port lists of their queues, and the slot tables, splitters and
+  address stages of the two engines differ in their fields and rules, so
+  they have not been merged.
 * The record of an encode job with a single SLVERR on a burst counts
   nothing, because the DMA sends the burst again on its own.
 * Mutant rows 16 and 29 are proved equivalent with Yosys's equivalence
