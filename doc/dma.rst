@@ -346,7 +346,8 @@ until ready, that at most eight reads and four writes are outstanding, that
 every burst is INCR of AxSIZE 4 with at most 16 beats and inside one 4 KB
 page, that no W beat precedes its AW and a burst has at most 16 W beats,
 and that R and B carry IDs of existing slots. The engines check slot
-ownership, the beat count against RLAST, queue room, WLAST against the
+ownership, the beat count against RLAST, queue room, the head entry held
+in the delivery state against its order queue, WLAST against the
 request, the stability of client responses, nonzero request lengths and
 aligned write addresses.
 
