@@ -69,7 +69,12 @@ Missed targets
   decoder with the ``Q`` register check gives -1.44 ns with 1,944 failing
   endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
   -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
-  the clock.
+  the clock. The DMA's delivery loop has since been shortened (head entry
+  of each order queue held in the delivery state, next state formed beside
+  the arbiter, one residue decoder per client). The whole build has not been
+  synthesized with that change. Alone, the DMA now meets the clock by
+  0.73 ns at its read data ports and by 2.84 ns inside the unit
+  (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``).
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, after the timing changes of this release, gave -5.39 ns with
   8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job
@@ -343,12 +348,15 @@ Weaknesses
   reduces the overlap between blocks.
 * ``mnc_dec_dp.sv`` (896 lines), ``mnc_crc.sv`` (840), ``mnc_ratmatch.sv``
   (836), ``mnc_fault.sv`` (817), ``mnc_dma_wr.sv`` (796),
-  ``mnc_ratrec_buf.sv`` (759) and ten more files of 600 to 700 lines are
-  above the 600-line split guide. The RTL of both builds holds 25,720
+  ``mnc_ratrec_buf.sv`` (759), ``mnc_dma_rd_deliver.sv`` (712) and nine
+  more files of 600 to 700 lines are above the 600-line split guide. The RTL of both builds holds 25,720
   lines, 22,332 without blank and comment lines, above the expected 15,000
-  to 20,000. Part of it repeats itself, for example between the DMA read
-  and write engines, between the two SRAM cell models and between the
-  output stage and the CRC attach stage.
+  to 20,000. Part of it repeats itself, for example between the output
+  stage and the CRC attach stage. Between the DMA read and write engines
+  the repeats are the triplicated registers with their field aliases and
+  the port lists of their queues, and the slot tables, splitters and
+  address stages of the two engines differ in their fields and rules, so
+  they have not been merged.
 * The record of an encode job with a single SLVERR on a burst counts
   nothing, because the DMA sends the burst again on its own.
 * Mutant rows 16 and 29 are proved equivalent with Yosys's equivalence
