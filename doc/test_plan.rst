@@ -181,8 +181,11 @@ upset_sched_double  BG2 Zc 96 on the noisiest channel of a few at which the mode
                     converges in three or more iterations. Two bits are flipped in
                     the first schedule word that is read twice within 2,000 cycles
                     (the decoder's stream). The job must end OK with the model's
-                    output and RETRIES 1, the RAM must be rewritten (16 or more
-                    writes) and the word must be equal to the image again
+                    output and record fields, RETRIES 1, UNCORRECTABLE 1 or more
+                    and CORRECTED 0, the log must hold a SCHED and a DEC entry of
+                    kind SCHED_ERR with the job's tag (the error and the aborted
+                    decode), the RAM must be rewritten (16 or more writes) and the
+                    word must be equal to the image again
 upset_tmr_all       for every triplicated register of the flop list (any             pass
                     ``u_copyN.value_q``), one bit of one copy flipped during a BG2
                     Zc 16 job: record and output equal to the model, RETRIES as
@@ -239,9 +242,10 @@ upset_class_KEY     single upsets in one protected state class while a job runs,
 upset_flops_UNIT    ``seu`` with 20 upsets in the flops of one unit (``regs``,       see below
                     ``dma``, ``ratrec``, ``sched``, ``dec``, ``crc``, ``fault``)
 harq_slverr         one SLVERR on a write-back burst of block 1 of a C = 2 combine   pass
-                    and store job (rv2): the burst is sent again, the job ends OK
-                    with HARQ_INCOMPLETE 255, and every byte of both regions equals
-                    the model's saturating sum
+                    and store job (rv2): exactly two AW bursts cover the failing
+                    beat, the job ends OK with RETRIES as the model's and
+                    HARQ_INCOMPLETE 255, and every byte of both regions equals the
+                    model's saturating sum
 upset_rmw_word      one bit of the corrected bank word flipped at the write stage    pass
                     of a chunk while a BG2 Zc 20 combine and store job (C = 1, rv2)
                     loads: the load ends RETRY, the job ends OK with RETRIES 1, and

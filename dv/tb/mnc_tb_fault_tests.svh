@@ -44,6 +44,21 @@ task automatic test_upset_reach();
   sb.posted.delete();
 endtask
 
+// whether the fault log holds an entry of the tag with this kind and unit, for any block
+task automatic log_holds(input logic [15:0] tag, input mnc_fault_e kind, input mnc_unit_e unit,
+                         output bit found);
+  logic [31:0] count;
+  logic [31:0] entry;
+  found = 1'b0;
+  host.apb_read(RegLogCount, count);
+  for (int unsigned i = 0; i < count[15:0] && i < Cfg.FaultLogDepth; i++) begin
+    host.apb_read(RegLogEntry + 12'(4 * i), entry);
+    $display("%s: log %0d kind %0d unit %0d cb %0d tag %h", run_name, i, entry[3:0], entry[7:4],
+             entry[15:8], entry[31:16]);
+    if (entry[31:16] == tag && entry[3:0] == kind && entry[7:4] == unit) found = 1'b1;
+  end
+endtask
+
 // A double-bit error in a schedule word that the decoder stream has read twice, so it reads it
 // again in a later iteration. The block must be aborted, the image reloaded and the block decoded
 // again to the model's output.
@@ -59,7 +74,9 @@ task automatic test_upset_sched_double();
   int              mean;
   logic [MaxTmrWidth-1:0] saved;
   bit              found;
+  bit              logged;
   bring_up();
+  host.apb_write(RegLogCount, 32'h0);
   ram_size(RamSched, words, width);
 
   // the noisiest channel of a few that the model still decodes, in three or more iterations, so
@@ -119,6 +136,16 @@ task automatic test_upset_sched_double();
            reload_writes);
   if (job.record.status != StatusOk) sb.fail("the job did not end OK");
   if (job.record.retries != 1) sb.fail($sformatf("retries %0d, expected 1", job.record.retries));
+  if (record_differences(job, job.record) != "")
+    sb.fail($sformatf("the record differs from the model in:%s", record_differences(job, job.record)));
+  if (job.record.uncorrectable == 0) sb.fail("the double-bit error is not in UNCORRECTABLE");
+  if (job.record.corrected != 0) sb.fail($sformatf("CORRECTED %0d, expected 0", job.record.corrected));
+
+  // the uncorrectable read and the aborted decode each leave a log entry of the job
+  log_holds(desc.tag, FaultSchedErr, UnitSched, logged);
+  if (!logged) sb.fail("no SCHED log entry of kind SCHED_ERR for the job");
+  log_holds(desc.tag, FaultSchedErr, UnitDec, logged);
+  if (!logged) sb.fail("no DEC log entry of kind SCHED_ERR for the aborted decode");
   if (reload_writes < 16) sb.fail("the schedule image was not reloaded");
   if (MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]) !== saved)
     sb.fail($sformatf("schedule word %0d still differs from the image after the job", word));
@@ -132,8 +159,10 @@ task automatic test_harq_slverr();
   mnc_tb_job       job;
   longint unsigned stride;
   longint unsigned region;
+  longint unsigned target;
   int unsigned     wrong;
   int unsigned     compared;
+  int unsigned     bursts;
   bring_up();
   u_mem.set_write_response_delay(100);
   desc = job_at(harq_desc(2, 2, 16'h7e00), 0);
@@ -143,11 +172,30 @@ task automatic test_harq_slverr();
   region = harq_addr_of(desc);
   stage_harq(desc);
   stage_input(desc, 0);
-  u_mem.inject_error(region + stride + 512, region + stride + 527, 1, 1'b0, 1'b1, AxiRespSlvErr);
+  target = region + stride + 512;
+  u_mem.inject_error(target, target + 15, 1, 1'b0, 1'b1, AxiRespSlvErr);
+
+  // AW bursts that cover the failing beat, the first one and its resend
+  bursts = 0;
+  fork
+    begin : count_bursts
+      forever begin
+        @(posedge clk);
+        if (rst_n && axi_req.aw_valid === 1'b1 && axi_resp.aw_ready === 1'b1 &&
+            64'(axi_req.aw.addr) <= target &&
+            target < 64'(axi_req.aw.addr) + 16 * (64'(axi_req.aw.len) + 1)) begin
+          bursts++;
+        end
+      end
+    end
+  join_none
+
+  // the DMA retries the burst itself, so job control sees no error and RETRIES stays as the model's
   host.push_job(desc, 0, 1'b1, job);
-  job.retries_free = 1'b1;
   host.drain(1_000_000);
+  disable count_bursts;
   if (u_mem.errors_pending() != 0) sb.fail("the injected SLVERR was never taken");
+  if (bursts != 2) sb.fail($sformatf("%0d AW bursts covered the failing beat, expected 2", bursts));
 
   wrong = 0;
   compared = 0;
@@ -155,8 +203,8 @@ task automatic test_harq_slverr();
     compared++;
     if (u_mem.read_byte(addr) != job.model.harq_out[addr] || !u_mem.written.exists(addr)) wrong++;
   end
-  $display("harq_slverr: %s, %0d of %0d HARQ bytes differ from the model", record_text(job.record),
-           wrong, compared);
+  $display("harq_slverr: %s, %0d of %0d HARQ bytes differ from the model, %0d bursts to the failing beat",
+           record_text(job.record), wrong, compared, bursts);
   if (compared == 0) sb.fail("the model wrote no HARQ region");
   if (wrong != 0) sb.fail($sformatf("%0d HARQ bytes differ from the model's sum", wrong));
   if (job.record.harq_incomplete != CbNone)
