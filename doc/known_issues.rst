@@ -158,12 +158,9 @@ Other checks not met
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
   draws. ``make test`` and ``make campaigns`` run them at full size.
-  ``upset_class_dma_wout`` runs with all 8 upsets in CI as well (marked
-  ``whole``), because on this release's flop list its 4 draws at half size
-  all landed in W output queue entries that held no beat or in voted
-  pointer copies, and none was detected, while the 8 draws of seeds 1 and
-  2 each had two detected. The class is still judged by at least one
-  detected upset, not by the live rule.
+  ``upset_class_dma_wout`` now runs under the live rule, so each of its 4
+  live upsets in CI must be counted and sent again. It was run at full
+  size only (seed 1), not at the half size of CI.
 
 Weaknesses
 ----------

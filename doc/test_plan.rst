@@ -547,9 +547,12 @@ read delivery must end correct or flagged. Where it lies in a word under
 SECDED (an entry of a client output queue, or the realign residue with its
 parity and check bits) it must also be counted or retried, because the DMA
 chapter requires such an upset to be corrected and counted. At least one
-of the eight must be counted or flagged. The voted copies of the delivery
-state and of the output-queue pointers leave no trace by design, so an X
-there is normally outvoted. The probe of such a copy ends as dead once the
+of the eight must be counted or flagged. A live upset in the W output
+queue must end correct or flagged, be counted, and show either more AW
+bursts than the upset-free run (the burst sent again, as the DMA chapter
+requires for a spoilt W beat) or a retry in its record. The voted copies
+of the delivery state and of the queue pointers leave no trace by design,
+so an X there is normally outvoted. The probe of such a copy ends as dead once the
 copy has read as known at three checks 8 cycles apart with no X at the
 outputs, which saves running the rest of the job.
 
@@ -579,7 +582,7 @@ KEY                  class              flops under ``u_dut``                   
 ``dma_deliver``      DMA read delivery  ``u_dma.u_rd.u_deliver``                     plain DMA beat live      pass
 ``dma_read``         DMA read slots and the rest of ``u_dma.u_rd``                   plain reads    recovered pass
                      bursts
-``dma_wout``         DMA W output queue ``u_dma.u_wr.u_wout``                        plain W beat   detected  pass
+``dma_wout``         DMA W output queue ``u_dma.u_wr.u_wout``                        plain W beat   live      pass
 ``dma_write``        DMA write slots    the rest of ``u_dma.u_wr``                   plain writes   recovered pass
                      and bursts
 ``ratrec_load``      rate-recovery load ``u_ratrec.u_load``                          plain RATREC   masked    pass
@@ -648,6 +651,15 @@ lay in an entry of client 0's output queue, showed an X at the read data
 in its probe, and ended with the model's output and one corrected event
 in the record. No pair diverged from its probe. The runs took 567 s,
 846 s and 567 s (265 s, 265 s and 414 s of CPU) on a loaded machine.
+
+``upset_class_dma_wout`` was judged by the detected rule until this
+release, and a half-size run could draw only entries that held no beat.
+Under the live rule (``make test ONLY=upset_class_dma_wout``, seed 1) it
+passed with 8 live upsets after 21 dead draws, 2 of them outvoted pointer
+copies. Every live upset showed an X at the presented W beat in its probe,
+and its flip ended with the model's output, CORRECTED 1 and three AW
+bursts against two in the upset-free run. The run took 326 s (206 s of
+CPU) on a loaded machine.
 
 ``upset_class_ratrec_wb`` and ``upset_class_sched_held`` failed on an
 earlier RTL (a write-back funnel byte with no check, and a corrected

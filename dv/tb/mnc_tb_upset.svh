@@ -315,7 +315,7 @@ function automatic void init_upset_classes();
   add_class("dma_read", "DMA read slots and bursts", "dma", "u_dut.u_dma.u_rd.", "axi_read", 1,
             ExpectRecovered);
   add_class("dma_wout", "DMA W output queue", "dma", "u_dut.u_dma.u_wr.u_wout.", "axi_w", 1,
-            ExpectDetected);
+            ExpectLive);
   add_class("dma_write", "DMA write slots and bursts", "dma", "u_dut.u_dma.u_wr.", "axi_write",
             1, ExpectRecovered);
 

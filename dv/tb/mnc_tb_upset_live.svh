@@ -90,6 +90,7 @@ task automatic flop_poison(input string name, input int unsigned bit_index, inpu
   `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[1].u_out)
   `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[2].u_out)
   `MNC_TB_POISON_OUT(u_dut.u_dma.u_rd.u_deliver.g_out[3].u_out)
+  `MNC_TB_POISON_OUT(u_dut.u_dma.u_wr.u_wout)
   `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 0)
   `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 1)
   `MNC_TB_POISON_RESIDUE(u_dut.u_dma.u_rd.u_deliver, 2)
@@ -167,6 +168,7 @@ always @(negedge clk) begin
     if (xwatch_on && xwatch_what == "") begin
       if ($isunknown(u_dut.u_dma.rd_data_valid_o)) xwatch_what = "read data valid";
       else if (dma_read_data_unknown()) xwatch_what = "read data";
+      else if (axi_req.w_valid === 1'b1 && $isunknown(axi_req.w)) xwatch_what = "W beat";
       else if ($isunknown(u_dut.u_dma.err_o.valid) ||
                (u_dut.u_dma.err_o.valid === 1'b1 && $isunknown(u_dut.u_dma.err_o)))
         xwatch_what = "error event";
@@ -224,7 +226,8 @@ always @(negedge clk) begin
 end
 
 // true in the cycles of the clean run in which rate recovery took an LLR or HARQ beat, sent a
-// write-back beat, or the DMA presented a read beat to a client within the last window cycles
+// write-back beat, the DMA presented a read beat to a client or a W beat on AXI, within the last
+// window cycles
 longint unsigned last_beat_cycle;
 
 function automatic bit beat_recent(input int unsigned window, input string streams);
@@ -234,7 +237,8 @@ function automatic bit beat_recent(input int unsigned window, input string strea
        u_dut.u_ratrec.harq_data_valid_i === 1'b1 && u_dut.u_ratrec.harq_data_ready_o === 1'b1) ||
       (has_prefix("wb", streams) &&
        u_dut.u_ratrec.wb_data_valid_o === 1'b1 && u_dut.u_ratrec.wb_data_ready_i === 1'b1) ||
-      (has_prefix("dma", streams) && |u_dut.u_dma.rd_data_valid_o === 1'b1)) begin
+      (has_prefix("dma", streams) && |u_dut.u_dma.rd_data_valid_o === 1'b1) ||
+      (has_prefix("axi_w", streams) && axi_req.w_valid === 1'b1)) begin
     last_beat_cycle = cycle;
   end
   return last_beat_cycle != 0 && cycle - last_beat_cycle <= 64'(window);
@@ -272,7 +276,8 @@ endtask
 // a channel-buffer write, or when the probe's job ends other than clean. A live bit is then
 // flipped in a second run. In rate recovery that run must end flagged. In the DMA read delivery
 // it must end correct or flagged, and an upset in a word under SECDED (output queue entries and
-// the realign residue) must also be counted or retried. Both runs start from reset with the same
+// the realign residue) must also be counted or retried. In the W output queue it must end correct
+// or flagged and counted, with more write bursts than the clean run or a retry. Both runs start from reset with the same
 // job and a memory of fixed latency, in-order responses and no backpressure, and the hash of the
 // unit's handshakes at the upset must equal the probe's, or the pair is drawn again. Dead bits
 // are drawn again.
@@ -299,13 +304,16 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   string           streams;
   string           prefix;
   string           counted_words;
+  int unsigned     aw_start;
+  int unsigned     clean_bursts;
+  int unsigned     bursts;
 
   // the beats that time the upsets, and optionally a narrower set of the class's flops
   // slice data leave within two cycles of their beat, engine data stay longer
   live_probe_on = 1'b1;
   live_unit = upset_class.unit == "dma" ? "dma" : "ratrec";
   window = upset_class.key == "ratrec_slices" ? 2 : live_unit == "dma" ? 0 : 8;
-  streams = live_unit == "dma" ? "dma" : "llr,harq,wb";
+  streams = upset_class.key == "dma_wout" ? "axi_w" : live_unit == "dma" ? "dma" : "llr,harq,wb";
   prefix = "";
   void'($value$plusargs("live_window=%d", window));
   void'($value$plusargs("live_streams=%s", streams));
@@ -337,6 +345,7 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   xwatch_on = 1'b1;
   last_beat_cycle = 0;
   clear_writes();
+  aw_start = u_mem.aw_count;
   host.push_job(desc, 0, 1'b1, job);
   while (ring_write_cycles.size() == 0 && cycle - job.push_cycle < 2_000_000) begin
     if (beat_recent(window, streams)) busy.push_back(cycle - job.push_cycle);
@@ -351,8 +360,9 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
            xwatch_what, xwatch_cycle);
   end
   duration = ring_write_cycles[0] - job.push_cycle;
-  $display("upset_class: job kind %0d takes %0d cycles without an upset, %0d cycles near a beat",
-           upset_class.job_kind, duration, busy.size());
+  clean_bursts = u_mem.aw_count - aw_start;
+  $display("upset_class: job kind %0d takes %0d cycles and %0d write bursts without an upset, %0d cycles near a beat",
+           upset_class.job_kind, duration, clean_bursts, busy.size());
   if (busy.size() == 0) $fatal(1, "the %s took no beat of the job", live_unit);
   sb.jobs.delete();
   sb.posted.delete();
@@ -464,6 +474,7 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     restore_job_input();
     u_mem.clear_written();
     clear_writes();
+    aw_start = u_mem.aw_count;
     push_quiet(desc, 0, job);
     while (cycle - job.push_cycle < offset) @(negedge clk);
     if (live_input_hash != probe_hash) begin
@@ -484,10 +495,14 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
     judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
     retried = got && !lost && rec.retries != job.model.record.retries;
+    bursts = u_mem.aw_count - aw_start;
     good = outcome inside {UpsetCorrect, UpsetFlagged};
     if (live_unit != "dma") begin
       good &= flagged || retried;
       expected = "flagged";
+    end else if (upset_class.key == "dma_wout") begin
+      good &= flagged && (bursts > clean_bursts || retried);
+      expected = "counted, with the burst sent again or the block retried";
     end else if (has_prefix(upset_places[upset.place].name, counted_words)) begin
       good &= flagged || retried;
       expected = "correct and counted, or flagged";
@@ -498,9 +513,9 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     if (has_prefix(live_at, "X at")) probe_x++;
     if (flagged || retried) flagged_count++;
     if (!good) failures++;
-    $display("upset_class %0d: %s, %0d cycles after the push, live (%s): %s%s, %s, expected %s",
+    $display("upset_class %0d: %s, %0d cycles after the push, live (%s): %s%s, %s, %0d write bursts, expected %s",
              n, upset_text(upset), upset.cycle - job.push_cycle, live_at, outcome.name(),
-             flagged ? " and counted" : "", detail, expected);
+             flagged ? " and counted" : "", detail, bursts, expected);
     if (!good) begin
       sb.fail($sformatf("%s: live %s ended %s%s, expected %s", upset_class.name,
                         upset_text(upset), outcome.name(), flagged ? " and counted" : "",
