@@ -159,8 +159,9 @@ Other checks not met
   instead of 8), so there each campaign's 99 % rule rests on half the
   draws. ``make test`` and ``make campaigns`` run them at full size.
   ``upset_class_dma_wout`` now runs under the live rule, so each of its 4
-  live upsets in CI must be counted and sent again. It was run at full
-  size only (seed 1), not at the half size of CI.
+  live upsets in CI must be counted and sent again. At half size
+  (``make test UPSETS_DIVIDE=2``, seed 1) it passed with 4 live upsets
+  after 4 dead draws in 217 s.
 
 Weaknesses
 ----------
