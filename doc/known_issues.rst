@@ -107,7 +107,13 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked ``known``.
+* ``error_charge_banks``: a decoder read of a channel-buffer column whose
+  words in banks 0 to 3 each hold one flipped bit adds 1 to the job's
+  CORRECTED instead of 4. The rate recovery unit reports one corrected
+  error on ``err_o`` for the whole read, with ``more_corrected`` 0, so the
+  record undercounts whenever one read corrects words of several banks.
+  The rate recovery chapter reports every corrected word, and the job
+  control chapter requires the counts to be exact.
 
 Other checks not met
 --------------------
@@ -165,6 +171,11 @@ Other checks not met
 
 Weaknesses
 ----------
+
+* The bound on the wait for idle after an abort is tested at the top level
+  only with the output stage's idle report held low (``abort_idle``,
+  ``abort_idle_bound``). The reports of the DMA, rate recovery and the
+  decoder are not held in any test.
 
 * Residue reads make decoded values differ from strictly sequential layered
   decoding, and in dual-block mode a half's values depend on the pair's

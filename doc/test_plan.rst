@@ -181,8 +181,9 @@ upset_sched_double  BG2 Zc 96 on the noisiest channel of a few at which the mode
                     converges in three or more iterations. Two bits are flipped in
                     the first schedule word that is read twice within 2,000 cycles
                     (the decoder's stream). The job must end OK with the model's
-                    output and record fields, RETRIES 1, UNCORRECTABLE 1 or more
-                    and CORRECTED 0, the log must hold a SCHED and a DEC entry of
+                    output and record fields, RETRIES 1, CORRECTED 0 and
+                    UNCORRECTABLE equal to the reads of the word before its
+                    rewrite, the log must hold a SCHED and a DEC entry of
                     kind SCHED_ERR with the job's tag (the error and the aborted
                     decode), the RAM must be rewritten (16 or more writes) and the
                     word must be equal to the image again
@@ -292,6 +293,37 @@ harq_zc384_qm8      BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and sto
 dual_fail           dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
                     1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
                     has a failing block, output and records equal to the model
+error_charge        job A (BG1 Zc 24, C = 2) and job B (BG2 Zc 16) in flight         pass
+                    together, A as job 0 and B as job 1, with write responses
+                    3,000 cycles late so that A is posted after B has decoded.
+                    As B's schedule stream opens, one bit is flipped in three words
+                    of the BG2 layer table (found from the first reads of an earlier
+                    BG2 stream), and 40 cycles later one copy of three triplicated
+                    schedule registers is flipped in one cycle. Every flipped word
+                    must first be read while B's stream is open, B's CORRECTED must
+                    be exactly 6 and A's 0, both records otherwise as the model's
+error_charge_banks  the same pair with B a BG2 Zc 192 job. Once B is loaded, one     known
+                    bit is flipped in column 5 of banks 0 to 3 of its channel-buffer
+                    slot, so each decoder read of that column meets four corrected
+                    words in one cycle. B's CORRECTED must be four per read of the
+                    column seen at the rate recovery port, and A's 0
+abort_idle          a job faults on two read SLVERRs of its input while the output     pass
+                    stage's idle report is held low until the record: the record
+                    within 8 + WDOG_LIMIT cycles of the abort (WDOG_LIMIT 1,000)
+                    and a FAULT/WATCHDOG log entry
+abort_idle_bound    the same fault twice. With the idle report held low the record   pass
+                    must come 7 + WDOG_LIMIT to 8 + WDOG_LIMIT cycles after the
+                    abort, with a FAULT/WATCHDOG entry. With the idle report
+                    released 200 cycles after the abort the record must follow the
+                    release, before the bound, without that entry
+reset_decode        four BG1 Zc 64 jobs (C = 2, random LLRs) under latency 100 to    pass
+                    128, ready and valid at 50 % and write responses 300 cycles
+                    late. Reset is asserted while a decode stream is open and reads
+                    and writes are outstanding on AXI. The schedule load starts in
+                    the first cycle after the block leaves reset and a new job is
+                    pushed at once: its record, sequence number and output equal the
+                    model's. ``reset_decode_random`` runs it from a random start
+                    state
 =================== ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.
@@ -376,6 +408,9 @@ codec_slverr                two SLVERRs on one output burst (FAULT with the reco
                             HALT_CLEAR
 codec_reset                 reset while two encode jobs write, an APB read started in the    pass
                             cycle reset ends, reset values, then an encode job
+codec_reset_decode          ``reset_decode`` in the codec build, with an encode job (BG1 Zc  pass
+                            44, C = 3) held by the encoder at the reset and an encode job
+                            pushed after the new decode job
 codec_watchdog              AXI latency 3,000 with WDOG_LIMIT 400 and RETRY_LIMIT 1: the     pass
                             encode job (C = 3) ends FAULT within the encode and abort
                             bounds of the job control chapter plus 200 cycles, with

@@ -71,6 +71,8 @@ task automatic test_upset_sched_double();
   int unsigned     words;
   int unsigned     reads[int unsigned];
   int unsigned     reload_writes;
+  int unsigned     bad_reads;
+  bit              rewritten;
   int              mean;
   logic [MaxTmrWidth-1:0] saved;
   bit              found;
@@ -118,27 +120,38 @@ task automatic test_upset_sched_double();
   $display("upset_sched_double: bits 5 and %0d of schedule word %0d flipped at cycle %0d, %0d cycles after the push",
            width - 7, word, cycle, cycle - job.push_cycle);
 
-  // the reload writes the whole image again
+  // the reload writes the whole image again, and every read of the word before its rewrite
+  // finds the double-bit error
   reload_writes = 0;
+  bad_reads = 0;
+  rewritten = 1'b0;
   fork
     begin : count_writes
       forever begin
         @(negedge clk);
-        if (u_dut.u_sched.u_ram.en_i === 1'b1 && u_dut.u_sched.u_ram.we_i === 1'b1)
+        if (u_dut.u_sched.u_ram.en_i === 1'b1 && u_dut.u_sched.u_ram.we_i === 1'b1) begin
           reload_writes++;
+          if (int'(u_dut.u_sched.u_ram.addr_i) == word) rewritten = 1'b1;
+        end
+        if (u_dut.u_sched.u_ram.en_i === 1'b1 && u_dut.u_sched.u_ram.we_i === 1'b0 &&
+            int'(u_dut.u_sched.u_ram.addr_i) == word && !rewritten) begin
+          bad_reads++;
+        end
       end
     end
   join_none
   host.drain(1_000_000);
   disable count_writes;
 
-  $display("upset_sched_double: %s, %0d schedule RAM writes after the flip", record_text(job.record),
-           reload_writes);
+  $display("upset_sched_double: %s, %0d schedule RAM writes after the flip, %0d reads of the word before its rewrite",
+           record_text(job.record), reload_writes, bad_reads);
   if (job.record.status != StatusOk) sb.fail("the job did not end OK");
   if (job.record.retries != 1) sb.fail($sformatf("retries %0d, expected 1", job.record.retries));
   if (record_differences(job, job.record) != "")
     sb.fail($sformatf("the record differs from the model in:%s", record_differences(job, job.record)));
-  if (job.record.uncorrectable == 0) sb.fail("the double-bit error is not in UNCORRECTABLE");
+  if (job.record.uncorrectable != bad_reads)
+    sb.fail($sformatf("UNCORRECTABLE %0d, expected one per read of the word, %0d",
+                      job.record.uncorrectable, bad_reads));
   if (job.record.corrected != 0) sb.fail($sformatf("CORRECTED %0d, expected 0", job.record.corrected));
 
   // the uncorrectable read and the aborted decode each leave a log entry of the job
@@ -331,6 +344,374 @@ task automatic test_throughput_steady();
     $display("throughput steady state, %s: %0d blocks, %0.1f cycles per block, %0.1f Mb/s at 64 MHz%s",
              modes[mode], Blocks, real'(span) / real'(Blocks), rate,
              mode == 0 ? " (target 160)" : "");
+  end
+  finish_test();
+endtask
+
+// schedule stream, load commands, error events and channel-buffer reads seen at the unit ports
+bit              charge_watch;
+bit              charge_stream_open;
+int unsigned     charge_stream_job;
+int unsigned     charge_stream_zc;
+int unsigned     charge_commands;
+int unsigned     charge_words[$];
+bit              charge_word_read[int unsigned];
+bit              charge_word_in_stream[int unsigned];
+int unsigned     charge_b_job;
+int              charge_slot;
+int unsigned     charge_column;
+int unsigned     charge_column_reads;
+int unsigned     charge_load_slots[$];
+int unsigned     charge_unit_events[string];
+
+initial begin
+  charge_watch = 1'b0;
+  charge_stream_open = 1'b0;
+  charge_slot = -1;
+end
+
+always @(negedge clk) begin
+  if (charge_watch && rst_n) begin
+    if (u_dut.u_sched.stop_i === 1'b1) charge_stream_open = 1'b0;
+    if (u_dut.u_sched.u_ram.en_i === 1'b1 && u_dut.u_sched.u_ram.we_i === 1'b0) begin
+      foreach (charge_words[i]) begin
+        if (int'(u_dut.u_sched.u_ram.addr_i) == charge_words[i] &&
+            !charge_word_read.exists(charge_words[i])) begin
+          charge_word_read[charge_words[i]] = 1'b1;
+          charge_word_in_stream[charge_words[i]] = charge_stream_open &&
+              charge_stream_job == charge_b_job;
+        end
+      end
+    end
+    if (u_dut.u_sched.cmd_valid_i === 1'b1 && u_dut.u_sched.cmd_ready_o === 1'b1) begin
+      charge_stream_open = 1'b1;
+      charge_stream_job = int'(u_dut.u_sched.cmd_i.job);
+      charge_stream_zc = int'(u_dut.u_sched.cmd_i.zc);
+      charge_commands++;
+    end
+    if (u_dut.u_sched.err_o.valid === 1'b1)
+      charge_unit_events["sched"] += int'(u_dut.u_sched.err_o.corrected) +
+          int'(u_dut.u_sched.err_o.more_corrected);
+    if (u_dut.u_ratrec.err_o.valid === 1'b1)
+      charge_unit_events["ratrec"] += int'(u_dut.u_ratrec.err_o.corrected) +
+          int'(u_dut.u_ratrec.err_o.more_corrected);
+    if (u_dut.u_ratrec.load_cmd_valid_i === 1'b1 && u_dut.u_ratrec.load_cmd_ready_o === 1'b1)
+      charge_load_slots.push_back(int'(u_dut.u_ratrec.load_cmd_i.slot));
+    if (charge_slot >= 0 && u_dut.u_ratrec.ch_rd_en_i === 1'b1 &&
+        int'(u_dut.u_ratrec.ch_rd_slot_i) == charge_slot &&
+        int'(u_dut.u_ratrec.ch_rd_col_i) == charge_column) begin
+      charge_column_reads++;
+    end
+  end
+end
+
+// Memory errors are charged to the job that read the word while the job ahead of it is still in
+// flight. Job A (BG1 Zc 24, C = 2) and job B (BG2 Zc 16) are pushed together, and late write
+// responses keep A unposted until B has decoded. In round 0 three words of the BG2 layer table
+// take a single-bit error as B's stream opens, and one copy of three triplicated schedule
+// registers is flipped in one cycle of that stream. In round 1 B is a BG2 Zc 192 job, and column 5
+// of its channel-buffer slot takes one flipped bit in each of banks 0 to 3, so that every decoder
+// read of it finds four corrected words of the block in one cycle. B's CORRECTED must count every
+// error once and A's must stay 0. +charge_round=N runs one round.
+task automatic test_error_charge();
+  localparam int unsigned TableReads = 11;
+  localparam int unsigned Banks = 4;
+  string           tmr_paths[3] = '{"u_dut.u_sched.u_ctl.u_copy0.value_q",
+                                    "u_dut.u_sched.u_read_ctl.u_copy1.value_q",
+                                    "u_dut.u_sched.u_held.u_copy2.value_q"};
+  flop_range_t     ranges[$];
+  mnc_desc_t       desc;
+  mnc_tb_job       warm;
+  mnc_tb_job       job_a;
+  mnc_tb_job       job_b;
+  int unsigned     first_round;
+  int unsigned     last_round;
+  int unsigned     table_words[$];
+  int unsigned     a_job;
+  int unsigned     expected;
+  longint unsigned start;
+  first_round = 0;
+  last_round = 1;
+  if ($value$plusargs("charge_round=%d", first_round)) last_round = first_round;
+  bring_up();
+  init_upset_places();
+  add_flop_places(ranges);
+  charge_watch = 1'b1;
+
+  // the first reads of a BG2 stream are its layer table
+  desc = job_at(small_bg2(16'hc5ff), 0);
+  stage_input(desc, 0);
+  charge_commands = 0;
+  host.push_job(desc, 0, 1'b1, warm);
+  start = cycle;
+  while (charge_commands == 0) begin
+    @(negedge clk);
+    if (cycle - start > 400_000) $fatal(1, "the BG2 job opened no schedule stream");
+  end
+  while (table_words.size() < TableReads && cycle - start < 400_000) begin
+    @(negedge clk);
+    if (u_dut.u_sched.u_ram.en_i === 1'b1 && u_dut.u_sched.u_ram.we_i === 1'b0)
+      table_words.push_back(int'(u_dut.u_sched.u_ram.addr_i));
+  end
+  // a second job, so that A takes job 0 and B job 1, as contexts are given in turn
+  desc = job_at(small_bg2(16'hc5fe), 1);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, warm);
+  host.drain(400_000);
+  $display("error_charge: first %0d schedule reads of a BG2 stream: %p", table_words.size(), table_words);
+
+  // late write responses hold A's record back
+  u_mem.set_write_response_delay(3000);
+  for (int unsigned round = first_round; round <= last_round; round++) begin
+    charge_load_slots.delete();
+    charge_unit_events["sched"] = 0;
+    charge_unit_events["ratrec"] = 0;
+    desc = job_at(upset_job(1, 16'(16'hc500 + 16 * round)), 2 * round + 2);
+    stage_input(desc, 0);
+    host.push_job(desc, 0, 1'b1, job_a);
+    desc = job_at(upset_job(round == 0 ? 0 : 3, 16'(16'hc501 + 16 * round)), 2 * round + 3);
+    stage_input(desc, 0);
+    host.push_job(desc, 0, 1'b1, job_b);
+    job_b.corrected_free = 1'b1;
+    post_cycles.delete();
+    watch_posts = 1'b1;
+    start = cycle;
+
+    if (round == 0) begin
+      // B's stream is the first one at Zc 16, and A's the one before it
+      a_job = 0;
+      charge_commands = 0;
+      charge_stream_zc = 0;
+      while (!(charge_stream_open && charge_stream_zc == 16)) begin
+        if (charge_stream_open) a_job = charge_stream_job;
+        @(negedge clk);
+        if (cycle - start > 400_000) $fatal(1, "job B opened no schedule stream");
+      end
+      charge_b_job = charge_stream_job;
+      if (post_cycles.size() != 0) sb.fail("job A was posted before job B's stream opened");
+      if (charge_b_job == a_job || charge_b_job == 0)
+        sb.fail($sformatf("job B read as job %0d and A as job %0d, B must not be job 0", charge_b_job, a_job));
+      charge_words.delete();
+      charge_word_read.delete();
+      charge_word_in_stream.delete();
+      foreach (table_words[i]) begin
+        if (i >= 3 && i % 2 == 1 && charge_words.size() < 3) begin
+          charge_words.push_back(table_words[i]);
+          ram_flip(RamSched, table_words[i], 3);
+        end
+      end
+      $display("error_charge: B is job %0d and A job %0d, one bit flipped in schedule words %p at cycle %0d",
+               charge_b_job, a_job, charge_words, cycle);
+
+      repeat (40) @(negedge clk);
+      if (!charge_stream_open || charge_stream_job != charge_b_job)
+        sb.fail("job B's stream closed before the register upsets");
+      foreach (tmr_paths[i]) begin
+        upset_t upset;
+        int     index;
+        int     place;
+        index = -1;
+        foreach (ranges[r]) if (ranges[r].path == tmr_paths[i]) index = r;
+        if (index < 0) $fatal(1, "%s is not in the flop list", tmr_paths[i]);
+        place = find_upset_place(tmr_paths[i]);
+        if (place < 0) $fatal(1, "%s is not an upset place", tmr_paths[i]);
+        upset.place = place;
+        upset.index = ranges[index].index;
+        upset.copy = i;
+        upset.word = 0;
+        upset.bit_index = ranges[index].low;
+        upset.cycle = cycle;
+        apply_upset(upset);
+        if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
+      end
+      $display("error_charge: one copy of %0d schedule registers flipped in cycle %0d",
+               $size(tmr_paths), cycle);
+      host.drain(1_000_000);
+      foreach (charge_words[i]) begin
+        if (!charge_word_read.exists(charge_words[i]) || !charge_word_in_stream[charge_words[i]])
+          sb.fail($sformatf("schedule word %0d was not first read in job B's stream", charge_words[i]));
+      end
+      expected = charge_words.size() + $size(tmr_paths);
+    end else begin
+      // B's block is the third load, and the next load_done is its own
+      while (charge_load_slots.size() < 3) begin
+        @(negedge clk);
+        if (cycle - start > 400_000) $fatal(1, "job B was never loaded");
+      end
+      while (!(u_dut.u_ratrec.load_done_valid_o === 1'b1 && u_dut.u_ratrec.load_done_ready_i === 1'b1)) begin
+        @(negedge clk);
+        if (cycle - start > 400_000) $fatal(1, "job B's load did not finish");
+      end
+      @(negedge clk);
+      charge_slot = int'(charge_load_slots[2]);
+      $display("error_charge: job B loaded into slot %0d at cycle %0d", charge_slot, cycle);
+      charge_column = 5;
+      charge_column_reads = 0;
+      for (int unsigned bank = 0; bank < Banks; bank++)
+        ram_flip(RamChannel + charge_slot * ChannelBanks + bank, charge_column - 2, 7);
+      $display("error_charge: one bit flipped in column %0d of banks 0 to %0d of slot %0d at cycle %0d",
+               charge_column, Banks - 1, charge_slot, cycle);
+      host.drain(1_000_000);
+      charge_slot = -1;
+      if (charge_column_reads == 0) sb.fail("the decoder never read the flipped column");
+      expected = Banks * charge_column_reads;
+    end
+
+    watch_posts = 1'b0;
+    $display("error_charge round %0d: A %s", round, record_text(job_a.record));
+    $display("error_charge round %0d: B %s, %0d corrected errors placed, the schedule unit reported %0d and rate recovery %0d",
+             round, record_text(job_b.record), expected, charge_unit_events["sched"],
+             charge_unit_events["ratrec"]);
+    if (job_a.seen == 0 || job_b.seen == 0) sb.fail("a record is missing");
+    else begin
+      if (post_cycles.size() != 2 || job_a.record_cycle > job_b.record_cycle)
+        sb.fail("the records were not posted in push order");
+      if (job_b.record.corrected != expected)
+        sb.fail($sformatf("round %0d: B has CORRECTED %0d, expected %0d", round,
+                          job_b.record.corrected, expected));
+      if (job_b.record.uncorrectable != 0)
+        sb.fail($sformatf("round %0d: B has UNCORRECTABLE %0d", round, job_b.record.uncorrectable));
+    end
+  end
+  charge_watch = 1'b0;
+  finish_test();
+endtask
+
+// A reset while a block decodes, with LLR reads of the next block and output writes in flight, and in
+// the codec build while an encode job writes its stream. The schedule load starts in the first
+// cycle after the release and a new job follows at once, which must end as the model predicts.
+task automatic test_reset_decode();
+  mnc_desc_t       desc;
+  mnc_tb_job       job;
+  longint unsigned start;
+  bring_up();
+  u_mem.set_latency(100, 128);
+  u_mem.set_backpressure(50, 50);
+  u_mem.set_write_response_delay(300);
+  charge_watch = 1'b1;
+  charge_stream_open = 1'b0;
+`ifdef MNC_TB_CODEC
+  push_encode(load_codec_case("bg1_z384_c8"), 4, 16'hd010, 0, job);
+`endif
+  for (int unsigned j = 0; j < 4; j++) begin
+    desc = job_at(make_desc(ModelBg1, 64, 22 * 64, 2, 6000, 2, 0, 0, 8, 16'(16'hd000 + j)), j);
+    stage_input(desc, 1);
+    host.push_job(desc, 0, 1'b1, job);
+  end
+
+  // a decode stream open with reads and writes outstanding on AXI
+  start = cycle;
+  forever begin
+    @(negedge clk);
+    if (cycle - start > 400_000) begin
+      $fatal(1, "no decode met reads and writes in flight, stream %0d, %0d reads, %0d writes",
+             charge_stream_open, u_mem.rd_q.size(), u_mem.aw_q.size() + u_mem.b_q.size());
+    end
+`ifdef MNC_TB_CODEC
+    if (u_dut.g_codec.u_enc.idle_job_o === 2'b11) continue;
+`endif
+    if (charge_stream_open && u_mem.rd_q.size() != 0 &&
+        (u_mem.aw_q.size() != 0 || u_mem.b_q.size() != 0 || u_mem.w_data_q.size() != 0)) break;
+  end
+  $display("reset_decode: reset at cycle %0d, %0d cycles after the pushes, %0d reads and %0d writes outstanding",
+           cycle, cycle - start, u_mem.rd_q.size(), u_mem.aw_q.size() + u_mem.b_q.size());
+  charge_watch = 1'b0;
+  rst_n = 1'b0;
+  apb_if.req = '0;
+  host.idle(5);
+  foreach (sb.jobs[i]) sb.release_data(sb.jobs[i]);
+  sb.reset();
+  host.ring_tail = 0;
+  u_mem.set_latency(1, 128);
+  u_mem.set_backpressure(70, 80);
+  u_mem.set_write_response_delay(0);
+
+  // rst_n rises, the block leaves reset on the second rising edge, and the first access starts
+  // in the cycle after that edge
+  @(negedge clk);
+  rst_n = 1'b1;
+  repeat (2) @(negedge clk);
+  load_schedule();
+  host.program_config();
+  host.set_ctrl(1'b1, 1'b1);
+  desc = job_at(small_bg2(16'hd100), 6);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, job);
+`ifdef MNC_TB_CODEC
+  push_encode(load_codec_case("bg2_z56_c2"), 7, 16'hd110, 0, job);
+`endif
+  host.drain(1_000_000);
+  finish_test();
+endtask
+
+// The wait for idle after an abort, on both sides of its bound L. A job faults on two read
+// SLVERRs of its input while the output stage's idle report is held low. In round 0 it stays low,
+// and the record must come 7 + L to 8 + L cycles after abort_job rises, with a FAULT/WATCHDOG log
+// entry. In round 1 it is released after 200 cycles, and the record must follow the release
+// within the bound and without that entry. The report is released at a falling edge, because a
+// release at the rising edge races the flops that sample it. Cycles are sampled as the signals
+// change, so the lower bound allows one cycle.
+task automatic test_abort_idle_bound();
+  localparam int unsigned Limit = 1000;
+  localparam int unsigned Hold = 200;
+  mnc_desc_t       desc;
+  mnc_tb_job       job;
+  bit              logged;
+  longint unsigned abort_cycle;
+  longint unsigned release_cycle;
+  longint unsigned post_cycle;
+  bring_up();
+  host.apb_write(RegWdogLimit, 32'(Limit));
+  sb.wdog_limit = Limit;
+  for (int unsigned round = 0; round < 2; round++) begin
+    host.apb_write(RegLogCount, 32'h0);
+    desc = job_at(small_bg2(16'(16'hb710 + round)), round);
+    stage_input(desc, 0);
+    u_mem.inject_error(in_addr_of(desc), in_addr_of(desc) + 15, 2, 1'b1, 1'b0, AxiRespSlvErr);
+    abort_cycle   = 0;
+    release_cycle = 0;
+    post_cycle    = 0;
+    fork
+      begin
+        wait (u_dut.abort_job !== '0 && !$isunknown(u_dut.abort_job));
+        abort_cycle = cycle;
+        force u_dut.idle_crc = '0;
+        if (round == 0) wait (u_dut.record_valid === 1'b1);
+        else repeat (Hold) @(negedge clk);
+        release_cycle = cycle;
+        release u_dut.idle_crc;
+      end
+      begin
+        wait (abort_cycle != 0);
+        wait (u_dut.record_valid === 1'b1);
+        post_cycle = cycle;
+      end
+    join_none
+
+    host.push_job(desc, 0, 1'b1, job);
+    job.status       = StatusFault;
+    job.check_fields = 1'b0;
+    sb.release_data(job);
+    host.drain(500_000);
+    u_mem.clear_errors();
+    $display("abort_idle_bound round %0d: abort at %0d, idle released at %0d, record at %0d, %s",
+             round, abort_cycle, release_cycle, post_cycle, record_text(job.record));
+
+    log_holds(desc.tag, FaultWatchdog, UnitFault, logged);
+    if (abort_cycle == 0 || post_cycle == 0) begin
+      sb.fail($sformatf("round %0d: the job was not aborted, or its record was not posted", round));
+    end else if (round == 0) begin
+      if (post_cycle - abort_cycle > 8 + Limit || post_cycle - abort_cycle + 1 < 7 + Limit)
+        sb.fail($sformatf("record %0d cycles after the abort, expected %0d to %0d",
+                          post_cycle - abort_cycle, 7 + Limit, 8 + Limit));
+      if (!logged) sb.fail("no FAULT/WATCHDOG entry for the unit that stayed busy");
+    end else begin
+      if (post_cycle < release_cycle || post_cycle - abort_cycle >= 7 + Limit)
+        sb.fail($sformatf("record %0d cycles after the abort with idle released after %0d",
+                          post_cycle - abort_cycle, release_cycle - abort_cycle));
+      if (logged) sb.fail("a FAULT/WATCHDOG entry although the unit reported idle within the bound");
+    end
+    host.apb_write(RegHaltClear, 32'h1);
   end
   finish_test();
 endtask
