@@ -316,6 +316,10 @@ abort_idle_bound    the same fault twice. With the idle report held low the reco
                     abort, with a FAULT/WATCHDOG entry. With the idle report
                     released 200 cycles after the abort the record must follow the
                     release, before the bound, without that entry
+error_count_halves  a BG2 Zc 256 job whose first hard-decision buffer word takes one  pass
+                    flipped bit in each half once written: CORRECTED must be two for
+                    every read of the word by the output stage before it is written
+                    again (both halves are corrected in one cycle)
 reset_decode        four BG1 Zc 64 jobs (C = 2, random LLRs) under latency 100 to    pass
                     128, ready and valid at 50 % and write responses 300 cycles
                     late. Reset is asserted while a decode stream is open and reads

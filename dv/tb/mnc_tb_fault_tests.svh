@@ -715,3 +715,57 @@ task automatic test_abort_idle_bound();
   end
   finish_test();
 endtask
+
+// A hard-decision buffer word with one flipped bit in each half. At Zc above ZMax/2 every read
+// of the word corrects both halves in one cycle, and the record must count two errors per read
+// that comes before the word is written again.
+task automatic test_error_count_halves();
+  mnc_desc_t   desc;
+  mnc_tb_job   job;
+  int unsigned words;
+  int unsigned width;
+  int unsigned word;
+  int unsigned reads;
+  bit          rewritten;
+  bring_up();
+  ram_size(RamHardDecision, words, width);
+  desc = job_at(make_desc(ModelBg2, 256, 10 * 256 - 24, 1, 2 * 10 * 256, 2, 0, 0, 8, 16'hc600), 0);
+  stage_input(desc, 0);
+  clear_writes();
+  host.push_job(desc, 0, 1'b1, job);
+  job.corrected_free = 1'b1;
+
+  // the first word written, one bit in each half once it has landed
+  while (hd_writes.size() == 0) begin
+    @(negedge clk);
+    if (cycle - job.push_cycle > 400_000) $fatal(1, "the decoder wrote no hard decisions");
+  end
+  word = hd_writes[0];
+  @(negedge clk);
+  ram_flip(RamHardDecision, word, 5);
+  ram_flip(RamHardDecision, word, width / 2 + 5);
+  $display("error_count_halves: bits 5 and %0d of buffer word %0d flipped at cycle %0d",
+           width / 2 + 5, word, cycle);
+
+  reads = 0;
+  rewritten = 1'b0;
+  while (ring_write_cycles.size() == 0 && cycle - job.push_cycle < 1_000_000) begin
+    @(negedge clk);
+    if (u_dut.u_crc.u_hd_buf.u_ram.wr_en_i === 1'b1 &&
+        int'(u_dut.u_crc.u_hd_buf.u_ram.wr_addr_i) == word)
+      rewritten = 1'b1;
+    if (!rewritten && u_dut.u_crc.u_hd_buf.u_ram.rd_en_i === 1'b1 &&
+        int'(u_dut.u_crc.u_hd_buf.u_ram.rd_addr_i) == word)
+      reads++;
+  end
+  watch_writes = 1'b0;
+  host.drain(1_000_000);
+  $display("error_count_halves: %s, %0d reads of the word before it was written again",
+           record_text(job.record), reads);
+  if (reads == 0) sb.fail("the output stage never read the flipped word");
+  if (job.record.corrected != 2 * reads)
+    sb.fail($sformatf("CORRECTED %0d, expected %0d", job.record.corrected, 2 * reads));
+  if (job.record.uncorrectable != 0)
+    sb.fail($sformatf("UNCORRECTABLE %0d", job.record.uncorrectable));
+  finish_test();
+endtask
