@@ -319,7 +319,10 @@ abort_idle_bound    the same fault twice. With the idle report held low the reco
 error_count_halves  a BG2 Zc 256 job whose first hard-decision buffer word takes one  pass
                     flipped bit in each half once written: CORRECTED must be two for
                     every read of the word by the output stage before it is written
-                    again (both halves are corrected in one cycle)
+                    again (both halves are corrected in one cycle).
+                    ``error_count_halves_double`` flips two bits in each half:
+                    UNCORRECTABLE two per read, CORRECTED 0, the block decoded again
+                    and the record otherwise as the model's
 reset_decode        four BG1 Zc 64 jobs (C = 2, random LLRs) under latency 100 to    pass
                     128, ready and valid at 50 % and write responses 300 cycles
                     late. Reset is asserted while a decode stream is open and reads

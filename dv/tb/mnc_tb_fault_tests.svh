@@ -716,9 +716,11 @@ task automatic test_abort_idle_bound();
   finish_test();
 endtask
 
-// A hard-decision buffer word with one flipped bit in each half. At Zc above ZMax/2 every read
-// of the word corrects both halves in one cycle, and the record must count two errors per read
-// that comes before the word is written again.
+// A hard-decision buffer word with one flipped bit in each half, or two with +halves_double. At
+// Zc above ZMax/2 every read of the word checks both halves in one cycle, and the record must
+// count two corrected, or two uncorrectable, errors per read that comes before the word is
+// written again. An uncorrectable half in the check pass asks for a new decode, which rewrites
+// the word.
 task automatic test_error_count_halves();
   mnc_desc_t   desc;
   mnc_tb_job   job;
@@ -726,7 +728,11 @@ task automatic test_error_count_halves();
   int unsigned width;
   int unsigned word;
   int unsigned reads;
+  int unsigned corrected;
+  int unsigned uncorrectable;
+  bit          double_bits;
   bit          rewritten;
+  double_bits = $test$plusargs("halves_double");
   bring_up();
   ram_size(RamHardDecision, words, width);
   desc = job_at(make_desc(ModelBg2, 256, 10 * 256 - 24, 1, 2 * 10 * 256, 2, 0, 0, 8, 16'hc600), 0);
@@ -734,8 +740,10 @@ task automatic test_error_count_halves();
   clear_writes();
   host.push_job(desc, 0, 1'b1, job);
   job.corrected_free = 1'b1;
+  job.retries_free = double_bits;
+  job.check_fields = !double_bits;
 
-  // the first word written, one bit in each half once it has landed
+  // the first word written, flipped in each half once it has landed
   while (hd_writes.size() == 0) begin
     @(negedge clk);
     if (cycle - job.push_cycle > 400_000) $fatal(1, "the decoder wrote no hard decisions");
@@ -744,8 +752,12 @@ task automatic test_error_count_halves();
   @(negedge clk);
   ram_flip(RamHardDecision, word, 5);
   ram_flip(RamHardDecision, word, width / 2 + 5);
-  $display("error_count_halves: bits 5 and %0d of buffer word %0d flipped at cycle %0d",
-           width / 2 + 5, word, cycle);
+  if (double_bits) begin
+    ram_flip(RamHardDecision, word, 6);
+    ram_flip(RamHardDecision, word, width / 2 + 6);
+  end
+  $display("error_count_halves: bits 5 and %0d%s of buffer word %0d flipped at cycle %0d",
+           width / 2 + 5, double_bits ? $sformatf(", 6 and %0d", width / 2 + 6) : "", word, cycle);
 
   reads = 0;
   rewritten = 1'b0;
@@ -762,10 +774,16 @@ task automatic test_error_count_halves();
   host.drain(1_000_000);
   $display("error_count_halves: %s, %0d reads of the word before it was written again",
            record_text(job.record), reads);
+  corrected = double_bits ? 0 : 2 * reads;
+  uncorrectable = double_bits ? 2 * reads : 0;
   if (reads == 0) sb.fail("the output stage never read the flipped word");
-  if (job.record.corrected != 2 * reads)
-    sb.fail($sformatf("CORRECTED %0d, expected %0d", job.record.corrected, 2 * reads));
-  if (job.record.uncorrectable != 0)
-    sb.fail($sformatf("UNCORRECTABLE %0d", job.record.uncorrectable));
+  if (job.record.corrected != corrected || job.record.uncorrectable != uncorrectable)
+    sb.fail($sformatf("CORRECTED %0d and UNCORRECTABLE %0d, expected %0d and %0d",
+                      job.record.corrected, job.record.uncorrectable, corrected, uncorrectable));
+  if (double_bits) begin
+    if (record_differences(job, job.record) != "")
+      sb.fail($sformatf("the record differs from the model in:%s", record_differences(job, job.record)));
+    if (job.record.retries == 0) sb.fail("the block was not decoded again");
+  end
   finish_test();
 endtask
