@@ -503,13 +503,15 @@ task automatic test_error_charge();
       $display("error_charge: B is job %0d and A job %0d, one bit flipped in schedule words %p at cycle %0d",
                charge_b_job, a_job, charge_words, cycle);
 
+      // the coverage build has no flop list, and there the register upsets are left out
       repeat (40) @(negedge clk);
-      if (!charge_stream_open || charge_stream_job != charge_b_job)
+      if (FlopVariables != 0 && (!charge_stream_open || charge_stream_job != charge_b_job))
         sb.fail("job B's stream closed before the register upsets");
       foreach (tmr_paths[i]) begin
         upset_t upset;
         int     index;
         int     place;
+        if (FlopVariables == 0) break;
         index = -1;
         foreach (ranges[r]) if (ranges[r].path == tmr_paths[i]) index = r;
         if (index < 0) $fatal(1, "%s is not in the flop list", tmr_paths[i]);
@@ -524,14 +526,16 @@ task automatic test_error_charge();
         apply_upset(upset);
         if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
       end
-      $display("error_charge: one copy of %0d schedule registers flipped in cycle %0d",
-               $size(tmr_paths), cycle);
+      if (FlopVariables != 0)
+        $display("error_charge: one copy of %0d schedule registers flipped in cycle %0d",
+                 $size(tmr_paths), cycle);
+      else $display("error_charge: no flop list in this build, the register upsets are left out");
       host.drain(1_000_000);
       foreach (charge_words[i]) begin
         if (!charge_word_read.exists(charge_words[i]) || !charge_word_in_stream[charge_words[i]])
           sb.fail($sformatf("schedule word %0d was not first read in job B's stream", charge_words[i]));
       end
-      expected = charge_words.size() + $size(tmr_paths);
+      expected = charge_words.size() + (FlopVariables != 0 ? $size(tmr_paths) : 0);
     end else begin
       // B's block is the third load, and the next load_done is its own
       while (charge_load_slots.size() < 3) begin
@@ -787,3 +791,6 @@ task automatic test_error_count_halves();
   end
   finish_test();
 endtask
+
+// after the upset types of mnc_tb_upset_tests.svh, which these tests use
+`include "mnc_tb_upset_directed.svh"
