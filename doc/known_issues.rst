@@ -112,7 +112,13 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked ``known``.
+* ``error_charge_banks``: a decoder read of a channel-buffer column whose
+  words in banks 0 to 3 each hold one flipped bit adds 1 to the job's
+  CORRECTED instead of 4. The rate recovery unit reports one corrected
+  error on ``err_o`` for the whole read, with ``more_corrected`` 0, so the
+  record undercounts whenever one read corrects words of several banks.
+  The rate recovery chapter reports every corrected word, and the job
+  control chapter requires the counts to be exact.
 
 Other checks not met
 --------------------
@@ -163,15 +169,18 @@ Other checks not met
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
   draws. ``make test`` and ``make campaigns`` run them at full size.
-  ``upset_class_dma_wout`` runs with all 8 upsets in CI as well (marked
-  ``whole``), because on this release's flop list its 4 draws at half size
-  all landed in W output queue entries that held no beat or in voted
-  pointer copies, and none was detected, while the 8 draws of seeds 1 and
-  2 each had two detected. The class is still judged by at least one
-  detected upset, not by the live rule.
+  ``upset_class_dma_wout`` now runs under the live rule, so each of its 4
+  live upsets in CI must be counted and sent again. At half size
+  (``make test UPSETS_DIVIDE=2``, seed 1) it passed with 4 live upsets
+  after 4 dead draws in 217 s.
 
 Weaknesses
 ----------
+
+* The bound on the wait for idle after an abort is tested at the top level
+  only with the output stage's idle report held low (``abort_idle``,
+  ``abort_idle_bound``). The reports of the DMA, rate recovery and the
+  decoder are not held in any test.
 
 * Residue reads make decoded values differ from strictly sequential layered
   decoding, and in dual-block mode a half's values depend on the pair's

@@ -181,8 +181,12 @@ upset_sched_double  BG2 Zc 96 on the noisiest channel of a few at which the mode
                     converges in three or more iterations. Two bits are flipped in
                     the first schedule word that is read twice within 2,000 cycles
                     (the decoder's stream). The job must end OK with the model's
-                    output and RETRIES 1, the RAM must be rewritten (16 or more
-                    writes) and the word must be equal to the image again
+                    output and record fields, RETRIES 1, CORRECTED 0 and
+                    UNCORRECTABLE equal to the reads of the word before its
+                    rewrite, the log must hold a SCHED and a DEC entry of
+                    kind SCHED_ERR with the job's tag (the error and the aborted
+                    decode), the RAM must be rewritten (16 or more writes) and the
+                    word must be equal to the image again
 upset_tmr_all       for every triplicated register of the flop list (any             pass
                     ``u_copyN.value_q``), one bit of one copy flipped during a BG2
                     Zc 16 job: record and output equal to the model, RETRIES as
@@ -239,9 +243,10 @@ upset_class_KEY     single upsets in one protected state class while a job runs,
 upset_flops_UNIT    ``seu`` with 20 upsets in the flops of one unit (``regs``,       see below
                     ``dma``, ``ratrec``, ``sched``, ``dec``, ``crc``, ``fault``)
 harq_slverr         one SLVERR on a write-back burst of block 1 of a C = 2 combine   pass
-                    and store job (rv2): the burst is sent again, the job ends OK
-                    with HARQ_INCOMPLETE 255, and every byte of both regions equals
-                    the model's saturating sum
+                    and store job (rv2): exactly two AW bursts cover the failing
+                    beat, the job ends OK with RETRIES as the model's and
+                    HARQ_INCOMPLETE 255, and every byte of both regions equals the
+                    model's saturating sum
 upset_rmw_word      one bit of the corrected bank word flipped at the write stage    pass
                     of a chunk while a BG2 Zc 20 combine and store job (C = 1, rv2)
                     loads: the load ends RETRY, the job ends OK with RETRIES 1, and
@@ -288,6 +293,44 @@ harq_zc384_qm8      BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and sto
 dual_fail           dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
                     1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
                     has a failing block, output and records equal to the model
+error_charge        job A (BG1 Zc 24, C = 2) and job B (BG2 Zc 16) in flight         pass
+                    together, A as job 0 and B as job 1, with write responses
+                    3,000 cycles late so that A is posted after B has decoded.
+                    As B's schedule stream opens, one bit is flipped in three words
+                    of the BG2 layer table (found from the first reads of an earlier
+                    BG2 stream), and 40 cycles later one copy of three triplicated
+                    schedule registers is flipped in one cycle. Every flipped word
+                    must first be read while B's stream is open, B's CORRECTED must
+                    be exactly 6 and A's 0, both records otherwise as the model's
+error_charge_banks  the same pair with B a BG2 Zc 192 job. Once B is loaded, one     known
+                    bit is flipped in column 5 of banks 0 to 3 of its channel-buffer
+                    slot, so each decoder read of that column meets four corrected
+                    words in one cycle. B's CORRECTED must be four per read of the
+                    column seen at the rate recovery port, and A's 0
+abort_idle          a job faults on two read SLVERRs of its input while the output     pass
+                    stage's idle report is held low until the record: the record
+                    within 8 + WDOG_LIMIT cycles of the abort (WDOG_LIMIT 1,000)
+                    and a FAULT/WATCHDOG log entry
+abort_idle_bound    the same fault twice. With the idle report held low the record   pass
+                    must come 7 + WDOG_LIMIT to 8 + WDOG_LIMIT cycles after the
+                    abort, with a FAULT/WATCHDOG entry. With the idle report
+                    released 200 cycles after the abort the record must follow the
+                    release, before the bound, without that entry
+error_count_halves  a BG2 Zc 256 job whose first hard-decision buffer word takes one  pass
+                    flipped bit in each half once written: CORRECTED must be two for
+                    every read of the word by the output stage before it is written
+                    again (both halves are corrected in one cycle).
+                    ``error_count_halves_double`` flips two bits in each half:
+                    UNCORRECTABLE two per read, CORRECTED 0, the block decoded again
+                    and the record otherwise as the model's
+reset_decode        four BG1 Zc 64 jobs (C = 2, random LLRs) under latency 100 to    pass
+                    128, ready and valid at 50 % and write responses 300 cycles
+                    late. Reset is asserted while a decode stream is open and reads
+                    and writes are outstanding on AXI. The schedule load starts in
+                    the first cycle after the block leaves reset and a new job is
+                    pushed at once: its record, sequence number and output equal the
+                    model's. ``reset_decode_random`` runs it from a random start
+                    state
 =================== ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.
@@ -372,6 +415,9 @@ codec_slverr                two SLVERRs on one output burst (FAULT with the reco
                             HALT_CLEAR
 codec_reset                 reset while two encode jobs write, an APB read started in the    pass
                             cycle reset ends, reset values, then an encode job
+codec_reset_decode          ``reset_decode`` in the codec build, with an encode job (BG1 Zc  pass
+                            44, C = 3) held by the encoder at the reset and an encode job
+                            pushed after the new decode job
 codec_watchdog              AXI latency 3,000 with WDOG_LIMIT 400 and RETRY_LIMIT 1: the     pass
                             encode job (C = 3) ends FAULT within the encode and abort
                             bounds of the job control chapter plus 200 cycles, with
@@ -543,9 +589,12 @@ read delivery must end correct or flagged. Where it lies in a word under
 SECDED (an entry of a client output queue, or the realign residue with its
 parity and check bits) it must also be counted or retried, because the DMA
 chapter requires such an upset to be corrected and counted. At least one
-of the eight must be counted or flagged. The voted copies of the delivery
-state and of the output-queue pointers leave no trace by design, so an X
-there is normally outvoted. The probe of such a copy ends as dead once the
+of the eight must be counted or flagged. A live upset in the W output
+queue must end correct or flagged, be counted, and show either more AW
+bursts than the upset-free run (the burst sent again, as the DMA chapter
+requires for a spoilt W beat) or a retry in its record. The voted copies
+of the delivery state and of the queue pointers leave no trace by design,
+so an X there is normally outvoted. The probe of such a copy ends as dead once the
 copy has read as known at three checks 8 cycles apart with no X at the
 outputs, which saves running the rest of the job.
 
@@ -575,7 +624,7 @@ KEY                  class              flops under ``u_dut``                   
 ``dma_deliver``      DMA read delivery  ``u_dma.u_rd.u_deliver``                     plain DMA beat live      pass
 ``dma_read``         DMA read slots and the rest of ``u_dma.u_rd``                   plain reads    recovered pass
                      bursts
-``dma_wout``         DMA W output queue ``u_dma.u_wr.u_wout``                        plain W beat   detected  pass
+``dma_wout``         DMA W output queue ``u_dma.u_wr.u_wout``                        plain W beat   live      pass
 ``dma_write``        DMA write slots    the rest of ``u_dma.u_wr``                   plain writes   recovered pass
                      and bursts
 ``ratrec_load``      rate-recovery load ``u_ratrec.u_load``                          plain RATREC   masked    pass
@@ -644,6 +693,15 @@ lay in an entry of client 0's output queue, showed an X at the read data
 in its probe, and ended with the model's output and one corrected event
 in the record. No pair diverged from its probe. The runs took 567 s,
 846 s and 567 s (265 s, 265 s and 414 s of CPU) on a loaded machine.
+
+``upset_class_dma_wout`` was judged by the detected rule until this
+release, and a half-size run could draw only entries that held no beat.
+Under the live rule (``make test ONLY=upset_class_dma_wout``, seed 1) it
+passed with 8 live upsets after 21 dead draws, 2 of them outvoted pointer
+copies. Every live upset showed an X at the presented W beat in its probe,
+and its flip ended with the model's output, CORRECTED 1 and three AW
+bursts against two in the upset-free run. The run took 326 s (206 s of
+CPU) on a loaded machine.
 
 ``upset_class_ratrec_wb`` and ``upset_class_sched_held`` failed on an
 earlier RTL (a write-back funnel byte with no check, and a corrected

@@ -975,6 +975,10 @@ task automatic run_test(input string name);
     "upset_sched_double": test_upset_sched_double();
     "harq_slverr":       test_harq_slverr();
     "upset_tmr_all":     test_upset_tmr_all();
+    "error_charge":      test_error_charge();
+    "reset_decode":      test_reset_decode();
+    "abort_idle_bound":  test_abort_idle_bound();
+    "error_count_halves": test_error_count_halves();
     "upset_log_forward": test_upset_log_forward();
     "upset_output_retry": test_upset_output_retry();
     "fillers_qm":        test_fillers_qm();
@@ -1189,5 +1193,4 @@ task automatic test_harq_fault();
   finish_test();
 endtask
 
-`include "mnc_tb_upset_directed.svh"
 `include "mnc_tb_spec_tests.svh"
