@@ -60,6 +60,7 @@ every unit        RAM words                                SECDED              c
 ``mnc_ratrec``    stream engines and load control          voting, two copies  masked, or load retried           ``upset_ratrec_tmr``, ``upset_ratrec_dup``
 ``mnc_ratrec``    read-modify-write word and sum           parity per lane     load retried                      ``upset_rmw_word``, ``upset_ratrec_rmw``
 ``mnc_ratrec``    HARQ combining adder                     two copies          load retried                      ``ratrec@1``
+``mnc_ratrec``    split (ingress saturation and gather)    two copies          load retried                      ``ratrec@1``, ``upset_split``
 ``mnc_ratrec``    write-back funnel                        parity per byte     write-back retried                ``upset_wb_funnel``
 ``mnc_sched``     edge streams                             lockstep pair       block retried                     ``upset_stream_pair``
 ``mnc_sched``     loader, scrubber, read owners, pair      voting              masked, counted                   ``upset_sched_state``
@@ -103,7 +104,6 @@ These classes have no check. The known issues list gives the effect of
 each:
 
 * the decoder's read shifter, row parity, settled bits and largest message
-* the value path of the rate recovery split (gather and ingress saturation)
 
 Upset campaign
 --------------

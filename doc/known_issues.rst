@@ -15,8 +15,7 @@ Features not built
   figure has been measured.
 * Some registers still have no check: the decoder's read shifter, row
   parity, settled bits (``ext_sure_q``) and largest-message register
-  (``top_q``) and the value path of the rate-recovery split. The
-  fault-tolerance chapter lists the protected classes.
+  (``top_q``). The fault-tolerance chapter lists the protected classes.
 * An uncorrectable buffer word in the output stage's emit pass ends the
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
@@ -283,9 +282,12 @@ Weaknesses
   DMA state-upset tests were run against copies without the vote only for
   the pending event counts and the first-cycle ready (both failed
   ``dma@1``), not for the other registers.
-* The rate-recovery split's value path (gather and ingress saturation) is
-  not duplicated, so a transient there is not caught. A combining load
-  waits one DMA latency between its HARQ preload and its LLR stream,
+* The two copies of the rate-recovery split share their voted control
+  inputs (the source mode, ``Qm``, the phase, the byte counts and the
+  filler cuts), so a transient in one of those voters reaches both copies
+  alike and is not caught. An upset of the split's checking copy
+  (``split_copy_q``) or of its registered mismatch costs a load retry that
+  was not needed. A combining load waits one DMA latency between its HARQ preload and its LLR stream,
   because LLR bursts that nobody reads could otherwise take every
   reassembly slot. An upset of a staged word of the schedule loader costs
   a second full image read.

@@ -461,6 +461,10 @@ and pending responses
 split register (``split_q``)        values as above, counts held   load RETRY; counts and
                                     three times, valid flag        valid outvoted
                                     triplicated
+split (ingress saturation and       built twice (``u_split``,      load RETRY
+gather) and its checking copy       ``u_split_check``), the copy
+(``split_copy_q``)                  registered beside ``split_q``
+                                    and compared a cycle later
 channel-buffer words                SECDED                         corrected, or as in the
                                                                    error table
 corrected bank word and forwarded   parity per lane from the bank  load RETRY
@@ -496,8 +500,12 @@ forwarded sum in the cycle a chunk of case 23 reads it (load RETRY), one
 copy of the stage flags, the clear counter and the activity flags (load
 OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
 and ``acc_q`` (write-back RETRY, then written again correctly). It also
-makes chunk-write events meet a full register and checks the count. The
-top-level upset tests draw upsets over every class.
+makes chunk-write events meet a full register and checks the count. In
+two more loads it flips a split value together with its parity as the
+split register takes it, and one bit of ``split_copy_q`` while it waits
+for the engines (load RETRY each). The top-level upset tests draw upsets
+over every class, and ``upset_split`` repeats the two split upsets in
+jobs, which must end OK with one retry and the model's output.
 
 The error event register (``err_o``, ``u_buf.u_err_reg``) is held twice.
 An event whose copies differ leaves as one uncorrectable event of kind
@@ -505,9 +513,20 @@ An event whose copies differ leaves as one uncorrectable event of kind
 events are registered the same way (``u_load_err_reg``, ``u_wb_err_reg``)
 before they join the others, so they leave one cycle later than a
 decoder-read event. Formed in one cycle from the RAM read, they missed the
-clock by 0.25 ns in synthesis of the unit. The split (the gather of each stream's values
-and the ingress saturation) is logic between two parity-checked registers
-and is not duplicated, so a transient in it is not caught.
+clock by 0.25 ns in synthesis of the unit.
+
+The values get their parity inside the split, after the ingress
+saturation, so the parity cannot show a wrong value formed there. The
+split is therefore built twice, each copy with its own source selects,
+and the module keeps its hierarchy in synthesis so that the copies are
+not merged. The checking copy's values and counts are registered beside
+``split_q`` in ``split_copy_q`` on the same load. While ``split_valid`` is
+high the two registers are compared, the counts after their vote, and a
+difference is registered (``split_mismatch_q``) and joins the other upset
+sources of the load in the next cycle. The load then ends with RETRY. A
+beat is never left unchecked, because the load cannot finish while
+``split_valid`` is high and the flag takes priority over the end of the
+load in the cycle after. A flip in the checking copy also costs a retry.
 
 Verification
 ------------

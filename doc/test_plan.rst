@@ -249,6 +249,10 @@ upset_rmw_word      one bit of the corrected bank word flipped at the write stag
 upset_wb_funnel     one bit of a write-back beat flipped before it leaves, in a BG2  pass
                     Zc 20 store job (C = 2, rv0): the write-back is sent again,
                     RETRIES 1, status as the model's, regions equal to the model
+upset_split         in two BG1 Zc 24 jobs (C = 2): a split value flipped with its    pass
+                    parity as the split register takes it, then one bit of the
+                    split's checking copy while it waits for the engines; each job
+                    ends OK with RETRIES 1 and the model's output
 upset_sched_repair  one bit flipped in schedule word 3 before a BG2 job, then the    pass
                     data of its repair flipped in the cycle of the write: the repair
                     is not written, the job ends OK with RETRIES 0, and the

@@ -133,3 +133,68 @@ task automatic test_upset_sched_repair();
     sb.fail($sformatf("schedule word %0d was not repaired by the scrubber", word));
   finish_test();
 endtask
+
+typedef logic [mnc_ratrec_pkg::NumStreams-1:0][15:0][Cfg.ChWidth:0] protect_split_t;
+
+protect_split_t protect_split;
+
+// ends a directed upset job: the job must end OK with exactly one retry
+task automatic expect_one_retry(input string name, input mnc_tb_job job);
+  host.drain(2_000_000);
+  $display("%s: %s", name, record_text(job.record));
+  if (job.record.status != StatusOk) sb.fail($sformatf("%s: the job did not end OK", name));
+  if (job.record.retries != 1) begin
+    sb.fail($sformatf("%s: retries %0d, expected 1", name, job.record.retries));
+  end
+endtask
+
+// Two loads of the rate-recovery split are upset. The first takes a value whose bit 0 and
+// parity are both flipped at the split output, as a transient in the saturation would leave it,
+// and the second a flipped bit of the checking copy while it waits for the engines. Each load
+// ends RETRY and the job's output equals the model.
+task automatic test_upset_split();
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  bring_up();
+
+  if ($bits(protect_split) != $bits(u_dut.u_ratrec.gather_vals)) begin
+    $fatal(1, "upset_split: the split output is %0d bits wide", $bits(u_dut.u_ratrec.gather_vals));
+  end
+
+  desc = job_at(upset_job(1, 16'h7f30), 0);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, job);
+  job.retries_free = 1'b1;
+  while (u_dut.u_ratrec.state_q != mnc_ratrec_pkg::StRun) @(negedge clk);
+  repeat (5) @(negedge clk);
+  while (u_dut.u_ratrec.split_load !== 1'b1) @(negedge clk);
+  protect_split = u_dut.u_ratrec.gather_vals;
+  protect_split[0][0][0]           = ~protect_split[0][0][0];
+  protect_split[0][0][Cfg.ChWidth] = ~protect_split[0][0][Cfg.ChWidth];
+  force u_dut.u_ratrec.gather_vals = protect_split;
+  @(posedge clk);
+  #1;
+  release u_dut.u_ratrec.gather_vals;
+  if (u_dut.u_ratrec.split_q.vals[0][0] !== protect_split[0][0]) begin
+    sb.fail("the upset split value was not registered");
+  end
+  $display("upset_split: split value and parity flipped at cycle %0d", cycle);
+  expect_one_retry("upset_split", job);
+
+  desc = job_at(upset_job(1, 16'h7f31), 1);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, job);
+  job.retries_free = 1'b1;
+  while (u_dut.u_ratrec.state_q != mnc_ratrec_pkg::StRun) @(negedge clk);
+  repeat (5) @(negedge clk);
+  while (u_dut.u_ratrec.split_valid !== 1'b1) @(negedge clk);
+  protect_split = u_dut.u_ratrec.split_copy_q.vals;
+  protect_split[0][0][2] = ~protect_split[0][0][2];
+  force u_dut.u_ratrec.split_copy_q.vals = protect_split;
+  @(posedge clk);
+  #1;
+  release u_dut.u_ratrec.split_copy_q.vals;
+  $display("upset_split: checking copy bit 2 flipped at cycle %0d", cycle);
+  expect_one_retry("upset_split", job);
+  finish_test();
+endtask

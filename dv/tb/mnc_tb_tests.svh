@@ -998,6 +998,7 @@ task automatic run_test(input string name);
     "encode_invalid_decode_only": test_encode_invalid_decode_only();
     "upset_rmw_word":    test_upset_rmw_word();
     "upset_wb_funnel":   test_upset_wb_funnel();
+    "upset_split":       test_upset_split();
     "upset_sched_repair": test_upset_sched_repair();
     "upset_cfg":         test_upset_cfg();
     "upset_desc_answer": test_upset_desc_answer();

@@ -326,7 +326,8 @@ function automatic void init_upset_classes();
             "u_dut.u_ratrec.u_engines.", "ratrec", 1, ExpectLive);
   add_class("ratrec_slices", "rate-recovery boundary slices", "ratrec",
             {"u_dut.u_ratrec.u_llr_skid.,u_dut.u_ratrec.u_harq_skid.,u_dut.u_ratrec.u_wb_skid.,",
-             "u_dut.u_ratrec.split_q,u_dut.u_ratrec.u_split_valid."}, "llr_beat", 2,
+             "u_dut.u_ratrec.split_q,u_dut.u_ratrec.split_copy_q,u_dut.u_ratrec.split_mismatch_q,",
+             "u_dut.u_ratrec.u_split_valid."}, "llr_beat", 2,
             ExpectLive);
   add_class("ratrec_wb", "rate-recovery write-back", "ratrec", "u_dut.u_ratrec.u_wb.", "ratrec",
             2, ExpectDetected);

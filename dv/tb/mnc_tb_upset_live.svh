@@ -72,6 +72,8 @@ task automatic flop_poison(input string name, input int unsigned bit_index, inpu
   `MNC_TB_POISON_SKID(u_dut.u_ratrec.u_harq_skid)
   `MNC_TB_POISON_SKID(u_dut.u_ratrec.u_wb_skid)
   `MNC_TB_POISON(u_dut.u_ratrec.split_q)
+  `MNC_TB_POISON(u_dut.u_ratrec.split_copy_q)
+  `MNC_TB_POISON(u_dut.u_ratrec.split_mismatch_q)
   `MNC_TB_POISON_TMR(u_dut.u_ratrec.u_split_valid)
   `MNC_TB_POISON_STREAM(u_dut.u_ratrec.u_engines.g_stream[0].u_stream)
   `MNC_TB_POISON_STREAM(u_dut.u_ratrec.u_engines.g_stream[1].u_stream)

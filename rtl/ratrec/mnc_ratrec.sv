@@ -187,6 +187,17 @@ module mnc_ratrec
   logic                                    unused_split_mismatch;
   logic   [NumStreams-1:0][ByteCntWidth-1:0] split_cnt;
 
+  // checking copy of the split stage
+  typedef struct packed {
+    logic [NumStreams-1:0][MaxVals-1:0][ChW:0] vals;
+    logic [NumStreams-1:0][ByteCntWidth-1:0]   cnt;
+  } split_copy_t;
+
+  split_copy_t                                        split_copy_q;
+  logic        [NumStreams-1:0][     MaxVals-1:0][ChW:0] check_vals;
+  logic        [NumStreams-1:0][ByteCntWidth-1:0]        check_cnt;
+  logic                                               split_mismatch_q;
+
   // stream engines
   logic   [NumStreams-1:0]                            init;
   logic   [NumStreams-1:0]                            active;
@@ -252,7 +263,7 @@ module mnc_ratrec
     end
   end
 
-  assign upset = engines_err || llr_perr_q || harq_perr_q || load_perr;
+  assign upset = engines_err || llr_perr_q || harq_perr_q || load_perr || split_mismatch_q;
   assign engines_flush = cmd_start || preload_done ||
                          (state_q != StIdle && state_q != StDrain && state_q != StDone &&
                           (abort_job_i[job_q] || (beat_take && llr_beat.err) ||
@@ -298,29 +309,46 @@ module mnc_ratrec
   );
 
   // byte p of the block goes to stream p mod Qm
-  logic [ByteCntWidth-1:0] beat_bytes;
-  logic [ByteCntWidth-1:0] cut_lo;
-  logic [ByteCntWidth-1:0] cut_hi;
-  logic [             2:0] phase_next;
-
-  assign beat_bytes = mode_q.preload ? harq_bytes_q : llr_bytes_q;
-  assign cut_lo     = cut_lo_q;
-  assign cut_hi     = cut_hi_q;
+  logic [2:0] phase_next;
+  logic [2:0] unused_check_phase;
 
   mnc_ratrec_split #(
     .Cfg       (Cfg),
     .NumStreams(NumStreams)
   ) u_split (
     .preload_i   (mode_q.preload),
-    .qm_i        (mode_q.preload ? 4'd1 : qm_q),
-    .phase_i     (mode_q.preload ? 3'd0 : phase_q),
-    .bytes_i     (beat_bytes),
-    .cut_lo_i    (cut_lo),
-    .cut_hi_i    (cut_hi),
-    .data_i      (mode_q.preload ? harq_beat.data : llr_beat.data),
+    .qm_i        (qm_q),
+    .phase_i     (phase_q),
+    .llr_bytes_i (llr_bytes_q),
+    .harq_bytes_i(harq_bytes_q),
+    .cut_lo_i    (cut_lo_q),
+    .cut_hi_i    (cut_hi_q),
+    .llr_data_i  (llr_beat.data),
+    .harq_data_i (harq_beat.data),
     .vals_o      (gather_vals),
     .cnt_o       (gather_cnt),
     .phase_next_o(phase_next)
+  );
+
+  // The saturation and the gather are built twice, because the values get their parity inside
+  // the split. The copy is registered beside split_q and compared a cycle later, to keep the
+  // comparison off the split path.
+  mnc_ratrec_split #(
+    .Cfg       (Cfg),
+    .NumStreams(NumStreams)
+  ) u_split_check (
+    .preload_i   (mode_q.preload),
+    .qm_i        (qm_q),
+    .phase_i     (phase_q),
+    .llr_bytes_i (llr_bytes_q),
+    .harq_bytes_i(harq_bytes_q),
+    .cut_lo_i    (cut_lo_q),
+    .cut_hi_i    (cut_hi_q),
+    .llr_data_i  (llr_beat.data),
+    .harq_data_i (harq_beat.data),
+    .vals_o      (check_vals),
+    .cnt_o       (check_cnt),
+    .phase_next_o(unused_check_phase)
   );
 
   // split stage, a register between the split and the engines; the values carry their parity,
@@ -373,6 +401,23 @@ module mnc_ratrec
 
   assign split_cnt = (split_q.cnt & split_q.cnt_copy[0]) | (split_q.cnt & split_q.cnt_copy[1]) |
                      (split_q.cnt_copy[0] & split_q.cnt_copy[1]);
+
+  always_ff @(posedge clk_i) begin
+    if (split_load) begin
+      split_copy_q.vals <= check_vals;
+      split_copy_q.cnt  <= check_cnt;
+    end
+  end
+
+  // the counts are compared after their vote, so a flip of one count copy stays masked
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_mismatch_q <= 1'b0;
+    end else begin
+      split_mismatch_q <= split_valid &&
+                          (split_q.vals != split_copy_q.vals || split_cnt != split_copy_q.cnt);
+    end
+  end
 
   // channel-buffer slots
   logic                           clear_busy;

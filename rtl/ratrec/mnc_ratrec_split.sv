@@ -1,3 +1,4 @@
+(* keep_hierarchy *)
 module mnc_ratrec_split
   import mnc_pkg::*;
 #(
@@ -12,14 +13,21 @@ module mnc_ratrec_split
   input  logic                                               preload_i,
   input  logic [             3:0]                            qm_i,
   input  logic [             2:0]                            phase_i,
-  input  logic [ByteCntWidth-1:0]                            bytes_i,
+  input  logic [ByteCntWidth-1:0]                            llr_bytes_i,
+  input  logic [ByteCntWidth-1:0]                            harq_bytes_i,
   input  logic [ByteCntWidth-1:0]                            cut_lo_i,
   input  logic [ByteCntWidth-1:0]                            cut_hi_i,
-  input  logic [AxiDataWidth-1:0]                            data_i,
+  input  logic [AxiDataWidth-1:0]                            llr_data_i,
+  input  logic [AxiDataWidth-1:0]                            harq_data_i,
   output logic [  NumStreams-1:0][   BeatBytes-1:0][  ChW:0] vals_o,
   output logic [  NumStreams-1:0][ByteCntWidth-1:0]          cnt_o,
   output logic [             2:0]                            phase_next_o
 );
+
+  // the source select sits inside, so that the checking copy of the split has its own
+  logic [AxiDataWidth-1:0] data;
+
+  assign data = preload_i ? harq_data_i : llr_data_i;
 
   // LLRs saturate at ingress, stored soft values pass as they are
   logic [BeatBytes-1:0][ChW-1:0] beat;
@@ -27,7 +35,7 @@ module mnc_ratrec_split
   always_comb begin
     for (int unsigned i = 0; i < BeatBytes; i++) begin
       logic signed [7:0] x;
-      x = $signed(data_i[i*8+:8]);
+      x = $signed(data[i*8+:8]);
       if (preload_i) begin
         beat[i] = ChW'(x);
       end else if (x > $signed(8'(LlrMax))) begin
@@ -49,7 +57,9 @@ module mnc_ratrec_split
     end
   end
 
-  // stream s takes lanes (s - phase) mod Qm + t Qm, and exists only for Qm > s
+  // Stream s of an LLR beat takes lanes (s - phase) mod Qm + t Qm, and exists only for Qm > s.
+  // The preload feeds stream 0 alone and drops the filler bytes of the region, lanes cut_lo to
+  // cut_hi - 1. Both indices are formed side by side, to keep the cut off the LLR path.
   logic [NumStreams-1:0][BeatBytes-1:0] present;
 
   always_comb begin
@@ -60,6 +70,7 @@ module mnc_ratrec_split
       first = (3'(s) >= phase_i) ? 4'(s) - 4'(phase_i) : 4'(s) + qm_i - 4'(phase_i);
       for (int unsigned t = 0; t * (s + 1) < BeatBytes; t++) begin
         logic [7:0] index;
+        logic [7:0] pre_index;
         unique case (qm_i)
           4'd2:    index = 8'(first) + 8'(t << 1);
           4'd4:    index = 8'(first) + 8'(t << 2);
@@ -67,11 +78,16 @@ module mnc_ratrec_split
           4'd8:    index = 8'(first) + 8'(t << 3);
           default: index = 8'(first) + 8'(t);
         endcase
-        // the preload drops the filler bytes of the region, lanes cut_lo to cut_hi - 1
-        if (preload_i && index >= 8'(cut_lo_i)) begin
-          index = index + 8'(cut_hi_i) - 8'(cut_lo_i);
+        pre_index = 8'(t);
+        if (8'(t) >= 8'(cut_lo_i)) begin
+          pre_index = 8'(t) + 8'(cut_hi_i) - 8'(cut_lo_i);
         end
-        if (4'(s) < qm_i && index < 8'(bytes_i)) begin
+        if (preload_i) begin
+          if (s == 0 && pre_index < 8'(harq_bytes_i)) begin
+            vals_o[s][t]  = coded[pre_index[3:0]];
+            present[s][t] = 1'b1;
+          end
+        end else if (4'(s) < qm_i && index < 8'(llr_bytes_i)) begin
           vals_o[s][t]  = coded[index[3:0]];
           present[s][t] = 1'b1;
         end
@@ -94,7 +110,7 @@ module mnc_ratrec_split
 
   // stream of lane 0 in the next beat
   always_comb begin
-    if (qm_i == 4'd6) begin
+    if (!preload_i && qm_i == 4'd6) begin
       phase_next_o = (phase_i >= 3'd2) ? phase_i - 3'd2 : phase_i + 3'd4;
     end else begin
       phase_next_o = '0;

@@ -854,14 +854,18 @@ module tb;
     end
   endtask
 
-  // One upset in the read-modify-write of a load. The corrected word and the adder give a RETRY
-  // before the slot is used, one copy of a triplicated register changes nothing.
+  // One upset in the read-modify-write or the split of a load. The corrected word, the adder
+  // and the split give a RETRY before the slot is used, one copy of a triplicated register
+  // changes nothing. A split value is flipped with its parity, as a transient in the saturation
+  // would leave it.
   typedef enum {
     UpsetBase,
     UpsetAdder,
     UpsetStage,
     UpsetClear,
-    UpsetActivity
+    UpsetActivity,
+    UpsetSplit,
+    UpsetSplitCopy
   } load_upset_e;
 
   typedef logic [31:0][7:0] gran_t;
@@ -871,6 +875,7 @@ module tb;
   var type(u_dut.u_buf.u_clear.u_copy2.value_q)  flip_clear;
   var type(u_dut.u_buf.u_activity.u_copy0.value_q) flip_activity;
   logic [127:0]                                  flip_beat;
+  var type(u_dut.gather_vals)                    flip_split;
 
   task automatic upset_load(load_upset_e kind);
     int unsigned    index;
@@ -878,7 +883,7 @@ module tb;
     mnc_load_done_t done;
     logic [1:0][1:0][NumColsMax-1:0] active_before;
     index      = groups[4][0];
-    want_retry = kind inside {UpsetBase, UpsetAdder};
+    want_retry = kind inside {UpsetBase, UpsetAdder, UpsetSplit, UpsetSplitCopy};
     @(negedge clk);
     fork
       start_load(index, 1'b0, 1'b0);
@@ -886,6 +891,10 @@ module tb;
         if (kind == UpsetClear) begin
           while (!u_dut.u_buf.clr_busy_q) @(negedge clk);
           repeat (3) @(negedge clk);
+        end else if (kind == UpsetSplit) begin
+          while (u_dut.state_q != mnc_ratrec_pkg::StRun || !u_dut.split_load) @(negedge clk);
+        end else if (kind == UpsetSplitCopy) begin
+          while (u_dut.state_q != mnc_ratrec_pkg::StRun || !u_dut.split_valid) @(negedge clk);
         end else begin
           repeat (30) @(negedge clk);
           while (!u_dut.u_buf.w_valid_q) @(negedge clk);
@@ -913,6 +922,17 @@ module tb;
             flip_activity = u_dut.u_buf.u_activity.u_copy0.value_q ^ (1 << 40);
             force u_dut.u_buf.u_activity.u_copy0.value_q = flip_activity;
           end
+          UpsetSplit: begin
+            flip_split = u_dut.gather_vals;
+            flip_split[0][0][0] = ~flip_split[0][0][0];
+            flip_split[0][0][$bits(flip_split[0][0])-1] = ~flip_split[0][0][$bits(flip_split[0][0])-1];
+            force u_dut.gather_vals = flip_split;
+          end
+          UpsetSplitCopy: begin
+            flip_split = u_dut.split_copy_q.vals;
+            flip_split[0][0][3] = ~flip_split[0][0][3];
+            force u_dut.split_copy_q.vals = flip_split;
+          end
         endcase
         @(posedge clk);
         #1;
@@ -925,6 +945,8 @@ module tb;
         release u_dut.u_buf.u_stage.u_copy1.value_q;
         release u_dut.u_buf.u_clear.u_copy2.value_q;
         release u_dut.u_buf.u_activity.u_copy0.value_q;
+        release u_dut.gather_vals;
+        release u_dut.split_copy_q.vals;
       end
     join
     while (dones.size() == 0) @(negedge clk);
@@ -1255,6 +1277,8 @@ module tb;
     upset_load(UpsetStage);
     upset_load(UpsetClear);
     upset_load(UpsetActivity);
+    upset_load(UpsetSplit);
+    upset_load(UpsetSplitCopy);
     upset_forward();
     upset_wb(UpsetOut);
     upset_wb(UpsetCur);
