@@ -277,6 +277,8 @@ block check copies disagree           none          ``StageRetry``,    verdict
                                                     ``FaultSelfCheck``
 emit parity mismatch                  none          ``StageRetry``,    unload-done, followed by a
                                                     ``FaultParity``    second one for the block
+TB CRC copies disagree after the emit none          ``StageRetry``,    unload-done, followed by a
+pass                                                ``FaultSelfCheck`` second one for the block
 uncorrectable error in the emit pass  uncorrectable ``StageFatal``,    unload-done of the block
                                                     ``FaultEccUncorr``
 write response with ``err``           none          ``StageFatal``,    every later unload-done of
@@ -299,7 +301,7 @@ Upset protection
 A single upset anywhere in the unit either is masked, or leads to a new
 decode of the block before it is committed, or repeats the block's
 output from the stream checkpoint, or fails the job's TB check. Except
-for the gaps named at the end of this section, it never changes the
+for the gap named at the end of this section, it never changes the
 delivered data without one of these. The protection of every class of
 state is listed below.
 
@@ -321,6 +323,8 @@ write request               ``u_request_tmr``       masked, ``FaultTmr`` event
 beat counter                ``u_words_tmr``         masked, ``FaultTmr`` event, and it places
                                                     ``last``
 block CRC register          two copies              ``StageRetry`` verdict, ``FaultSelfCheck``
+TB CRC engines and register checking copy of the    ``StageRetry`` unload-done, pass repeated
+                            advance
 column and accumulator      emit parity             check pass: block check fails; emit pass:
                                                     ``StageRetry`` unload-done, pass repeated
 output FIFO data            emit parity             ``StageRetry`` unload-done, pass repeated
@@ -338,8 +342,9 @@ The block check runs twice. The shared engines advance ``block_crc_q``,
 and ``u_check_shadow`` (``mnc_crc_check``) runs its own three engines and
 register on the same words. At the verdict the two registers must be
 equal. Because the shared engines also serve the output stream, the two
-copies differ in structure. Synthesis must still keep ``mnc_crc_check``
-as its own hierarchy so that the copies are not merged.
+copies differ in structure. ``mnc_crc_check`` still keeps its own
+hierarchy in synthesis (``keep_hierarchy``) so that the copies are not
+merged.
 
 The emit pass is checked by parity. The extractor keeps the parity of
 every bit it takes into the pass, the residue it starts from and each
@@ -355,11 +360,21 @@ record. An odd number of wrong bits is found this way. The TB CRC, which
 runs over the accepted words, still catches the rest as a failed TB
 check.
 
-Two gaps remain. A transient in the shared engines while they advance the
-TB CRC fails the job's TB check instead of repeating the block. An
-uncorrectable buffer word in the emit pass ends the job with FAULT,
-although the job control chapter decodes a block again from its slot.
-The block has been committed by then, and job control releases a slot
+The copy of the block check also checks the TB CRC in the emit pass. When
+the pass starts, ``u_check_shadow`` is loaded with the TB CRC that the pass
+starts from (zero on block 0, otherwise the checkpoint), and it advances
+with CRC24A, or CRC16 when ``num_cb = 1`` and ``crc16`` is set, on every
+word accepted by the DMA. It selects that word with a multiplexer of its
+own. At the end of the pass its register must equal the TB CRC register.
+On a difference the pass ends as on a parity mismatch, with kind
+``FaultSelfCheck``, or ``FaultParity`` when the parity failed as well. A
+transient in the shared engines while they advance the TB CRC therefore
+repeats the block's output, and so does an upset of the copy's register,
+which costs a retry that was not needed.
+
+One gap remains. An uncorrectable buffer word in the emit pass ends the
+job with FAULT, although the job control chapter decodes a block again
+from its slot. The block has been committed by then, and job control releases a slot
 once all its blocks are committed (for a job without HARQ_STORE at once),
 so the slot is in most cases loaded with a later block already. A single
 upset cannot cause this case, because the check pass read the same word
@@ -426,7 +441,11 @@ the check pass). In all three the job's output and records matched the
 model, except the retry and error counts, which the test does not expect.
 ``upset_output_retry`` injects three flips of the hard-decision input
 register and three of the output FIFO data, each ending with the model's
-output and a retry in the record. The concurrent assertions at the end of
+output and a retry in the record. ``upset_tb_crc`` flips one bit of the
+shared engines' next state while they advance the TB CRC over an accepted
+word of block 0, and in a second job one bit of the checking copy's
+register in the emit pass. Both jobs must end OK with the model's output
+and exactly one retry. The concurrent assertions at the end of
 each module cover the stream handshakes, request alignment, the word count of each request,
 the accumulator bound and the buffer ownership rule above.
 

@@ -77,8 +77,8 @@ every unit        RAM words                                SECDED              c
                   forward register, held record, read-out  compared
 ``mnc_dec``       residue shifter                          lane-sum check      decode retried                    ``dec@upsets``
 ``mnc_dec``       block state and done record              voting              masked, counted                   ``upset_dec_block``
-``mnc_crc``       check and emit passes, TB CRC            two copies, parity, block decoded again or job fault  ``upset_flops_crc``
-                                                           voting
+``mnc_crc``       check and emit passes, TB CRC            two copies, parity, block decoded again, emit pass    ``upset_flops_crc``, ``upset_tb_crc``
+                                                           voting              repeated, or job fault
 ``mnc_crc``       hard-decision input register             parity per half     block decoded again               ``crc@upset``, ``upset_output_retry``,
                                                                                                                  ``upset_class_crc_input``
 ``mnc_crc``       output FIFO ``last`` flag                formed from a voted masked                            ``upset_class_crc_tmr``

@@ -204,10 +204,10 @@ Weaknesses
   ``lift_sizes``).
 * The decoder's Python reference (``gen_dec_ref.py``) models single blocks.
   Dual pairs are modelled by the SystemVerilog model only.
-* A transient in the output stage's shared CRC engines while they advance
-  the TB CRC fails the job's TB check instead of retrying the block. The
-  emit-pass parity catches an odd number of wrong bits only. An upset of a
-  hard-decision input parity flop costs one retry that was not needed.
+* The output stage's emit-pass parity catches an odd number of wrong bits
+  only. An upset of a hard-decision input parity flop, or of the checking
+  copy of the TB CRC in ``u_check_shadow`` during an emit pass, costs one
+  retry that was not needed.
 * An upset in the head of the DMA's W output queue while its beat waits for
   WREADY changes WDATA or WSTRB during the handshake. The beat is still
   caught and its burst sent again. A second upset on the same write burst,

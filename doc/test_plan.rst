@@ -253,6 +253,11 @@ upset_split         in two BG1 Zc 24 jobs (C = 2): a split value flipped with it
                     parity as the split register takes it, then one bit of the
                     split's checking copy while it waits for the engines; each job
                     ends OK with RETRIES 1 and the model's output
+upset_tb_crc        in two BG1 Zc 24 jobs (C = 2): one bit of the shared CRC         pass
+                    engines' next state flipped while they advance the TB CRC in
+                    block 0's emit pass, then one bit of the checking copy's
+                    register in an emit pass; each job ends OK with RETRIES 1 and
+                    the model's output
 upset_sched_repair  one bit flipped in schedule word 3 before a BG2 job, then the    pass
                     data of its repair flipped in the cycle of the write: the repair
                     is not written, the job ends OK with RETRIES 0, and the

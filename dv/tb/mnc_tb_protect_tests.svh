@@ -198,3 +198,45 @@ task automatic test_upset_split();
   expect_one_retry("upset_split", job);
   finish_test();
 endtask
+
+// Two emit passes of the output stage are upset. In the first, one bit of the shared CRC
+// engines' next state is flipped while they advance the TB CRC over an accepted word, and in the
+// second one bit of the checking copy's register. Each pass is repeated from the TB CRC
+// checkpoint, and the job ends OK with the model's output.
+task automatic test_upset_tb_crc();
+  mnc_desc_t   desc;
+  mnc_tb_job   job;
+  logic [23:0] crc_flip;
+  bring_up();
+
+  desc = job_at(upset_job(1, 16'h7f40), 0);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, job);
+  job.retries_free = 1'b1;
+  while (u_dut.u_crc.block_q.state != u_dut.u_crc.StEmit) @(negedge clk);
+  while (u_dut.u_crc.data_fire !== 1'b1) @(negedge clk);
+  crc_flip = u_dut.u_crc.crc_next ^ 24'h000020;
+  force u_dut.u_crc.crc_next = crc_flip;
+  @(posedge clk);
+  #1;
+  release u_dut.u_crc.crc_next;
+  if (u_dut.u_crc.stream_q.tb_crc !== crc_flip) sb.fail("the upset TB CRC was not registered");
+  $display("upset_tb_crc: shared engine bit 5 flipped at cycle %0d", cycle);
+  expect_one_retry("upset_tb_crc", job);
+
+  desc = job_at(upset_job(1, 16'h7f41), 1);
+  stage_input(desc, 0);
+  host.push_job(desc, 0, 1'b1, job);
+  job.retries_free = 1'b1;
+  while (u_dut.u_crc.block_q.state != u_dut.u_crc.StEmit) @(negedge clk);
+  while (u_dut.u_crc.data_fire !== 1'b1) @(negedge clk);
+  @(negedge clk);
+  crc_flip = u_dut.u_crc.u_check_shadow.state_q ^ 24'h001000;
+  force u_dut.u_crc.u_check_shadow.state_q = crc_flip;
+  @(posedge clk);
+  #1;
+  release u_dut.u_crc.u_check_shadow.state_q;
+  $display("upset_tb_crc: checking copy bit 12 flipped at cycle %0d", cycle);
+  expect_one_retry("upset_tb_crc", job);
+  finish_test();
+endtask

@@ -999,6 +999,7 @@ task automatic run_test(input string name);
     "upset_rmw_word":    test_upset_rmw_word();
     "upset_wb_funnel":   test_upset_wb_funnel();
     "upset_split":       test_upset_split();
+    "upset_tb_crc":      test_upset_tb_crc();
     "upset_sched_repair": test_upset_sched_repair();
     "upset_cfg":         test_upset_cfg();
     "upset_desc_answer": test_upset_desc_answer();

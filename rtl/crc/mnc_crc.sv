@@ -96,6 +96,7 @@ module mnc_crc
     logic                     ecc_uncorr;
     logic                     check_mismatch;
     logic                     emit_retry;
+    logic                     tb_crc_mismatch;
     logic                     cb_crc_ok;
   } block_t;
 
@@ -203,6 +204,7 @@ module mnc_crc
   logic                 extract_parity;
   logic                 out_parity_q;
   logic                 emit_mismatch;
+  logic                 tb_crc_mismatch;
   logic                 emit_end;
   logic                 redo_start;
 
@@ -513,20 +515,28 @@ module mnc_crc
 
   // Run the block check a second time in its own engine and register. The
   // shared engines also serve the output stream, so the two paths differ in
-  // structure and a disagreement at the verdict asks for a new decode.
+  // structure and a disagreement at the verdict asks for a new decode. In the
+  // emit pass the copy starts from the TB CRC checkpoint and follows the
+  // accepted words, and a disagreement at the end of the pass repeats it.
   mnc_crc_check #(
     .Width    (CrcWidth),
     .DataWidth(WordWidth)
   ) u_check_shadow (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .clear_i  (cmd_start),
-    .advance_i(block_q.state == StCheck && word_valid),
-    .multi_i  (block_q.multi),
-    .crc16_i  (block_q.crc16),
-    .data_i   (word),
-    .state_o  (shadow_crc)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (cmd_start),
+    .load_i      (emit_start),
+    .load_state_i(emit_first ? '0 : stream_q.tb_crc),
+    .advance_i   ((block_q.state == StCheck && word_valid) || data_fire),
+    .check_i     (block_q.state == StCheck),
+    .multi_i     (block_q.multi),
+    .crc16_i     (block_q.crc16),
+    .word_i      (word),
+    .out_word_i  (out_data_o.data),
+    .state_o     (shadow_crc)
   );
+
+  assign tb_crc_mismatch = shadow_crc != stream_q.tb_crc;
 
   assign check_retry = block_q.ecc_uncorr || block_q.check_mismatch;
 
@@ -554,10 +564,11 @@ module mnc_crc
           block_d.crc16     = unload_cmd_i.crc16;
           block_d.out_word  = unload_cmd_i.out_addr[AddrWidthMax-1:ByteShift];
           block_d.words     = '0;
-          block_d.ecc_uncorr     = 1'b0;
-          block_d.check_mismatch = 1'b0;
-          block_d.emit_retry     = 1'b0;
-          block_d.cb_crc_ok      = 1'b0;
+          block_d.ecc_uncorr      = 1'b0;
+          block_d.check_mismatch  = 1'b0;
+          block_d.emit_retry      = 1'b0;
+          block_d.tb_crc_mismatch = 1'b0;
+          block_d.cb_crc_ok       = 1'b0;
         end
       end
 
@@ -599,9 +610,10 @@ module mnc_crc
         if (emit_end) begin
           if (block_aborting) begin
             block_d.state = StIdle;
-          end else if (emit_mismatch && !block_q.ecc_uncorr) begin
-            block_d.state      = StDone;
-            block_d.emit_retry = 1'b1;
+          end else if ((emit_mismatch || tb_crc_mismatch) && !block_q.ecc_uncorr) begin
+            block_d.state           = StDone;
+            block_d.emit_retry      = 1'b1;
+            block_d.tb_crc_mismatch = !emit_mismatch;
           end else begin
             block_d.state = StDrain;
           end
@@ -625,9 +637,10 @@ module mnc_crc
       end
 
       StRedo: begin
-        block_d.state      = block_aborting ? StIdle : StEmit;
-        block_d.words      = emit_words;
-        block_d.emit_retry = 1'b0;
+        block_d.state           = block_aborting ? StIdle : StEmit;
+        block_d.words           = emit_words;
+        block_d.emit_retry      = 1'b0;
+        block_d.tb_crc_mismatch = 1'b0;
       end
 
       default: block_d.state = StIdle;
@@ -758,7 +771,7 @@ module mnc_crc
       unload_done_o.kind   = FaultSelfCheck;
     end else if (block_q.emit_retry) begin
       unload_done_o.status = StageRetry;
-      unload_done_o.kind   = FaultParity;
+      unload_done_o.kind   = block_q.tb_crc_mismatch ? FaultSelfCheck : FaultParity;
     end else if (jobs_q[block_q.job].wr_err) begin
       unload_done_o.status = StageFatal;
       unload_done_o.kind   = FaultSlvErr;
