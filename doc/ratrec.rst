@@ -225,21 +225,28 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 335,939 cells and
-misses 15.625 ns by 0.88 ns at worst, with 3,270 failing endpoints. Of
-these, 3,073 are the decoder read outputs, which come straight from the
-RAM read and its correction and are timed there against the 6 ns output
-delay that the constraints give every port. In the whole build they end at
-the decoder's own input register instead. The worst paths are these.
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 343,968 cells and
+misses 15.625 ns by 0.93 ns at worst, with 3,073 failing endpoints. All of
+them are the decoder read outputs, which come straight from the RAM read
+and its correction and are timed there against the 6 ns output delay that
+the constraints give every port. In the whole build they end at the
+decoder's own input register instead. Every path between registers of the
+unit meets the clock. The worst paths are these.
 
 =============================================== =============
 path                                            worst slack
 =============================================== =============
+RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.93 ns
 RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -0.88 ns
-RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.83 ns
-engine run position to pending chunks           -0.40 ns
-write-back fill level to beat register          -0.32 ns
+write-back control to funnel accumulator        +0.17 ns
+load mode to chunk arbiter queue                +0.18 ns
 =============================================== =============
+
+Before the split was built twice, the same command gave 335,939 cells and
+-0.88 ns, with 197 failing paths between registers (the worst, -0.40 ns,
+from an engine's used count into its pending chunks). The RAM read paths
+to the ports do not pass the split, and their slack moves by a few
+hundredths of a nanosecond from one netlist to the next.
 
 The decoder's request is registered at the unit boundary (``u_ch_req``).
 The split source and the engines' value count follow the load state one
@@ -517,9 +524,9 @@ clock by 0.25 ns in synthesis of the unit.
 
 The values get their parity inside the split, after the ingress
 saturation, so the parity cannot show a wrong value formed there. The
-split is therefore built twice, each copy with its own source selects,
-and the module keeps its hierarchy in synthesis so that the copies are
-not merged. The checking copy's values and counts are registered beside
+split is therefore built twice, each copy with its own source select,
+and the checking copy (``u_split_check``) keeps its hierarchy in synthesis
+so that the copies are not merged. The checking copy's values and counts are registered beside
 ``split_q`` in ``split_copy_q`` on the same load. While ``split_valid`` is
 high the two registers are compared, the counts after their vote, and a
 difference is registered (``split_mismatch_q``) and joins the other upset

@@ -331,8 +331,10 @@ module mnc_ratrec
   );
 
   // The saturation and the gather are built twice, because the values get their parity inside
-  // the split. The copy is registered beside split_q and compared a cycle later, to keep the
-  // comparison off the split path.
+  // the split. The copy keeps its hierarchy so that synthesis cannot merge it with the split, and
+  // it is registered beside split_q and compared a cycle later, to keep the comparison off the
+  // split path.
+  (* keep_hierarchy *)
   mnc_ratrec_split #(
     .Cfg       (Cfg),
     .NumStreams(NumStreams)

@@ -1,4 +1,3 @@
-(* keep_hierarchy *)
 module mnc_ratrec_split
   import mnc_pkg::*;
 #(
