@@ -410,10 +410,12 @@ latency of the memory is added. Both passes hand out close to one word a
 cycle at large ``Zc``.
 
 Synthesis of the unit alone at the slow corner (``make synth
-SYNTH_TOP=mnc_crc SYNTH_KEEP=mnc_crc_check``) met the 15.625 ns clock with
-a worst slack of 1.35 ns, in 27,471 cells with 3,126 registers. The worst
-path runs from the buffer RAM through the SECDED correction into the
-parity of a column (``u_extract.lanes_parity_q``).
+SYNTH_TOP=mnc_crc SYNTH_KEEP=``) met the 15.625 ns clock with a worst
+slack of 1.05 ns, in 27,038 cells with 3,129 registers. The worst path
+runs from the buffer RAM through the SECDED correction into the parity of
+a column (``u_extract.lanes_parity_q``), which the TB CRC check does not
+touch. Before that check was added the same path had 1.35 ns of slack.
+The checking copy's TB CRC path has more than 6 ns.
 
 Verification
 ------------
