@@ -374,12 +374,13 @@ which costs a retry that was not needed.
 
 One gap remains. An uncorrectable buffer word in the emit pass ends the
 job with FAULT, although the job control chapter decodes a block again
-from its slot. The block has been committed by then, and job control releases a slot
-once all its blocks are committed (for a job without HARQ_STORE at once),
-so the slot is in most cases loaded with a later block already. A single
-upset cannot cause this case, because the check pass read the same word
-shortly before and the input parity poisons a bad half before the check
-pass. It needs two upsets in one word between the passes.
+from its slot. The block has been committed by then, and job control
+releases a slot once all its blocks are committed (for a job without
+HARQ_STORE at once), so the slot is in most cases loaded with a later
+block already. A single upset cannot cause this case, because the check
+pass read the same word shortly before and the input parity poisons a bad
+half before the check pass. It needs two upsets in one word between the
+passes.
 
 Abort
 -----

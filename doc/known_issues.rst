@@ -287,9 +287,9 @@ Weaknesses
   filler cuts), so a transient in one of those voters reaches both copies
   alike and is not caught. An upset of the split's checking copy
   (``split_copy_q``) or of its registered mismatch costs a load retry that
-  was not needed. A combining load waits one DMA latency between its HARQ preload and its LLR stream,
-  because LLR bursts that nobody reads could otherwise take every
-  reassembly slot. An upset of a staged word of the schedule loader costs
+  was not needed. A combining load waits one DMA latency between its HARQ
+  preload and its LLR stream, because LLR bursts that nobody reads could
+  otherwise take every reassembly slot. An upset of a staged word of the schedule loader costs
   a second full image read.
 * While encode jobs run, the schedule unit serves its scrubber ahead of
   the encoder, which slows a BG2 encode pass beside a decode from 288 to
