@@ -60,6 +60,7 @@ every unit        RAM words                                SECDED              c
 ``mnc_ratrec``    stream engines and load control          voting, two copies  masked, or load retried           ``upset_ratrec_tmr``, ``upset_ratrec_dup``
 ``mnc_ratrec``    read-modify-write word and sum           parity per lane     load retried                      ``upset_rmw_word``, ``upset_ratrec_rmw``
 ``mnc_ratrec``    HARQ combining adder                     two copies          load retried                      ``ratrec@1``
+``mnc_ratrec``    split (ingress saturation and gather)    two copies          load retried                      ``ratrec@1``, ``upset_split``
 ``mnc_ratrec``    write-back funnel                        parity per byte     write-back retried                ``upset_wb_funnel``
 ``mnc_sched``     edge streams                             lockstep pair       block retried                     ``upset_stream_pair``
 ``mnc_sched``     loader, scrubber, read owners, pair      voting              masked, counted                   ``upset_sched_state``
@@ -76,8 +77,8 @@ every unit        RAM words                                SECDED              c
                   forward register, held record, read-out  compared
 ``mnc_dec``       residue shifter                          lane-sum check      decode retried                    ``dec@upsets``
 ``mnc_dec``       block state and done record              voting              masked, counted                   ``upset_dec_block``
-``mnc_crc``       check and emit passes, TB CRC            two copies, parity, block decoded again or job fault  ``upset_flops_crc``
-                                                           voting
+``mnc_crc``       check and emit passes, TB CRC            two copies, parity, block decoded again, emit pass    ``upset_flops_crc``, ``upset_tb_crc``
+                                                           voting              repeated, or job fault
 ``mnc_crc``       hard-decision input register             parity per half     block decoded again               ``crc@upset``, ``upset_output_retry``,
                                                                                                                  ``upset_class_crc_input``
 ``mnc_crc``       output FIFO ``last`` flag                formed from a voted masked                            ``upset_class_crc_tmr``
@@ -103,7 +104,6 @@ These classes have no check. The known issues list gives the effect of
 each:
 
 * the decoder's read shifter, row parity, settled bits and largest message
-* the value path of the rate recovery split (gather and ingress saturation)
 
 Upset campaign
 --------------
