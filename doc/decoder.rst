@@ -27,7 +27,9 @@ block                contents
 ``mnc_dec_dp``       the lanes: P RAM, check-node record RAM, sign RAM, Q FIFO
                      RAM, residue RAM and residue shifter, source select with
                      forwarding, old and new messages, the serial check-node
-                     update, normalization, row parity and flips
+                     update, normalization, two copies of the row parity and
+                     settled bits (``mnc_dec_row``), flips, and the lane-sum
+                     checks of both shifters (``mnc_dec_rot_check``)
 ``mnc_shift``        the cyclic shifter on the read side, in split mode for
                      dual-block decodes
 ==================== ==========================================================
@@ -145,6 +147,27 @@ registered ``Q``. ``|Q|`` has no parity bit of its own because the limiter
 already ends the longest path into these registers. A mismatch counts
 while stage ``I+4`` holds an edge or a read-out column, and it reaches the
 hold flag through the datapath's registered check.
+
+The read shifter is checked by the exclusive-or of the used lanes of each
+half (the lane sum), taken before and after the rotation. The input sum is
+taken over groups of eight lanes at ``I+2`` and registered. A half that
+takes the value written in the same cycle is left out of it, because that
+value ends the longest path of the decoder, and its sum is taken at ``I+3``
+from the forward register, which holds the same value then. The output sum
+is taken over groups of eight lanes at ``I+3`` beside the subtraction and
+registered. Both sums are compared at ``I+4``, while the stage holds an edge
+or a read-out column. A single wrong bit in a used lane of the shifter's
+input register changes the output sum, so it is always found.
+
+The shifter's control rank (the two shift amounts and the two lane masks of
+each half) carries one check bit. The bit is formed from the shift amounts
+and ``Zc`` alone, because a half's take-down mask holds as many ones as its
+upward shift amount and its in-range mask holds ``Zc`` ones. The parity of
+the whole rank is compared with the bit in the shifter's second cycle, and
+a mismatch clears the shifter's valid. The sequencer flags a cycle in which
+stage ``I+3`` holds a word and the shifter's valid is clear. The residue
+shifter has the same check bit, and a residue RAM write without the
+shifter's valid is flagged.
 
 Write pipeline
 --------------
@@ -404,6 +427,14 @@ extension-parity column is recognized by its index (26 and above for BG1,
 decision the half also keeps whether its extension results were clear, for
 the core decision of the next iteration.
 
+The row parity and the settled bits are kept in two copies
+(``mnc_dec_row``), because a parity bit cannot follow an or and would add a
+tree to the path from the new sign. The copies are compared over the used
+lanes in every cycle after a write, which includes the cycle in which the
+failed lanes are added. The largest message of each half is registered at
+the normalization with a parity bit, which is checked at every write of an
+extension-parity column after the layer's first write.
+
 At the core decision the half converged when its core failure and core
 flip are clear and the extension results of the previous iteration were
 clear, which never holds in the first iteration. At the end decision it
@@ -538,11 +569,16 @@ the top-level runs ``upset_dec_lockstep``, ``upset_dec_look``,
 ``upset_dec_resync`` draws upsets in both copies of the write sequencer's
 pop position and of the issue gate cycle. It and ``upset_dec_lockstep``
 require every upset to end correct, so that a copy left apart after a retry
-fails the run.
+fails the run. For the shifters, the row parity, the settled bits and the
+largest message, ``dec@upsets`` also requires the class's own check to fire
+within eight cycles of the flip. ``upset_dec_shifter`` flips one bit each in the read shifter's input
+register and control rank, a row parity bit, a settled bit and the largest
+message, in a cycle in which the decoder uses the register, and requires the
+model's output with one retry more than the model's record.
 
-============================== ============================== ================ ======================
+============================== ============================== ================ ============================
 state                          protection                     effect           case in ``dec@upsets``
-============================== ============================== ================ ======================
+============================== ============================== ================ ============================
 scoreboard (pending, based,    two copies (``g_sb``),         block retried    ``UpsetPending``
 slot, position, shift, half    compared at every lookup and
 enables, layer bases, earlier  landing
@@ -583,8 +619,20 @@ product sign)                  checked at every update after
 message sign)                  magnitude of ``Q``, checked                     ``UpsetOldSign``,
                                at every stage ``I+4`` edge                     ``UpsetReadSign``
                                and read-out column
+read shifter data              sum of the used lanes before   block retried    ``UpsetReadShift``
+                               and after the rotation,
+                               compared at stage ``I+4``
+read shifter control rank      one check bit, checked in the  block retried    ``UpsetReadShiftControl``
+                               shifter's second cycle
 residue shifter                sum of the used lanes before   block retried    ``UpsetResidueShift``
                                and after the rotation
+residue shifter control rank   one check bit, checked in the  block retried    ``UpsetResidueShiftControl``
+                               shifter's second cycle
+row parity and settled bits    two copies (``mnc_dec_row``),  block retried    ``UpsetRowParity``,
+                               compared after every write                      ``UpsetSettled``
+largest message of each half   one parity bit per half,       block retried    ``UpsetLargest``
+                               checked at extension-parity
+                               column writes
 residue write enables          one parity bit, checked where  block retried    ``UpsetResidueHalves``
                                the residue is read
 read-out column counter,       one parity bit on the counter  block retried    ``UpsetReadoutColumn``
@@ -595,7 +643,7 @@ output FIFO data and pointers  and on each entry, columns
 block state, command, cycle    triplicated (``u_control``)    masked, one      ``UpsetBlockState``
 counter, alpha, done record                                   ``FaultTmr``
                                                               event
-============================== ============================== ================ ======================
+============================== ============================== ================ ============================
 
 The sum check of the residue shifter relies on a rotation within the first
 ``Zc`` lanes of each half keeping the exclusive-or of those lanes, so it
@@ -606,20 +654,8 @@ own valid bits is found too. The sum before the shifter is registered per
 group of four lanes, because the shifter's input is computed late in its
 cycle. Lanes at or above ``Zc`` are cleared at the
 output and never reach a stored value. An upset of a registered shift
-amount scrambles the lanes of a half, and the sum of the scrambled lanes
-then matches by chance in about one case in 256.
-
-The following flops are not checked. An upset there can change the
-values of one edge or one layer, which later iterations may repair, and
-the delivered word can differ from an upset-free decode without a flag:
-the row parity and settled bits of the written layer, the registered largest
-message of each half and the input register of the read shifter. An upset
-of a settled bit or of the largest message can also let a block converge
-one decision early, which its CRC still checks. A check of the row parity
-would add a parity tree to a path that ends at the P RAM, one of the
-longest of the decoder, and the sum check is not applied to the read
-shifter for the same reason, because its input is the end of the forwarded
-read path.
+amount or lane mask is found by the control rank's check bit, so the sum
+check does not depend on it.
 
 Faults and abort
 ----------------

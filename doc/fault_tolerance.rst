@@ -74,7 +74,10 @@ every unit        RAM words                                SECDED              c
 ``mnc_dec``       read stages, record valid bits, ``Q``    parity or RAM       decode retried                    ``dec@upsets``, ``upset_dec_registers``
                   registers, check-node registers,         check bits, ``|Q|``
                   forward register, held record, read-out  compared
-``mnc_dec``       residue shifter                          lane-sum check      decode retried                    ``dec@upsets``
+``mnc_dec``       read and residue shifters                lane-sum check,     decode retried                    ``dec@upsets``, ``upset_dec_shifter``
+                                                           control check bit
+``mnc_dec``       row parity, settled bits                 two copies          decode retried                    ``dec@upsets``, ``upset_dec_shifter``
+``mnc_dec``       largest message of each half             parity              decode retried                    ``dec@upsets``, ``upset_dec_shifter``
 ``mnc_dec``       block state and done record              voting              masked, counted                   ``upset_dec_block``
 ``mnc_crc``       check and emit passes, TB CRC            two copies, parity, block decoded again or job fault  ``upset_flops_crc``
                                                            voting
@@ -102,7 +105,6 @@ Unprotected state
 These classes have no check. The known issues list gives the effect of
 each:
 
-* the decoder's read shifter, row parity, settled bits and largest message
 * the value path of the rate recovery split (gather and ingress saturation)
 
 Upset campaign

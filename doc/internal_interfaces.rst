@@ -182,3 +182,6 @@ With the parameter ``RegisterOutput`` cleared the output register is left
 out, so ``data_o`` and ``valid_o`` come one cycle earlier, from the merge
 of the second cycle. The decoder's read shifter is built this way and
 registers the rotated value after the old message has been subtracted.
+With the parameter ``CheckControl`` set, the registered shift amounts and
+lane masks carry a check bit, and ``valid_o`` stays low for a word whose
+control registers fail the check.

@@ -13,9 +13,7 @@ Features not built
   block, because the rate matcher takes one block at a time and its
   command must precede the encoder's. No top-level encode throughput
   figure has been measured.
-* Some registers still have no check: the decoder's read shifter, row
-  parity, settled bits (``ext_sure_q``) and largest-message register
-  (``top_q``) and the value path of the rate-recovery split. The
+* The value path of the rate-recovery split has no check. The
   fault-tolerance chapter lists the protected classes.
 * An uncorrectable buffer word in the output stage's emit pass ends the
   job with FAULT instead of decoding the block again, because job control
@@ -66,10 +64,14 @@ Missed targets
   copy) and the register unit -0.41 ns (``apb_req_i`` into the
   configuration staging words). The schedule unit (+1.08 ns), the output
   stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
-  decoder with the ``Q`` register check gives -1.44 ns with 1,944 failing
-  endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
-  -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
-  the clock.
+  decoder gives -2.41 ns with 5,555 failing endpoints (``make synth
+  SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst from the issue controller's edge
+  buffer count into the scoreboard's mark, on the RTL with the checks of
+  the read shifter, row parity, settled bits and largest message. The same
+  run on the RTL just before those checks gave -2.53 ns with 5,946 failing
+  endpoints on the same path, and an earlier run with the ``Q`` register
+  check gave -1.44 ns. Job control alone gives -1.11 ns, rate recovery
+  -0.88 ns, and the DMA and the schedule unit meet the clock.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, after the timing changes of this release, gave -5.39 ns with
   8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job
@@ -260,20 +262,21 @@ Weaknesses
   100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
   as read, so a beat that had a corrected buffer error and then takes an
   upset while held becomes uncorrectable and costs a retry.
-* The decoder's read shifter, ``Q`` registers and row parity have no
-  check, and an upset there can change the output of a failing block with
-  nothing counted. An upset of a settled bit or of the largest-message
-  register can let a block converge one decision early, which its CRCs
-  still check. Bit 0 of ``top_q`` is constant and removed by synthesis, but
-  the flop list still holds it. These were the only misses of the upset campaigns (for
-  example the read shifter's output and the old message magnitude, which
-  are now held in ``u_dec.u_dp.q_value_q`` and ``q_mag_q``). A check
-  would lengthen the forwarded read path. An upset of a registered shift
-  amount of the residue shifter escapes its lane-sum check in about 1 of
-  256 cases. A flop check that fails while the decoder's done record is
-  presented changes the record to a retry, which breaks the done stability
-  rule under an upset. An upset in the second lockstep copy or a check flop
-  costs a retry that was not needed.
+* Bit 0 of the decoder's largest-message register (``top_q``) is constant
+  and removed by synthesis, but the flop list still holds it, and a flip of
+  it in simulation fails the register's parity and costs a retry. A flop
+  check that fails while the decoder's done record is presented changes
+  the record to a retry, which breaks the done stability rule under an
+  upset. An upset in the second copy of a lockstep controller, of the row
+  parity or of the settled bits, or in a check flop, costs a retry that
+  was not needed. The same holds for an upset of the forward register in
+  the cycle in which the read shifter's check takes the forwarded word from
+  it.
+* The upset campaigns (``make seu``, ``make seu-flops``, ``make
+  seu-codec``) were not run again after the checks of the decoder's read
+  shifter, shifter control ranks, row parity, settled bits and largest
+  message were added. Those registers were the last misses of the earlier
+  campaigns.
 * ALPHA0, ALPHA1 and THRESH are read by the decoder while it runs. After
   an upset the register is flagged and dispatch is held, but the job in
   flight decodes with the upset value until software rewrites it. Its

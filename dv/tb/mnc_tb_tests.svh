@@ -963,6 +963,7 @@ task automatic run_test(input string name);
     "harq_order":        test_harq_order();
     "harq_fault":        test_harq_fault();
     "upset_readout":     test_upset_readout();
+    "upset_dec_shifter": test_upset_dec_shifter();
     "upset_tmr":         test_upset_tmr();
     "upset_class":       test_upset_class();
     "upset_queue":       test_upset_queue();

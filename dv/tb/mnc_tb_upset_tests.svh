@@ -887,6 +887,62 @@ task automatic test_upset_readout();
   finish_test();
 endtask
 
+// true in a cycle in which the decoder uses the register of a case of upset_dec_shifter
+function automatic bit dec_register_used(input int unsigned flip);
+  case (flip)
+    0, 1: return u_dut.u_dec.u_shift.valid_mid_q === 1'b1;
+    2, 3: return u_dut.u_dec.u_dp.written_q === 1'b1;
+    default:
+    return u_dut.u_dec.u_dp.wr_valid_i === 1'b1 && u_dut.u_dec.u_dp.wr_first_i === 1'b0
+        && u_dut.u_dec.u_dp.wr_ext_i === 1'b1 && u_dut.u_dec.u_dp.wr_we_i[0] === 1'b1;
+  endcase
+endfunction
+
+// One flip in each of the decoder's read shifter (a data lane and a control bit), row parity,
+// settled bits and largest message, each in its own job, in a cycle in which the decoder uses
+// the register. Every job must end with the model's output and one retry more than the model.
+task automatic test_upset_dec_shifter();
+  string       names [5];
+  int unsigned bits  [5];
+  mnc_desc_t   desc;
+  mnc_tb_job   job;
+  int unsigned waited;
+  names = '{"u_dut.u_dec.u_shift.data_q[0]", "u_dut.u_dec.u_shift.take_down_q",
+            "u_dut.u_dec.u_dp.g_row[0].u_row.row_par_q",
+            "u_dut.u_dec.u_dp.g_row[0].u_row.ext_sure_q", "u_dut.u_dec.u_dp.top_q"};
+  bits = '{3, 0, 0, 0, 1};
+  bring_up();
+  init_upset_places();
+  for (int unsigned k = 0; k < 5; k++) begin
+    desc = job_at(upset_job(1, 16'(16'h7c00 + k)), k);
+    stage_input(desc, 0);
+    host.push_job(desc, 0, 1'b1, job);
+    job.retries_free = 1'b1;
+
+    // the flip in the first cycle that uses the register, assertions off until the job ends
+    waited = 0;
+    @(negedge clk);
+    while (!dec_register_used(k) && waited < 200_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 200_000) begin
+      sb.fail($sformatf("%s was not used within 200,000 cycles", names[k]));
+      continue;
+    end
+    $assertoff(0, u_dut);
+    flip_flop_now(names[k], bits[k]);
+    host.drain(500_000);
+    $asserton(0, u_dut);
+    $display("upset_dec_shifter: %s bit %0d, %s", names[k], bits[k], record_text(job.record));
+    if (job.record.retries != job.model.record.retries + 1) begin
+      sb.fail($sformatf("%s: retries %0d, expected %0d", names[k], job.record.retries,
+                        job.model.record.retries + 1));
+    end
+  end
+  finish_test();
+endtask
+
 // A single upset in a copy of the job-control state is masked and counted. Each job runs once
 // without an upset to measure its own time from push to posting, and then again with the upset
 // within the first 80 % of that time. The duration of a job depends on its data, so the time of

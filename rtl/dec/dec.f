@@ -1,5 +1,6 @@
 rtl/dec/mnc_dec_pkg.sv
 rtl/dec/mnc_dec_parity.sv
+rtl/dec/mnc_dec_row.sv
 rtl/dec/mnc_dec_rot_check.sv
 rtl/dec/mnc_dec_tables.sv
 rtl/dec/mnc_dec_sb.sv

@@ -197,6 +197,7 @@ module mnc_dec
     .dual_i        (dual),
     .p_rd_en_i     (p_rd_en),
     .p_rd_col_i    (p_rd_col),
+    .shift_valid_i (shift_in_valid),
     .src_p_i       (src_p),
     .src_ch_i      (src_ch),
     .src_fwd_i     (src_fwd),
@@ -250,7 +251,8 @@ module mnc_dec
   mnc_shift #(
     .ZMax          (ZMax),
     .ElemWidth     (Cfg.PWidth),
-    .RegisterOutput(1'b0)
+    .RegisterOutput(1'b0),
+    .CheckControl  (1'b1)
   ) u_shift (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

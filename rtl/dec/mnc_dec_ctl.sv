@@ -474,9 +474,11 @@ module mnc_dec_ctl
     parity_sources[7:6] = (wr_valid && wr_residue) ? res_par_err_i & layer_we : 2'b00;
   end
 
-  // the lookup takes the read-out column unselected, so an upset of it during the run is caught here
+  // The lookup takes the read-out column unselected, so an upset of it during the run is caught
+  // here. The read shifter clears its valid when its control rank fails its check bit.
   assign check_err = lockstep_mismatch || stage_err || look_check_err || ro_check_err
-                  || dp_check_err_i || state_q == StRun && ro_col != '0;
+                  || dp_check_err_i || state_q == StRun && ro_col != '0
+                  || s3_q.valid && !shift_valid_i;
   assign abort_now = state_q != StIdle && abort_job_i[cmd_q.job];
 
   mnc_dec_block #(

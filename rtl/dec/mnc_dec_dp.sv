@@ -19,6 +19,7 @@ module mnc_dec_dp
   input  logic                           p_rd_en_i,
   input  logic [ColWidth-1:0]            p_rd_col_i,
   // source select into the shifter
+  input  logic                           shift_valid_i,
   input  logic [1:0]                     src_p_i,
   input  logic [1:0]                     src_ch_i,
   input  logic [1:0]                     src_fwd_i,
@@ -212,18 +213,26 @@ module mnc_dec_dp
     assign fwd_err[h] = src_fwd_i[h] && !fwd_now_i && fwd_par[h] != fwd_par_q[h];
   end
 
+  // The read shifter's check sums its input without the write of this cycle, which is late,
+  // and takes that word from fwd_q a cycle later.
+  logic [DataWidth-1:0] shift_early;
+
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
       if (src_fwd_i[j/Half]) begin
-        shift_data_o[j*ValueWidth+:ValueWidth] = fwd_now_i ? p_new[j*ValueWidth+:ValueWidth]
-                                                           : fwd_q[j*ValueWidth+:ValueWidth];
+        shift_early[j*ValueWidth+:ValueWidth] = fwd_now_i ? '0 : fwd_q[j*ValueWidth+:ValueWidth];
       end else if (src_p_i[j/Half]) begin
-        shift_data_o[j*ValueWidth+:ValueWidth] =
+        shift_early[j*ValueWidth+:ValueWidth] =
           p_rdata[(j/Half)*PSeg+(j%Half)*ValueWidth+:ValueWidth];
       end else if (src_ch_i[j/Half]) begin
-        shift_data_o[j*ValueWidth+:ValueWidth] = ch_data_i[j*Cfg.ChWidth+:ValueWidth];
+        shift_early[j*ValueWidth+:ValueWidth] = ch_data_i[j*Cfg.ChWidth+:ValueWidth];
       end else begin
-        shift_data_o[j*ValueWidth+:ValueWidth] = '0;
+        shift_early[j*ValueWidth+:ValueWidth] = '0;
+      end
+      if (src_fwd_i[j/Half] && fwd_now_i) begin
+        shift_data_o[j*ValueWidth+:ValueWidth] = p_new[j*ValueWidth+:ValueWidth];
+      end else begin
+        shift_data_o[j*ValueWidth+:ValueWidth] = shift_early[j*ValueWidth+:ValueWidth];
       end
     end
   end
@@ -360,6 +369,30 @@ module mnc_dec_dp
   end
 
   assign q_err = q_valid_i && q_lane_err != '0;
+
+  // The read shifter's lane sums are compared in the cycle of Q. Its output sums are
+  // registered, to keep the tree off the path from the shifter into Q.
+  logic read_shift_err;
+
+  mnc_dec_rot_check #(
+    .ZMax      (ZMax),
+    .ElemWidth (ValueWidth),
+    .Latency   (ShiftLatency),
+    .GroupLanes(8),
+    .OutputRank(1'b1)
+  ) u_read_check (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .zc_i       (zc_i),
+    .split_i    (dual_i),
+    .in_valid_i (shift_valid_i),
+    .in_data_i  (shift_early),
+    .late_i     (src_fwd_i & {2{fwd_now_i}}),
+    .late_data_i(fwd_q),
+    .out_valid_i(q_valid_i),
+    .out_data_i (shift_data_i),
+    .err_o      (read_shift_err)
+  );
 
   // old record of the layer being written, which the record RAM no longer holds
   mag_t [ZMax-1:0]            hold_n1_q;
@@ -584,10 +617,12 @@ module mnc_dec_dp
   logic [1:0][RecHalfPar-1:0]  n_par_q;
   logic [1:0][SignHalfPar-1:0] nprod_par_q;
 
-  // largest message of the layer, for the extension check
+  // largest message of the layer, for the extension check, with a parity bit per half
   mag_t [1:0] top_now;
   mag_t [1:0] top_q;
+  logic [1:0] top_par_q;
   mag_t [1:0] top;
+  logic [1:0] top_err;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
@@ -599,7 +634,15 @@ module mnc_dec_dp
   always_ff @(posedge clk_i) begin
     if (norm_i) begin
       top_q <= top_now;
+      for (int unsigned h = 0; h < 2; h++) begin
+        top_par_q[h] <= ^top_now[h];
+      end
     end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_top_check
+    assign top_err[h] = wr_valid_i && !wr_first_i && wr_ext_i && wr_we_i[h]
+                     && ^{top_par_q[h], top_q[h]};
   end
 
   // the record RAM's write check bits serve the registered record too
@@ -768,8 +811,9 @@ module mnc_dec_dp
   logic                         res_rotated_valid;
 
   mnc_shift #(
-    .ZMax     (ZMax),
-    .ElemWidth(ResElem)
+    .ZMax        (ZMax),
+    .ElemWidth   (ResElem),
+    .CheckControl(1'b1)
   ) u_res_shift (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -783,8 +827,12 @@ module mnc_dec_dp
   );
 
   // The check follows the residue RAM's write enable, not the shifter's own
-  // valid, so that an upset of the shifter's valid is caught as well.
+  // valid, so that an upset of the shifter's valid is caught as well. The
+  // shifter clears its valid when its control rank fails its check bit.
   logic res_shift_err;
+  logic res_ctl_err;
+
+  assign res_ctl_err = res_wr_en_i && !res_rotated_valid;
 
   mnc_dec_rot_check #(
     .ZMax     (ZMax),
@@ -797,6 +845,8 @@ module mnc_dec_dp
     .split_i    (dual_i),
     .in_valid_i (res_shift_valid_i),
     .in_data_i  (res_new),
+    .late_i     (2'b00),
+    .late_data_i('0),
     .out_valid_i(res_wr_en_i),
     .out_data_i (res_rotated),
     .err_o      (res_shift_err)
@@ -838,25 +888,52 @@ module mnc_dec_dp
     .rd_data_o(res_rdata)
   );
 
-  // row parity of the layer, and the lanes whose extension bit got the largest message
-  logic [ZMax-1:0] row_par_q;
-  logic [ZMax-1:0] ext_sure_q;
+  // The row parity of the layer and the lanes whose extension bit got the largest message are
+  // kept twice, because a parity bit cannot follow an or and would lengthen the path from the
+  // new sign. Each copy is a kept module, so that synthesis cannot merge them.
+  logic [1:0][ZMax-1:0] row_par;
+  logic [1:0][ZMax-1:0] ext_sure;
 
-  always_ff @(posedge clk_i) begin
-    if (wr_valid_i) begin
-      row_par_q  <= wr_first_i ? new_sign : row_par_q ^ new_sign;
-      ext_sure_q <= wr_first_i ? sure : ext_sure_q | sure;
+  for (genvar c = 0; c < 2; c++) begin : g_row
+    mnc_dec_row #(
+      .ZMax(ZMax)
+    ) u_row (
+      .clk_i     (clk_i),
+      .wr_i      (wr_valid_i),
+      .first_i   (wr_first_i),
+      .sign_i    (new_sign),
+      .sure_i    (sure),
+      .row_par_o (row_par[c]),
+      .ext_sure_o(ext_sure[c])
+    );
+  end
+
+  // The copies are compared in every cycle after a write, which includes the cycle in which the
+  // layer's failed lanes are counted.
+  logic written_q;
+  logic row_err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= 1'b0;
+    end else begin
+      written_q <= wr_valid_i;
     end
   end
+
+  assign row_err = written_q
+                && (((row_par[0] ^ row_par[1]) | (ext_sure[0] ^ ext_sure[1])) & lane_used) != '0;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       flip_o[h]       = |flip[h*Half+:Half];
       fail_count_o[h] = '0;
       for (int unsigned j = 0; j < Half; j++) begin
-        fail_count_o[h] = fail_count_o[h] + CountWidth'(row_par_q[h*Half+j] && lane_used[h*Half+j]);
+        fail_count_o[h] = fail_count_o[h]
+                        + CountWidth'(row_par[0][h*Half+j] && lane_used[h*Half+j]);
       end
-      ext_fail_o[h] = |(row_par_q[h*Half+:Half] & lane_used[h*Half+:Half] & ~ext_sure_q[h*Half+:Half]);
+      ext_fail_o[h] = |(row_par[0][h*Half+:Half] & lane_used[h*Half+:Half]
+                     & ~ext_sure[0][h*Half+:Half]);
     end
   end
 
@@ -866,7 +943,8 @@ module mnc_dec_dp
       check_err_o <= 1'b0;
     end else begin
       check_err_o <= fwd_err != '0 || hold_err != '0 || n_err != '0 || cnu_err != '0
-                  || q_err || res_wrote_err || res_shift_err;
+                  || q_err || res_wrote_err || res_shift_err || res_ctl_err || read_shift_err
+                  || top_err != '0 || row_err;
     end
   end
 
@@ -889,6 +967,9 @@ module mnc_dec_dp
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_residue_i |-> $past(res_rd_en_i));
   a_residue_rotated :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_wr_en_i |-> res_rotated_valid);
+  a_forward_now_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    src_fwd_i != 2'b00 && fwd_now_i |-> wr_valid_i);
   a_first_write_norm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i && wr_first_i |-> norm_i);
 `endif

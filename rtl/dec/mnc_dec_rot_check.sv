@@ -5,6 +5,9 @@ module mnc_dec_rot_check
   parameter int unsigned ElemWidth = 8,
   parameter int unsigned Latency = 2,
   parameter int unsigned GroupLanes = 4,
+  // set, the output sum is taken over groups and registered, and out_valid_i is the cycle after
+  // the output word
+  parameter bit OutputRank = 1'b0,
   localparam int unsigned DataWidth = ZMax * ElemWidth
 ) (
   input  logic                 clk_i,
@@ -13,6 +16,9 @@ module mnc_dec_rot_check
   input  logic                 split_i,
   input  logic                 in_valid_i,
   input  logic [DataWidth-1:0] in_data_i,
+  // halves whose input word is left out of in_data_i and given in the next cycle
+  input  logic [1:0]           late_i,
+  input  logic [DataWidth-1:0] late_data_i,
   input  logic                 out_valid_i,
   input  logic [DataWidth-1:0] out_data_i,
   output logic                 err_o
@@ -30,6 +36,9 @@ module mnc_dec_rot_check
   logic [ZMax-1:0]           lane_used;
   elem_t [NumGroups-1:0]     in_part;
   elem_t [NumGroups-1:0]     part_q;
+  elem_t [NumGroups-1:0]     out_part;
+  logic [1:0]                late_q;
+  sums_t                     late_sum;
   sums_t                     in_sum;
   sums_t                     out_sum;
   sums_t [Latency-2:0]       delay_q;
@@ -38,15 +47,19 @@ module mnc_dec_rot_check
     for (int unsigned j = 0; j < ZMax; j++) begin
       lane_used[j] = split_i ? ZcWidth'(j % Half) < zc_i : ZcWidth'(j) < zc_i;
     end
-    in_part = '0;
-    out_sum = '0;
+    in_part  = '0;
+    out_part = '0;
+    late_sum = '0;
     for (int unsigned j = 0; j < ZMax; j++) begin
       if (lane_used[j]) begin
-        in_part[j/GroupLanes] ^= in_data_i[j*ElemWidth+:ElemWidth];
-        out_sum[j/Half]       ^= out_data_i[j*ElemWidth+:ElemWidth];
+        in_part[j/GroupLanes]  ^= in_data_i[j*ElemWidth+:ElemWidth];
+        out_part[j/GroupLanes] ^= out_data_i[j*ElemWidth+:ElemWidth];
+        if (late_q[j/Half]) begin
+          late_sum[j/Half] ^= late_data_i[j*ElemWidth+:ElemWidth];
+        end
       end
     end
-    in_sum = '0;
+    in_sum = late_sum;
     for (int unsigned g = 0; g < NumGroups; g++) begin
       in_sum[g*GroupLanes/Half] ^= part_q[g];
     end
@@ -57,12 +70,41 @@ module mnc_dec_rot_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_q  <= '0;
+      late_q  <= '0;
       delay_q <= '0;
     end else begin
       part_q     <= in_valid_i ? in_part : '0;
+      late_q     <= in_valid_i ? late_i : '0;
       delay_q[0] <= in_sum;
       for (int unsigned k = 1; k < Latency - 1; k++) begin
         delay_q[k] <= delay_q[k-1];
+      end
+    end
+  end
+
+  // output sum
+  if (OutputRank) begin : g_out_rank
+    elem_t [NumGroups-1:0] out_part_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_part_q <= '0;
+      end else begin
+        out_part_q <= out_part;
+      end
+    end
+
+    always_comb begin
+      out_sum = '0;
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        out_sum[g*GroupLanes/Half] ^= out_part_q[g];
+      end
+    end
+  end else begin : g_out_direct
+    always_comb begin
+      out_sum = '0;
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        out_sum[g*GroupLanes/Half] ^= out_part[g];
       end
     end
   end

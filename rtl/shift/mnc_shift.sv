@@ -5,6 +5,8 @@ module mnc_shift
   parameter int unsigned ElemWidth = 8,
   // cleared, the output is the merge of the second cycle, which the caller registers
   parameter bit RegisterOutput = 1'b1,
+  // set, valid_o is cleared in a cycle whose control rank fails its check bit
+  parameter bit CheckControl = 1'b0,
   localparam int unsigned DataWidth = ZMax * ElemWidth
 ) (
   input  logic                       clk_i,
@@ -78,6 +80,36 @@ module mnc_shift
     end
   end
 
+  // check bit of the control rank
+  logic ctl_err;
+
+  if (CheckControl) begin : g_ctl_check
+    logic ctl_par;
+    logic ctl_par_q;
+
+    // The mask's share of the bit is predicted, to keep a tree of 2 * ZMax inputs off the
+    // control path. A half's take-down mask has up_amount ones and its in-range mask zc ones,
+    // within the ranges of a_zc_range and a_shift_range.
+    always_comb begin
+      ctl_par = ^down_amount ^ ^up_amount ^ up_amount[0][0];
+      if (split_i) begin
+        ctl_par ^= up_amount[1][0];
+      end else begin
+        ctl_par ^= zc_i[0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        ctl_par_q <= ctl_par;
+      end
+    end
+
+    assign ctl_err = ^{ctl_par_q, down_amount_q, up_amount_q, take_down_q, in_range_q};
+  end else begin : g_no_ctl_check
+    assign ctl_err = 1'b0;
+  end
+
   // shift stages
   vec_t down_last;
   vec_t up_last;
@@ -144,12 +176,12 @@ module mnc_shift
       if (!rst_ni) begin
         valid_o <= 1'b0;
       end else begin
-        valid_o <= valid_mid_q;
+        valid_o <= valid_mid_q && !ctl_err;
       end
     end
   end else begin : g_no_output_rank
     assign data_o  = merged;
-    assign valid_o = valid_mid_q;
+    assign valid_o = valid_mid_q && !ctl_err;
   end
 
 `ifndef SYNTHESIS

@@ -1164,6 +1164,12 @@ module tb;
     UpsetResidueShift,
     UpsetResidueHalves,
     UpsetReadoutColumn,
+    UpsetReadShift,
+    UpsetReadShiftControl,
+    UpsetResidueShiftControl,
+    UpsetRowParity,
+    UpsetSettled,
+    UpsetLargest,
     UpsetBlockState,
     NumUpsetCases
   } upset_case_e;
@@ -1196,6 +1202,12 @@ module tb;
       UpsetResidueShift: return u_dut.u_dp.u_res_shift.valid_mid_q;
       UpsetResidueHalves: return u_dut.u_dp.wr_residue_i;
       UpsetReadoutColumn: return u_dut.u_ctl.u_readout.active_i;
+      UpsetReadShift, UpsetReadShiftControl: return u_dut.u_shift.valid_mid_q;
+      UpsetResidueShiftControl: return u_dut.u_dp.u_res_shift.valid_mid_q;
+      UpsetRowParity, UpsetSettled: return u_dut.u_dp.written_q;
+      UpsetLargest:
+      return u_dut.u_dp.wr_valid_i && !u_dut.u_dp.wr_first_i && u_dut.u_dp.wr_ext_i
+          && u_dut.u_dp.wr_we_i[0];
       default: return 1'b1;
     endcase
   endfunction
@@ -1220,10 +1232,28 @@ module tb;
       UpsetResidueShift: `MNC_TB_FLIP(u_dut.u_dp.u_res_shift.data_q[0], 0)
       UpsetResidueHalves: `MNC_TB_FLIP(u_dut.u_dp.res_wrote_q, 0)
       UpsetReadoutColumn: `MNC_TB_FLIP(u_dut.u_ctl.u_readout.col_q, 0)
+      UpsetReadShift: `MNC_TB_FLIP(u_dut.u_shift.data_q[0], 3)
+      UpsetReadShiftControl: `MNC_TB_FLIP(u_dut.u_shift.take_down_q, 0)
+      UpsetResidueShiftControl: `MNC_TB_FLIP(u_dut.u_dp.u_res_shift.down_amount_q, 0)
+      UpsetRowParity: `MNC_TB_FLIP(u_dut.u_dp.g_row[0].u_row.row_par_q, 0)
+      UpsetSettled: `MNC_TB_FLIP(u_dut.u_dp.g_row[0].u_row.ext_sure_q, 0)
+      UpsetLargest: `MNC_TB_FLIP(u_dut.u_dp.top_q, 1)
       UpsetBlockState: `MNC_TB_FLIP(u_dut.u_ctl.u_block.u_control.u_copy1.value_q, 0)
       default: $fatal(1, "no upset case %0d", kind);
     endcase
   endtask
+
+  // the check that the case's flip must raise, for the checks that have one of their own
+  function automatic bit upset_caught(upset_case_e kind);
+    case (kind)
+      UpsetReadShift: return u_dut.u_dp.read_shift_err;
+      UpsetReadShiftControl: return u_dut.u_shift.ctl_err;
+      UpsetResidueShiftControl: return u_dut.u_dp.res_ctl_err;
+      UpsetRowParity, UpsetSettled: return u_dut.u_dp.row_err;
+      UpsetLargest: return u_dut.u_dp.top_err != 2'b00;
+      default: return 1'b1;
+    endcase
+  endfunction
 
   // Each case flips one bit some cycles into a BG1 decode, at the first cycle in which the flop
   // is used. Every case but the outvoted block state must end in a retry, and the block state
@@ -1233,6 +1263,7 @@ module tb;
     dec_item     item;
     upset_case_e kind;
     int unsigned waited;
+    bit          caught;
     drain();
     for (int k = 0; k < NumUpsetCases; k++) begin
       kind = upset_case_e'(k);
@@ -1256,6 +1287,16 @@ module tb;
         errors++;
       end
       flip_upset(kind);
+      caught = 1'b0;
+      for (int unsigned c = 0; c < 8 && !caught; c++) begin
+        #1;
+        caught = upset_caught(kind);
+        @(negedge clk);
+      end
+      if (!caught) begin
+        $error("upset of %s: its own check did not fire within 8 cycles", kind.name());
+        errors++;
+      end
       drain();
       repeat (5) @(posedge clk);
       fault_window = 1'b0;

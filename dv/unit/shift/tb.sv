@@ -39,9 +39,11 @@ module tb;
   wide_t                      wide_out;
   narrow_t                    narrow_out;
 
+  // The wide copy checks its control rank, so a wrong check bit shows as a valid mismatch.
   mnc_shift #(
-    .ZMax     (ZMax),
-    .ElemWidth(WideWidth)
+    .ZMax        (ZMax),
+    .ElemWidth   (WideWidth),
+    .CheckControl(1'b1)
   ) u_wide (
     .clk_i  (clk),
     .rst_ni (rst_n),
