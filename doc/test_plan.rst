@@ -233,6 +233,10 @@ upset_dec_registers ``seu`` with 20 upsets in the decoder registers that carry  
                     flagged
 upset_dec_block     ``seu`` with 20 upsets in the decoder's triplicated block state  pass
                     and its check flag: at least 99 % correct or flagged
+upset_dec_shifter   one flip each in the decoder's read shifter data and control     pass
+                    rank, row parity, settled bits and largest message, in the
+                    cycle in which the decoder uses the register: every job ends
+                    with the model's output and one retry more than the model's
 upset_class_KEY     single upsets in one protected state class while a job runs,     see below
                     each checked against the rule of its class (see Directed
                     upsets)
