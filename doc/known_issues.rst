@@ -271,7 +271,9 @@ Weaknesses
   parity or of the settled bits, or in a check flop, costs a retry that
   was not needed. The same holds for an upset of the forward register in
   the cycle in which the read shifter's check takes the forwarded word from
-  it.
+  it, of the read shifter's valid while it holds a word, of a settled bit
+  that a later write of the layer would have set anyway, and of the row
+  parity or settled bits of a half that is not running.
 * The upset campaigns (``make seu``, ``make seu-flops``, ``make
   seu-codec``) were not run again after the checks of the decoder's read
   shifter, shifter control ranks, row parity, settled bits and largest

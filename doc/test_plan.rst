@@ -227,10 +227,11 @@ upset_dec_look      ``seu`` with 20 upsets in the two copies of the decoder's   
                     scoreboard and in its record valid bits: at least 99 % correct
                     or flagged
 upset_dec_registers ``seu`` with 20 upsets in the decoder registers that carry       pass
-                    parity or a sum check (read stages, forward register, ``Q``
-                    registers, held, running and normalized records, residue
-                    shifter and enables, read-out): at least 99 % correct or
-                    flagged
+                    parity, a sum check or a second copy (read stages, forward
+                    register, ``Q`` registers, held, running and normalized
+                    records, both shifters and their checks, residue enables,
+                    row parity, settled bits, largest message, read-out): at
+                    least 99 % correct or flagged
 upset_dec_block     ``seu`` with 20 upsets in the decoder's triplicated block state  pass
                     and its check flag: at least 99 % correct or flagged
 upset_dec_shifter   one flip each in the decoder's read shifter data and control     pass
