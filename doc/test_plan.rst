@@ -231,12 +231,17 @@ upset_dec_look      ``seu`` with 20 upsets in the two copies of the decoder's   
                     scoreboard and in its record valid bits: at least 99 % correct
                     or flagged
 upset_dec_registers ``seu`` with 20 upsets in the decoder registers that carry       pass
-                    parity or a sum check (read stages, forward register, ``Q``
-                    registers, held, running and normalized records, residue
-                    shifter and enables, read-out): at least 99 % correct or
-                    flagged
+                    parity, a sum check or a second copy (read stages, forward
+                    register, ``Q`` registers, held, running and normalized
+                    records, both shifters and their checks, residue enables,
+                    row parity, settled bits, largest message, read-out): at
+                    least 99 % correct or flagged
 upset_dec_block     ``seu`` with 20 upsets in the decoder's triplicated block state  pass
                     and its check flag: at least 99 % correct or flagged
+upset_dec_shifter   one flip each in the decoder's read shifter data and control     pass
+                    rank, row parity, settled bits and largest message, in the
+                    cycle in which the decoder uses the register: every job ends
+                    with the model's output and one retry more than the model's
 upset_class_KEY     single upsets in one protected state class while a job runs,     see below
                     each checked against the rule of its class (see Directed
                     upsets)
