@@ -50,7 +50,7 @@ The unit has two codeword buffers, each an ``mnc_ram_1r1w`` of 68 words.
 Word ``c`` holds column ``c`` of the block, lane ``j`` in bit ``j``, and
 each 128-bit third of the word carries its own SECDED check bits (9 bits,
 ``mnc_secded_enc``), so a word is 411 bits wide at ``ZMax = 384``. Every
-read is corrected on the way out. A buffer is in one of five states, kept
+read is corrected on the way out. A buffer is in one of six states, kept
 with its job and block number in a voted register (``mnc_tmr_reg``):
 
 =========== =====================================================================
@@ -61,6 +61,7 @@ loading     information columns are arriving
 loaded      every information column is held, the block waits for a command
 encoding    the encoding engine works on it
 sending     its columns are being passed to the rate matcher
+sent        every column has been passed on, and the codeword is kept
 =========== =====================================================================
 
 Column 0 of a block takes a free buffer. The other information columns
@@ -142,16 +143,37 @@ with ``err`` set in its header, so the rate matcher drops the block. The
 done record follows the last column. While one block is sent the engine
 may already encode the next.
 
+After its last column the buffer is kept in the sent state, because the
+rate matcher can lose a block while it fills it. The next command decides:
+
+* a command for the kept block's ``job`` and ``cb`` that no loaded buffer
+  matches is taken when the sending engine is idle and no encode result
+  waits, and the columns are sent again without a new encode, followed by
+  a new done record;
+* any other command that is taken frees the kept buffer, because job
+  control sends the next block's command only after the rate matcher's
+  ``StageOk`` for this one.
+
+A loaded buffer is matched ahead of a kept one, so a kept block of a
+finished job cannot answer a command of a later job with the same job
+number. At most one buffer is in the sent state. A kept buffer holds no
+information columns of the next block, so the CRC stage's delivery of the
+block after next waits for the next command. The rate matcher is the
+slower stage, and ``make test ONLY=enc_chain@perf`` gives the same figure
+with the kept buffer as without it.
+
 Abort
 ~~~~~
 
 ``abort_job_i[j]`` is registered. While it is high, commands and
-information columns of job ``j`` are taken and dropped, and loading or
-loaded buffers of job ``j`` are freed. A block that is being encoded or
-sent runs to its end (at most one encode time and one column per cycle of
-``cw_ready_i``), and its result is dropped. ``idle_job_o[j]`` is
-registered and high when no buffer holds job ``j`` and no done record of
-job ``j`` waits.
+information columns of job ``j`` are taken and dropped, and loading,
+loaded or sent buffers of job ``j`` are freed. A block that is being
+encoded or sent runs to its end (at most one encode time and one column per
+cycle of ``cw_ready_i``), and its result is dropped. ``idle_job_o[j]`` is
+registered and high when no buffer holds job ``j`` other than in the sent
+state and no done record of job ``j`` waits. A kept codeword is left out
+because nothing waits on it, and a finished job would otherwise keep its
+job context busy until the next command.
 
 Rate matcher
 ------------
@@ -198,6 +220,8 @@ steps:
    that bit selection can pick, in circular-buffer order. A column with
    ``err`` set marks the block, which is then filled again from the next
    delivery. A delivery that restarts at column 2 also replaces the block.
+   A fill whose copies disagree ends the block at once (see Checked
+   state).
 2. ``E / Qm`` and ``(E / Qm) mod L`` are formed by a restoring divider of
    24 steps each, and ``k0`` is moved to packed order by subtracting the
    fillers below it.
@@ -217,7 +241,8 @@ status         kind                  cause
 ``StageRetry`` ``FaultSelfCheck``    the two copies of the divider, stream reader or
                                      packer disagreed (see Checked state)
 ``StageFatal`` ``FaultEccUncorr``    uncorrectable read of the packed buffer
-``StageFatal`` ``FaultSelfCheck``    the two copies of the fill disagreed
+``StageFatal`` ``FaultSelfCheck``    the two copies of the fill disagreed, and nothing
+                                     was written
 ============== ===================== =====================================================
 
 The DMA has already sent a burst again after its first SLVERR, so job
@@ -225,8 +250,11 @@ control ends the job with FAULT on ``StageRetry`` with ``FaultSlvErr``.
 After a ``StageRetry`` of another kind the unit keeps the block, and the
 same command writes it again from the saved stream state without a new
 fill. A command for another block drops the kept one. A fatal status means
-the packed buffer no longer holds the block, and the job must be started
-again from its transport block.
+that the packed buffer no longer holds the block. Job control then sends
+the same command again and has the encoder deliver its kept codeword again,
+and the unit fills the block anew. This is counted as a retry of the job.
+The saved stream state changes only with ``StageOk``, so the block is
+written from the same state as before.
 
 Packed buffer
 ~~~~~~~~~~~~~
@@ -299,7 +327,8 @@ sequencing (state, flags,       voted                             outvoted, ``Fa
 count), ``k0'`` and block size,
 start state, write request,
 end state, abort and idle
-fill (accumulator, counters)    two copies, compared every cycle  ``StageFatal``, ``FaultSelfCheck``
+fill (accumulator, counters)    two copies, compared every cycle  ``StageFatal``, ``FaultSelfCheck``,
+                                                                  filled again
 divider                         two copies, compared              ``StageRetry``, ``FaultSelfCheck``
 stream reader (pointers,        two copies, compared every cycle  ``StageRetry``, ``FaultSelfCheck``
 shares, queues, funnel, check
@@ -313,11 +342,16 @@ with it on every output: the fill on its column handshake, buffer writes,
 length and flags, the divider on its busy flag, quotient and remainder,
 the reader on its buffer reads, check results and interleaved groups, and
 the packer on its input handshake, end state and each valid beat. A
-disagreement of the fill while it runs marks the block lost, because the
-encoder does not deliver the columns again. A disagreement of the divider
-after its start, or of the reader and packer from the cycle after their
-start until the write response, flags the block for a rewrite, which the
-packed buffer and the saved stream state make exact.
+disagreement of the fill while it runs marks the block lost. Neither copy
+is then trusted. The unit stops feeding the copies, takes and drops the
+rest of the delivery up to the column with ``last``, and reports the block
+without a write request. Because the voted sequencing sees the ``last``
+column itself (``last_taken``), a copy that ends early or stalls cannot end
+the block while columns of the first delivery still wait, which would
+otherwise mix them into the second. A disagreement of the divider after its
+start, or of the reader and packer from the cycle after their start until
+the write response, flags the block for a rewrite, which the packed buffer
+and the saved stream state make exact.
 
 The write data is counted by the voted beat count of the block and not by
 the packer, so the request always gets exactly its beats. Once a pair has
@@ -356,7 +390,8 @@ encoder buffer table             outvoted, ``FaultTmr`` event
 encoder accumulators and solve   wrong parity, caught by the check pass
 packed buffer word               corrected on the next read
 rate matcher voted state         outvoted, ``FaultTmr`` event
-rate matcher fill                block lost, ``StageFatal``
+rate matcher fill                block filled again from the encoder after
+                                 ``StageFatal``
 rate matcher divider, stream     block written again after ``StageRetry``
 reader and packer
 rate matcher event register      one false or lost event, no effect on data
@@ -428,8 +463,9 @@ test                               content
                                    lifting set, fillers), columns compared with py3gpp's encoder,
                                    random stalls on every stream, ``enc@2`` from a random start state
 ``enc@retry_upset``                the same with a schedule error in one block (retry from the held
-                                   information), single upsets in both codeword buffers and in single
-                                   copies of the voted buffer table
+                                   information), a second command for one delivered block (its kept
+                                   codeword sent again), single upsets in both codeword buffers and in
+                                   single copies of the voted buffer table
 ``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
                                    rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
                                    delivery that is filled again, a delivery cut short and started
@@ -444,10 +480,10 @@ test                               content
                                    divider remainder and step count, the fill accumulator and word
                                    count, one copy of the voted state, and the checking reader's
                                    state between blocks, in either copy of a pair; a flagged block
-                                   is written again and a lost one restarts its job, every class
-                                   but the voted state and the idle reader must be flagged at least
-                                   once, the fill classes only as lost, and the bytes are compared
-                                   with py3gpp's as before
+                                   is written again and a lost one is delivered and filled again,
+                                   every class but the voted state and the idle reader must be
+                                   flagged at least once, the fill classes only as lost, and the
+                                   bytes are compared with py3gpp's as before
 ``enc_chain@1``, ``enc_chain@2``   the 16 jobs of the rate-matcher cases through both units, from
                                    the information columns to the written bytes, with stalls on every
                                    stream, ``enc_chain@2`` from a random start state of the rate

@@ -87,8 +87,9 @@ every unit        RAM words                                SECDED              c
 ``mnc_enc``       codeword buffers, buffer table           SECDED, voting      corrected or masked               ``enc@retry_upset``, ``codec_upset``
 ``mnc_enc``       accumulators and parity solve            H·c check           block encoded again               ``make enc-selfcheck``, ``codec_enc_retry``
 ``mnc_ratmatch``  parameters, stream state, sequencing     voting              masked, counted                   ``ratmatch@upset_state``
-``mnc_ratmatch``  fill, divider, stream reader, packer     two copies          block written again, or job fault ``ratmatch@upset_state``
-                                                                               for the fill
+``mnc_ratmatch``  fill, divider, stream reader, packer     two copies          block written again, or filled    ``ratmatch@upset_state``,
+                                                                               again from the encoder for the    ``codec_rm_refill``
+                                                                               fill
 DMA, rate         registered error event (``err_o``)       two copies          one uncorrectable ``FaultParity`` ``crc@upset``, ``upset_class_err_events``
 recovery,                                                                      event, logged
 schedule, rate

@@ -61,7 +61,9 @@ again. A discarded block gets no unload_done, and an unload_done with
 ``StageRetry`` is followed by another one for the same block. A decode that
 ends with kind ``FaultEccUncorr`` (an uncorrectable channel-buffer read)
 reloads the slot before the block is decoded again. After a ``StageFatal``
-verdict job control aborts the job and sends no commit.
+verdict job control aborts the job and sends no commit. An ``rm_done``
+with ``StageFatal`` is instead followed by the block's ``rm_cmd`` and
+``enc_cmd`` again, as the job control chapter describes.
 
 In dual-block mode one decode command (``dual`` set) covers blocks ``cb``
 (lanes below ``ZMax/2``) and ``cb + 1`` (the upper half), both loaded into

@@ -213,9 +213,15 @@ retry, except that ``StageRetry`` with kind ``FaultSlvErr`` from
 retried the burst once. For ``enc_done`` the encoder encodes again from the information it
 holds, for ``rm_done`` the rate matcher writes the block again from its
 saved stream state, and for ``tbin_done`` the CRC attach stage reads the
-block again from its checkpoint. Past RETRY_LIMIT retries of the job, or
-after a ``StageFatal``, the job ends with FAULT: the encode stages are
-aborted for the job and the record is posted after they report idle.
+block again from its checkpoint. An ``rm_done`` with ``StageFatal`` means
+that the rate matcher has lost the block. It is also counted as a retry,
+and both the block's ``rm_cmd`` and its ``enc_cmd`` are sent again, in that
+order, so that the encoder delivers the codeword that it keeps until its
+next command. An ``enc_done`` of the first delivery that arrives after
+that ``rm_done`` is dropped. Past RETRY_LIMIT retries of the job, or after
+a ``StageFatal`` in ``tbin_done`` or ``enc_done``, the job ends with FAULT:
+the encode stages are aborted for the job and the record is posted after
+they report idle.
 Each encode stage has its own watchdog under WDOG_LIMIT, as the decode
 stages have.
 
@@ -237,8 +243,9 @@ command     presented when
 
 A job is finished when every block has all three done records, and its
 record is then posted in dispatch order. Retries of an encode job are
-counted per job, not per block. A done record with ``StageRetry`` and a
-watchdog trip each count one, and the job faults when the count passes
+counted per job, not per block. A done record with ``StageRetry``, an
+``rm_done`` with ``StageFatal`` and a watchdog trip each count one, and the
+job faults when the count passes
 RETRY_LIMIT. A trip leaves the command with the stage. When a job faults or
 is aborted, the sequencer drops its commands one cycle after
 ``abort_job_o`` rises, like the decode stages, and job control waits for

@@ -241,10 +241,9 @@ Weaknesses
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
-* An upset in the rate matcher's fill ends the block with StageFatal and
-  the job with FAULT, because the encoder does not deliver the columns
-  again. An upset in the checking copy of a duplicated stage flags a block
-  whose data were right and costs a retry, and a pair disagreement seen
+* An upset in the checking copy of a duplicated stage of the rate matcher
+  flags a block whose data were right and costs a retry (for the fill, a
+  second delivery from the encoder), and a pair disagreement seen
   between blocks is charged to the last block's job. The duplication
   doubles the rate matcher (83,397 cells, ``make synth SYNTH_TOP=mnc_ratmatch
   SYNTH_KEEP= FILELIST=dv/unit/ratmatch/lint.f``). ``ratmatch@upset_state``
@@ -351,6 +350,17 @@ Weaknesses
   output stage and the CRC attach stage.
 * The record of an encode job with a single SLVERR on a burst counts
   nothing, because the DMA sends the burst again on its own.
+* Two encode-path cases still end the job with FAULT. An uncorrectable
+  read of an information column in the encoder needs two upsets in one
+  codeword buffer word, and the block is not read again from the transport
+  block. A ``tbin_done`` with ``StageFatal`` follows a read error response,
+  not an upset.
+* The encoder keeps the last delivered codeword until its next command, so
+  a CRC stage delivery of the block after next waits longer for a free
+  buffer than before. ``enc_chain@perf`` is unchanged, but no top-level
+  encode throughput has been measured with it. A kept codeword of a
+  finished job stays in its buffer, left out of ``idle_job_o``, until any
+  command of a later job frees it.
 * Mutant rows 16 and 29 are proved equivalent with Yosys's equivalence
   passes (``make mutants-equiv-16``, ``make mutants-equiv-29``), not with
   the team's equivalence checker, which gave no answer on row 16 after 17.9

@@ -414,6 +414,13 @@ codec_enc_retry             one bit of the encoder's core row sums flipped while
                             pass adds the core rows of a BG1 Zc 384 block: OK with RETRIES
                             1, output equal to py3gpp and a fault log entry of unit ENC,
                             kind SELF_CHECK, block 0
+codec_rm_refill             one bit of a rate matcher fill copy flipped while a block is     pass
+                            filled: the driving copy's accumulator in block 2 of an
+                            eight-block Zc 384 job, the checking copy's ``cols_done_q`` in
+                            block 1 of a three-block job (the copy ends early) and the
+                            driving copy's ``filled_q`` in block 0 of a BG2 job. Each job OK
+                            with RETRIES 1, its output equal to py3gpp and a fault log entry
+                            of unit RATMATCH, kind SELF_CHECK, with the block
 codec_ring_full             the ring filled with 16 INVALID encode records, then two encode  pass
                             jobs: both outputs complete and equal to py3gpp while the ring
                             stays full, no RECORD_LOST, and both records post once the ring
@@ -455,7 +462,9 @@ iterations, and the test failed with 351.00 against 349.31 alone. A lower
 figure with encode jobs is accepted.
 
 ``codec_tbin_retry`` and ``codec_enc_retry`` reach ``tbin_done`` and
-``enc_done`` with ``StageRetry`` at the top. The flipped places are named
+``enc_done`` with ``StageRetry`` at the top, and ``codec_rm_refill`` reaches
+``rm_done`` with ``StageFatal``, which the encoder's kept codeword turns
+into a retry. The flipped places are named
 by the generated flop list, and the beat buffer word is flipped only once
 it has been written with the waiting block's beat. The tests assume that
 block 2 of the Zc 384 job waits in the beat buffer while the encoder holds

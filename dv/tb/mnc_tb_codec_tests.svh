@@ -1214,6 +1214,7 @@ task automatic run_codec_test(input string name);
     "codec_fence_encode": test_codec_fence_encode();
     "codec_tbin_retry":   test_codec_tbin_retry();
     "codec_enc_retry":    test_codec_enc_retry();
+    "codec_rm_refill":    test_codec_rm_refill();
     "codec_ring_full":    test_codec_ring_full();
     "codec_seu":          test_codec_seu();
     default:              $fatal(1, "unknown test %s", name);

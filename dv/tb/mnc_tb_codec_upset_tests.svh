@@ -639,8 +639,89 @@ task automatic test_codec_enc_retry();
   host.drain(500_000);
   finish_test();
 endtask
+// One bit of a fill copy of the rate matcher, flipped while the fill of the chosen block runs.
+// The copies then disagree, the block is lost in the rate matcher, and job control has the
+// encoder deliver its kept codeword again, so the job ends OK with one retry.
+task automatic flip_fill(input int unsigned cb, input int unsigned copy, input string register,
+                         input int unsigned bit_index, output bit hit);
+  longint unsigned start;
+  string           name;
+  start = cycle;
+  hit   = 1'b0;
+  while (!hit && cycle - start < 400_000) begin
+    @(negedge clk);
+    hit = u_dut.g_codec.u_ratmatch.state_q == 4'd1 &&
+        u_dut.g_codec.u_ratmatch.block.cb == CbWidth'(cb) &&
+        u_dut.g_codec.u_ratmatch.g_fill[0].u_fill.count_q > 10'd8;
+  end
+  if (!hit) return;
+  name = $sformatf("u_dut.g_codec.u_ratmatch.g_fill[%0d].u_fill.%s", copy, register);
+  flip_flop(name, bit_index);
+endtask
+
+task automatic check_refill(input mnc_tb_job job, input logic [15:0] tag, input int unsigned cb,
+                            input string what);
+  bit found;
+  if (job.seen == 0) begin
+    sb.fail($sformatf("%s: no record", what));
+    return;
+  end
+  $display("codec_rm_refill: %s, %s", what, record_text(job.record));
+  if (job.record.retries != 8'd1) begin
+    sb.fail($sformatf("%s: retries %0d, expected 1", what, job.record.retries));
+  end
+  if (job.record.first_fail_cb != CbNone || !job.record.tb_crc_ok) begin
+    sb.fail($sformatf("%s: record fields differ from an OK encode record", what));
+  end
+  find_log_entry(tag, FaultSelfCheck, UnitRatmatch, cb, found);
+  if (!found) sb.fail($sformatf("%s: no fault log entry of unit RATMATCH, kind SELF_CHECK", what));
+  host.apb_write(RegLogCount, 32'h0);
+  check_memory();
+endtask
+
+task automatic test_codec_rm_refill();
+  mnc_tb_job job;
+  bit        hit;
+  require_codec_build();
+  init_upset_places();
+  bring_up();
+  host.apb_write(RegLogCount, 32'h0);
+
+  // the driving copy's accumulator, in block 2 of eight
+  push_encode(load_codec_case("bg1_z384_c8"), 0, 16'hd700, 0, job);
+  job.check_fields = 1'b0;
+  flip_fill(2, 0, "acc_q", $urandom_range(7, 0), hit);
+  if (!hit) sb.fail("the fill of block 2 was never seen");
+  host.drain(1_000_000);
+  check_refill(job, 16'hd700, 2, "driving accumulator");
+
+  // the checking copy ends its fill early, and the rest of the delivery must be dropped
+  push_encode(load_codec_case("bg1_z44_c3"), 1, 16'hd701, 0, job);
+  job.check_fields = 1'b0;
+  flip_fill(1, 1, "cols_done_q", 0, hit);
+  if (!hit) sb.fail("the fill of block 1 was never seen");
+  host.drain(1_000_000);
+  check_refill(job, 16'hd701, 1, "checking copy done early");
+
+  // the driving copy claims the block filled
+  push_encode(load_codec_case("bg2_z56_c2"), 2, 16'hd702, 0, job);
+  job.check_fields = 1'b0;
+  flip_fill(0, 0, "filled_q", 0, hit);
+  if (!hit) sb.fail("the fill of block 0 was never seen");
+  host.drain(1_000_000);
+  check_refill(job, 16'hd702, 0, "driving copy filled early");
+
+  // a clean job after them
+  push_encode(load_codec_case("bg1_z64_smoke"), 3, 16'hd703, 0, job);
+  host.drain(500_000);
+  finish_test();
+endtask
 `else
 task automatic test_codec_enc_retry();
+  require_codec_build();
+endtask
+
+task automatic test_codec_rm_refill();
   require_codec_build();
 endtask
 

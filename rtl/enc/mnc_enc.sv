@@ -59,7 +59,8 @@ module mnc_enc
     BufLoading,
     BufLoaded,
     BufEncoding,
-    BufSending
+    BufSending,
+    BufSent
   } buf_state_e;
 
   typedef struct packed {
@@ -160,27 +161,40 @@ module mnc_enc
   assign info_fire    = info_valid_i && info_ready_o;
   assign info_store   = info_fire && !info_drop;
 
-  // command intake
+  // command intake, a loaded block first and then a sent one to be delivered again
   logic [NumBufs-1:0] cmd_match;
+  logic [NumBufs-1:0] sent_match;
   logic               cmd_buf;
+  logic               sent_buf;
   logic               cmd_drop;
   logic               cmd_fire;
+  logic               resend_ok;
+  logic               resend_start;
 
   always_comb begin
-    cmd_buf = 1'b0;
+    cmd_buf  = 1'b0;
+    sent_buf = 1'b0;
     for (int b = 0; b < NumBufs; b++) begin
       cmd_match[b] = entry[b].state == BufLoaded && entry[b].job == cmd_i.job &&
+          entry[b].cb == cmd_i.cb;
+      sent_match[b] = entry[b].state == BufSent && entry[b].job == cmd_i.job &&
           entry[b].cb == cmd_i.cb;
     end
     if (!cmd_match[0]) begin
       cmd_buf = 1'b1;
     end
+    if (!sent_match[0]) begin
+      sent_buf = 1'b1;
+    end
   end
 
-  assign cmd_drop    = abort_q[cmd_i.job];
-  assign cmd_ready_o = cmd_valid_i && awake_q && (cmd_drop || (core_idle && cmd_match != '0));
-  assign cmd_fire    = cmd_valid_i && cmd_ready_o;
-  assign core_start  = cmd_fire && !cmd_drop;
+  assign resend_ok    = cmd_match == '0 && sent_match != '0 && out_idle && !core_result_valid;
+  assign cmd_drop     = abort_q[cmd_i.job];
+  assign cmd_ready_o  = cmd_valid_i && awake_q &&
+      (cmd_drop || (core_idle && cmd_match != '0) || resend_ok);
+  assign cmd_fire     = cmd_valid_i && cmd_ready_o;
+  assign core_start   = cmd_fire && !cmd_drop && cmd_match != '0;
+  assign resend_start = cmd_fire && !cmd_drop && cmd_match == '0;
 
   // done record, the finished delivery ahead of a failed encode
   logic  done_valid_q;
@@ -200,7 +214,7 @@ module mnc_enc
   assign core_to_done     = core_result_valid && !core_drop && core_status != StageOk &&
       !done_valid_q && !out_finish_valid;
   assign core_result_ready = core_result_valid && (core_drop || core_to_out || core_to_done);
-  assign out_start         = core_to_out;
+  assign out_start         = core_to_out || resend_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,7 +244,9 @@ module mnc_enc
       if (core_start) begin
         core_buf_q <= cmd_buf;
       end
-      if (out_start) begin
+      if (resend_start) begin
+        out_buf_q <= sent_buf;
+      end else if (out_start) begin
         out_buf_q <= core_buf_q;
       end
     end
@@ -243,8 +259,14 @@ module mnc_enc
   always_comb begin
     entry_next = entry;
     entry_en   = '0;
+    // a sent block is kept until the next command, which either asks for it again or
+    // shows that the rate matcher has finished with it
     for (int b = 0; b < NumBufs; b++) begin
-      if (entry[b].state inside {BufLoading, BufLoaded} && abort_q[entry[b].job]) begin
+      if (entry[b].state inside {BufLoading, BufLoaded, BufSent} && abort_q[entry[b].job]) begin
+        entry_next[b].state = BufFree;
+        entry_en[b]         = 1'b1;
+      end
+      if (entry[b].state == BufSent && (core_start || (resend_start && sent_buf != 1'(b)))) begin
         entry_next[b].state = BufFree;
         entry_en[b]         = 1'b1;
       end
@@ -264,12 +286,16 @@ module mnc_enc
       entry_next[cmd_buf].state = BufEncoding;
       entry_en[cmd_buf]         = 1'b1;
     end
+    if (resend_start) begin
+      entry_next[sent_buf].state = BufSending;
+      entry_en[sent_buf]         = 1'b1;
+    end
     if (core_result_ready) begin
       entry_next[core_buf_q].state = core_drop ? BufFree : core_to_out ? BufSending : BufLoaded;
       entry_en[core_buf_q]         = 1'b1;
     end
     if (out_finish_ready) begin
-      entry_next[out_buf_q].state = (out_lost && !out_drop) ? BufLoaded : BufFree;
+      entry_next[out_buf_q].state = out_drop ? BufFree : out_lost ? BufLoaded : BufSent;
       entry_en[out_buf_q]         = 1'b1;
     end
   end
@@ -322,9 +348,9 @@ module mnc_enc
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .start_i           (out_start),
-    .start_job_i       (entry[core_buf_q].job),
-    .start_cb_i        (entry[core_buf_q].cb),
-    .start_bg_i        (core_bg_q),
+    .start_job_i       (resend_start ? entry[sent_buf].job : entry[core_buf_q].job),
+    .start_cb_i        (resend_start ? entry[sent_buf].cb : entry[core_buf_q].cb),
+    .start_bg_i        (resend_start ? cmd_i.bg : core_bg_q),
     .idle_o            (out_idle),
     .finish_valid_o    (out_finish_valid),
     .finish_ready_i    (out_finish_ready),
@@ -455,10 +481,11 @@ module mnc_enc
     if (!rst_ni) begin
       idle_job_o <= '1;
     end else begin
+      // a kept block is left out, because nothing waits on it and an abort frees it
       for (int j = 0; j < 2; j++) begin
         idle_job_o[j] <= !(done_valid_q && done_q.job == 1'(j));
         for (int b = 0; b < NumBufs; b++) begin
-          if (entry[b].state != BufFree && entry[b].job == 1'(j)) begin
+          if (!(entry[b].state inside {BufFree, BufSent}) && entry[b].job == 1'(j)) begin
             idle_job_o[j] <= 1'b0;
           end
         end
@@ -485,6 +512,8 @@ module mnc_enc
   // never a codeword column of a block whose check has not passed
   a_cw_checked: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cw_valid_o |-> !out_idle);
+  a_one_sent: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(sent_match[0] && sent_match[1]));
 `endif
 
 endmodule

@@ -260,8 +260,13 @@ module mnc_fault_enc
           log_o[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
         end
         default: begin
-          faulted      = 1'b1;
-          fail_cb_o    = q.rm_cb;
+          // The rate matcher has lost the block, and the encoder still keeps its codeword, so
+          // the block is sent through both again. A done record of the first delivery that
+          // is still on its way then no longer matches and is dropped.
+          retry_count  = retry_count + 1'b1;
+          retry_cb     = q.rm_cb;
+          d.enc_cb     = q.rm_cb;
+          d.enc_out    = 1'b0;
           log_o[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
         end
       endcase

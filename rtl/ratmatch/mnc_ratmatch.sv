@@ -108,6 +108,7 @@ module mnc_ratmatch
     logic                run_started;
     logic                lost;
     logic                fill_lost;
+    logic                last_taken;
     logic                upset;
     logic                resp_err;
     logic                pack_done;
@@ -222,6 +223,7 @@ module mnc_ratmatch
   logic      run_started_q;
   logic      lost_q;
   logic      fill_lost_q;
+  logic      last_taken_q;
   logic      upset_q;
   logic      resp_err_q;
   logic      packed_q;
@@ -251,6 +253,7 @@ module mnc_ratmatch
   assign run_started_q = ctrl.run_started;
   assign lost_q        = ctrl.lost;
   assign fill_lost_q   = ctrl.fill_lost;
+  assign last_taken_q  = ctrl.last_taken;
   assign upset_q       = ctrl.upset;
   assign resp_err_q    = ctrl.resp_err;
   assign packed_q      = ctrl.pack_done;
@@ -315,11 +318,17 @@ module mnc_ratmatch
   logic [1:0]                     fill_bad;
   logic [1:0][NcbWidth-1:0]       length;
   logic                           fill_differ;
+  logic                           fill_feed;
+  logic                           last_fire;
 
+  // Once the copies disagree, the rest of the delivery is taken and dropped up to its last
+  // column, so that no column of it is left waiting for the delivery that replaces it.
   assign fill_enable = state_q == RmFill;
   assign col_match   = cw_col_i.job == block.job && cw_col_i.cb == block.cb;
+  assign fill_feed   = fill_enable && col_match && !fill_lost_q;
   assign cw_ready_o  = cw_valid_i && awake_q &&
-      ((fill_enable && col_match) ? fill_cw_ready[0] : abort_q[cw_col_i.job]);
+      (fill_feed ? fill_cw_ready[0] : ((fill_enable && col_match) || abort_q[cw_col_i.job]));
+  assign last_fire   = fill_enable && col_match && cw_valid_i && cw_ready_o && cw_col_i.last;
 
   for (genvar c = 0; c < 2; c++) begin : g_fill
     mnc_ratmatch_fill #(
@@ -334,7 +343,7 @@ module mnc_ratmatch
       .zc_i      (block.zc),
       .info_end_i(info_end),
       .ncb_i     (block.ncb),
-      .cw_valid_i(cw_valid_i && fill_enable && col_match),
+      .cw_valid_i(cw_valid_i && fill_feed),
       .cw_ready_o(fill_cw_ready[c]),
       .cw_col_i  (cw_col_i),
       .cw_bits_i (cw_bits_i),
@@ -562,6 +571,9 @@ module mnc_ratmatch
     if (fill_enable && fill_differ) begin
       ctrl_d.fill_lost = 1'b1;
     end
+    if (last_fire) begin
+      ctrl_d.last_taken = 1'b1;
+    end
     // a pair is compared from its own start on, which clears an earlier disagreement
     if (((state_q == RmDivQ || state_q == RmDivR) && div_started_q && div_differ) ||
         (stream_window && stream_differ)) begin
@@ -587,7 +599,9 @@ module mnc_ratmatch
         if (block_en) begin
           ctrl_d.state       = cmd_repeat ? RmDivQ : RmRefill;
           ctrl_d.refill_wait = '0;
+          ctrl_d.lost        = 1'b0;
           ctrl_d.fill_lost   = 1'b0;
+          ctrl_d.last_taken  = 1'b0;
           ctrl_d.upset       = 1'b0;
         end else if (state_q == RmHeld && block_drop) begin
           ctrl_d.state = RmIdle;
@@ -595,22 +609,23 @@ module mnc_ratmatch
         ctrl_d.div_started = 1'b0;
       end
       RmFill: begin
-        // a fill that has disagreed may also end on the checking copy, so that a stalled
-        // driving copy cannot hold the block
+        // A lost fill ends without a write, and the block is delivered again. A copy that
+        // claims the end in the cycle of the disagreement is not believed.
         if (block_drop) begin
           ctrl_d.state = RmIdle;
-        end else if (filled[0] || (fill_lost_q && filled[1])) begin
+        end else if (fill_lost_q) begin
+          if (last_taken_q) begin
+            ctrl_d.state = RmDone;
+          end
+        end else if (filled[0] && !fill_differ) begin
           ctrl_d.state       = fill_bad[0] ? RmRefill : RmDivQ;
           ctrl_d.refill_wait = '0;
           ctrl_d.length      = length[0];
-          // a marked delivery is replaced, and so is its disagreement
-          if (fill_bad[0]) begin
-            ctrl_d.fill_lost = 1'b0;
-          end
         end
       end
       RmRefill: begin
         ctrl_d.refill_wait = refill_wait_q + 2'd1;
+        ctrl_d.last_taken  = 1'b0;
         if (refill_wait_q == 2'd2) begin
           ctrl_d.state = RmFill;
         end

@@ -96,6 +96,7 @@ module tb;
   int unsigned  section_base[2];
   int unsigned  num_layers[2];
   int unsigned  sched_err_case;
+  int unsigned  resend_case;
   int unsigned  upset_cases;
   bit           upsets;
   bit           perf;
@@ -150,6 +151,9 @@ module tb;
     section_base[1] = 1 + image[0][71:64] + image[0][95:80];
     if (!$value$plusargs("sched_err=%d", sched_err_case)) begin
       sched_err_case = MaxCases;
+    end
+    if (!$value$plusargs("resend=%d", resend_case)) begin
+      resend_case = MaxCases;
     end
     upsets = $test$plusargs("upsets");
     perf      = $test$plusargs("perf");
@@ -344,6 +348,7 @@ module tb;
 
   // commands, in block order, again after a retry
   int unsigned retried = 0;
+  bit          resent = 1'b0;
 
   initial begin
     cmd_valid = 1'b0;
@@ -375,7 +380,13 @@ module tb;
           @(negedge clk);
         end while (!(done_valid && done_ready));
         @(posedge clk);
+        // the block is asked for once more after its delivery, as after a lost fill
         if (done.status != StageRetry) begin
+          if (i == resend_case && !resent) begin
+            resent = 1'b1;
+            attempt--;
+            continue;
+          end
           break;
         end
         retried++;
@@ -412,6 +423,7 @@ module tb;
   int unsigned corrected = 0;
   bit          sched_err_seen = 1'b0;
   int unsigned selfcheck_done = 0;
+  bit          resend_seen = 1'b0;
 
   always @(posedge clk) begin
     cw_ready   <= perf || $urandom_range(0, 3) != 0;
@@ -494,7 +506,11 @@ module tb;
           $error("case %0d: done before the last column", cw_case);
           errors++;
         end
-        cw_case++;
+        if (cw_case == resend_case && !resend_seen) begin
+          resend_seen = 1'b1;
+        end else begin
+          cw_case++;
+        end
       end
     end
   end
@@ -511,6 +527,10 @@ module tb;
     if (selfcheck && selfcheck_done != 2 * num_cases) begin
       $error("planted parity fault: %0d failed checks, expected %0d", selfcheck_done,
              2 * num_cases);
+      errors++;
+    end
+    if (resend_case < num_cases && !resend_seen) begin
+      $error("case %0d was not delivered a second time", resend_case);
       errors++;
     end
     if (sched_err_case < num_cases && retried != 1) begin

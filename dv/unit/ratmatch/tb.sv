@@ -89,6 +89,8 @@ module tb;
   logic [31:0]  fields[MaxJobs*RmFields];
   int unsigned  num_jobs;
   int unsigned  slverr_job;
+  int unsigned  abort_fill_job;
+  int unsigned  abort_run_job;
   bit           upsets;
   bit           upset_state;
   bit           perf;
@@ -119,6 +121,12 @@ module tb;
     end
     if (!$value$plusargs("slverr=%d", slverr_job)) begin
       slverr_job = MaxJobs;
+    end
+    if (!$value$plusargs("abort_fill=%d", abort_fill_job)) begin
+      abort_fill_job = MaxJobs;
+    end
+    if (!$value$plusargs("abort_run=%d", abort_run_job)) begin
+      abort_run_job = MaxJobs;
     end
     upsets = $test$plusargs("upsets");
     upset_state = $test$plusargs("upset_state");
@@ -254,13 +262,14 @@ module tb;
 
   // single upsets in the unit's own state, one a block, the class changing from block to block;
   // a flip is forced at the falling edge so that the next rising edge works from it
-  localparam int unsigned UpsetClasses = 17;
+  localparam int unsigned UpsetClasses = 19;
   localparam int unsigned UpsetVoted = 10;
   localparam int unsigned UpsetIdleReader = 11;
   localparam string UpsetNames[UpsetClasses] = '{"stream position", "stream share",
       "stream queue", "queue fill level", "funnel chunk", "packer accumulator", "packer count",
       "write beat", "divider", "fill accumulator", "voted state", "idle reader", "stream turn",
-      "read words", "beat buffer count", "fill word count", "divider step count"};
+      "read words", "beat buffer count", "fill word count", "divider step count", "fill done flag",
+      "fill last flag"};
 
   logic [1023:0] flip_value;
 
@@ -313,7 +322,7 @@ module tb;
       13: return u_dut.state_q == 4'd6 && u_dut.u_stream.g_copy[0].u_read.r2_q.valid &&
           u_dut.u_stream.g_copy[0].u_read.r2_q.count > 2;
       14: return u_dut.state_q inside {4'd6, 4'd7} && u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q != 0;
-      15: return u_dut.state_q == 4'd1 && u_dut.g_fill[0].u_fill.count_q > 8;
+      15, 17, 18: return u_dut.state_q == 4'd1 && u_dut.g_fill[0].u_fill.count_q > 8;
       default: return u_dut.state_q inside {4'd3, 4'd4} && u_dut.g_div[0].u_div.busy_q &&
           u_dut.g_div[0].u_div.count_q > 2;
     endcase
@@ -379,14 +388,34 @@ module tb;
         else `FLIP(u_dut.g_fill[1].u_fill.acc_q, bit_index)
       end
       10: begin
-        // one copy of the sequencing state or of the start state
-        if (copy == 0) begin
-          bit_index = $urandom_range(0, $bits(u_dut.ctrl) - 1);
-          `FLIP(u_dut.u_ctrl.u_copy1.value_q, bit_index)
-        end else begin
-          bit_index = $urandom_range(0, $bits(u_dut.start_state) - 1);
-          `FLIP(u_dut.u_start.u_copy2.value_q, bit_index)
-        end
+        // one bit in one copy of every voted register, each outvoted on its own
+        bit_index = $urandom_range(0, $bits(u_dut.ctrl) - 1);
+        if (copy == 0) `FLIP(u_dut.u_ctrl.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_ctrl.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.start_state) - 1);
+        if (copy == 0) `FLIP(u_dut.u_start.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_start.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.saved[0]) - 1);
+        if (copy == 0) `FLIP(u_dut.g_saved[0].u_saved.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.g_saved[0].u_saved.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.saved[1]) - 1);
+        if (copy == 0) `FLIP(u_dut.g_saved[1].u_saved.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.g_saved[1].u_saved.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.geometry) - 1);
+        if (copy == 0) `FLIP(u_dut.u_geometry.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_geometry.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.req_q) - 1);
+        if (copy == 0) `FLIP(u_dut.u_req.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_req.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.end_q) - 1);
+        if (copy == 0) `FLIP(u_dut.u_end.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_end.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.inputs) - 1);
+        if (copy == 0) `FLIP(u_dut.u_inputs.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_inputs.u_copy2.value_q, bit_index)
+        bit_index = $urandom_range(0, $bits(u_dut.block) - 1);
+        if (copy == 0) `FLIP(u_dut.u_block.u_copy1.value_q, bit_index)
+        else `FLIP(u_dut.u_block.u_copy2.value_q, bit_index)
       end
       12: begin
         if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_read.turn_q, 0)
@@ -411,6 +440,10 @@ module tb;
         if (copy == 0) `FLIP(u_dut.g_div[0].u_div.count_q, 0)
         else `FLIP(u_dut.g_div[1].u_div.count_q, 0)
       end
+      // The driving copy claims its fill done, or the checking copy ends early, while columns
+      // are still to come. Each is injected once a run, so the copy is fixed.
+      17: `FLIP(u_dut.g_fill[0].u_fill.filled_q, 0)
+      18: `FLIP(u_dut.g_fill[1].u_fill.cols_done_q, 0)
       default: begin
         // the checking reader starts running on its own while the block is filled
         if (copy == 0) begin
@@ -535,6 +568,38 @@ module tb;
     cw_bits  <= 'x;
   endtask
 
+  // block 1 of a job aborted while it is filled or written, after which the job runs again
+  int unsigned aborts = 0;
+
+  task automatic abort_block(int unsigned index, int unsigned block, bit in_run);
+    fork
+      send_cols(index, block, 1'b0);
+      begin
+        if (in_run) begin
+          do begin
+            @(negedge clk);
+          end while (!(u_dut.state_q == 4'd6 && u_dut.run_started_q));
+          repeat ($urandom_range(0, 8)) @(negedge clk);
+        end else begin
+          do begin
+            @(negedge clk);
+          end while (!(u_dut.state_q == 4'd1 && u_dut.g_fill[0].u_fill.word_q > 2));
+        end
+        @(posedge clk);
+        abort_job[index%2] <= 1'b1;
+        $display("job %0d block %0d aborted in state %0d at cycle %0d", index, block,
+                 u_dut.state_q, cycle);
+      end
+    join
+    repeat (4) @(posedge clk);
+    while (!idle_job[index%2]) begin
+      @(posedge clk);
+    end
+    abort_job[index%2] <= 1'b0;
+    repeat (2) @(posedge clk);
+    aborts++;
+  endtask
+
   int unsigned retries = 0;
   int unsigned blocks = 0;
   bit          all_sent = 1'b0;
@@ -552,10 +617,14 @@ module tb;
     for (int i = 0; i < num_jobs; i++) begin
       current_job = i;
       for (int k = 0; k < field(i, 8); k++) begin
-        bit restart_job;
-        restart_job = 1'b0;
         arm_upset();
         send_cmd(i, k);
+        if (k == 1 && ((i == abort_fill_job && aborts == 0) ||
+            (i == abort_run_job && aborts == (abort_fill_job < num_jobs ? 1 : 0)))) begin
+          abort_block(i, k, i == abort_run_job);
+          k = -1;
+          continue;
+        end
         if (i == 3 && k == 0) begin
           send_cols(i, k, 1'b1);
           @(posedge clk);
@@ -583,7 +652,8 @@ module tb;
             $display("job %0d block %0d: status %0d kind %0d after an upset of class %0d", i, k,
                      done.status, done.kind, block_upset);
           end
-          // a flagged block is written again from the held block, a lost fill restarts the job
+          // a flagged block is written again from the held block, and a lost fill is filled
+          // again from a second delivery, as job control and the encoder do it
           if (upset_state && done.kind == FaultSelfCheck && block_upset >= 0) begin
             upset_armed = 1'b0;
             if (done.status == StageRetry) begin
@@ -594,8 +664,10 @@ module tb;
             end
             if (done.status == StageFatal) begin
               fatal[block_upset]++;
-              restart_job = 1'b1;
-              break;
+              retries++;
+              send_cmd(i, k);
+              send_cols(i, k, 1'b0);
+              continue;
             end
           end
           if (done.status != StageOk) begin
@@ -607,10 +679,6 @@ module tb;
         if (upset_armed) begin
           missed[upset_class]++;
           upset_armed = 1'b0;
-        end
-        if (restart_job) begin
-          k = -1;
-          continue;
         end
         blocks++;
       end
@@ -666,7 +734,7 @@ module tb;
     end
     if (upset_state) begin
       for (int c = 0; c < UpsetClasses; c++) begin
-        $display("upset class %-20s %0d injected, %0d rewritten, %0d lost, %0d not placed",
+        $display("upset class %-20s %0d injected, %0d rewritten, %0d filled again, %0d not placed",
                  UpsetNames[c], injected[c], flagged[c], fatal[c], missed[c]);
         if (injected[c] == 0) begin
           $error("upset class %s was never injected", UpsetNames[c]);
@@ -682,7 +750,7 @@ module tb;
           $error("no upset of class %s was flagged", UpsetNames[c]);
           errors++;
         end
-        if (c inside {9, 15} && flagged[c] != 0) begin
+        if (c inside {9, 15, 17, 18} && flagged[c] != 0) begin
           $error("an upset of the fill was flagged for a rewrite, which repeats its bad fill");
           errors++;
         end
@@ -692,6 +760,10 @@ module tb;
                self_check_events, idle_events, vote_events);
         errors++;
       end
+    end
+    if (aborts != 32'(abort_fill_job < num_jobs) + 32'(abort_run_job < num_jobs)) begin
+      $error("%0d aborts made", aborts);
+      errors++;
     end
     if (slverr_job < num_jobs && retries != 1 && !upset_state) begin
       $error("expected one repeated block after the write error, saw %0d", retries);
