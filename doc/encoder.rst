@@ -154,9 +154,11 @@ rate matcher can lose a block while it fills it. The next command decides:
   control sends the next block's command only after the rate matcher's
   ``StageOk`` for this one.
 
-A loaded buffer is matched ahead of a kept one, so a kept block of a
-finished job cannot answer a command of a later job with the same job
-number. At most one buffer is in the sent state. A kept buffer holds no
+A loaded buffer is matched ahead of a kept one. Job control sends an
+encode command only once the block's TB input is done, so a first command
+always finds its block loaded, and a kept block of a finished job never
+answers a command of a later job with the same job and block number. At
+most one buffer is in the sent state. A kept buffer holds no
 information columns of the next block, so the CRC stage's delivery of the
 block after next waits for the next command. The rate matcher is the
 slower stage, and ``make test ONLY=enc_chain@perf`` gives the same figure
@@ -444,8 +446,8 @@ double the rate matcher's flops and cells.
 ================ ========= ========= ================
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
-``mnc_enc``      70,252    9,497     3.07
-``mnc_ratmatch`` 83,397    9,095     1.34
+``mnc_enc``      70,120    9,497     3.44
+``mnc_ratmatch`` 83,377    9,110     0.87
 ================ ========= ========= ================
 
 The synthesis of the whole codec build is given in the implementation
@@ -478,9 +480,11 @@ test                               content
                                    a read word and a funnel chunk in flight, the packer accumulator
                                    and count, the leaving beat and the beat buffer's count, a
                                    divider remainder and step count, the fill accumulator and word
-                                   count, one copy of the voted state, and the checking reader's
-                                   state between blocks, in either copy of a pair; a flagged block
-                                   is written again and a lost one is delivered and filled again,
+                                   count, the driving fill's done flag and the checking fill's last
+                                   flag, one copy of every voted register, and the checking
+                                   reader's state between blocks, in either copy of a pair; a
+                                   flagged block is written again and a lost one is delivered and
+                                   filled again,
                                    every class but the voted state and the idle reader must be
                                    flagged at least once, the fill classes only as lost, and the
                                    bytes are compared with py3gpp's as before
@@ -489,6 +493,9 @@ test                               content
                                    stream, ``enc_chain@2`` from a random start state of the rate
                                    matcher
 ``enc@perf``                       the encode figures, with no stalls
+``ratmatch@abort``                 the jobs of ``ratmatch@1`` with block 1 of one job aborted in its
+                                   fill and block 1 of another in its write, after which each job
+                                   runs again from block 0 and its bytes are compared
 ``ratmatch@perf``                  the rate-matching figures, with no stalls
 ``enc_chain@perf``                 the chained figure, with no stalls
 ``make enc-selfcheck``             a copy of the design with one wrong lane in every extension parity

@@ -237,8 +237,8 @@ command     presented when
 ``tbin``    the previous block has its ``tbin_done``
 ``rm``      the previous block has its ``rm_done`` and the block's ``tbin``
             command has been accepted
-``enc``     the previous block has its ``enc_done`` and the block's ``rm``
-            command has been accepted
+``enc``     the previous block has its ``enc_done``, the block has its
+            ``tbin_done`` and the block's ``rm`` command has been accepted
 =========== ================================================================
 
 A job is finished when every block has all three done records, and its

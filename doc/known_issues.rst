@@ -245,11 +245,14 @@ Weaknesses
   flags a block whose data were right and costs a retry (for the fill, a
   second delivery from the encoder), and a pair disagreement seen
   between blocks is charged to the last block's job. The duplication
-  doubles the rate matcher (83,397 cells, ``make synth SYNTH_TOP=mnc_ratmatch
+  doubles the rate matcher (83,377 cells, ``make synth SYNTH_TOP=mnc_ratmatch
   SYNTH_KEEP= FILELIST=dv/unit/ratmatch/lint.f``). ``ratmatch@upset_state``
   requires each class to be flagged at least once, not every injection,
-  and does not inject the saved stream state, the geometry, request, end
-  and abort copies. The rate matcher's abort has no unit test.
+  and most classes are injected once a run. In one run a flip of the
+  stream share was injected twice and flagged once. Its voted class flips
+  one copy of every voted register once, during a write, and checks that
+  none is flagged. ``ratmatch@abort`` aborts one block in its fill and one
+  in its write, not in the divisions or in the held state.
 * In the CRC attach stage an even number of wrong bits in the word
   register, accumulator or column register within one block is not found
   by the block parity. ``crcattach@upset`` turns off the assertions

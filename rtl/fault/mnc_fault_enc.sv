@@ -310,7 +310,10 @@ module mnc_fault_enc
           && (d.rm_cb < d.tbin_cb || (d.rm_cb == d.tbin_cb && d.tbin_out))) begin
         d.rm_pres = 1'b1;
       end
-      if (!d.enc_pres && !d.enc_out && d.enc_cb != job.num_cb
+      // The encode command also waits for the block's TB input to be done, so that it always
+      // finds the block loaded. A command ahead of its block could otherwise be answered by a
+      // codeword that the encoder kept from an earlier job with the same job and block number.
+      if (!d.enc_pres && !d.enc_out && d.enc_cb != job.num_cb && d.enc_cb < d.tbin_cb
           && (d.enc_cb < d.rm_cb || (d.enc_cb == d.rm_cb && d.rm_out))) begin
         d.enc_pres = 1'b1;
       end
@@ -376,6 +379,8 @@ module mnc_fault_enc
     |=> (rm_cmd_valid_o && $stable(rm_cmd_o)) || !running);
   a_rm_before_enc: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     enc_cmd_valid_o |-> q.rm_cb > q.enc_cb || (q.rm_cb == q.enc_cb && q.rm_out));
+  a_tbin_before_enc: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    enc_cmd_valid_o |-> q.tbin_cb > q.enc_cb);
   a_one_encode_job: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     q.active |-> job_i[q.job].op);
 `endif

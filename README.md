@@ -75,9 +75,10 @@ manager.
   layout flow, linted, elaborated and tested beside the 384-lane build.
 - Codec build (`rtl/mnc_codec.f`): a CRC attach stage (CRC24A or CRC16,
   segmentation with CRC24B, fillers) with a checkpointed TB CRC, a QC
-  encoder with SECDED codeword buffers and an H·c = 0 check before any
-  column leaves, and a rate matcher with a SECDED buffer, Qm interleaving,
-  checkpointed stream state and duplicated datapath. Job control sequences
+  encoder with SECDED codeword buffers, an H·c = 0 check before any
+  column leaves and the last delivered codeword kept for a second delivery,
+  and a rate matcher with a SECDED buffer, Qm interleaving, checkpointed
+  stream state and duplicated datapath. Job control sequences
   encode jobs in a controller of its own, so an encode job runs beside a
   decode job, and the schedule unit serves the decoder first. Encode
   output, loopback through the decoder and mixed runs are tested at the top
