@@ -36,7 +36,8 @@ Features not built
   passed its kept check (64 minutes) on the RTL before job control held
   encode input during a decode load, and its merged check on the RTL of
   this release. The kept check of that last change of a few gates was not
-  run. ``make
+  run. ``mnc_fault_enc`` passed both checks again on this release's RTL,
+  with the retry of a block that the rate matcher has lost. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,
