@@ -16,20 +16,29 @@ TOTAL = re.compile(r"^seu: total (\d+) upsets, (\d+) correct, (\d+) counted, (\d
 MISSED = re.compile(r"^seu: missed (.+)$")
 UNKNOWN = re.compile(r"^seu: unknown (\d+) upsets hit a flop bit that held an unknown value, "
                      r"(\d+) drawn again$")
-LASTING = re.compile(r"^seu: lasting (\d+) faulted jobs were followed by a wrong clean job and a "
-                     r"reset$")
+ENDS = re.compile(r"^seu: ends correct (\d+) retried (\d+) wrong_data (\d+) no_retry (\d+) "
+                  r"lasting (\d+) hang (\d+)$")
+ENDINGS = ("correct", "retried", "wrong_data", "no_retry", "lasting", "hang")
+ENDING_TEXT = {
+    "correct": "correct",
+    "retried": "flagged and retried, clean follow-up job",
+    "wrong_data": "wrong data (delivered as OK, stray writes or nothing flagged)",
+    "no_retry": "flagged without a retry (FAULT, DESC_LOST or a lost record)",
+    "lasting": "lasting fault (clean follow-up job wrong)",
+    "hang": "hang (no record within the bound)",
+}
 KNOWN_LINES = (
     re.compile(r"^seu: \d+ places, \d+ bits to draw from"),
     re.compile(r"^seu: job kind \d+ takes \d+ cycles without an upset$"),
-    re.compile(r"^seu: [\d.]+ % of \d+ upsets correct or flagged, target 99 %$"),
+    re.compile(r"^seu: [\d.]+ % of \d+ upsets correct or flagged and retried, target 99 %$"),
 )
 
 
 def read_log(path, tallies, misses):
-    """Return the run's totals and unknown counts, and a list of lines it could not parse."""
+    """Return the run's totals, unknown counts and ends, and a list of lines it could not parse."""
     total = None
     unknown = None
-    lasting = None
+    ends = None
     unparsed = []
     with open(path, errors="replace") as handle:
         for line in handle:
@@ -54,17 +63,13 @@ def read_log(path, tallies, misses):
             if match:
                 unknown = (int(match.group(1)), int(match.group(2)))
                 continue
-            match = LASTING.match(line)
+            match = ENDS.match(line)
             if match:
-                lasting = int(match.group(1))
+                ends = dict(zip(ENDINGS, (int(value) for value in match.groups())))
                 continue
             if not any(pattern.match(line) for pattern in KNOWN_LINES):
                 unparsed.append(line)
-    if unknown is not None and lasting is not None:
-        unknown = unknown + (lasting,)
-    else:
-        unknown = None
-    return total, unknown, unparsed
+    return total, unknown, ends, unparsed
 
 
 def main():
@@ -81,7 +86,7 @@ def main():
     failed = False
     for path in arguments.logs:
         try:
-            total, unknown, unparsed = read_log(path, tallies, misses)
+            total, unknown, ends, unparsed = read_log(path, tallies, misses)
         except OSError as error:
             print(f"FAIL seu, cannot read {path}: {error}")
             failed = True
@@ -89,7 +94,7 @@ def main():
         for line in unparsed:
             print(f"FAIL seu, {path} has a line that is not understood: {line}")
             failed = True
-        if total is None or unknown is None:
+        if total is None or unknown is None or ends is None:
             print(f"FAIL seu, {path} has no final tally, the run did not finish")
             failed = True
             continue
@@ -98,10 +103,11 @@ def main():
             sums[name] += value
         sums["unknown"] += unknown[0]
         sums["redrawn"] += unknown[1]
-        sums["lasting"] += unknown[2]
+        for name in ENDINGS:
+            sums["end_" + name] += ends[name]
 
     for kind in ("unit", "class"):
-        print(f"by {kind} (correct, flagged, missed, hung)")
+        print(f"by {kind} (correct, flagged and retried, missed, hung)")
         for name, counts in sorted(tallies[kind].items()):
             print(f"  {name:<36} {counts['correct']:>6} {counts['flagged']:>6} "
                   f"{counts['miss']:>6} {counts['hang']:>6}")
@@ -119,10 +125,18 @@ def main():
               "and hangs")
         failed = True
     print(f"{sums['unknown']} upsets hit a flop bit that held an unknown value. "
-          f"{sums['redrawn']} of them ended correct or flagged, were not counted and were "
+          f"{sums['redrawn']} of them ended correct or flagged and retried, were not counted and were "
           "drawn again, and the rest are counted with their outcome")
-    print(f"{sums['lasting']} faulted jobs were followed by a clean job that was wrong too, "
-          "after which the block was reset")
+    print("by end")
+    for name in ENDINGS:
+        print(f"  {ENDING_TEXT[name]:<62} {sums['end_' + name]:>6}")
+    end_sum = sum(sums["end_" + name] for name in ENDINGS)
+    missed_ends = sum(sums["end_" + name] for name in ("wrong_data", "no_retry", "lasting"))
+    if (end_sum != sums["upsets"] or sums["end_correct"] != sums["correct"]
+            or sums["end_retried"] != sums["flagged"] or missed_ends != sums["missed"]
+            or sums["end_hang"] != sums["hung"]):
+        print("FAIL seu, the end counts do not add up to the totals")
+        failed = True
     if sums["upsets"] != arguments.upsets:
         print(f"FAIL seu, {sums['upsets']} upsets counted, {arguments.upsets} requested")
         failed = True
@@ -130,10 +144,12 @@ def main():
     good = sums["correct"] + sums["flagged"]
     percent = 100.0 * good / sums["upsets"] if sums["upsets"] else 0.0
     print(f"{sums['upsets']} upsets in {len(arguments.logs)} runs: {sums['correct']} correct "
-          f"({sums['counted']} of them counted), {sums['flagged']} flagged, {sums['missed']} "
-          f"missed, {sums['hung']} hung, {sums['cycles']} cycles")
-    print(f"target: at least {TARGET_PERCENT:.0f} % of {TARGET_UPSETS:,} upsets correct or flagged")
-    print(f"figure: {good} of {sums['upsets']:,} upsets correct or flagged, {percent:.2f} %")
+          f"({sums['counted']} of them counted), {sums['flagged']} flagged and retried, "
+          f"{sums['missed']} missed, {sums['hung']} hung, {sums['cycles']} cycles")
+    print(f"target: at least {TARGET_PERCENT:.0f} % of {TARGET_UPSETS:,} upsets correct or "
+          "flagged and retried")
+    print(f"figure: {good} of {sums['upsets']:,} upsets correct or flagged and retried, "
+          f"{percent:.2f} %")
     if sums["upsets"] != TARGET_UPSETS:
         print(f"note: this campaign has {sums['upsets']:,} upsets, not the target's "
               f"{TARGET_UPSETS:,}")

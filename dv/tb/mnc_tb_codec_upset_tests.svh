@@ -54,47 +54,40 @@ function automatic string encode_record_differences(input mnc_desc_t desc,
   return text;
 endfunction
 
-// the outcome of one upset in an encode job, by the rules of judge_upset
+// the end of one upset in an encode job, by the rules of judge_job
 task automatic judge_encode_upset(input mnc_desc_t desc, input mnc_tb_codec_case item,
                                   input bit got, input bit lost, input mnc_record_t rec,
                                   input longint unsigned bound,
                                   inout upset_counts_t last_counts,
-                                  output upset_outcome_e outcome, output bit flagged,
+                                  output upset_end_e ending, output bit flagged,
                                   output string detail);
   upset_counts_t counts;
   int unsigned   wrong;
   int unsigned   stray;
   string         differences;
+  string         reason;
   read_upset_counts(counts);
   flagged = counts.log_count != last_counts.log_count || counts.ecc_corrected != 0 ||
       counts.ecc_uncorrectable != 0 || counts.tmr_mismatch != 0;
   last_counts = counts;
   if (!got) begin
-    outcome = UpsetHang;
-    detail  = $sformatf("no record within %0d cycles", bound);
+    ending = EndHang;
+    detail = $sformatf("no record within %0d cycles", bound);
   end else if (lost) begin
     host.apb_check(RegStatus, StatusRecordLost, StatusRecordLost);
     host.apb_write(RegStatus, StatusRecordLost);
     host.apb_write(RegIrqStatus, IrqRecordLost);
-    outcome = UpsetFlagged;
-    detail  = "record lost, PSLVERR and RECORD_LOST";
+    ending = EndNoRetry;
+    detail = "record lost, PSLVERR and RECORD_LOST, no RETRIES to read";
   end else begin
     compare_encode_output(desc, item, wrong, stray);
     differences = encode_record_differences(desc, rec);
     flagged |= rec.retries != 0 || rec.corrected != 0 || rec.uncorrectable != 0;
-    detail = $sformatf("%s, %0d output bytes wrong, %0d stray bytes, differs in:%s",
-                       record_text(rec), wrong, stray, differences);
-    if (rec.status inside {StatusFault, StatusDescLost} &&
-        (rec.tag == desc.tag || rec.status == StatusDescLost)) begin
-      outcome = UpsetFlagged;
-    end else if (wrong == 0 && stray == 0 && differences == "") begin
-      outcome = UpsetCorrect;
-    end else if (flagged && wrong == 0 && stray == 0 && rec.status == StatusOk &&
-                 rec.tag == desc.tag) begin
-      outcome = UpsetFlagged;
-    end else begin
-      outcome = UpsetMiss;
-    end
+    ending = record_end(rec, StatusOk, 0, rec.tag == desc.tag || rec.status == StatusDescLost,
+                        wrong, stray, differences, reason);
+    detail = $sformatf("%s%s, %0d output bytes wrong, %0d stray bytes, differs in:%s",
+                       reason == "" ? "" : {reason, ", "}, record_text(rec), wrong, stray,
+                       differences);
   end
 endtask
 
@@ -147,10 +140,10 @@ task automatic test_codec_seu();
   int unsigned      unknown_bits;
   int unsigned      redrawn;
   int unsigned      landed;
-  int unsigned      lasting;
   mnc_tb_codec_case items       [NumSeuEncodes];
   longint unsigned  duration    [NumSeuKinds];
   int unsigned      tally       [upset_outcome_e];
+  int unsigned      ends        [upset_end_e];
   int unsigned      op_tally    [2][upset_outcome_e];
   int unsigned      counted;
   int unsigned      class_tally [string][upset_outcome_e];
@@ -183,11 +176,11 @@ task automatic test_codec_seu();
   unknown_bits = 0;
   redrawn = 0;
   landed = 0;
-  lasting = 0;
   tally[UpsetCorrect] = 0;
   tally[UpsetFlagged] = 0;
   tally[UpsetMiss]    = 0;
   tally[UpsetHang]    = 0;
+  for (int e = EndCorrect; e <= EndHang; e++) ends[upset_end_e'(e)] = 0;
   for (int op = 0; op < 2; op++) begin
     op_tally[op][UpsetCorrect] = 0;
     op_tally[op][UpsetFlagged] = 0;
@@ -234,6 +227,7 @@ task automatic test_codec_seu();
     mnc_record_t     rec;
     upset_t          upset;
     upset_outcome_e  outcome;
+    upset_end_e      ending;
     int unsigned     kind;
     int unsigned     place;
     int unsigned     encode;
@@ -297,30 +291,46 @@ task automatic test_codec_seu();
     if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
     if (!upset.known) unknown_bits++;
     if (is_encode) begin
-      judge_encode_upset(desc, items[encode], got, lost, rec, bound, last_counts, outcome,
+      judge_encode_upset(desc, items[encode], got, lost, rec, bound, last_counts, ending,
                          flagged, detail);
     end else begin
       if (got) job.record_cycle = cycle;
       job.seen = 1;
-      judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
+      judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
     end
 
     // a flip of an unknown bit changes nothing, so it is drawn again, as in the decode campaign
-    if (!upset.known && outcome inside {UpsetCorrect, UpsetFlagged}) begin
+    if (!upset.known && ending inside {EndCorrect, EndRetried}) begin
       redrawn++;
       $display("seu %0d: %s, job tag %h kind %0d: %s, not counted and drawn again", n,
-               upset_text(upset), desc.tag, kind, outcome.name());
-      if (got && rec.status inside {StatusFault, StatusDescLost}) begin
-        host.apb_write(RegHaltClear, 32'h1);
-        host.apb_write(RegIrqStatus, 32'h3f);
-      end
+               upset_text(upset), desc.tag, kind, end_text(ending));
+      clear_fault(got, lost, rec);
       sb.jobs.delete();
       sb.posted.delete();
       continue;
     end
     landed++;
 
+    // a clean follow-up job of the kind after every end but a correct one, as in the decode
+    // campaign, and a reset after every miss
+    if (ending != EndCorrect && ending != EndHang) begin
+      bit clean;
+      clear_fault(got, lost, rec);
+      sb.jobs.delete();
+      sb.posted.delete();
+      if (is_encode) probe_encode(items[encode], n, bound, clean);
+      else probe_job(kind, n, wdog, bound, clean);
+      settle_end(ending, clean, detail);
+      host.apb_write(RegIrqStatus, 32'h3f);
+    end
+    if (ending != EndCorrect && ending != EndRetried) begin
+      seu_bring_up(wdog);
+    end
+    read_upset_counts(last_counts);
+    outcome = outcome_of(ending);
+
     tally[outcome]++;
+    ends[ending]++;
     op_tally[is_encode][outcome]++;
     if (outcome == UpsetCorrect && flagged) counted++;
     begin
@@ -339,52 +349,18 @@ task automatic test_codec_seu();
     end
     $display("seu %0d: %s, job tag %h kind %0d pushed at %0d, upset %0d cycles later: %s%s", n,
              upset_text(upset), desc.tag, kind, push_cycle, upset.cycle - push_cycle,
-             outcome.name(), (outcome == UpsetCorrect) ? (flagged ? ", counted" : "") : {", ", detail});
-
-    // a miss runs the kind once more without an upset, and the block is reset after it
-    if (outcome == UpsetMiss) begin
-      bit clean;
-      sb.jobs.delete();
-      sb.posted.delete();
-      if (is_encode) probe_encode(items[encode], n, bound, clean);
-      else probe_job(kind, n, wdog, bound, clean);
-      if (!clean) detail = {detail, ", the next job of the kind without an upset is wrong too"};
-      seu_bring_up(wdog);
-      read_upset_counts(last_counts);
-    end
+             outcome.name(), (outcome == UpsetCorrect) ? (flagged ? ", counted" : "") :
+             {", ", end_text(ending), ", ", detail});
     if (outcome inside {UpsetMiss, UpsetHang}) begin
-      $display("seu %0d: MISS %s at cycle %0d (%s), previous upset %s: %s", n,
+      $display("seu %0d: MISS %s at cycle %0d (%s), previous upset %s: %s, %s", n,
                upset_places[place].name, upset.cycle, upset_text(upset), upset_text(previous),
-               detail);
-      misses.push_back($sformatf("%s, %s, %s job kind %0d, previous upset %s, %s",
-                                 outcome == UpsetHang ? "hang" : "miss", upset_text(upset),
+               end_text(ending), detail);
+      misses.push_back($sformatf("%s: %s, %s job kind %0d, previous upset %s, %s",
+                                 end_text(ending), upset_text(upset),
                                  is_encode ? "encode" : "decode", kind, upset_text(previous),
                                  detail));
     end
     previous = upset;
-
-    // a faulted job is followed by one clean job of its kind, and the block is reset when that
-    // one is wrong too
-    if (outcome == UpsetHang) begin
-      seu_bring_up(wdog);
-      read_upset_counts(last_counts);
-    end else if (outcome != UpsetMiss && got && rec.status inside {StatusFault, StatusDescLost})
-    begin
-      bit clean;
-      host.apb_write(RegHaltClear, 32'h1);
-      host.apb_write(RegIrqStatus, 32'h3f);
-      sb.jobs.delete();
-      sb.posted.delete();
-      if (is_encode) probe_encode(items[encode], n, bound, clean);
-      else probe_job(kind, n, wdog, bound, clean);
-      if (!clean) begin
-        lasting++;
-        $display("seu %0d: the next job of the kind without an upset is wrong too, block reset", n);
-        seu_bring_up(wdog);
-      end
-      host.apb_write(RegIrqStatus, 32'h3f);
-      read_upset_counts(last_counts);
-    end
     sb.jobs.delete();
     sb.posted.delete();
   end
@@ -408,16 +384,17 @@ task automatic test_codec_seu();
   foreach (misses[i]) $display("seu: missed %s", misses[i]);
   $display("seu: unknown %0d upsets hit a flop bit that held an unknown value, %0d drawn again",
            unknown_bits, redrawn);
-  $display("seu: lasting %0d faulted jobs were followed by a wrong clean job and a reset", lasting);
+  print_ends(ends);
   good_percent = upsets == 0 ? 0.0 :
       100.0 * real'(tally[UpsetCorrect] + tally[UpsetFlagged]) / real'(upsets);
   $display("seu: total %0d upsets, %0d correct, %0d counted, %0d flagged, %0d missed, %0d hung, %0d cycles",
            landed, tally[UpsetCorrect], counted, tally[UpsetFlagged], tally[UpsetMiss],
            tally[UpsetHang], cycle);
-  $display("seu: %0.2f %% of %0d upsets correct or flagged, target 99 %%", good_percent, upsets);
+  $display("seu: %0.2f %% of %0d upsets correct or flagged and retried, target 99 %%",
+           good_percent, upsets);
   if (upsets == 0 || good_percent < 99.0) begin
-    sb.fail($sformatf("%0.2f %% of %0d upsets ended correct or flagged, below 99 %%", good_percent,
-                      upsets));
+    sb.fail($sformatf("%0.2f %% of %0d upsets ended correct or flagged and retried, below 99 %%",
+                      good_percent, upsets));
   end
 endtask
 

@@ -370,6 +370,7 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
   for (int unsigned n = 0; landed < upsets; n++) begin
     upset_t          upset;
     upset_outcome_e  outcome;
+    upset_end_e      ending;
     longint unsigned offset;
     longint unsigned probe_hash;
     bit              found;
@@ -482,17 +483,29 @@ task automatic test_upset_class_live(input upset_class_t upset_class, input int 
     watch_writes = 1'b0;
     job.seen = 1;
     if (!upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
-    judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
+    judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
     retried = got && !lost && rec.retries != job.model.record.retries;
+
+    // a flagged, retried run stands when the same job then runs clean
+    if (ending == EndRetried) begin
+      bit clean;
+      clear_fault(got, lost, rec);
+      sb.jobs.delete();
+      sb.posted.delete();
+      rerun_job(desc, 16'(16'h6a00 + n), bound, clean);
+      settle_end(ending, clean, detail);
+    end
+    outcome = outcome_of(ending);
+    detail = {end_text(ending), ", ", detail};
     good = outcome inside {UpsetCorrect, UpsetFlagged};
     if (live_unit != "dma") begin
       good &= flagged || retried;
-      expected = "flagged";
+      expected = "flagged and retried, or correct and counted";
     end else if (has_prefix(upset_places[upset.place].name, counted_words)) begin
       good &= flagged || retried;
-      expected = "correct and counted, or flagged";
+      expected = "correct and counted, or flagged and retried";
     end else begin
-      expected = "correct or flagged";
+      expected = "correct, or flagged and retried";
     end
     landed++;
     if (has_prefix(live_at, "X at")) probe_x++;

@@ -158,54 +158,137 @@ function automatic string record_differences(input mnc_tb_job job, input mnc_rec
   return text;
 endfunction
 
-// The outcome of one upset, from the record, the job's memory and the counters that software
-// sees. Flagged means that the record, the log or a counter shows the upset.
-task automatic judge_upset(input mnc_tb_job job, input bit got, input bit lost,
-                           input mnc_record_t rec, input longint unsigned bound,
-                           inout upset_counts_t last_counts, output upset_outcome_e outcome,
-                           output bit flagged, output string detail);
+// How the job of one upset ended. Only a correct job and a flagged, retried job whose clean
+// follow-up job is correct meet the target, every other end is a miss.
+typedef enum int unsigned {
+  EndCorrect,
+  EndRetried,
+  EndWrongData,
+  EndNoRetry,
+  EndLasting,
+  EndHang
+} upset_end_e;
+
+function automatic string end_text(input upset_end_e ending);
+  case (ending)
+    EndCorrect:   return "correct";
+    EndRetried:   return "flagged and retried";
+    EndWrongData: return "wrong data";
+    EndNoRetry:   return "flagged without a retry";
+    EndLasting:   return "lasting fault";
+    default:      return "hang";
+  endcase
+endfunction
+
+function automatic upset_outcome_e outcome_of(input upset_end_e ending);
+  case (ending)
+    EndCorrect: return UpsetCorrect;
+    EndRetried: return UpsetFlagged;
+    EndHang:    return UpsetHang;
+    default:    return UpsetMiss;
+  endcase
+endfunction
+
+// the end of a job that posted a readable record, from its record, output and stray writes
+function automatic upset_end_e record_end(input mnc_record_t rec, input mnc_status_e exp_status,
+                                          input int unsigned exp_retries, input bit named,
+                                          input int unsigned wrong, input int unsigned stray,
+                                          input string differences, output string reason);
+  bit shown;
+  shown = rec.status != exp_status || rec.corrected != 0 || rec.uncorrectable != 0;
+  reason = "";
+  if (wrong == 0 && stray == 0 && differences == "") return EndCorrect;
+  if (stray != 0) begin
+    reason = "bytes written outside the job's regions";
+    return EndWrongData;
+  end
+  if (!named) begin
+    reason = "the record names another job";
+    return EndWrongData;
+  end
+  if (rec.status == StatusOk) begin
+    reason = "delivered as OK with wrong output or record";
+    return EndWrongData;
+  end
+  if (!shown) begin
+    reason = "wrong output or record with nothing in the record";
+    return EndWrongData;
+  end
+  if (32'(rec.retries) <= exp_retries) begin
+    reason = "flagged, RETRIES not above the model's";
+    return EndNoRetry;
+  end
+  return EndRetried;
+endfunction
+
+// The end of one upset, from the record, the job's memory and the counters that software sees.
+// flagged tells whether the record, the log or a counter shows the upset. A flagged, retried
+// end holds only once the caller has run a clean follow-up job.
+task automatic judge_job(input mnc_tb_job job, input bit got, input bit lost,
+                         input mnc_record_t rec, input longint unsigned bound,
+                         inout upset_counts_t last_counts, output upset_end_e ending,
+                         output bit flagged, output string detail);
   upset_counts_t counts;
   int unsigned   wrong;
   int unsigned   stray;
   string         differences;
+  string         reason;
   read_upset_counts(counts);
   flagged = counts.log_count != last_counts.log_count || counts.ecc_corrected != 0 ||
       counts.ecc_uncorrectable != 0 || counts.tmr_mismatch != 0;
   last_counts = counts;
-  wrong = 0;
-  stray = 0;
-  differences = "";
   if (!got && ring_moved_back) begin
-    outcome = UpsetHang;
-    detail  = "no record, RING_HEAD moved back as after a reset of the block";
+    ending = EndHang;
+    detail = "no record, RING_HEAD moved back as after a reset of the block";
   end else if (!got) begin
-    outcome = UpsetHang;
-    detail  = $sformatf("no record within %0d cycles", bound);
+    ending = EndHang;
+    detail = $sformatf("no record within %0d cycles", bound);
   end else if (lost) begin
     host.apb_check(RegStatus, StatusRecordLost, StatusRecordLost);
     host.apb_write(RegStatus, StatusRecordLost);
     host.apb_write(RegIrqStatus, IrqRecordLost);
-    outcome = UpsetFlagged;
-    detail  = "record lost, PSLVERR and RECORD_LOST";
+    ending = EndNoRetry;
+    detail = "record lost, PSLVERR and RECORD_LOST, no RETRIES to read";
   end else begin
     compare_output(job, wrong, stray);
     differences = record_differences(job, rec);
     flagged |= rec.retries != 0 || rec.corrected != 0 || rec.uncorrectable != 0;
-    detail = $sformatf("%s, %0d output or HARQ bytes wrong, %0d stray bytes, differs in:%s",
-                       record_text(rec), wrong, stray, differences);
-    if (rec.status inside {StatusFault, StatusDescLost} &&
-        (rec.tag == job.desc.tag || rec.status == StatusDescLost)) begin
-      outcome = UpsetFlagged;
-    end else if (wrong == 0 && stray == 0 && differences == "") begin
-      outcome = UpsetCorrect;
-    end else if (flagged && stray == 0 && rec.status == StatusFail) begin
-      outcome = UpsetFlagged;
-    end else if (flagged && wrong == 0 && stray == 0 &&
-                 rec.status == job.model.record.status) begin
-      outcome = UpsetFlagged;
-    end else begin
-      outcome = UpsetMiss;
-    end
+    ending = record_end(rec, job.model.record.status, 32'(job.model.record.retries),
+                        rec.tag == job.desc.tag || rec.status == StatusDescLost, wrong, stray,
+                        differences, reason);
+    detail = $sformatf("%s%s, %0d output or HARQ bytes wrong, %0d stray bytes, differs in:%s",
+                       reason == "" ? "" : {reason, ", "}, record_text(rec), wrong, stray,
+                       differences);
+  end
+endtask
+
+// the same judgement as a campaign outcome, for tests that need no follow-up job
+task automatic judge_upset(input mnc_tb_job job, input bit got, input bit lost,
+                           input mnc_record_t rec, input longint unsigned bound,
+                           inout upset_counts_t last_counts, output upset_outcome_e outcome,
+                           output bit flagged, output string detail);
+  upset_end_e ending;
+  judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
+  outcome = outcome_of(ending);
+endtask
+
+// a flagged and retried job stands when the clean follow-up job is correct
+function automatic void settle_end(inout upset_end_e ending, input bit clean,
+                                   inout string detail);
+  if (clean) return;
+  if (ending == EndRetried) begin
+    ending = EndLasting;
+    detail = {"the clean follow-up job is wrong, ", detail};
+  end else begin
+    detail = {detail, ", the clean follow-up job is wrong too"};
+  end
+endfunction
+
+// halt and interrupts cleared after a faulted job, so that the follow-up job can run
+task automatic clear_fault(input bit got, input bit lost, input mnc_record_t rec);
+  if (got && !lost && rec.status inside {StatusFault, StatusDescLost}) begin
+    host.apb_write(RegHaltClear, 32'h1);
+    host.apb_write(RegIrqStatus, 32'h3f);
   end
 endtask
 
@@ -221,9 +304,9 @@ task automatic test_seu();
   int unsigned     unknown_bits;
   int unsigned     redrawn;
   int unsigned     landed;
-  int unsigned     lasting;
   longint unsigned duration          [NumUpsetJobs];
   int unsigned     tally             [upset_outcome_e];
+  int unsigned     ends              [upset_end_e];
   int unsigned     counted;
   int unsigned     class_tally       [string][upset_outcome_e];
   int unsigned     unit_tally        [string][upset_outcome_e];
@@ -251,11 +334,11 @@ task automatic test_seu();
   unknown_bits = 0;
   redrawn = 0;
   landed = 0;
-  lasting = 0;
   tally[UpsetCorrect] = 0;
   tally[UpsetFlagged] = 0;
   tally[UpsetMiss]    = 0;
   tally[UpsetHang]    = 0;
+  for (int e = EndCorrect; e <= EndHang; e++) ends[upset_end_e'(e)] = 0;
   counted = 0;
   previous.place = 0;
   previous.cycle = 0;
@@ -289,6 +372,7 @@ task automatic test_seu();
     mnc_record_t     rec;
     upset_t          upset;
     upset_outcome_e  outcome;
+    upset_end_e      ending;
     int unsigned     kind;
     int unsigned     place;
     bit              got;
@@ -343,25 +427,41 @@ task automatic test_seu();
     if (!upset.known) unknown_bits++;
     job.seen = 1;
 
-    judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
+    judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
 
     // A flip of an unknown bit leaves it unknown and changes nothing, so it is drawn again.
-    // Its job still counts when it ended in a miss or a hang, which an earlier upset caused.
-    if (!upset.known && outcome inside {UpsetCorrect, UpsetFlagged}) begin
+    // Its job still counts when it went wrong, which an earlier upset caused.
+    if (!upset.known && ending inside {EndCorrect, EndRetried}) begin
       redrawn++;
       $display("seu %0d: %s, job tag %h kind %0d: %s, not counted and drawn again", n,
-               upset_text(upset), desc.tag, kind, outcome.name());
-      if (got && rec.status inside {StatusFault, StatusDescLost}) begin
-        host.apb_write(RegHaltClear, 32'h1);
-        host.apb_write(RegIrqStatus, 32'h3f);
-      end
+               upset_text(upset), desc.tag, kind, end_text(ending));
+      clear_fault(got, lost, rec);
       sb.jobs.delete();
       sb.posted.delete();
       continue;
     end
     landed++;
 
+    // Every job that did not end correct is followed by one clean job of its kind. A flagged,
+    // retried job whose follow-up is wrong left a lasting fault. The block is reset after every
+    // miss, so that one upset does not count in every later job.
+    if (ending != EndCorrect && ending != EndHang) begin
+      bit clean;
+      clear_fault(got, lost, rec);
+      sb.jobs.delete();
+      sb.posted.delete();
+      probe_job(kind, n, wdog, bound, clean);
+      settle_end(ending, clean, detail);
+      host.apb_write(RegIrqStatus, 32'h3f);
+    end
+    if (ending != EndCorrect && ending != EndRetried) begin
+      seu_bring_up(wdog);
+    end
+    read_upset_counts(last_counts);
+    outcome = outcome_of(ending);
+
     tally[outcome]++;
+    ends[ending]++;
     if (outcome == UpsetCorrect && flagged) counted++;
     begin
       string group;
@@ -379,51 +479,17 @@ task automatic test_seu();
     end
     $display("seu %0d: %s, job tag %h kind %0d pushed at %0d, upset %0d cycles later: %s%s", n,
              upset_text(upset), desc.tag, kind, job.push_cycle, upset.cycle - job.push_cycle,
-             outcome.name(), (outcome == UpsetCorrect) ? (flagged ? ", counted" : "") : {", ", detail});
-    // A miss runs the same job kind once more without an upset. If that job is wrong too, the
-    // block holds lasting damage, which may come from this upset or an earlier one, so the block
-    // is reset to keep one upset from counting in every later job.
-    if (outcome == UpsetMiss) begin
-      bit clean;
-      sb.jobs.delete();
-      sb.posted.delete();
-      probe_job(kind, n, wdog, bound, clean);
-      if (!clean) detail = {detail, ", the next job of the kind without an upset is wrong too"};
-      seu_bring_up(wdog);
-      read_upset_counts(last_counts);
-    end
+             outcome.name(), (outcome == UpsetCorrect) ? (flagged ? ", counted" : "") :
+             {", ", end_text(ending), ", ", detail});
     if (outcome inside {UpsetMiss, UpsetHang}) begin
-      $display("seu %0d: MISS %s at cycle %0d (%s), previous upset %s: %s", n,
+      $display("seu %0d: MISS %s at cycle %0d (%s), previous upset %s: %s, %s", n,
                upset_places[place].name, upset.cycle, upset_text(upset), upset_text(previous),
-               detail);
-      misses.push_back($sformatf("%s, %s, job kind %0d, previous upset %s, %s",
-                                 outcome == UpsetHang ? "hang" : "miss", upset_text(upset), kind,
+               end_text(ending), detail);
+      misses.push_back($sformatf("%s: %s, job kind %0d, previous upset %s, %s",
+                                 end_text(ending), upset_text(upset), kind,
                                  upset_text(previous), detail));
     end
     previous = upset;
-
-    // Recover for the next job. A faulted job is followed by one clean job of its kind, and
-    // when that one is wrong too the block is reset, so that later upsets do not count as
-    // flagged only because the block stays broken.
-    if (outcome == UpsetHang) begin
-      seu_bring_up(wdog);
-      read_upset_counts(last_counts);
-    end else if (outcome != UpsetMiss && got && rec.status inside {StatusFault, StatusDescLost})
-    begin
-      bit clean;
-      host.apb_write(RegHaltClear, 32'h1);
-      host.apb_write(RegIrqStatus, 32'h3f);
-      sb.jobs.delete();
-      sb.posted.delete();
-      probe_job(kind, n, wdog, bound, clean);
-      if (!clean) begin
-        lasting++;
-        $display("seu %0d: the next job of the kind without an upset is wrong too, block reset", n);
-        seu_bring_up(wdog);
-      end
-      host.apb_write(RegIrqStatus, 32'h3f);
-      read_upset_counts(last_counts);
-    end
     sb.jobs.delete();
     sb.posted.delete();
   end
@@ -442,16 +508,17 @@ task automatic test_seu();
   foreach (misses[i]) $display("seu: missed %s", misses[i]);
   $display("seu: unknown %0d upsets hit a flop bit that held an unknown value, %0d drawn again",
            unknown_bits, redrawn);
-  $display("seu: lasting %0d faulted jobs were followed by a wrong clean job and a reset", lasting);
+  print_ends(ends);
   good_percent = upsets == 0 ? 0.0 :
       100.0 * real'(tally[UpsetCorrect] + tally[UpsetFlagged]) / real'(upsets);
   $display("seu: total %0d upsets, %0d correct, %0d counted, %0d flagged, %0d missed, %0d hung, %0d cycles",
            landed, tally[UpsetCorrect], counted, tally[UpsetFlagged], tally[UpsetMiss],
            tally[UpsetHang], cycle);
-  $display("seu: %0.2f %% of %0d upsets correct or flagged, target 99 %%", good_percent, upsets);
+  $display("seu: %0.2f %% of %0d upsets correct or flagged and retried, target 99 %%",
+           good_percent, upsets);
   if (upsets == 0 || good_percent < 99.0) begin
-    sb.fail($sformatf("%0.2f %% of %0d upsets ended correct or flagged, below 99 %%", good_percent,
-                      upsets));
+    sb.fail($sformatf("%0.2f %% of %0d upsets ended correct or flagged and retried, below 99 %%",
+                      good_percent, upsets));
   end
 
   // places whose upsets must be retried or masked, never a fault
@@ -459,10 +526,14 @@ task automatic test_seu();
     sb.fail($sformatf("%0d of %0d upsets did not end correct", landed - tally[UpsetCorrect],
                       landed));
   end
-  if (expect_correct && lasting != 0) begin
-    sb.fail($sformatf("%0d faulted jobs left the block wrong until reset", lasting));
-  end
 endtask
+
+// the upsets of each end, in one line that the summary of a split campaign adds up
+function automatic void print_ends(input int unsigned ends[upset_end_e]);
+  $display("seu: ends correct %0d retried %0d wrong_data %0d no_retry %0d lasting %0d hang %0d",
+           ends[EndCorrect], ends[EndRetried], ends[EndWrongData], ends[EndNoRetry],
+           ends[EndLasting], ends[EndHang]);
+endfunction
 
 // true while a unit holds work of a job, seen on its idle_job_o port, while the AXI port has
 // reads or writes outstanding or a W beat presented, when rate recovery takes an LLR beat or the
@@ -589,6 +660,7 @@ task automatic test_upset_class();
     mnc_record_t     rec;
     upset_t          upset;
     upset_outcome_e  outcome;
+    upset_end_e      ending;
     int unsigned     place;
     bit              got;
     bit              lost;
@@ -645,7 +717,8 @@ task automatic test_upset_class();
     watch_writes = 1'b0;
     job.seen = 1;
     if (!late && !upset.held) sb.fail($sformatf("the injector did not reach %s", upset_text(upset)));
-    judge_upset(job, got, lost, rec, bound, last_counts, outcome, flagged, detail);
+    judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
+    outcome = outcome_of(ending);
     retried = got && !lost && rec.retries != job.model.record.retries;
 
     // a run whose upset found no work or an unknown bit is drawn again, unless it went wrong
@@ -683,64 +756,79 @@ task automatic test_upset_class();
           read_upset_counts(last_counts);
           verdict = "correct or flagged, CFG_ERR and STATUS.CFG_PARITY set, cleared by a write";
         end
-        default: verdict = "correct or flagged";
+        default: verdict = "correct, or flagged and retried";
       endcase
+
+      // a flagged, retried run stands when the same job then runs clean
+      if (ending == EndRetried) begin
+        bit clean;
+        clear_fault(got, lost, rec);
+        sb.jobs.delete();
+        sb.posted.delete();
+        rerun_job(desc, 16'(16'h6a00 + n), bound, clean);
+        settle_end(ending, clean, detail);
+        host.apb_write(RegIrqStatus, 32'h3f);
+        read_upset_counts(last_counts);
+        if (ending == EndLasting) begin
+          lasting++;
+          outcome = UpsetMiss;
+          good = 1'b0;
+        end
+      end
       if (flagged || retried) acted++;
       if (!good) failures++;
-      $display("upset_class %0d: %s, %0d cycles after the push: %s%s, %s, expected %s", n,
+      $display("upset_class %0d: %s, %0d cycles after the push: %s%s, %s, %s, expected %s", n,
                upset_text(upset), upset.cycle - job.push_cycle, outcome.name(),
-               flagged ? " and counted" : "", detail, verdict);
-      if (!good) sb.fail($sformatf("%s: %s ended %s, expected %s", upset_class.name,
-                                   upset_text(upset), outcome.name(), verdict));
+               flagged ? " and counted" : "", end_text(ending), detail, verdict);
+      if (!good) sb.fail($sformatf("%s: %s ended %s (%s), expected %s", upset_class.name,
+                                   upset_text(upset), outcome.name(), end_text(ending),
+                                   verdict));
     end
 
-    // Recover for the next run. A faulted run is followed by the same job without an upset,
-    // and the block is reset when that one is wrong too.
-    if (outcome inside {UpsetMiss, UpsetHang}) begin
+    // recover for the next run, from reset after a miss, a hang or a redrawn run that went wrong
+    clear_fault(got, lost, rec);
+    if (ending != EndCorrect && ending != EndRetried) begin
       seu_bring_up(wdog);
-      read_upset_counts(last_counts);
-    end else if (got && rec.status inside {StatusFault, StatusDescLost}) begin
-      mnc_tb_job   probe;
-      mnc_record_t probe_rec;
-      int unsigned wrong;
-      int unsigned stray;
-      bit          probe_got;
-      bit          probe_lost;
-      host.apb_write(RegHaltClear, 32'h1);
-      host.apb_write(RegIrqStatus, 32'h3f);
-      sb.jobs.delete();
-      sb.posted.delete();
-      restore_job_input();
-      desc.tag = 16'(16'h6a00 + n);
-      u_mem.clear_written();
-      push_quiet(desc, 0, probe);
-      probe_got  = 1'b0;
-      probe_lost = 1'b0;
-      while (!probe_got && cycle - probe.push_cycle < bound) begin
-        host.idle(32);
-        take_record(probe_got, probe_lost, probe_rec);
-      end
-      probe.seen = 1;
-      wrong = 1;
-      stray = 0;
-      if (probe_got && !probe_lost) compare_output(probe, wrong, stray);
-      if (!probe_got || probe_lost || wrong != 0 || stray != 0 ||
-          record_differences(probe, probe_rec) != "") begin
-        lasting++;
-        $display("upset_class %0d: the same job without an upset is wrong too, block reset", n);
-        seu_bring_up(wdog);
-      end
-      host.apb_write(RegIrqStatus, 32'h3f);
-      read_upset_counts(last_counts);
     end
+    host.apb_write(RegIrqStatus, 32'h3f);
+    read_upset_counts(last_counts);
     sb.jobs.delete();
     sb.posted.delete();
   end
 
-  $display("upset_class: %s, %0d upsets, %0d detected or counted, %0d not as expected, %0d left the block wrong until reset",
+  $display("upset_class: %s, %0d upsets, %0d detected or counted, %0d not as expected, %0d lasting faults",
            upset_class.name, landed, acted, failures, lasting);
   if (upset_class.rule == ExpectDetected && acted == 0)
     sb.fail($sformatf("no upset in %s was detected", upset_class.name));
+endtask
+
+// the job of a class run once more without an upset, from the same input, under a new tag
+task automatic rerun_job(input mnc_desc_t desc, input logic [15:0] tag,
+                         input longint unsigned bound, output bit clean);
+  mnc_tb_job   job;
+  mnc_record_t rec;
+  bit          got;
+  bit          lost;
+  int unsigned wrong;
+  int unsigned stray;
+  restore_job_input();
+  desc.tag = tag;
+  u_mem.clear_written();
+  push_quiet(desc, 0, job);
+  got  = 1'b0;
+  lost = 1'b0;
+  while (!got && cycle - job.push_cycle < bound) begin
+    host.idle(32);
+    take_record(got, lost, rec);
+  end
+  job.seen = 1;
+  clean = 1'b0;
+  if (got && !lost) begin
+    compare_output(job, wrong, stray);
+    clean = wrong == 0 && stray == 0 && record_differences(job, rec) == "";
+  end
+  sb.jobs.delete();
+  sb.posted.delete();
 endtask
 
 // one job of a kind without an upset, clean when its record and output equal the model
