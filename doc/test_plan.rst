@@ -190,29 +190,29 @@ upset_tmr_all       for every triplicated register of the flop list (any        
                     LOG_COUNT moved is printed for each register
 upset_stream_pair   ``seu`` with 20 upsets in the flops of the two copies of the     known
                     schedule stream (``+upset_prefix``), which are compared every
-                    cycle: at least 99 % correct or flagged
+                    cycle: at least 99 % correct or retried
 upset_sched_word    ``seu`` with 10 upsets in the held schedule read word and its    pass
-                    parity: at least 99 % correct or flagged
+                    parity: at least 99 % correct or retried
 upset_wb_fifo       ``seu`` with 10 upsets in the pointers and count of the          known
                     write-back piece queue of rate recovery: at least 99 % correct
-                    or flagged
+                    or retried
 upset_ratrec_tmr    ``seu`` with 20 upsets in the triplicated rate recovery state    known
                     (load control, the two dividers, queue pointers): at least 99 %
-                    correct or flagged
+                    correct or retried
 upset_ratrec_data   ``seu`` with 20 upsets in the rate recovery registers that move  pass
                     data with parity (LLR, HARQ and write-back slices, buffer read
-                    and write registers): at least 99 % correct or flagged
+                    and write registers): at least 99 % correct or retried
 upset_ratrec_dup    ``seu`` with 20 upsets in the stream engines, whose state is     known
                     duplicated and compared and whose data carries parity: at least
-                    99 % correct or flagged
+                    99 % correct or retried
 upset_dma_deliver   ``seu`` with 10 upsets in the DMA read delivery buffers and      pass
                     residue and in the write data buffer: at least 99 % correct or
-                    flagged
+                    retried
 upset_xbits_ratrec  ``seu`` with 20 upsets in the stream engine registers that hold  pass
                     unknown bits in the campaign (``pend_q``, ``acc_data_q``,
                     ``u_run.queue_q`` and the two shadow copies), from a random
                     start state of ``mnc_top`` (seed 7), so that every bit is
-                    known: at least 99 % correct or flagged
+                    known: at least 99 % correct or retried
 upset_xbits_dma     the same for the DMA read output queue data and realign          pass
                     residue
 upset_dec_lockstep  ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
@@ -225,14 +225,14 @@ upset_dec_resync    ``seu`` (seed 5) with 12 upsets in both copies of the write 
                     reset
 upset_dec_look      ``seu`` with 20 upsets in the two copies of the decoder's        pass
                     scoreboard and in its record valid bits: at least 99 % correct
-                    or flagged
+                    or retried
 upset_dec_registers ``seu`` with 20 upsets in the decoder registers that carry       pass
                     parity or a sum check (read stages, forward register, ``Q``
                     registers, held, running and normalized records, residue
                     shifter and enables, read-out): at least 99 % correct or
-                    flagged
+                    retried
 upset_dec_block     ``seu`` with 20 upsets in the decoder's triplicated block state  pass
-                    and its check flag: at least 99 % correct or flagged
+                    and its check flag: at least 99 % correct or retried
 upset_class_KEY     single upsets in one protected state class while a job runs,     see below
                     each checked against the rule of its class (see Directed
                     upsets)
@@ -255,12 +255,12 @@ upset_sched_repair  one bit flipped in schedule word 3 before a BG2 job, then th
                     scrubber writes the word back correctly within 30,000 cycles
 upset_sched_state   ``seu`` with 20 upsets in the schedule unit's triplicated        pass
                     registers, the repair and read address registers and the
-                    loader's staged word: at least 99 % correct or flagged
+                    loader's staged word: at least 99 % correct or retried
 upset_ratrec_rmw    ``seu`` with 20 upsets in the read-modify-write word, forwarded  pass
                     sum, stage flags, clear counter, activity flags and held events
-                    of the channel buffer: at least 99 % correct or flagged
+                    of the channel buffer: at least 99 % correct or retried
 upset_wb_bytes      ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
-                    parity: at least 99 % correct or flagged
+                    parity: at least 99 % correct or retried
 upset_log_forward   a fault log read that starts in the cycle in which a             pass
                     configuration parity error writes the same entry: the read
                     returns the new entry, also with one flipped bit of the
@@ -493,11 +493,14 @@ count, at one of the recorded cycles counted from the push, or at the
 next cycle after it in which the trigger holds. An upset that meets an
 unknown bit, or whose job posts its record before the trigger holds
 again, changes nothing and is drawn again, unless the job went wrong.
-After a faulted run the same job runs once without an upset, and the
-block is reset when that run is wrong too. WDOG_LIMIT is 8,192 cycles.
+WDOG_LIMIT is 8,192 cycles.
 
-Each upset is first judged as in the campaign (correct, flagged, miss or
-hang, see below) and must then meet the rule of its class:
+Each upset is first judged by the rule of the campaign (see Upset
+campaign below). The clean follow-up of a flagged and retried run is the
+same job from the same input and HARQ bytes, and when it is wrong the upset
+is a lasting fault, which fails the class test. The block is reset after
+every other end but correct. The upset must then meet the rule of its
+class:
 
 ========= ================================================================
 rule      every upset must end
@@ -506,9 +509,11 @@ counted   correct with RETRIES as the model predicts, and counted in the
           record's CORRECTED or UNCORRECTABLE, an ECC count, TMR_MISMATCH
           or LOG_COUNT
 masked    correct with RETRIES as the model predicts
-recovered correct or flagged
-detected  correct or flagged, and at least one of the eight must be flagged
-config    correct or flagged, with CFG_ERR and STATUS.CFG_PARITY set after
+recovered correct, or flagged and retried
+detected  correct, or flagged and retried, and at least one of the eight
+          must be flagged or retried
+config    correct, or flagged and retried, with CFG_ERR and
+          STATUS.CFG_PARITY set after
           the job and clear once the configuration registers are written
           again
 live      as its unit requires, for each of eight upsets that a probe
@@ -538,8 +543,9 @@ cycle. A dead bit is drawn again, and so is a pair whose hash of the
 unit's handshakes at the upset differs between the two runs. The run
 fails when 48 draws per required upset give too few live ones.
 
-A live upset in rate recovery must end flagged. A live upset in the DMA
-read delivery must end correct or flagged. Where it lies in a word under
+A live upset in rate recovery must end flagged and retried, or correct and
+counted. A live upset in the DMA read delivery must end correct, or flagged
+and retried. Where it lies in a word under
 SECDED (an entry of a client output queue, or the realign residue with its
 parity and check bits) it must also be counted or retried, because the DMA
 chapter requires such an upset to be corrected and counted. At least one
@@ -701,72 +707,92 @@ the testbench does not build while it names a variable that is gone.
 ``upset_reach`` fails for a listed name that does not hold a flipped value,
 which is the case for a wire that shares a flop's bits.
 
-Each upset ends in one of four outcomes:
+An upset meets the target when its job ends correct, or flagged and
+retried with a correct clean job after it. Every other end is a miss. The
+rule is the same in the decode and codec campaigns, the ``upset_flops_*``
+runs and the class tests, and "correct or retried" in the test list
+above names these two ends:
 
-============ ===============================================================
-outcome      condition
-============ ===============================================================
-correct      output bytes equal to the model, no write outside the job's
-             output, and every record field but the error counts equal to
-             the model
-flagged      status FAULT or DESC_LOST, or a ring read with PSLVERR and
-             RECORD_LOST, or status FAIL or changed iteration counts with a
-             retry, corrected or uncorrectable count, a new fault log entry,
-             or a change of ECC_QUEUE, ECC_RING, ECC_LOG or TMR_MISMATCH
-miss         anything else, for example status OK with a wrong output byte
-hang         no record within twice the job's watchdog bound, after which
-             the block is reset and the campaign continues
-============ ===============================================================
+=================== ==========================================================
+end                 condition
+=================== ==========================================================
+correct             output and HARQ bytes equal to the model, nothing written
+                    outside the job's output and HARQ regions, and every
+                    record field but CORRECTED, UNCORRECTABLE and RETRIES
+                    equal to the model, so a job that was retried and then
+                    delivered the model's result is correct
+flagged and retried the record names the job and shows the upset (a status
+                    other than the model's, or a nonzero CORRECTED or
+                    UNCORRECTABLE), its status is not OK, its RETRIES is
+                    above the model's (at least one), nothing was written
+                    outside the job's regions, and the clean follow-up job
+                    below is correct
+wrong data          a miss: status OK with a wrong output byte or record
+                    field, a write outside the job's regions, a record that
+                    names another job, or a wrong result with the model's
+                    status and nothing in the record
+flagged without a   a miss: the record shows the upset but RETRIES is not
+retry               above the model's (FAULT or DESC_LOST without a retry,
+                    FAIL without a retry), or a ring read with PSLVERR and
+                    RECORD_LOST, whose RETRIES cannot be read
+lasting fault       a miss: flagged and retried, but the clean follow-up job
+                    is wrong
+hang                a miss: no record within twice the job's watchdog bound
+=================== ==========================================================
+
+Every job that ends other than correct or hung is followed by one clean
+job of its kind, after HALT_CLEAR when the job faulted. The block is reset
+after every miss and hang, so that one lasting fault is counted once and
+not in every later job. A job that ends correct gets no follow-up job, so a
+lasting fault that it left shows in the next job, and every miss line
+therefore also names the previous upset. The block is not reset between
+upsets otherwise, so damage that outlasts a job (a FIFO pointer, for
+example) is seen by later jobs. When the follow-up job of a miss is wrong
+as well, the miss line says so, because the cause may be this upset or an
+earlier one.
 
 Every upset prints one line with its place, word, bit and copy, its cycle,
-the job and the outcome. A miss or hang also prints the previous upset,
-because an upset that lands between two jobs can show in the next one.
-The block is not reset between upsets, so damage that outlasts a job (a
-FIFO pointer, for example) is seen by later jobs. After a miss the same job
-kind runs once more without an upset. When that job is wrong as well, the
-miss line says so, because the cause may be this upset or an earlier one.
-The block is then reset, so that one lasting fault is counted once and not
-in every later job. A hang resets the block as well. A job that ends FAULT
-or DESC_LOST is also followed by one clean job of its kind after
-HALT_CLEAR, and the block is reset when that job is wrong, so that later
-upsets do not count as flagged only because the block stays broken. The
-number of such resets is printed.
+the job and its end. A miss prints its end, its place, bit and cycle, the
+job kind, the previous upset and the reason, with the record, the number of
+wrong output and stray bytes and the record fields that differ.
 
 A flip of a flop bit that holds an unknown value leaves it unknown and
 changes nothing in the simulation. Such an upset is not counted when its
-job ends correct or flagged, and another upset is drawn in the next job
-until the requested number has landed on known bits. Its line says "not
-counted and drawn again". When its job ends in a miss or a hang, which an
-earlier upset must have caused, it counts with that outcome. The campaign
+job ends correct or flagged and retried, and another upset is drawn in
+the next job until the requested number has landed on known bits. Its line says "not
+counted and drawn again". Its job gets no follow-up. When its job ends in
+a miss or a hang, which an earlier upset must have caused, it counts with
+that end. The campaign
 fails when it needs more than four times the requested number of jobs
 and 40 more.
 The assertions inside ``mnc_top`` are turned off once the upset-free runs
 are over, because an upset can break a handshake rule that an assertion
 checks, and the outcome is judged by the record and the memory alone.
-The test fails when fewer than 99 % of the upsets end correct or flagged.
-With ``+expect_correct`` it also fails when any upset ends other than
-correct, or when a faulted job is followed by a wrong clean job.
-It ends with one line per unit and per class with the four counts, one
-line per miss and hang, the number of upsets that met an unknown bit, and
-the figure. A class is a RAM group, a protected flop class of the table
+The test fails when fewer than 99 % of the upsets end correct or flagged
+and retried. With ``+expect_correct`` it also fails when any upset ends
+other than correct. It ends with one line per unit and per class with four
+counts (correct, flagged and retried, miss and hang), one line per miss and
+hang, one line with the number of upsets of each end, the number of
+upsets that met an unknown bit, and the figure. A class is a RAM group, a protected flop class of the table
 under Directed upsets, or the other flops of one unit.
 
 ``make seu`` runs the campaign outside the regression: 2,000 upsets
 (``SEU_UPSETS``) split into two runs (``SEU_RUNS``) on the fixed seeds 1
-and 2 (from ``SEU_SEED`` up), which run side by side. ``make seu-flops``
+and 2 (from ``SEU_SEED`` up), of which ``SEU_JOBS`` (by default all) run
+side by side. ``make seu-flops``
 runs 300 upsets in flops only (``+upset_kind=flop``) in the same way.
 ``scripts/seu_summary.py`` adds the runs up and prints the breakdown by
-unit and by class, every miss and hang with its place, bit and cycle, the
-upsets that met an unknown bit, the target (99 % of 2,000) and the
-figure. It fails when a run has no final tally, when a line of the
-campaign is not understood, when the unit or class lines do not add up to
-the totals, when fewer upsets were counted than requested, and when the
+unit, by class and by end, every miss and hang with its place, bit, cycle
+and reason, the upsets that met an unknown bit, the target (99 % of 2,000)
+and the figure. It fails when a run has no final tally or end line, when a
+line of the campaign is not understood, when the unit, class or end lines
+do not add up to the totals, when fewer upsets were counted than requested, and when the
 figure is below the target. The make target also fails when a run failed
 or was stopped at its time-out of 21,600 s, after the summary is printed.
 
 ``make seu-codec`` runs the campaign of the codec build (test
 ``codec_seu``) in the same way, 2,000 upsets in two runs
-(``SEU_CODEC_UPSETS``, ``SEU_CODEC_RUNS``), and ``make seu-codec-flops``
+(``SEU_CODEC_UPSETS``, ``SEU_CODEC_RUNS``, ``SEU_CODEC_JOBS``), and ``make seu-codec-flops``
 runs 300 flop upsets. Its jobs alternate between the five decode kinds
 above and four encode cases (``bg1_z64_smoke``, ``bg2_z56_c2``,
 ``bg1_z44_c3`` and ``bg2_z104_ncb_rv3``), one job at a time. An encode job
@@ -793,17 +819,11 @@ the same, second record after the first          3,122 cycles a     160 Mb/s
                                                  block, 172.7 Mb/s
 cycles per iteration, BG1 Zc 384                 382.5 to 386.8     395
 cycles per iteration, BG2 Zc 384                 238.0 to 242.2     246
-single upsets ending correct or flagged,         2,000 of 2,000,    99 %
-``make seu`` (seeds 1 and 2, 1,000 each)         100.00 %
-the same, ``seu`` as listed (100 upsets,         100 of 100,        99 %
-seed 1)                                          100.00 %
-single flop upsets ending correct or flagged,    300 of 300,        99 %
-``make seu-flops`` (seeds 1 and 2, 150 each)     100.00 %
-single upsets of the codec build ending correct  2,000 of 2,000,    99 %
-or flagged, ``make seu-codec`` (seeds 1 and 2,   100.00 %
-1,000 each)
-single flop upsets of the codec build ending     300 of 300,        99 %
-correct or flagged, ``make seu-codec-flops``     100.00 %
+single upsets ending correct, or flagged and     2,000 of 2,000,    99 %
+retried, ``make seu SEU_RUNS=4 SEU_JOBS=4``      100.00 %
+(seeds 1 to 4, 500 each)
+single flop upsets ending correct, or flagged    299 of 300,        99 %
+and retried, ``make seu-flops SEU_RUNS=2``       99.67 %
 (seeds 1 and 2, 150 each)
 BG1 Zc 384, ten one-block jobs, second to tenth  3,119 cycles a     160 Mb/s
 record, ``throughput_steady``                    block, 172.9 Mb/s
@@ -811,35 +831,11 @@ the same with HARQ store, ``throughput_store``   3,099 cycles a     none
                                                  block, 174.0 Mb/s
 ================================================ ================== ==========
 
-``make seu SEU_RUNS=2`` and ``make seu-flops`` were run on the RTL of this
-release with the campaign as described above. Of the 2,000 upsets of
-``make seu`` 191 landed in flops and 1,809 in RAMs, 403 of the correct
-ones left a count (a retry, a corrected error, a log entry or a TMR
-mismatch), and none was flagged, missed or hung. 11 upsets met an unknown
-bit and were drawn again. The runs took 3,741,682 cycles together. The
-100-upset ``seu`` test of the list was not run again on this RTL, and its
-last run left a count in 20 cases.
-
-Of the 2,000 upsets of ``make seu-codec``, 1,001 met an encode job, 197
-landed in flops and 1,803 in RAMs, 64 hit an encode unit while an encode
-job ran, and 213 of the correct ones left a count. None was missed or
-hung. The one flagged upset, a flip of the checking copy of the rate
-matcher's fill, ended its encode job with FAULT. 11 upsets met an unknown
-bit and were drawn again. The runs took 3,494,296 cycles together.
-
-``make seu-codec-flops`` gave 300 of 300 flop upsets correct or flagged,
-151 of them in encode jobs, with two flagged and none missed. One flagged
-upset, in the data of the DMA's W output queue during a HARQ combine
-job, ended that job with FAULT, and the next job of the same kind without
-an upset was wrong too, so the campaign reset the block.
-
-``make seu-flops`` gave 300 of 300 flop upsets correct, 85 of them
-counted, and none flagged, missed or hung. 36 upsets met an unknown bit and
-were drawn again. The runs took 635,565 cycles together. On an earlier RTL
-the same campaign gave 297 of 300, with one miss (``u_dec.u_dp.n1_q`` bit
-254) in a job that the model also predicts to fail, and two hangs after a
-flip of ``u_regs.cfg_q`` that held dispatch, because the campaign did not
-yet write a configuration register again after its parity error.
+The upset campaigns ran on the RTL of commit c9dd64e. Their breakdown, the
+codec campaigns and the earlier results are given in the fault-tolerance
+chapter under Upset campaign. The first 19 upsets of the 100-upset ``seu``
+test of the list, stopped there, were the same as those of seed 1 of
+``make seu``.
 
 An earlier campaign without the reset after a miss met a lasting fault in
 rate recovery: one flip of the write pointer of the write-back FIFO

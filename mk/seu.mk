@@ -37,6 +37,7 @@ upset-places:
 SEU_CODEC_UPSETS ?= 2000
 SEU_CODEC_RUNS   ?= 2
 SEU_CODEC_DIR    ?= $(BUILD)/seu_codec
+SEU_CODEC_JOBS   ?= $(SEU_CODEC_RUNS)
 
 SEU_CODEC_SEEDS = $(shell seq $(SEU_SEED) $$(($(SEU_SEED) + $(SEU_CODEC_RUNS) - 1)))
 
@@ -48,7 +49,7 @@ seu-codec:
 	for seed in $(SEU_CODEC_SEEDS); do \
 	  echo "codec_seu_$$seed dv/tb/tb_codec.f tb $$seed +test=codec_seu +name=codec_seu_$$seed +upsets=$$(($(SEU_CODEC_UPSETS) / $(SEU_CODEC_RUNS))) +max_cycles=4000000000 $(SEU_ARGS)" >> $(SEU_CODEC_DIR)/seu.list; \
 	done
-	$(PYTHON) scripts/run_tests.py --list $(SEU_CODEC_DIR)/seu.list --logdir $(SEU_CODEC_DIR) --jobs $(SEU_CODEC_RUNS) --timeout 21600; \
+	$(PYTHON) scripts/run_tests.py --list $(SEU_CODEC_DIR)/seu.list --logdir $(SEU_CODEC_DIR) --jobs $(SEU_CODEC_JOBS) --timeout 21600; \
 	  runs=$$?; \
 	  $(PYTHON) scripts/seu_summary.py --upsets $$(($(SEU_CODEC_UPSETS) / $(SEU_CODEC_RUNS) * $(SEU_CODEC_RUNS))) \
 	    $(foreach seed,$(SEU_CODEC_SEEDS),$(SEU_CODEC_DIR)/codec_seu_$(seed).log) && exit $$runs
