@@ -152,6 +152,8 @@ campaign                                    upsets correct counted retried misse
 ``make seu SEU_RUNS=4 SEU_JOBS=4``          2,000  2,000   408     0       0      0
 (seeds 1 to 4)
 ``make seu-flops SEU_RUNS=2`` (seeds 1, 2)  300    299     85      0       1      0
+``make seu-codec-flops SEU_CODEC_RUNS=2``   300    299     48      0       1      0
+(seeds 1, 2)
 =========================================== ====== ======= ======= ======= ====== ====
 
 ``make seu`` meets the target with 2,000 of 2,000 (100.00 %). 168 of its
@@ -164,6 +166,17 @@ Zc 96 whose two blocks the model also predicts to fail. The record equalled
 the model's (FAIL, no retry, nothing counted), but one output byte
 differed, so the end is wrong data. The read shifter is unprotected state
 (see above). The clean follow-up job was correct.
+
+``make seu-codec-flops`` gave 299 of 300 (99.67 %), 149 of them in encode
+jobs, in about 25 minutes. By unit the decoder took 135 upsets, rate
+recovery 57, the DMA 30, the schedule unit and the rate matcher 19 each,
+job control 14, the encoder 11, the CRC attach stage 7, and the register
+unit and the output stage 4 each. Its one miss was a flip of bit 353 of
+the checking copy of the rate matcher's fill
+(``u_ratmatch.g_fill[1].u_fill.acc_q``) at cycle 283,662 in an encode job
+of ``bg2_z56_c2``. The job ended FAULT with one uncorrectable error and no
+retry, and its output bytes were right, so the end is flagged without a
+retry. ``make seu-codec`` was not run under this rule, for lack of time.
 
 On the RTL of the previous release the one miss of ``make seu`` was a
 flip of the output stage's hard-decision input register

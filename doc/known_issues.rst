@@ -148,12 +148,11 @@ Other checks not met
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
   priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
   before it took the live rule). At half size in ``make ci`` it passed in 234 s.
-* ``make seu-codec`` has not completed on this release's RTL. Its seed 1
-  gave 1,000 of 1,000 upsets correct (118 counted, none flagged, 500 in
-  encode jobs), but the run of seed 2 was stopped after 178 upsets, all
-  correct, because the two runs could not end in the time available on a
-  loaded machine (seed 1 took 4,645 s). The summary therefore fails with
-  1,000 of the 2,000 upsets, and the target is not shown on this RTL.
+* ``make seu-codec`` has not been run under the present upset judge, and
+  the codec build's figure of 2,000 upsets is not shown on c9dd64e. Before
+  the decoder's lockstep copies were cleared at block start, and under the
+  looser judge, its seed 1 gave 1,000 of 1,000 correct and the run of seed
+  2 was stopped after 178 upsets, all correct.
 * In CI each upset campaign runs with half of its upsets, rounded up
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
@@ -232,12 +231,28 @@ Weaknesses
   and its burst sent again, but the wrong second job was not explained,
   and the case was not run again on this release. The flop campaign of
   this release drew two upsets in that queue, both correct.
-* Only ``upset_dec_lockstep`` and ``upset_dec_resync`` fail when a faulted
-  job leaves the block wrong until reset. The other ``seu`` runs and the
-  upset class tests count such an upset as flagged and only print how many
-  there were, so a lasting fault in another unit passes them. ``make
-  seu-codec`` was not run again after the lockstep copies of the decoder
-  were made to clear at block start.
+* The upset judge runs a clean follow-up job only after a job that did not
+  end correct, so a lasting fault left by a job that ended correct is
+  charged to the next upset, whose miss line names the previous upset.
+  ``codec_upset`` keeps its own rule and still passes a job that ends
+  FAULT without a retry.
+* Four single-upset sites of the unit chapters end flagged without a
+  retry, which the campaigns and class tests count as misses: the rate
+  matcher's fill (``StageFatal``, job FAULT), a transient in the output
+  stage's shared CRC engines while they advance the TB CRC (TB check
+  FAIL), the register unit's queue head register (DESC_LOST) and the
+  configuration registers (dispatch held, the job in flight not retried).
+  On c9dd64e the fill was drawn once, as the one miss of ``make
+  seu-codec-flops SEU_CODEC_RUNS=2`` (299 of 300): a flip of its checking
+  copy (``u_ratmatch.g_fill[1].u_fill.acc_q`` bit 353) ended an encode job
+  with FAULT and no retry although its output was right. None of the
+  others was drawn as a miss in ``make seu``, ``make seu-flops`` or
+  ``make seu-codec-flops``.
+* ``make seu-flops SEU_RUNS=2`` on c9dd64e missed one of 300 upsets. A
+  flip of ``u_dec.u_shift.in_range_q`` bit 23 at cycle 310,456 in a
+  dual-block BG2 Zc 96 job, whose two blocks the model also predicts to
+  fail, left one output byte different from the model with the model's
+  record (FAIL, no retry, nothing counted). The read shifter has no check.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
@@ -302,26 +317,23 @@ Weaknesses
   still use such writes.
 * Masked upsets in the TMR registers of the output stage leave no count in
   any record or register.
-* The campaign judge is looser than the target's "flagged, retried job". A
-  job that ends FAIL with a wrong output counts as flagged when any error
-  count or log entry moved, and one that ends FAULT counts as flagged
-  whether it was retried or not. Neither ``make seu SEU_RUNS=2`` nor
-  ``make seu-flops`` had a flagged upset, so their figures do not rest on
-  this rule.
 * The upset campaign draws places by bit count, so only about 9 % of its
-  upsets land in flops (191 of 2,000 in ``make seu SEU_RUNS=2``). Small
-  places are seldom drawn at all, and that run drew none in the ring RAM,
-  the log RAM or the reset synchronizer. The cycle is drawn without regard
-  to whether the hit word or flop holds work of the job, and 1,597 of its
-  2,000 upsets ended correct with nothing counted. Its figure says little
+  upsets land in flops (168 of 2,000 in ``make seu SEU_RUNS=4`` on
+  c9dd64e). Small places are seldom drawn at all, and that run drew one
+  upset in the log RAM, two in the ring RAM and none in the reset
+  synchronizer. The cycle is drawn without regard to whether the hit word
+  or flop holds work of the job, and 1,592 of its 2,000 upsets ended
+  correct with nothing counted. Its figure says little
   about upsets in live state, which the class runs test. An upset that hits
   a flop bit still unknown in the simulator is drawn again, so bits that
   stay unknown through a job are sampled only by directed runs. In
-  ``make seu`` and ``make seu-flops`` these were 47 draws, all in the
-  rate-recovery stream engines (``pend_q``, ``acc_data_q``,
-  ``u_run.queue_q`` and the shadow copies ``u_run.u_pos_shadow.value_q`` and
-  ``u_shadow.value_q``) and in the DMA read output queues and realign
-  residue. ``upset_xbits_ratrec`` and ``upset_xbits_dma`` draw from these
+  ``make seu`` and ``make seu-flops`` on an earlier RTL these were 47
+  draws, all in the rate-recovery stream engines (``pend_q``,
+  ``acc_data_q``, ``u_run.queue_q`` and the shadow copies
+  ``u_run.u_pos_shadow.value_q`` and ``u_shadow.value_q``) and in the DMA
+  read output queues and realign residue. On c9dd64e they were 26 draws,
+  among them 2 in ``u_beats.storage_q[0]`` and 1 in ``u_run.pos_q`` of a
+  stream engine, which ``upset_xbits_ratrec`` does not name. ``upset_xbits_ratrec`` and ``upset_xbits_dma`` draw from these
   variables alone, from a random start state, where no bit is unknown. Both
   pass with 20 of 20 correct, but only one of the 40 upsets left a count, so
   they show little about these bits while they hold work. Except the

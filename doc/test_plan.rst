@@ -825,6 +825,10 @@ retried, ``make seu SEU_RUNS=4 SEU_JOBS=4``      100.00 %
 single flop upsets ending correct, or flagged    299 of 300,        99 %
 and retried, ``make seu-flops SEU_RUNS=2``       99.67 %
 (seeds 1 and 2, 150 each)
+single flop upsets of the codec build ending     299 of 300,        99 %
+correct, or flagged and retried, ``make          99.67 %
+seu-codec-flops SEU_CODEC_RUNS=2`` (seeds 1 and
+2, 150 each)
 BG1 Zc 384, ten one-block jobs, second to tenth  3,119 cycles a     160 Mb/s
 record, ``throughput_steady``                    block, 172.9 Mb/s
 the same with HARQ store, ``throughput_store``   3,099 cycles a     none

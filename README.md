@@ -139,8 +139,8 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
 | the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.16 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
-| single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none flagged, missed or hung, 403 of the correct ones counted; 300 of 300 with flops only, 85 counted; on the RTL of this release before its timing changes and the decoder's lockstep and `Q` register fixes | `make seu SEU_RUNS=2`, `make seu-flops` |
-| single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | not measured in full on this release's RTL: before the decoder's lockstep copies were cleared at block start, seed 1 gave 1,000 of 1,000 correct (500 in encode jobs, none flagged), and seed 2 was stopped after 178 upsets, all correct, so the campaign fails its count; after that change, 300 of 300 with flops only (one run on seed 1), none flagged, 55 counted | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=1` |
+| single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 408 of the correct ones counted; 299 of 300 with flops only, one miss (a shifter flop in a failing job); on c9dd64e | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | not measured under the present judge; 299 of 300 with flops only (one miss, the rate matcher's fill ending FAULT without a retry), 48 counted, on c9dd64e | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.71 ns with ideal clocks before repair, 9,190 failing endpoints (-4.42 ns and 29,164 before this release's timing changes; the layout estimate meets the clock by 0.33 ns), before the decoder's `Q` register check | `make synth` |
