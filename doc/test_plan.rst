@@ -188,21 +188,21 @@ upset_tmr_all       for every triplicated register of the flop list (any        
                     Zc 16 job: record and output equal to the model, RETRIES as
                     expected. Whether CORRECTED, TMR_MISMATCH, an ECC count or
                     LOG_COUNT moved is printed for each register
-upset_stream_pair   ``seu`` with 20 upsets in the flops of the two copies of the     known
+upset_stream_pair   ``seu`` with 20 upsets in the flops of the two copies of the     pass
                     schedule stream (``+upset_prefix``), which are compared every
                     cycle: at least 99 % correct or retried
 upset_sched_word    ``seu`` with 10 upsets in the held schedule read word and its    pass
                     parity: at least 99 % correct or retried
-upset_wb_fifo       ``seu`` with 10 upsets in the pointers and count of the          known
+upset_wb_fifo       ``seu`` with 10 upsets in the pointers and count of the          pass
                     write-back piece queue of rate recovery: at least 99 % correct
                     or retried
-upset_ratrec_tmr    ``seu`` with 20 upsets in the triplicated rate recovery state    known
+upset_ratrec_tmr    ``seu`` with 20 upsets in the triplicated rate recovery state    pass
                     (load control, the two dividers, queue pointers): at least 99 %
                     correct or retried
 upset_ratrec_data   ``seu`` with 20 upsets in the rate recovery registers that move  pass
                     data with parity (LLR, HARQ and write-back slices, buffer read
                     and write registers): at least 99 % correct or retried
-upset_ratrec_dup    ``seu`` with 20 upsets in the stream engines, whose state is     known
+upset_ratrec_dup    ``seu`` with 20 upsets in the stream engines, whose state is     pass
                     duplicated and compared and whose data carries parity: at least
                     99 % correct or retried
 upset_dma_deliver   ``seu`` with 10 upsets in the DMA read delivery buffers and      pass
@@ -468,8 +468,13 @@ parity bits only, end FAIL, because the decoder does not take an all-zero
 core as converged when the received bits hold extension parity only
 (decoder arithmetic chapter).
 
-The seven ``upset_flops_UNIT`` runs pass with 20 of 20 correct or flagged
-on this release (``make test``).
+Under the present upset judge, the 51 tests of the list that use it
+(``seu``, the ``upset_flops_UNIT`` and ``upset_class_KEY`` runs, the
+other ``seu`` runs with a narrowed draw and ``codec_upset_flops_encode``,
+without the ``_random`` copies) passed at full size on commit c9dd64e
+(``make test`` with a list of those lines). Every one of their upsets
+ended correct, none ended flagged and retried, and none left a lasting
+fault. They were not run at the halved size of CI.
 
 Directed upsets
 ---------------
@@ -822,13 +827,15 @@ cycles per iteration, BG2 Zc 384                 238.0 to 242.2     246
 single upsets ending correct, or flagged and     2,000 of 2,000,    99 %
 retried, ``make seu SEU_RUNS=4 SEU_JOBS=4``      100.00 %
 (seeds 1 to 4, 500 each)
+the same, ``seu`` as listed (100 upsets, seed    100 of 100,        99 %
+1)                                               100.00 %
 single flop upsets ending correct, or flagged    299 of 300,        99 %
 and retried, ``make seu-flops SEU_RUNS=2``       99.67 %
 (seeds 1 and 2, 150 each)
 single flop upsets of the codec build ending     299 of 300,        99 %
-correct, or flagged and retried, ``make          99.67 %
-seu-codec-flops SEU_CODEC_RUNS=2`` (seeds 1 and
-2, 150 each)
+correct, or flagged and retried,                 99.67 %
+``make seu-codec-flops SEU_CODEC_RUNS=2``
+(seeds 1 and 2, 150 each)
 BG1 Zc 384, ten one-block jobs, second to tenth  3,119 cycles a     160 Mb/s
 record, ``throughput_steady``                    block, 172.9 Mb/s
 the same with HARQ store, ``throughput_store``   3,099 cycles a     none
@@ -837,9 +844,9 @@ the same with HARQ store, ``throughput_store``   3,099 cycles a     none
 
 The upset campaigns ran on the RTL of commit c9dd64e. Their breakdown, the
 codec campaigns and the earlier results are given in the fault-tolerance
-chapter under Upset campaign. The first 19 upsets of the 100-upset ``seu``
-test of the list, stopped there, were the same as those of seed 1 of
-``make seu``.
+chapter under Upset campaign. The 100-upset ``seu`` test of the list gave
+100 of 100 correct, 22 of them counted, and its upsets were the first 100
+of seed 1 of ``make seu``.
 
 An earlier campaign without the reset after a miss met a lasting fault in
 rate recovery: one flip of the write pointer of the write-back FIFO
