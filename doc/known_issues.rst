@@ -235,7 +235,9 @@ Weaknesses
   end correct, so a lasting fault left by a job that ended correct is
   charged to the next upset, whose miss line names the previous upset.
   ``codec_upset`` keeps its own rule and still passes a job that ends
-  FAULT without a retry.
+  FAULT without a retry. No upset of the runs on c9dd64e ended flagged and
+  retried, so the follow-up run of the class tests (``rerun_job``) and
+  the lasting-fault end have not been seen to work.
 * Four single-upset sites of the unit chapters end flagged without a
   retry, which the campaigns and class tests count as misses: the rate
   matcher's fill (``StageFatal``, job FAULT), a transient in the output
