@@ -146,15 +146,14 @@ The campaigns below ran under this rule on the RTL of commit c9dd64e.
 Counted upsets are correct ones that left a retry, a corrected error, a
 log entry or a TMR mismatch.
 
-=========================================== ====== ======= ======= ======= ====== ====
-campaign                                    upsets correct counted retried missed hung
-=========================================== ====== ======= ======= ======= ====== ====
-``make seu SEU_RUNS=4 SEU_JOBS=4``          2,000  2,000   408     0       0      0
-(seeds 1 to 4)
-``make seu-flops SEU_RUNS=2`` (seeds 1, 2)  300    299     85      0       1      0
-``make seu-codec-flops SEU_CODEC_RUNS=2``   300    299     48      0       1      0
-(seeds 1, 2)
-=========================================== ====== ======= ======= ======= ====== ====
+===================================================== ====== ======= ======= ======= ====== ====
+campaign                                              upsets correct counted retried missed hung
+===================================================== ====== ======= ======= ======= ====== ====
+``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   408     0       0      0
+``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    299     85      0       1      0
+``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  1,998   271     0       2      0
+``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    299     48      0       1      0
+===================================================== ====== ======= ======= ======= ====== ====
 
 ``make seu`` meets the target with 2,000 of 2,000 (100.00 %). 168 of its
 upsets landed in flops and 1,832 in RAM bits, and 8 more met an unknown
@@ -176,7 +175,21 @@ the checking copy of the rate matcher's fill
 (``u_ratmatch.g_fill[1].u_fill.acc_q``) at cycle 283,662 in an encode job
 of ``bg2_z56_c2``. The job ended FAULT with one uncorrectable error and no
 retry, and its output bytes were right, so the end is flagged without a
-retry. ``make seu-codec`` was not run under this rule, for lack of time.
+retry.
+
+``make seu-codec`` meets the target with 1,998 of 2,000 (99.90 %). 1,001
+of its upsets met encode jobs, 184 landed in flops and 1,816 in RAM bits,
+and 17 more met an unknown bit and were drawn again. By unit the decoder
+took 1,095 upsets, rate recovery 533, the schedule unit 133, the encoder
+63, the DMA 57, the rate matcher 47, the register unit 28, the output
+stage 19, job control 13 and the CRC attach stage 12. The four runs took
+3,764,458 cycles and about 18 minutes side by side. Both misses were in
+seed 3 and were flips of the checking copy of the rate matcher's fill
+(``u_ratmatch.g_fill[1].u_fill.acc_q`` bit 276 at cycle 393,214 and bit
+466 at cycle 439,875), each in an encode job of ``bg1_z44_c3`` that ended
+FAULT with one uncorrectable error and no retry. The first job had written
+388 output bytes that differ from py3gpp's stream, the second none. The
+clean follow-up jobs were correct.
 
 On the RTL of the previous release the one miss of ``make seu`` was a
 flip of the output stage's hard-decision input register

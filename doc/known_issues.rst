@@ -148,11 +148,6 @@ Other checks not met
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
   priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
   before it took the live rule). At half size in ``make ci`` it passed in 234 s.
-* ``make seu-codec`` has not been run under the present upset judge, and
-  the codec build's figure of 2,000 upsets is not shown on c9dd64e. Before
-  the decoder's lockstep copies were cleared at block start, and under the
-  looser judge, its seed 1 gave 1,000 of 1,000 correct and the run of seed
-  2 was stopped after 178 upsets, all correct.
 * In CI each upset campaign runs with half of its upsets, rounded up
   (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
   instead of 8), so there each campaign's 99 % rule rests on half the
@@ -244,12 +239,12 @@ Weaknesses
   stage's shared CRC engines while they advance the TB CRC (TB check
   FAIL), the register unit's queue head register (DESC_LOST) and the
   configuration registers (dispatch held, the job in flight not retried).
-  On c9dd64e the fill was drawn once, as the one miss of ``make
-  seu-codec-flops SEU_CODEC_RUNS=2`` (299 of 300): a flip of its checking
-  copy (``u_ratmatch.g_fill[1].u_fill.acc_q`` bit 353) ended an encode job
-  with FAULT and no retry although its output was right. None of the
-  others was drawn as a miss in ``make seu``, ``make seu-flops`` or
-  ``make seu-codec-flops``.
+  On c9dd64e the fill gave every miss of the codec campaigns: flips of
+  its checking copy (``u_ratmatch.g_fill[1].u_fill.acc_q``) ended encode
+  jobs with FAULT and no retry, two in ``make seu-codec SEU_CODEC_RUNS=4``
+  (1,998 of 2,000) and one in ``make seu-codec-flops SEU_CODEC_RUNS=2``
+  (299 of 300). None of the other three sites was drawn as a miss in the
+  four campaigns.
 * ``make seu-flops SEU_RUNS=2`` on c9dd64e missed one of 300 upsets. A
   flip of ``u_dec.u_shift.in_range_q`` bit 23 at cycle 310,456 in a
   dual-block BG2 Zc 96 job, whose two blocks the model also predicts to

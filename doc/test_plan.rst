@@ -832,6 +832,10 @@ the same, ``seu`` as listed (100 upsets, seed    100 of 100,        99 %
 single flop upsets ending correct, or flagged    299 of 300,        99 %
 and retried, ``make seu-flops SEU_RUNS=2``       99.67 %
 (seeds 1 and 2, 150 each)
+single upsets of the codec build ending          1,998 of 2,000,    99 %
+correct, or flagged and retried,                 99.90 %
+``make seu-codec SEU_CODEC_RUNS=4`` (seeds 1
+to 4, 500 each)
 single flop upsets of the codec build ending     299 of 300,        99 %
 correct, or flagged and retried,                 99.67 %
 ``make seu-codec-flops SEU_CODEC_RUNS=2``

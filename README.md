@@ -140,7 +140,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.16 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 408 of the correct ones counted; 299 of 300 with flops only, one miss (a shifter flop in a failing job); on c9dd64e | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
-| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | not measured under the present judge; 299 of 300 with flops only (one miss, the rate matcher's fill ending FAULT without a retry), 48 counted, on c9dd64e | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 1,998 of 2,000 (99.90 %), 1,001 in encode jobs, two misses (the rate matcher's fill ending FAULT without a retry), 271 of the correct ones counted; 299 of 300 with flops only, one miss of the same kind; on c9dd64e | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.71 ns with ideal clocks before repair, 9,190 failing endpoints (-4.42 ns and 29,164 before this release's timing changes; the layout estimate meets the clock by 0.33 ns), before the decoder's `Q` register check | `make synth` |
