@@ -233,6 +233,13 @@ Weaknesses
   FAULT without a retry. No upset of the runs on c9dd64e ended flagged and
   retried, so the follow-up run of the class tests (``rerun_job``) and
   the lasting-fault end have not been seen to work.
+* Verilator (``--lint-only --timing`` on ``dv/tb/tb.f`` with
+  ``MNC_TB_NO_FLOP_TABLE``, as the coverage build reads it) stops with three
+  errors on c9dd64e, because ``mnc_tb_upset_directed.svh`` is included from
+  ``mnc_tb_tests.svh`` ahead of ``mnc_tb_upset_tests.svh``, which declares
+  ``upset_counts_t`` and ``upset_outcome_e``. A copy with that include
+  moved after ``mnc_tb_upset_tests.svh`` read without error. The coverage
+  build itself was not run.
 * Four single-upset sites of the unit chapters end flagged without a
   retry, which the campaigns and class tests count as misses: the rate
   matcher's fill (``StageFatal``, job FAULT), a transient in the output
