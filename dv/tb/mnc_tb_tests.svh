@@ -1189,5 +1189,4 @@ task automatic test_harq_fault();
   finish_test();
 endtask
 
-`include "mnc_tb_upset_directed.svh"
 `include "mnc_tb_spec_tests.svh"

@@ -144,11 +144,13 @@ module tb;
   `include "mnc_tb_regs_tests.svh"
   `include "mnc_tb_tests.svh"
   `include "mnc_tb_upset_tests.svh"
+  `include "mnc_tb_upset_directed.svh"
   `include "mnc_tb_jc_tests.svh"
   `include "mnc_tb_dec_tests.svh"
   `include "mnc_tb_fault_tests.svh"
   `include "mnc_tb_codec_tests.svh"
   `include "mnc_tb_protect_tests.svh"
+  `include "mnc_tb_cover_tests.svh"
 
   initial begin
     cycle = 0;
