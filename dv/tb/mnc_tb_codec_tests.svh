@@ -1216,7 +1216,7 @@ task automatic run_codec_test(input string name);
     "codec_enc_retry":    test_codec_enc_retry();
     "codec_ring_full":    test_codec_ring_full();
     "codec_seu":          test_codec_seu();
-    default:              $fatal(1, "unknown test %s", name);
+    default:              run_cover_test(name);
   endcase
 endtask
 
