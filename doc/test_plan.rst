@@ -84,211 +84,239 @@ in the simulator. A failing test is listed with its cause under Known
 issues. The coverage chapter gives the tests that fail or cannot run in
 the coverage build.
 
-=================== ================================================================ ======
-test                what it checks                                                   status
-=================== ================================================================ ======
-smoke               one BG2 Zc 16 job: AXI traffic, a record, output bytes           pass
-cases               the generated cases of ``dv/tests/cases/decode_list.txt`` (BG1   pass
-                    and BG2, Zc 4 to 384, Qm 2 to 6, fillers, Ncb with rv3,
-                    repetition, C 2), against the model and against the transmitted
-                    block
-lift_sizes          BG1 and BG2 at Zc 2, 15, 52 and 384, each with a noisy all-zero  pass
-                    codeword and with random LLRs
-fillers             K' < K on BG1 Zc 52 and BG2 Zc 26, rv0 and rv1                   pass
-ncb_rv3             limited Ncb with rv3 so that selection wraps at Ncb, Qm 6 and 4  pass
-repetition          E > Ncb − F with input values near saturation                    pass
-crc_single          C = 1 with CRC24A and with CRC16                                 pass
-multi_cb            C = 4 with E0 and E1 and an input start at an odd byte, and C =  pass
-                    3
-first_block         the same input decoded twice after power-up, both equal to the   pass
-                    model and to each other
-back_to_back        six jobs of two blocks, rv0 and rv3, with CTRL.OVERLAP set and   pass
-                    then clear
-priority            jobs in all four queues, dispatched by priority after the entry  pass
-                    already presented
-queue_full          16 pushes, a refused 17th push, OVERFLOW, QUEUE_OVERFLOW,        pass
-                    QUEUE_SEQ unchanged
-ring_full           24 records against a ring of 16, a refused tail write, no record pass
-                    lost
-invalid             one descriptor per validation rule, each INVALID without AXI     pass
-                    traffic
-slverr_single       one read SLVERR and one write SLVERR, each retried, job OK with  pass
-                    no retry counted
-bus_fault           two read SLVERRs, two write SLVERRs and a DECERR: FAULT with     pass
-                    nothing outstanding, HALTED, IRQ FAULT, a later plain job runs,
-                    a fenced job is ABORTED without AXI traffic
-reset_traffic       reset during LLR reads, an APB read started in the cycle reset   pass
-                    ends, reset values, then a new job
-reset_first_write   an APB write in the first cycle after reset                      pass
-registers           reset values, RO, unmapped, misaligned and partial-strobe        pass
-                    accesses, THRESH order, RING_TAIL past the head
-irq_coalesce        DONE after IRQ_COALESCE.COUNT records and after the age limit,   pass
-                    W1C
-irq_jobs            jobs read out from the interrupt instead of polling              pass
-harq                HARQ combine from stored regions with rv0, 2, 3 and 1, values    pass
-                    near saturation, reads of the regions, write-back of the two
-                    HARQ_STORE jobs compared with the model, and a failure when a
-                    HARQ_STORE job makes no write-back command
-harq_order          A (C = 1, HARQ_STORE) and B (rv2, combine and store) on one      pass
-                    region, queued together with write responses 400 cycles late:
-                    B's region equals the model's saturating sum and B reads only
-                    after every earlier write in the region has its response. Two
-                    combine jobs on distinct regions overlap (the later one reads
-                    before the earlier one's last write response), two on one
-                    region are ordered
-harq_fault          two SLVERRs on one write-back burst of block 1 of a C = 3 store  pass
-                    job: FAULT with HARQ_INCOMPLETE 1 and region 0 equal to the
-                    model, the queued combine job ABORTED, a combine job pushed
-                    before HALT_CLEAR ABORTED without AXI traffic, the same job OK
-                    after HALT_CLEAR
-dual                dual-block mode with E0 and E1 in one pair, and C = 3            pass
-watchdog            a stage stalled by memory latency: WATCHDOG log entries, FAULT   pass
-                    within the bound, the next job runs
-throughput          BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on     pass
-throughput_steady   ten one-block jobs of the same shape, each rate taken from the   pass
-                    posting of the second record to that of the tenth
-throughput_store    the same with HARQ store (``+throughput_mode=2``)                pass
-throughput_combine  the same with HARQ combine (``+throughput_mode=1``)              pass
-iteration_cycles    cycles per iteration at Zc 384 for BG1 and BG2                   pass
-seu                 upset campaign, see below (``+upsets=N``, 100 in the list)       pass
-upset_readout       after the decoder wrote a converged block's hard decisions and   pass
-                    before the check read them, one word is replaced by another
-                    written word of the buffer (valid check bits, wrong data): the
-                    block is decoded again, output equal to the model and to the
-                    transmitted block, RETRIES 1
-upset_tmr           six jobs, each run once without an upset to measure its own time pass
-                    from push to posting and then again with one bit of one copy of
-                    the job-control state flipped within the first 80 % of that
-                    time. The upset must land before the record is written into the
-                    ring, and the record and output must equal the model with
-                    CORRECTED at least 1 and RETRIES 0
-upset_queue         two bits flipped in the queue RAM word of the second of four     pass
-                    queued descriptors: that push completes DESC_LOST with its
-                    queue and sequence number, ECC_QUEUE counts it, the other three
-                    run
-upset_ring          two bits flipped in the second of four posted records: its ring  pass
-                    read ends with PSLVERR, STATUS and IRQ_STATUS RECORD_LOST are
-                    set, the other three records are read, so every sequence
-                    number is seen or reported lost
-upset_hold          job A (C = 1, a generated case) passes its check while AW and W  pass
-                    ready are held low for 60,000 cycles, job B (C = 3) is queued
-                    behind it: A's output equals the transmitted block
-upset_reach         after one job, with the block held in reset, every flop          pass
-                    variable of the generated list is flipped and flipped back in
-                    one time step: each must hold both values after the release,
-                    so the injector reaches every listed flop
-upset_sched_double  BG2 Zc 96 on the noisiest channel of a few at which the model    pass
-                    converges in three or more iterations. Two bits are flipped in
-                    the first schedule word that is read twice within 2,000 cycles
-                    (the decoder's stream). The job must end OK with the model's
-                    output and RETRIES 1, the RAM must be rewritten (16 or more
-                    writes) and the word must be equal to the image again
-upset_tmr_all       for every triplicated register of the flop list (any             pass
-                    ``u_copyN.value_q``), one bit of one copy flipped during a BG2
-                    Zc 16 job: record and output equal to the model, RETRIES as
-                    expected. Whether CORRECTED, TMR_MISMATCH, an ECC count or
-                    LOG_COUNT moved is printed for each register
-upset_stream_pair   ``seu`` with 20 upsets in the flops of the two copies of the     known
-                    schedule stream (``+upset_prefix``), which are compared every
-                    cycle: at least 99 % correct or flagged
-upset_sched_word    ``seu`` with 10 upsets in the held schedule read word and its    pass
-                    parity: at least 99 % correct or flagged
-upset_wb_fifo       ``seu`` with 10 upsets in the pointers and count of the          known
-                    write-back piece queue of rate recovery: at least 99 % correct
-                    or flagged
-upset_ratrec_tmr    ``seu`` with 20 upsets in the triplicated rate recovery state    known
-                    (load control, the two dividers, queue pointers): at least 99 %
-                    correct or flagged
-upset_ratrec_data   ``seu`` with 20 upsets in the rate recovery registers that move  pass
-                    data with parity (LLR, HARQ and write-back slices, buffer read
-                    and write registers): at least 99 % correct or flagged
-upset_ratrec_dup    ``seu`` with 20 upsets in the stream engines, whose state is     known
-                    duplicated and compared and whose data carries parity: at least
-                    99 % correct or flagged
-upset_dma_deliver   ``seu`` with 10 upsets in the DMA read delivery buffers and      pass
-                    residue and in the write data buffer: at least 99 % correct or
-                    flagged
-upset_xbits_ratrec  ``seu`` with 20 upsets in the stream engine registers that hold  pass
-                    unknown bits in the campaign (``pend_q``, ``acc_data_q``,
-                    ``u_run.queue_q`` and the two shadow copies), from a random
-                    start state of ``mnc_top`` (seed 7), so that every bit is
-                    known: at least 99 % correct or flagged
-upset_xbits_dma     the same for the DMA read output queue data and realign          pass
-                    residue
-upset_dec_lockstep  ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
-                    issue, write sequencer and iteration state, with
-                    ``+expect_correct``: every upset ends correct
-upset_dec_resync    ``seu`` (seed 5) with 12 upsets in both copies of the write      pass
-                    sequencer's pop position (``pos_q``) and of the issue gate cycle
-                    (``last_earliest_q``), with ``+expect_correct``: every upset
-                    ends correct and no faulted job leaves the block wrong until
-                    reset
-upset_dec_look      ``seu`` with 20 upsets in the two copies of the decoder's        pass
-                    scoreboard and in its record valid bits: at least 99 % correct
-                    or flagged
-upset_dec_registers ``seu`` with 20 upsets in the decoder registers that carry       pass
-                    parity or a sum check (read stages, forward register, ``Q``
-                    registers, held, running and normalized records, residue
-                    shifter and enables, read-out): at least 99 % correct or
-                    flagged
-upset_dec_block     ``seu`` with 20 upsets in the decoder's triplicated block state  pass
-                    and its check flag: at least 99 % correct or flagged
-upset_class_KEY     single upsets in one protected state class while a job runs,     see below
-                    each checked against the rule of its class (see Directed
-                    upsets)
-upset_flops_UNIT    ``seu`` with 20 upsets in the flops of one unit (``regs``,       see below
-                    ``dma``, ``ratrec``, ``sched``, ``dec``, ``crc``, ``fault``)
-harq_slverr         one SLVERR on a write-back burst of block 1 of a C = 2 combine   pass
-                    and store job (rv2): the burst is sent again, the job ends OK
-                    with HARQ_INCOMPLETE 255, and every byte of both regions equals
-                    the model's saturating sum
-upset_rmw_word      one bit of the corrected bank word flipped at the write stage    pass
-                    of a chunk while a BG2 Zc 20 combine and store job (C = 1, rv2)
-                    loads: the load ends RETRY, the job ends OK with RETRIES 1, and
-                    the region equals the model's sum
-upset_wb_funnel     one bit of a write-back beat flipped before it leaves, in a BG2  pass
-                    Zc 20 store job (C = 2, rv0): the write-back is sent again,
-                    RETRIES 1, status as the model's, regions equal to the model
-upset_sched_repair  one bit flipped in schedule word 3 before a BG2 job, then the    pass
-                    data of its repair flipped in the cycle of the write: the repair
-                    is not written, the job ends OK with RETRIES 0, and the
-                    scrubber writes the word back correctly within 30,000 cycles
-upset_sched_state   ``seu`` with 20 upsets in the schedule unit's triplicated        pass
-                    registers, the repair and read address registers and the
-                    loader's staged word: at least 99 % correct or flagged
-upset_ratrec_rmw    ``seu`` with 20 upsets in the read-modify-write word, forwarded  pass
-                    sum, stage flags, clear counter, activity flags and held events
-                    of the channel buffer: at least 99 % correct or flagged
-upset_wb_bytes      ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
-                    parity: at least 99 % correct or flagged
-upset_log_forward   a fault log read that starts in the cycle in which a             pass
-                    configuration parity error writes the same entry: the read
-                    returns the new entry, also with one flipped bit of the
-                    forwarded word at nine places (ECC_LOG counts one corrected) or
-                    one flipped copy of the forward select (TMR_MISMATCH counts);
-                    two flipped bits end with PSLVERR, zero data, RECORD_LOST and
-                    one uncorrectable count; every entry then reads back from the
-                    RAM
-upset_output_retry  a BG1 Zc 24 job (C = 2) run six times, each with one upset in    pass
-                    the output stage: a bit of the buffer input register flipped
-                    while it is written into the hard-decision buffer (writes 1, 3
-                    and 24), or a data bit of the output FIFO entry presented to the
-                    DMA (beats 1, 4 and 7). Each flip must change the RAM write or
-                    the presented beat, and the job must end with the model's output
-                    and record and one retry or more
-fillers_qm          K' < K at every Qm (1, 2, 4, 6, 8) on both base graphs,          pass
-                    repetition at Qm 1, 4 and 8, rv2 with a limited Ncb at Qm 2 and
-                    6, and a C = 2 job at Qm 6 with unequal E
-harq_after_fail     a C = 2 store job whose random LLRs fail its CRCs, then an rv2   pass
-                    combine and store job onto its regions, then an rv3 combine job
-                    onto the sum: output and regions equal to the model
-harq_zc384_qm8      BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and store   pass
-                    job and an rv3 combine job on one region, queued together under
-                    the memory's random latency and backpressure
-dual_fail           dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
-                    1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
-                    has a failing block, output and records equal to the model
-=================== ================================================================ ======
+======================= ================================================================ ======
+test                    what it checks                                                   status
+======================= ================================================================ ======
+smoke                   one BG2 Zc 16 job: AXI traffic, a record, output bytes           pass
+cases                   the generated cases of ``dv/tests/cases/decode_list.txt`` (BG1   pass
+                        and BG2, Zc 4 to 384, Qm 2 to 6, fillers, Ncb with rv3,
+                        repetition, C 2), against the model and against the transmitted
+                        block
+lift_sizes              BG1 and BG2 at Zc 2, 15, 52 and 384, each with a noisy all-zero  pass
+                        codeword and with random LLRs
+fillers                 K' < K on BG1 Zc 52 and BG2 Zc 26, rv0 and rv1                   pass
+ncb_rv3                 limited Ncb with rv3 so that selection wraps at Ncb, Qm 6 and 4  pass
+repetition              E > Ncb − F with input values near saturation                    pass
+crc_single              C = 1 with CRC24A and with CRC16                                 pass
+multi_cb                C = 4 with E0 and E1 and an input start at an odd byte, and C =  pass
+                        3
+first_block             the same input decoded twice after power-up, both equal to the   pass
+                        model and to each other
+back_to_back            six jobs of two blocks, rv0 and rv3, with CTRL.OVERLAP set and   pass
+                        then clear
+priority                jobs in all four queues, dispatched by priority after the entry  pass
+                        already presented
+queue_full              16 pushes, a refused 17th push, OVERFLOW, QUEUE_OVERFLOW,        pass
+                        QUEUE_SEQ unchanged
+ring_full               24 records against a ring of 16, a refused tail write, no record pass
+                        lost
+invalid                 one descriptor per validation rule, each INVALID without AXI     pass
+                        traffic
+slverr_single           one read SLVERR and one write SLVERR, each retried, job OK with  pass
+                        no retry counted
+bus_fault               two read SLVERRs, two write SLVERRs and a DECERR: FAULT with     pass
+                        nothing outstanding, HALTED, IRQ FAULT, a later plain job runs,
+                        a fenced job is ABORTED without AXI traffic
+reset_traffic           reset during LLR reads, an APB read started in the cycle reset   pass
+                        ends, reset values, then a new job
+reset_first_write       an APB write in the first cycle after reset                      pass
+registers               reset values, RO, unmapped, misaligned and partial-strobe        pass
+                        accesses, THRESH order, RING_TAIL past the head
+irq_coalesce            DONE after IRQ_COALESCE.COUNT records and after the age limit,   pass
+                        W1C
+irq_jobs                jobs read out from the interrupt instead of polling              pass
+harq                    HARQ combine from stored regions with rv0, 2, 3 and 1, values    pass
+                        near saturation, reads of the regions, write-back of the two
+                        HARQ_STORE jobs compared with the model, and a failure when a
+                        HARQ_STORE job makes no write-back command
+harq_order              A (C = 1, HARQ_STORE) and B (rv2, combine and store) on one      pass
+                        region, queued together with write responses 400 cycles late:
+                        B's region equals the model's saturating sum and B reads only
+                        after every earlier write in the region has its response. Two
+                        combine jobs on distinct regions overlap (the later one reads
+                        before the earlier one's last write response), two on one
+                        region are ordered
+harq_fault              two SLVERRs on one write-back burst of block 1 of a C = 3 store  pass
+                        job: FAULT with HARQ_INCOMPLETE 1 and region 0 equal to the
+                        model, the queued combine job ABORTED, a combine job pushed
+                        before HALT_CLEAR ABORTED without AXI traffic, the same job OK
+                        after HALT_CLEAR
+dual                    dual-block mode with E0 and E1 in one pair, and C = 3            pass
+watchdog                a stage stalled by memory latency: WATCHDOG log entries, FAULT   pass
+                        within the bound, the next job runs
+throughput              BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on     pass
+throughput_steady       ten one-block jobs of the same shape, each rate taken from the   pass
+                        posting of the second record to that of the tenth
+throughput_store        the same with HARQ store (``+throughput_mode=2``)                pass
+throughput_combine      the same with HARQ combine (``+throughput_mode=1``)              pass
+iteration_cycles        cycles per iteration at Zc 384 for BG1 and BG2                   pass
+seu                     upset campaign, see below (``+upsets=N``, 100 in the list)       pass
+upset_readout           after the decoder wrote a converged block's hard decisions and   pass
+                        before the check read them, one word is replaced by another
+                        written word of the buffer (valid check bits, wrong data): the
+                        block is decoded again, output equal to the model and to the
+                        transmitted block, RETRIES 1
+upset_tmr               six jobs, each run once without an upset to measure its own time pass
+                        from push to posting and then again with one bit of one copy of
+                        the job-control state flipped within the first 80 % of that
+                        time. The upset must land before the record is written into the
+                        ring, and the record and output must equal the model with
+                        CORRECTED at least 1 and RETRIES 0
+upset_queue             two bits flipped in the queue RAM word of the second of four     pass
+                        queued descriptors: that push completes DESC_LOST with its
+                        queue and sequence number, ECC_QUEUE counts it, the other three
+                        run
+upset_ring              two bits flipped in the second of four posted records: its ring  pass
+                        read ends with PSLVERR, STATUS and IRQ_STATUS RECORD_LOST are
+                        set, the other three records are read, so every sequence
+                        number is seen or reported lost
+upset_hold              job A (C = 1, a generated case) passes its check while AW and W  pass
+                        ready are held low for 60,000 cycles, job B (C = 3) is queued
+                        behind it: A's output equals the transmitted block
+upset_reach             after one job, with the block held in reset, every flop          pass
+                        variable of the generated list is flipped and flipped back in
+                        one time step: each must hold both values after the release,
+                        so the injector reaches every listed flop
+upset_sched_double      BG2 Zc 96 on the noisiest channel of a few at which the model    pass
+                        converges in three or more iterations. Two bits are flipped in
+                        the first schedule word that is read twice within 2,000 cycles
+                        (the decoder's stream). The job must end OK with the model's
+                        output and RETRIES 1, the RAM must be rewritten (16 or more
+                        writes) and the word must be equal to the image again
+upset_tmr_all           for every triplicated register of the flop list (any             pass
+                        ``u_copyN.value_q``), one bit of one copy flipped during a BG2
+                        Zc 16 job: record and output equal to the model, RETRIES as
+                        expected. Whether CORRECTED, TMR_MISMATCH, an ECC count or
+                        LOG_COUNT moved is printed for each register
+upset_stream_pair       ``seu`` with 20 upsets in the flops of the two copies of the     known
+                        schedule stream (``+upset_prefix``), which are compared every
+                        cycle: at least 99 % correct or flagged
+upset_sched_word        ``seu`` with 10 upsets in the held schedule read word and its    pass
+                        parity: at least 99 % correct or flagged
+upset_wb_fifo           ``seu`` with 10 upsets in the pointers and count of the          known
+                        write-back piece queue of rate recovery: at least 99 % correct
+                        or flagged
+upset_ratrec_tmr        ``seu`` with 20 upsets in the triplicated rate recovery state    known
+                        (load control, the two dividers, queue pointers): at least 99 %
+                        correct or flagged
+upset_ratrec_data       ``seu`` with 20 upsets in the rate recovery registers that move  pass
+                        data with parity (LLR, HARQ and write-back slices, buffer read
+                        and write registers): at least 99 % correct or flagged
+upset_ratrec_dup        ``seu`` with 20 upsets in the stream engines, whose state is     known
+                        duplicated and compared and whose data carries parity: at least
+                        99 % correct or flagged
+upset_dma_deliver       ``seu`` with 10 upsets in the DMA read delivery buffers and      pass
+                        residue and in the write data buffer: at least 99 % correct or
+                        flagged
+upset_xbits_ratrec      ``seu`` with 20 upsets in the stream engine registers that hold  pass
+                        unknown bits in the campaign (``pend_q``, ``acc_data_q``,
+                        ``u_run.queue_q`` and the two shadow copies), from a random
+                        start state of ``mnc_top`` (seed 7), so that every bit is
+                        known: at least 99 % correct or flagged
+upset_xbits_dma         the same for the DMA read output queue data and realign          pass
+                        residue
+upset_dec_lockstep      ``seu`` with 20 upsets in the two copies of the decoder's edge    pass
+                        issue, write sequencer and iteration state, with
+                        ``+expect_correct``: every upset ends correct
+upset_dec_resync        ``seu`` (seed 5) with 12 upsets in both copies of the write      pass
+                        sequencer's pop position (``pos_q``) and of the issue gate cycle
+                        (``last_earliest_q``), with ``+expect_correct``: every upset
+                        ends correct and no faulted job leaves the block wrong until
+                        reset
+upset_dec_look          ``seu`` with 20 upsets in the two copies of the decoder's        pass
+                        scoreboard and in its record valid bits: at least 99 % correct
+                        or flagged
+upset_dec_registers     ``seu`` with 20 upsets in the decoder registers that carry       pass
+                        parity or a sum check (read stages, forward register, ``Q``
+                        registers, held, running and normalized records, residue
+                        shifter and enables, read-out): at least 99 % correct or
+                        flagged
+upset_dec_block         ``seu`` with 20 upsets in the decoder's triplicated block state  pass
+                        and its check flag: at least 99 % correct or flagged
+upset_class_KEY         single upsets in one protected state class while a job runs,     see below
+                        each checked against the rule of its class (see Directed
+                        upsets)
+upset_flops_UNIT        ``seu`` with 20 upsets in the flops of one unit (``regs``,       see below
+                        ``dma``, ``ratrec``, ``sched``, ``dec``, ``crc``, ``fault``)
+harq_slverr             one SLVERR on a write-back burst of block 1 of a C = 2 combine   pass
+                        and store job (rv2): the burst is sent again, the job ends OK
+                        with HARQ_INCOMPLETE 255, and every byte of both regions equals
+                        the model's saturating sum
+upset_rmw_word          one bit of the corrected bank word flipped at the write stage    pass
+                        of a chunk while a BG2 Zc 20 combine and store job (C = 1, rv2)
+                        loads: the load ends RETRY, the job ends OK with RETRIES 1, and
+                        the region equals the model's sum
+upset_wb_funnel         one bit of a write-back beat flipped before it leaves, in a BG2  pass
+                        Zc 20 store job (C = 2, rv0): the write-back is sent again,
+                        RETRIES 1, status as the model's, regions equal to the model
+upset_sched_repair      one bit flipped in schedule word 3 before a BG2 job, then the    pass
+                        data of its repair flipped in the cycle of the write: the repair
+                        is not written, the job ends OK with RETRIES 0, and the
+                        scrubber writes the word back correctly within 30,000 cycles
+upset_sched_state       ``seu`` with 20 upsets in the schedule unit's triplicated        pass
+                        registers, the repair and read address registers and the
+                        loader's staged word: at least 99 % correct or flagged
+upset_ratrec_rmw        ``seu`` with 20 upsets in the read-modify-write word, forwarded  pass
+                        sum, stage flags, clear counter, activity flags and held events
+                        of the channel buffer: at least 99 % correct or flagged
+upset_wb_bytes          ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
+                        parity: at least 99 % correct or flagged
+upset_log_forward       a fault log read that starts in the cycle in which a             pass
+                        configuration parity error writes the same entry: the read
+                        returns the new entry, also with one flipped bit of the
+                        forwarded word at nine places (ECC_LOG counts one corrected) or
+                        one flipped copy of the forward select (TMR_MISMATCH counts);
+                        two flipped bits end with PSLVERR, zero data, RECORD_LOST and
+                        one uncorrectable count; every entry then reads back from the
+                        RAM
+upset_output_retry      a BG1 Zc 24 job (C = 2) run six times, each with one upset in    pass
+                        the output stage: a bit of the buffer input register flipped
+                        while it is written into the hard-decision buffer (writes 1, 3
+                        and 24), or a data bit of the output FIFO entry presented to the
+                        DMA (beats 1, 4 and 7). Each flip must change the RAM write or
+                        the presented beat, and the job must end with the model's output
+                        and record and one retry or more
+fillers_qm              K' < K at every Qm (1, 2, 4, 6, 8) on both base graphs,          pass
+                        repetition at Qm 1, 4 and 8, rv2 with a limited Ncb at Qm 2 and
+                        6, and a C = 2 job at Qm 6 with unequal E
+harq_after_fail         a C = 2 store job whose random LLRs fail its CRCs, then an rv2   pass
+                        combine and store job onto its regions, then an rv3 combine job
+                        onto the sum: output and regions equal to the model
+harq_zc384_qm8          BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and store   pass
+                        job and an rv3 combine job on one region, queued together under
+                        the memory's random latency and backpressure
+dual_fail               dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
+                        1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
+                        has a failing block, output and records equal to the model
+cover_sched_images      25 schedule images that each break one rule of the image check   pass
+                        (header, layer and edge words), and DECERR on the header and on
+                        the body: every load ends with SCHED_LOAD.ERROR and
+                        SCHED_ERROR. A job pushed without a schedule waits for a good
+                        load, a second SCHED_LOAD.START during a load ends with
+                        PSLVERR, and a load during a decode waits for it
+cover_sched_bg2_ranges  a BG2 layer row of 44 and a BG2 edge column of 60, which lie     fail
+                        inside the BG1 ranges: each load must fail
+cover_checks            BG1 descriptors against the check table: K' + F != K (also       pass
+                        where the sum wraps to K in 14 bits), Ncb just outside and at
+                        its bounds, Zc 1 and 416, Qm 5, 7 and 15, bad E1 with E1_FIRST
+                        below NUM_CB, E at Qm 8 and 1, and fields that a rule leaves
+                        unread: INVALID with no access, or a record equal to the model
+cover_halt              a fault halts dispatch: a fenced job behind it is aborted in     pass
+                        flight, fenced and combining jobs are ABORTED at dispatch while
+                        a plain one runs, HALT_CLEAR lets a fenced job run, a watchdog
+                        trip under RETRY_LIMIT 0 faults, and a HARQ write DECERR faults
+                        a store job and aborts the combining job queued behind it
+cover_ring_wait         three running jobs meet a full ring with WDOG_LIMIT 0 and        pass
+                        latency of 200 to 400 cycles: no record is lost, STATUS.BUSY
+                        stays set, and all post once the ring is read
+cover_unload_watchdog   output writes held for 1.5 WDOG_LIMIT: the job ends OK with a    pass
+                        CRC/WATCHDOG entry and a retry. Held with RETRY_LIMIT 1, the
+                        job faults with FAULT/RETRIES and posts without the output
+                        stage's idle report, and a reset clears the block
+cover_decode_retry      two bits of every P RAM word toggled every 50 cycles during      pass
+                        decodes: a job faults with FAULT/RETRIES after its retries, and
+                        a HARQ_STORE job faults
+======================= ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.
 
@@ -903,7 +931,9 @@ and its block state, which the decode-only testbench does not contain.
 Known issues
 ------------
 
-No test is marked ``known`` in ``dv/tests.list``. Tests that failed on
+``cover_sched_bg2_ranges`` is marked ``known`` in ``dv/tests.list``,
+because the schedule load accepts a BG2 layer row and a BG2 edge column
+that only the BG1 ranges allow (known issues list). Tests that failed on
 earlier RTL and pass now are described with their classes and campaigns
 above.
 
