@@ -4,7 +4,7 @@ COV_DIR        ?= $(BUILD)/cov
 COV_GOAL       ?= 90
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 # tests that upset flops of the generated table, which the coverage build leaves out
-COV_FLOP_TESTS ?= seu upset_reach upset_tmr_all upset_class upset_cfg upset_desc_answer upset_regs_tmr
+COV_FLOP_TESTS ?= seu upset_reach upset_tmr_all upset_class upset_cfg upset_desc_answer upset_regs_tmr codec_seu upset_log_forward upset_output_retry codec_enc_retry codec_tbin_retry
 # set to keep builds that are newer than every source
 COV_REUSE      ?=
 # set to add to the data of earlier runs instead of starting afresh
@@ -24,9 +24,16 @@ COV_RANDOM   ?= +verilator+rand+reset+2
 COV_MERGE    ?= verilator_coverage -write {out}
 COV_ANNOTATE ?= verilator_coverage --annotate {dir} --annotate-min 1 {data}
 
+# the share of coverage that CI runs, one codec build with the tests of its list
+COV_CI_DIR   ?= $(BUILD)/cov-ci
+COV_CI_LIST  ?= dv/coverage_ci.list
+COV_CI_UNITS ?= common crc dec dma enc fault ratmatch ratrec regs sched shift top
+# jobs of the CI step, which runs beside the tests
+COV_CI_JOBS  ?= $(JOBS)
+
 export COV_VERILATE COV_COMPILE COV_LARGE_SIZE COV_RUN COV_RANDOM COV_MERGE COV_ANNOTATE
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report coverage-ci coverage-rank
 
 coverage: vectors
 	$(PYTHON) scripts/coverage.py --list $(TESTS) --workdir $(COV_DIR) --jobs $(JOBS) \
@@ -37,3 +44,13 @@ coverage: vectors
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --workdir $(COV_DIR) \
 	  --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL)
+
+coverage-ci: vectors
+	$(PYTHON) scripts/coverage.py --list $(COV_CI_LIST) --workdir $(COV_CI_DIR) --jobs $(COV_CI_JOBS) \
+	  --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL) --flop-tests "$(COV_FLOP_TESTS)" \
+	  --units "$(COV_CI_UNITS)" $(if $(COV_REUSE),--reuse); code=$$?; \
+	  if [ $$code -eq 3 ]; then echo "coverage goal missed"; fi; exit $$code
+
+# tests of the last make coverage in the order that adds the most per CPU second
+coverage-rank:
+	$(PYTHON) scripts/coverage.py --rank --workdir $(COV_DIR) --exclusions $(COV_EXCLUSIONS)

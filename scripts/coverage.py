@@ -132,6 +132,8 @@ def run_one(test, folder, templates, workdir, timeout):
     if test["random"]:
         words += shlex.split(templates["random"])
     measure = run_measured(words, log, timeout)
+    with open(os.path.join(workdir, "log", test["name"] + ".cpu"), "w") as handle:
+        handle.write(f"{measure.cpu:.1f}\n")
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = measure.code == 0 and f"PASS {test['name'].split('@')[0]}" in text and os.path.exists(data)
@@ -329,6 +331,8 @@ def report(arguments):
         return 1
 
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    absent = [unit for unit in arguments.units.split() if not any(unit_of(path, arguments.root) == unit
+                                                                  for path in files)]
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (path, _), count in lines.items():
         for row in (table[unit_of(path, arguments.root)], per_file[path], table["total"]):
@@ -391,7 +395,9 @@ def report(arguments):
 
     hit, total, bhit, btotal = table["total"]
     line_percent, branch_percent = percent(hit, total), percent(bhit, btotal)
-    verdict = line_percent >= arguments.goal and branch_percent >= arguments.goal and not stale
+    for unit in absent:
+        print(f"FAIL no coverage data for {arguments.root}{unit}")
+    verdict = line_percent >= arguments.goal and branch_percent >= arguments.goal and not stale and not absent
     # cover statements of the formal checkers' simulation copies are reported, not required
     verdict = verdict and all(point.count > 0 for point in user if not point.file.startswith("formal/"))
     print(f"\n{'pass' if verdict else 'FAIL'} coverage: lines {line_percent:.1f} %, branches "
@@ -399,7 +405,59 @@ def report(arguments):
     if verdict:
         return 0
     # exit 3 tells a missed goal apart from a run that broke
-    return 1 if stale else 3
+    return 1 if stale or absent else 3
+
+
+def points_of(path, root, rules, excluded):
+    """The line and branch keys of the RTL that one test's data hit."""
+    hit = set()
+    for point in parse_data(path):
+        if not point.file.startswith(root) or point.count == 0:
+            continue
+        if point.file not in excluded:
+            excluded[point.file] = excluded_lines([point.file], rules).get(point.file, {})
+        if point.line in excluded[point.file]:
+            continue
+        if point.kind == "branch" or point.label in ("if", "else", "elsif", "case"):
+            hit.add(("branch", point.file, point.line, point.column, point.label))
+        if point.kind in ("line", "branch"):
+            hit.update(("line", point.file, line) for line in point.lines if line not in excluded[point.file])
+    return hit
+
+
+def rank(arguments):
+    # greedy choice of the tests that add the most lines and branches per CPU second
+    rules = read_exclusions(arguments.exclusions)
+    _, lines, branches = summarize(parse_data(arguments.data), arguments.root, rules)
+    total_lines, total_branches = len(lines), len(branches)
+    excluded = {}
+    tests = {}
+    for path in sorted(glob.glob(os.path.join(arguments.workdir, "data", "*.dat"))):
+        name = os.path.basename(path)[:-4]
+        try:
+            with open(os.path.join(arguments.workdir, "log", name + ".cpu")) as handle:
+                cpu = float(handle.read())
+        except (OSError, ValueError):
+            print(f"FAIL no CPU time for {name}")
+            return 1
+        tests[name] = (cpu, points_of(path, arguments.root, rules, excluded))
+    if not tests:
+        print(f"FAIL no test data in {arguments.workdir}/data")
+        return 1
+    taken = set()
+    cpu_sum = 0.0
+    print(f"{'test':32s} {'CPU s':>7s} {'lines %':>8s} {'branches %':>10s}")
+    while tests:
+        name, (cpu, hit) = max(tests.items(), key=lambda item: len(item[1][1] - taken) / max(item[1][0], 1.0))
+        if not hit - taken:
+            break
+        taken |= hit
+        cpu_sum += cpu
+        del tests[name]
+        line_hits = sum(1 for key in taken if key[0] == "line")
+        print(f"{name:32s} {cpu_sum:7.0f} {percent(line_hits, total_lines):8.1f} "
+              f"{percent(len(taken) - line_hits, total_branches):10.1f}")
+    return 0
 
 
 def stop(number, _frame):
@@ -425,6 +483,9 @@ def main():
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--worst", type=int, default=15)
     parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--rank", action="store_true",
+                        help="order the tests of a finished run by the coverage they add per CPU second")
+    parser.add_argument("--units", default="", help="units under the root that must have data")
     parser.add_argument("--reuse", action="store_true", help="keep a build that is newer than its sources")
     parser.add_argument("--keep", action="store_true", help="add to the data of earlier runs")
     parser.add_argument("--flop-tests", default="",
@@ -436,6 +497,8 @@ def main():
         ("verilate", "COV_VERILATE"), ("compile", "COV_COMPILE"), ("large_size", "COV_LARGE_SIZE"),
         ("run", "COV_RUN"), ("random", "COV_RANDOM"),
         ("merge", "COV_MERGE"), ("annotate", "COV_ANNOTATE"))}
+    if arguments.rank:
+        return rank(arguments)
     start = time.time()
     failures = 0
     if not arguments.report_only:
