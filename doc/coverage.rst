@@ -56,16 +56,27 @@ an error. The tests that upset flops therefore run in the simulator only
 ``COV_FLOP_TESTS`` in ``mk/coverage.mk`` names them by their ``+test=``
 value:
 
-=================== ===================================================
-``+test=``          tests of the list
-=================== ===================================================
-``seu``             ``seu``, the ``upset_*`` tests that run ``+test=seu``
-                    on a flop prefix or unit (``upset_stream_pair``,
-                    ``upset_flops_dec`` and the others of their kind)
-``upset_reach``     ``upset_reach``, which flips every flop of the table
-``upset_tmr_all``   ``upset_tmr_all``, which finds the TMR copies in the
-                    table
-=================== ===================================================
+======================== ==============================================
+``+test=``               tests of the list
+======================== ==============================================
+``seu``                  ``seu``, the ``upset_*`` tests that run
+                         ``+test=seu`` on a flop prefix or unit
+                         (``upset_stream_pair``, ``upset_flops_dec``
+                         and the others of their kind)
+``upset_reach``          ``upset_reach``, which flips every flop of the
+                         table
+``upset_tmr_all``        ``upset_tmr_all``, which finds the TMR copies
+                         in the table
+``upset_class``          the ``upset_class_*`` runs
+``upset_cfg``,           the tests of the same name, which flip a named
+``upset_desc_answer``,   register of the table
+``upset_regs_tmr``,
+``upset_log_forward``,
+``upset_output_retry``
+``codec_seu``            ``codec_upset_flops_encode``
+``codec_enc_retry``,     the tests of the same name, which flip a named
+``codec_tbin_retry``     register of the encode path
+======================== ==============================================
 
 The lines that only these tests reach (recovery from a flop upset outside
 the TMR registers) are counted as missed in the figures below.
@@ -91,12 +102,16 @@ Running
 running anything. ``ONLY=name`` selects tests as for ``make test``, and
 ``JOBS`` sets the number of jobs of a build and the number of tests run at
 once. Every build prints its translation time and memory and its compile
-time, CPU time and peak memory, and every test its time and CPU time.
+time, CPU time and peak memory, and every test its time and CPU time,
+which is also kept in ``build/cov/log/NAME.cpu``. ``make coverage-rank``
+orders the tests of the last run by the lines and branches of ``rtl/``
+that each adds to those before it, per CPU second, and prints the totals
+that the tests reach in that order.
 
 =============================== ============================================
 file                            contents
 =============================== ============================================
-``mk/coverage.mk``              the two targets and the Verilator commands
+``mk/coverage.mk``              the targets and the Verilator commands
 ``scripts/coverage.py``         builds, runs, merges and reports
 ``dv/coverage_exclusions.txt``  exclusion rules, each with its reason
 ``build/cov/obj/``              one build a testbench, with the logs of its
@@ -104,8 +119,25 @@ file                            contents
 ``build/cov/merged.dat``        the merged data
 ``build/cov/annotated/``        every source file with its counts, lines
                                 below one hit marked with ``%``
-``build/cov/log/``              one log a test
+``build/cov/log/``              one log and one CPU time a test
+``dv/coverage_ci.list``         the tests of ``make coverage-ci``
 =============================== ============================================
+
+CI step
+-------
+
+``make coverage-ci`` is the share of coverage that CI runs. It builds the
+codec testbench (``dv/tb/tb_codec.f``), which holds every unit of
+``rtl/``, and runs the tests of ``dv/coverage_ci.list`` in it, in
+``build/cov-ci``. It fails in the same cases as ``make coverage``, and
+also when a unit named in ``COV_CI_UNITS`` (every folder of ``rtl/``) has
+no data. ``COV_CI_JOBS`` sets its jobs, ``JOBS`` by default.
+
+The list holds the first 27 tests in the order of ``make coverage-rank``
+over the decode-only and codec top-level tests of the run below, with the
+file list of the codec testbench. Each decode-only test of the list runs
+there as it does in its own build. The unit testbenches are left out,
+because each of them adds a build.
 
 Counting
 --------
@@ -142,6 +174,10 @@ No two calls of these tasks overlap, so nothing else changes, and
 ``invalid``, ``upset_class_crc_emit`` and ``upset_dec_block`` passed in the
 simulator with the change.
 
+Verilator also requires a type to be declared before a task that uses it,
+even across included files, so ``dv/tb/tb.sv`` includes the directed
+upset tasks after the upset tests that declare their types.
+
 Exclusions
 ----------
 
@@ -173,132 +209,167 @@ so it has no points and is neither counted nor excluded.
 Results
 -------
 
-The figures below come from ``make coverage JOBS=2 COV_REUSE=1`` with
-``TESTS`` set to the lines of ``dv/tests.list`` whose file list is
-``dv/tb/tb.f``, ``dv/model/check/tb.f`` or the unit testbenches of
-``common``, ``crcattach``, ``dec`` and ``dma`` (143 tests), on a machine
-with 8 cores under a load of 30 to 40. The codec, 96-lane and formal
-top-level testbenches and the unit testbenches of ``enc``, ``ratmatch``,
-``ratrec``, ``sched`` and ``shift`` and ``formal/sim/common.f`` were not in
-that run, so ``rtl/enc`` and ``rtl/ratmatch`` have no data in it. 91 tests
-passed. Their data give:
+The figures below come from ``make coverage`` over ``dv/tests.list`` on
+this release's RTL, run as three calls into one folder with ``JOBS=3``
+under ``nice`` on a machine with 8 cores under a load of 30 to 60. The
+first call took the lines whose file list is ``dv/tb/tb.f``. The second
+took the codec testbench's lines together with the ``cover_*`` tests,
+which it ran in the codec build, and the third the unit testbenches, the
+model check and ``formal/sim/common.f`` (``TESTS`` set to each selection,
+``COV_KEEP=1 COV_REUSE=1`` after the first). The codec build was made by
+a call that was stopped after it, and the second call kept it. The last
+call merged the data of all of them:
 
 ======== =============== ======= =============== =======
 unit     lines           %       branches        %
 ======== =============== ======= =============== =======
-common   53 of 53        100.0   28 of 29        96.6
-crc      622 of 678      91.7    296 of 329      90.0
-dec      756 of 770      98.2    305 of 315      96.8
-dma      488 of 495      98.6    200 of 204      98.0
-fault    643 of 722      89.1    268 of 321      83.5
-ratrec   989 of 1037     95.4    418 of 449      93.1
-regs     246 of 260      94.6    94 of 102       92.2
-sched    511 of 582      87.8    153 of 187      81.8
-shift    38 of 38        100.0   22 of 22        100.0
+common   56 of 56        100.0   28 of 29        96.6
+crc      673 of 709      94.9    312 of 336      92.9
+dec      801 of 814      98.4    318 of 327      97.2
+dma      517 of 528      97.9    205 of 213      96.2
+enc      346 of 366      94.5    162 of 180      90.0
+fault    810 of 897      90.3    335 of 386      86.8
+ratmatch 516 of 522      98.9    222 of 228      97.4
+ratrec   1021 of 1045    97.7    435 of 451      96.5
+regs     253 of 262      96.6    97 of 102       95.1
+sched    560 of 618      90.6    168 of 200      84.0
+shift    41 of 41        100.0   24 of 24        100.0
 top      18 of 18        100.0   0 of 0          n/a
-total    4364 of 4653    93.8    1784 of 1958    91.1
+total    5612 of 5876    95.5    2306 of 2476    93.1
 ======== =============== ======= =============== =======
 
-Both totals meet the requirement of 90 % over this selection. The fault
-and schedule units stay below it on their own, and every user cover point
-(14) was hit. The figures were reported with the exclusion of
-``stream_vals()`` already pointing at ``mnc_ratrec_engines``, where the
-function now is (``make coverage-report``). In the run itself that rule
-still named ``mnc_ratrec.sv``, matched nothing and failed the check.
+Both totals meet the requirement of 90 %, every exclusion rule matched,
+and every user cover point of ``rtl/`` was hit. The one cover point that
+was not hit belongs to a checker of ``formal/`` and is not required. The
+run still failed, because of the tests in the table below. The same data
+without the seven ``cover_*`` tests give 88.9 % and 85.2 % for job
+control and 89.0 % and 82.0 % for the schedule unit (``make
+coverage-report`` over the data without them).
 
-The 12 tests of the codec testbench (``dv/tb/tb_codec.f``) were then run in
-their own build and added to these data, with ``make coverage JOBS=2
-COV_REUSE=1 COV_KEEP=1`` and ``TESTS`` set to those 12 lines. All 12
-passed, and the merged data give:
+The tests of the list that gave no data:
 
-======== =============== ======= =============== =======
-unit     lines           %       branches        %
-======== =============== ======= =============== =======
-common   53 of 53        100.0   28 of 29        96.6
-crc      639 of 678      94.2    303 of 329      92.1
-dec      761 of 770      98.8    308 of 315      97.8
-dma      491 of 495      99.2    201 of 204      98.5
-enc      331 of 363      91.2    153 of 180      85.0
-fault    769 of 864      89.0    323 of 379      85.2
-ratmatch 478 of 506      94.5    196 of 225      87.1
-ratrec   998 of 1037     96.2    424 of 449      94.4
-regs     251 of 260      96.5    97 of 102       95.1
-sched    531 of 593      89.5    161 of 191      84.3
-shift    38 of 38        100.0   22 of 22        100.0
-top      18 of 18        100.0   0 of 0          n/a
-total    5358 of 5675    94.4    2216 of 2425    91.4
-======== =============== ======= =============== =======
+======================================= ===========================================================
+tests                                   reason
+======================================= ===========================================================
+the tests of ``COV_FLOP_TESTS``         flop upsets, left out by the build (see Build)
+``upset_log_forward``,                  stopped at their start because they flip a named register of
+``upset_output_retry``,                 the flop table. They were added to ``COV_FLOP_TESTS`` after
+``codec_enc_retry``,                    this run
+``codec_tbin_retry``
+``sched@1``, ``sched@2``                the schedule unit testbench stops Verilator's translation
+                                        with an internal fault, so it was not built
+``cover_sched_bg2_ranges``              known failure, as in the simulator
+the 96-lane and formal top-level        not run for lack of time, because each of the three builds
+testbenches (``dv/tb/tb_zmax96.f``,     takes about 20 minutes under this load. The 96-lane build has
+``formal/sim/top.f``) and the decoder   the RTL of the decode-only build at another ``ZMax``
+unit testbench (``dv/unit/dec/tb.f``)
+======================================= ===========================================================
 
-Both totals meet the requirement, every exclusion rule matched and every
-user cover point was hit, so this second run passed. The ``enc`` and
-``ratmatch`` figures come from the codec top-level tests alone, because
-their unit testbenches were not run. The files with the lowest figures are
-``mnc_fault_dispatch`` (68.0 % of lines, 66.7 % of branches),
-``mnc_regs_log``, ``mnc_fault_events``, ``mnc_fault``, ``mnc_sched`` and
-``mnc_ratmatch``, and ``build/cov/annotated/`` shows their missed lines.
+Lines that no test reaches
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every top-level test with a random start state passed in this build (the
-``*_random`` tests of ``dv/tb/tb.f``, 32 runs). The stop on the P RAM
-read-address assertion at the first clock edge, seen before the testbench
-held the reset synchronizer high, did not occur.
+Job control and the schedule unit stay below 90 % of their branches. The
+lines that they miss in this run fall into the groups below. Those marked
+flop are reached only by a flop upset, which this build cannot inject, and
+the tests named run them in the simulator. Those marked RAM are reached by
+an uncorrectable word in a RAM that the injector of this build can flip,
+but no test does so yet. The rest are reachable from the ports but not
+met by any test.
 
-The tests of the selection that did not give data:
+================================================ ====== ===========================================
+lines                                            kind   how they are reached
+================================================ ====== ===========================================
+``mnc_fault_dispatch``: the second sample after  flop   ``upset_cfg``
+a configuration parity error (``DispHold``)
+``mnc_fault_events``: ``load_done`` and          RAM    a channel-buffer word with two bad bits
+``wb_done`` RETRY past the retry limit,                 read by the load or the write-back, or
+``dec_done`` RETRY of kind ECC_UNCORR (reload,          by the decoder
+and the fault of a job with HARQ_STORE)
+``mnc_fault_events``: verdict FATAL and RETRY,   flop,  ``upset_output_retry``, or a hard-decision
+``unload_done`` RETRY                            RAM    buffer word with two bad bits
+``mnc_fault_enc``: RETRY and FATAL of            flop   ``codec_enc_retry``, ``codec_tbin_retry``,
+``tbin_done``, ``enc_done`` and ``rm_done``             ``ratmatch@upset_state`` (unit)
+``mnc_fault``: withdrawal at an abort of a       ports  an abort in the cycles in which a command
+command that is presented but not accepted, and         is presented and not yet accepted
+of a pending commit
+``mnc_fault``: an unload-stage trip while the    ports  an encode job as the oldest job while a
+oldest job is not a running decode job                  decode block waits on the output stage
+``mnc_fault``: the bodies of the functions that  none   their call is reached in every trip. The
+find the block a trip charges and its log entry         cause of the missing count was not found
+``mnc_sched``: the scrubber's forced grant       ports  a port kept busy for 48 cycles
+``mnc_sched``: read-word parity, lockstep,       flop   ``upset_sched_word``, ``upset_stream_pair``,
+list parity and masked TMR events                       ``upset_sched_state``
+``mnc_sched_stream``: list parity and error      flop   ``upset_stream_pair``
+edges, and an extension column past the table
+``mnc_sched_load``: a staged word or input beat  flop   ``upset_sched_state``
+with a parity error and the second pass, and a
+header stream without its last flag
+``mnc_sched_skid``: the spare entry of the       ports  a loader that stalls while a beat waits
+loader's input register
+================================================ ====== ===========================================
 
-===================================== ==========================================================
-tests                                 reason
-===================================== ==========================================================
-the 25 tests of ``+test=seu``,        flop upsets, left out by ``COV_FLOP_TESTS``
-``upset_reach`` and ``upset_tmr_all``
-the 21 ``upset_class_*`` tests,       each stopped at its start, because it names flops of the
-``upset_cfg``, ``upset_desc_answer``  generated table, which this build leaves out. They are
-and ``upset_regs_tmr``                now in ``COV_FLOP_TESTS`` as well. Two of the class tests
-                                      are known failures in the simulator too
-``decode_parity_only``                known failure, as in the simulator
-``dec@1`` and ``dec@2``               both stop with a null pointer in ``add_layer`` of the
-                                      decoder unit testbench (``dv/unit/dec/tb.sv``) when the
-                                      directed schedule is built, after about 1,257,000 cycles
-                                      with no mismatch. Both pass in the simulator. The cause
-                                      is not known
-===================================== ==========================================================
+No exclusion was added for these lines, so the figures above count them
+as missed.
 
 Build and run time
 ------------------
 
-Measured by the script in the same run, or in the run of ``make coverage
-ONLY=lift_sizes JOBS=2`` that built the top-level testbench:
+Measured by the script in the run above:
 
 ============================ =========== ============ =========== ======
 build                        translation compile wall compile CPU peak
 ============================ =========== ============ =========== ======
-``dv/tb/tb.f``               140 s       919 s        734 s       2.9 GB
-``dv/unit/dec/tb.f``         40 s        893 s        585 s       0.5 GB
-``dv/unit/dma/tb.f``         7 s         400 s        211 s       0.3 GB
-``dv/unit/crcattach/tb.f``   2 s         79 s         66 s        0.3 GB
-``dv/model/check/tb.f``      1 s         43 s         42 s        0.3 GB
-``dv/unit/common/tb.f``      1 s         37 s         36 s        0.3 GB
-``dv/tb/tb_codec.f``         164 s       844 s        872 s       3.0 GB
+``dv/tb/tb.f``               142 s       765 s        760 s       3.8 GB
+``dv/tb/tb_codec.f``         311 s       850 s        867 s       4.9 GB
+unit testbenches, model      60 s        788 s        920 s       0.4 GB
+check and formal/sim/common
 ============================ =========== ============ =========== ======
 
-Translation of the top-level testbench held 0.7 GB. Its 245 C++ files
-(76 MB) compiled at two jobs with a largest compiler process of 2.9 GB,
-and its main ``initial`` block alone took about 2.5 minutes at ``-O0``.
-The tests took 19.5 CPU minutes in all, between 2 and 50 CPU seconds each
-for the top-level tests, and the 12 codec tests another 4.2. Builds and tests of this selection came to about
-50 CPU minutes, so coverage does not fit in a few minutes of CPU. Every
-further top-level build adds about 15 CPU minutes (17.2 for the codec
-testbench).
+The tests took 19.1 CPU minutes: 10.4 for the decode-only top-level tests,
+6.1 for the codec testbench's tests and the ``cover_*`` tests in the codec
+build, and 2.6 for the unit testbenches. With the builds the run came to
+about 70 CPU minutes. The codec build's translation held 1.3 GB and took
+about 290 CPU seconds on three threads.
+
+``make coverage-ci`` ran its 26 tests in the codec build of this run
+(``COV_CI_DIR=build/cov COV_REUSE=1 COV_CI_JOBS=3``) in 106 s of wall time
+and 4.1 CPU minutes, and all passed. It reported:
+
+======== =============== ======= =============== =======
+unit     lines           %       branches        %
+======== =============== ======= =============== =======
+common   56 of 56        100.0   28 of 29        96.6
+crc      658 of 709      92.8    302 of 336      89.9
+dec      801 of 814      98.4    318 of 327      97.2
+dma      497 of 528      94.1    196 of 213      92.0
+enc      334 of 366      91.3    154 of 180      85.6
+fault    810 of 897      90.3    336 of 386      87.0
+ratmatch 503 of 522      96.4    206 of 228      90.4
+ratrec   1006 of 1045    96.3    427 of 451      94.7
+regs     248 of 262      94.7    95 of 102       93.1
+sched    560 of 618      90.6    168 of 200      84.0
+shift    41 of 41        100.0   24 of 24        100.0
+top      18 of 18        100.0   0 of 0          n/a
+total    5532 of 5876    94.1    2254 of 2476    91.0
+======== =============== ======= =============== =======
+
+Every user cover point of the build (7) was hit, and the step passed. With
+the codec build above (about 19 CPU minutes), the step takes about 23 CPU
+minutes.
 
 Known issues
 ------------
 
-* No complete run of ``make coverage`` over the whole test list exists.
-  The figures above leave out the 96-lane and formal top-level testbenches
-  and the unit testbenches of ``enc`` (with its chain), ``ratmatch``,
-  ``ratrec``, ``sched`` and ``shift`` and ``formal/sim/common.f``.
-* ``dec@1`` and ``dec@2`` fail in the coverage build with a null pointer
-  in the decoder unit testbench, which the simulator does not show.
+* No single run of ``make coverage`` has passed over the whole test list.
+  The run above left out the tests named in its table.
+* The schedule unit testbench stops Verilator 5.052 with an internal fault
+  during translation.
 * The tests that upset flops of the generated table run in the simulator
   only, so recovery from a flop upset outside the TMR registers is not
   counted.
+* Job control (86.8 %) and the schedule unit (84.0 %) stay below 90 % of
+  their branches on their own, for the reasons given above.
+* ``make coverage-ci`` holds a branch margin of 1.0 % over the limit, so a
+  change of the RTL or of its tests can make it fail.
 * Verilator randomizes the whole testbench for a random start state, not
   only the module named in the test list.

@@ -121,23 +121,32 @@ Other checks not met
   invariants runs outside CI (``make formal-long``, 346 s alone on an idle
   machine), because beside the tests it ran past its limit of 600 s. CI
   proves the same properties by k-induction with the helper invariants.
-* ``make coverage`` has not run over the whole test list. Two runs into
-  one folder gave 94.4 % of lines and 91.4 % of branches of ``rtl/``,
-  meeting the goal of 90 %. They covered the decode-only and codec
-  top-level tests, the model check and the common, CRC attach, decoder and
-  DMA unit testbenches. Job control (89.0 % and 85.2 %) and the schedule
-  unit (89.5 % and 84.3 %) stay below 90 % on their own. The 96-lane and
-  formal top-level testbenches, the encoder, encoder chain, rate matcher,
-  rate recovery, schedule and shifter unit testbenches and
-  ``formal/sim/common.f`` were not run in that build.
-* ``dec@1`` and ``dec@2`` stop in the coverage build with a null pointer in
-  ``add_layer`` of the decoder unit testbench, after about 1,257,000 cycles
-  with no mismatch. They pass in the simulator. The cause is not known.
+* ``make coverage`` over the whole test list gave 95.5 % of the lines and
+  93.1 % of the branches of ``rtl/``, but the run failed. Four tests that
+  flip a named register of the flop table stopped at their start (they are
+  now left out with the other flop-upset tests), the schedule unit
+  testbench stops Verilator with an internal fault, and the 96-lane and
+  formal top-level testbenches and the decoder unit testbench were not run
+  for lack of time.
+* Job control (90.3 % of lines, 86.8 % of branches) and the schedule unit
+  (90.6 %, 84.0 %) stay below 90 % of their branches on their own. Most
+  missed lines are reached only by flop upsets, which the coverage build
+  cannot inject, or by uncorrectable channel-buffer and hard-decision
+  buffer words, which no test yet injects. The coverage chapter lists
+  them.
+* ``dec@1`` and ``dec@2`` stopped in the previous release's coverage build
+  with a null pointer in ``add_layer`` of the decoder unit testbench, after
+  about 1,257,000 cycles with no mismatch. They pass in the simulator. The
+  cause is not known, and they were not run in this release's coverage
+  build.
 * The flop-upset tests, the ``upset_class_*`` runs, ``upset_cfg``,
-  ``upset_desc_answer`` and ``upset_regs_tmr`` do not run in the coverage
-  build, because they need the flop table that the build leaves out.
-* Coverage costs about 15 CPU minutes for each top-level build and about
-  70 CPU minutes for the two runs above, so it is not part of ``make ci``.
+  ``upset_desc_answer``, ``upset_regs_tmr``, ``upset_log_forward``,
+  ``upset_output_retry``, ``codec_enc_retry``, ``codec_tbin_retry`` and
+  ``codec_upset_flops_encode`` do not run in the coverage build, because
+  they need the flop table that the build leaves out.
+* ``make coverage-ci`` is not part of ``make ci``. It passes with 94.1 % of
+  lines and 91.0 % of branches, a margin of 1.0 % on the branches, and
+  costs about 23 CPU minutes, most of them in the codec build.
 * ``make ci`` is not shown to meet its aim of half an hour on the two
   cores of the CI machine, because no full ``make ci JOBS=2`` was run. The
   previous release's ``.ci/run`` took 140 CPU minutes. This release halves

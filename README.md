@@ -103,6 +103,8 @@ make test-times    # enter the CPU times of the last test run into dv/tests.time
 make formal        # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
 make formal-long   # the queue control proof by abc pdr without helper invariants (outside CI)
 make coverage      # line and branch coverage of rtl/ in Verilator (outside CI)
+make coverage-ci   # the CI share of coverage: the codec build and dv/coverage_ci.list (not yet in make ci)
+make coverage-rank # tests of the last make coverage ranked by the coverage they add per CPU second
 make mutants       # the mutants of dv/mutants.tsv against their tests
 make mutants-equiv # equivalence proofs of the mutant rows that no test can kill (outside CI)
 make upset-places  # regenerate the testbenches' lists of flops of the three builds after an RTL change
@@ -147,7 +149,8 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -5.39 ns with ideal clocks before repair, 8,346 failing endpoints (-4.78 ns and 35,837 before this release's timing changes; the layout estimate meets the clock by 0.12 ns), worst in job control's dispatch state | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
-| line and branch coverage of rtl/ | at least 90 % each | 94.4 % lines, 91.4 % branches, from two runs into one folder (decode-only and codec top-level tests and four unit testbenches; the 96-lane and formal top-level testbenches and six unit testbenches not run), on the RTL before this release's timing changes | `make coverage` |
+| line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
+| line and branch coverage of rtl/, CI share | at least 90 % each | 94.1 % lines, 91.0 % branches, 26 tests in the codec build, about 23 CPU minutes | `make coverage-ci` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone, before job control's port register was added; since then run again on the dispatch controller, the new port register and `mnc_fault` (all pass; the `mnc_fault` kept check before the last few-gate change of job control) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
