@@ -353,9 +353,12 @@ top      18 of 18        100.0   0 of 0          n/a
 total    5532 of 5876    94.1    2254 of 2476    91.0
 ======== =============== ======= =============== =======
 
-Every user cover point of the build (7) was hit, and the step passed. With
-the codec build above (about 19 CPU minutes), the step takes about 23 CPU
-minutes.
+Every user cover point of the build (7) was hit, and the step passed. A
+fresh ``make coverage-ci COV_CI_JOBS=3`` from the committed sources, under
+the same load, built the codec testbench in 13.8 minutes (268 s of
+translation, 560 s of compile wall time, 19.0 CPU minutes in all), ran the
+26 tests in 3.6 CPU minutes, passed with the same figures, and took 923 s
+of wall time and about 23 CPU minutes.
 
 Known issues
 ------------

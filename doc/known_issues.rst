@@ -146,7 +146,9 @@ Other checks not met
   they need the flop table that the build leaves out.
 * ``make coverage-ci`` is not part of ``make ci``. It passes with 94.1 % of
   lines and 91.0 % of branches, a margin of 1.0 % on the branches, and
-  costs about 23 CPU minutes, most of them in the codec build.
+  took 923 s and about 23 CPU minutes at three jobs on a loaded machine,
+  most of them in the codec build. Its time beside the other CI steps has
+  not been measured.
 * ``make ci`` is not shown to meet its aim of half an hour on the two
   cores of the CI machine, because no full ``make ci JOBS=2`` was run. The
   previous release's ``.ci/run`` took 140 CPU minutes. This release halves

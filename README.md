@@ -150,7 +150,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
-| line and branch coverage of rtl/, CI share | at least 90 % each | 94.1 % lines, 91.0 % branches, 26 tests in the codec build, about 23 CPU minutes | `make coverage-ci` |
+| line and branch coverage of rtl/, CI share | at least 90 % each | 94.1 % lines, 91.0 % branches, 26 tests in the codec build, 923 s and about 23 CPU minutes at three jobs on a loaded machine | `make coverage-ci` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone, before job control's port register was added; since then run again on the dispatch controller, the new port register and `mnc_fault` (all pass; the `mnc_fault` kept check before the last few-gate change of job control) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
