@@ -316,6 +316,9 @@ cover_unload_watchdog   output writes held for 1.5 WDOG_LIMIT: the job ends OK w
 cover_decode_retry      two bits of every P RAM word toggled every 50 cycles during      pass
                         decodes: a job faults with FAULT/RETRIES after its retries, and
                         a HARQ_STORE job faults
+cover_channel_retry     two bits of every channel-buffer word toggled every 40 cycles:   pass
+                        a BG1 job and a HARQ combine and store job each fault under
+                        RETRY_LIMIT 1, and a later job ends OK
 ======================= ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.

@@ -659,6 +659,60 @@ task automatic test_cover_decode_retry();
   finish_test();
 endtask
 
+// the same toggling in every channel-buffer bank of both slots
+task automatic toggle_channel_rams(input int unsigned period);
+  int unsigned words;
+  int unsigned width;
+  while (p_toggle_on) begin
+    for (int unsigned ram = RamChannel; ram < RamSched; ram++) begin
+      ram_size(ram, words, width);
+      for (int unsigned word = 0; word < words; word++) begin
+        ram_flip(ram, word, 2);
+        ram_flip(ram, word, width - 3);
+      end
+    end
+    repeat (period) @(negedge clk);
+  end
+endtask
+
+// uncorrectable channel-buffer words met by the load, the write-back and the decoder fault a plain
+// job and a HARQ_STORE job after their retries
+task automatic test_cover_channel_retry();
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  bring_up();
+  host.apb_write(RegRetryLimit, 32'd1);
+  sb.retry_limit = 1;
+
+  desc = job_at(make_desc(ModelBg1, 64, 22 * 64, 1, e_for(3 * 22 * 64, 2), 2, 0, 0, 8,
+                          16'hcc00), 0);
+  stage_input(desc, 0);
+  push_ending(desc, 0, StatusFault, job);
+  p_toggle_on = 1'b1;
+  fork
+    toggle_channel_rams(40);
+  join_none
+  host.drain(2_000_000);
+  host.apb_write(RegHaltClear, 32'h1);
+
+  desc = job_at(harq_desc(2, 0, 16'hcc01), 1);
+  desc.harq_store   = 1'b1;
+  desc.harq_combine = 1'b1;
+  stage_harq(desc);
+  stage_input(desc, 0);
+  push_ending(desc, 1, StatusFault, job);
+  host.drain(2_000_000);
+  p_toggle_on = 1'b0;
+  host.idle(200);
+  host.apb_write(RegHaltClear, 32'h1);
+  host.apb_write(RegRetryLimit, 32'd2);
+  sb.retry_limit = 2;
+
+  run_job(small_bg2(16'hcc02), 2, 0);
+  host.drain(300_000);
+  finish_test();
+endtask
+
 task automatic run_cover_test(input string name);
   case (name)
     "cover_sched_images": test_cover_sched_images();
@@ -668,6 +722,7 @@ task automatic run_cover_test(input string name);
     "cover_ring_wait":    test_cover_ring_wait();
     "cover_unload_watchdog": test_cover_unload_watchdog();
     "cover_decode_retry": test_cover_decode_retry();
+    "cover_channel_retry": test_cover_channel_retry();
     default:              $fatal(1, "unknown test %s", name);
   endcase
 endtask
