@@ -311,6 +311,13 @@ loader's input register
 No exclusion was added for these lines, so the figures above count them
 as missed.
 
+``cover_channel_retry`` was added after the run above. Its data from
+``make coverage-ci COV_CI_LIST`` set to its line alone, merged with the
+data of that run by ``verilator_coverage`` and reported by ``make
+coverage-report``, give 90.9 % of the lines and 87.3 % of the branches of
+job control and 95.7 % and 93.3 % in total. It is not in
+``dv/coverage_ci.list``.
+
 Build and run time
 ------------------
 
