@@ -1217,7 +1217,7 @@ task automatic run_codec_test(input string name);
     "codec_rm_refill":    test_codec_rm_refill();
     "codec_ring_full":    test_codec_ring_full();
     "codec_seu":          test_codec_seu();
-    default:              $fatal(1, "unknown test %s", name);
+    default:              run_cover_test(name);
   endcase
 endtask
 
