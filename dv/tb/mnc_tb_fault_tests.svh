@@ -792,5 +792,3 @@ task automatic test_error_count_halves();
   finish_test();
 endtask
 
-// after the upset types of mnc_tb_upset_tests.svh, which these tests use
-`include "mnc_tb_upset_directed.svh"
