@@ -173,6 +173,20 @@ command, the slot is still in the same phase), and otherwise it is made
 again in the next cycle. This keeps the command search out of the path
 from the stage reports to the state register.
 
+The HARQ ordering checks of the load and write-back commands (see below)
+are registered. They are worked out for every block in the slots from the
+voted state, and the load and write-back choices read them in the next
+cycle. Only a newly allocated block can start to overlap a region that was
+clear, so every block counts as waiting on the ordering in the cycle after
+a slot allocation. The load and write-back choices read the voted slots,
+and the load command of a new block is therefore presented three cycles
+after its allocation at the earliest. The addresses of the next one or two
+blocks of both jobs are computed before the job is chosen.
+
+A job finishes one cycle after the voted state shows every block
+committed, every write-back answered, its output done and its slots
+released. Its record is presented from the cycle after that.
+
 With CTRL.OVERLAP set, the stages run at once on consecutive blocks: the
 next block is loaded into the free slot while the other slot decodes, and
 a block is unloaded while the next one decodes into the other
@@ -277,8 +291,10 @@ The encode sequencer alone, synthesized at the slow corner with
 has 3,401 cells and a worst slack of +0.76 ns, on a path from its state to
 the fault output, with the ports' 6 ns budget of the SDC. Job control of
 the decode-only build alone (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``)
-has a worst slack of -1.12 ns inside the sequencing state. Job control of
-the codec build has not been synthesized alone.
+has a worst slack of -0.82 ns, from a slot phase through the unload choice
+into the sequencing state. The worst paths into the statistics, the fault
+log and the dispatch state have -0.32 ns, +2.18 ns and +3.86 ns. Job
+control of the codec build has not been synthesized alone.
 
 Dual-block mode
 ---------------
@@ -357,9 +373,9 @@ on every handshake of the stage. When it reaches WDOG_LIMIT, it trips: a
 retry is counted on the oldest block waiting in the load, decode or
 write-back stage, or on the oldest running job for the unload stage, and
 a fault log entry with kind WATCHDOG is written. The block is found in the
-voted state and is charged only if the stage reports of the same cycle
-leave it waiting, so a trip in the cycle of that block's own report counts
-nothing. The stage keeps its
+voted state. A trip needs a cycle without a report or handshake of its
+stage, and only such a report ends the wait of a block, so the block is
+still waiting after the reports of that cycle. The stage keeps its
 command. A WDOG_LIMIT of 0 turns the watchdog off. The oldest running
 job's WDOG_LIMIT applies. A load that waits on the HARQ ordering has no
 command presented and runs no timer, but the earlier job's write-back
@@ -388,7 +404,11 @@ Faults and halt
 
 A job faults on a FATAL stage status or when it exceeds its retries. The
 fault takes effect in the cycle after the event that caused it, and the
-job cannot finish in between. A descriptor with HARQ_COMBINE or FENCE
+job cannot finish in between. The retry counts of the blocks are compared
+with RETRY_LIMIT in the voted state, so a block's retry that passes the
+limit is the event in the cycle after the retry, and the block's slot is
+not released meanwhile. The job's count of unload-stage retries is
+compared as it is counted. A descriptor with HARQ_COMBINE or FENCE
 dispatched in that cycle already counts as dispatched while halted. Job
 control then:
 
@@ -490,12 +510,15 @@ HARQ ordering
 
 A job with HARQ_STORE reserves its whole store range, from its HARQ
 address to that address plus ``C`` times the region stride (``Ncb``
-rounded up to 16 bytes), at dispatch. The reservation is released block
+rounded up to 16 bytes), at dispatch. The length is computed in the
+dispatch pipeline and added to the address in the first cycle of the
+``k0`` division, before any later job can run. The reservation is released block
 by block from the bottom. Its held part starts at the region of the
 lowest block of the job that has no ``wb_done`` with status OK, or at the
 end of the range when every block has one. A block counts as unwritten
 from dispatch until its ``wb_done``, whether or not it has been loaded.
-The held part follows a ``wb_done`` two cycles later. When a job faults or
+The held part follows a ``wb_done`` two cycles later, and a command that
+waits on it sees the change one cycle after that. When a job faults or
 is aborted, its held part stays where it is until every unit reports idle
 for the job, which includes every write response, and the reservation
 ends when the record is ready to post.

@@ -68,8 +68,10 @@ Missed targets
   stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
   decoder with the ``Q`` register check gives -1.44 ns with 1,944 failing
   endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
-  -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
-  the clock.
+  -0.82 ns with 144 failing endpoints (-1.11 ns and 237 before its
+  registered retry-limit check and HARQ ordering holds, which the whole
+  build has not yet been run with), rate recovery -0.88 ns, and the DMA
+  and the schedule unit meet the clock.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, after the timing changes of this release, gave -5.39 ns with
   8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job
@@ -391,7 +393,9 @@ Weaknesses
   (0.2 Mb/s less than before).
 * The watchdog bound ``T`` and the abort bound of the job control chapter
   were not derived again for the cycle that the boundary registers and the
-  delayed fault add. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
+  delayed fault add, nor for the cycles of the registered retry-limit
+  check, the registered HARQ ordering holds (a new block's load command
+  comes two cycles later) and the finish from the voted state. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
   pass with them.
 * The TB input of an encode job waits while a decode block loads, so an
   encode job beside a stream of decode jobs runs slower. Its throughput in

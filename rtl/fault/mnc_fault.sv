@@ -280,6 +280,9 @@ module mnc_fault
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [   NumJobs-1:0][2:0] retry_ev;
   logic      [   NumJobs-1:0][2:0] retry_trip;
+  logic      [   NumJobs-1:0]      unload_last;
+  retry_count_t               block_retry_ev;
+  retry_count_t               block_retry;
   block_end_t                 block_end;
   logic                       tb_valid;
   logic      [ NumStages-1:0] progress;
@@ -314,6 +317,8 @@ module mnc_fault
     .log_o              (log_ev),
     .progress_o         (progress),
     .retry_o            (retry_ev),
+    .unload_last_o      (unload_last),
+    .block_retry_o      (block_retry_ev),
     .block_end_o        (block_end),
     .tb_valid_o         (tb_valid)
   );
@@ -462,6 +467,7 @@ module mnc_fault
     log_req    = '0;
     log_req[LogErr-1:0] = log_ev;
     retry_trip = '0;
+    block_retry = block_retry_ev;
     upset      = 1'b0;
     j          = 1'b0;
     sl         = 1'b0;
@@ -469,9 +475,9 @@ module mnc_fault
     found      = 1'b0;
     slot_done  = 1'b0;
 
-    // a trip counts as a retry of the oldest block waiting in that stage. The block is chosen
-    // in the voted state, which keeps the search off the event path, and is charged only if the
-    // events of this cycle leave it waiting.
+    // A trip counts as a retry of the oldest block waiting in that stage, found in the voted
+    // state. A trip needs a cycle without reports of its stage, and no other report ends the
+    // wait of a block, so the block still waits after the events of this cycle.
     for (int st = StageLoad; st <= StageWb; st++) begin
       if (trip[st]) begin
         found = 1'b0;
@@ -483,10 +489,9 @@ module mnc_fault
             h     = 1'((k % NumHalves) != 0);
           end
         end
-        // a block still waiting keeps its job and number, so those are read from the voted state
-        if (found && trip_waiting(d, st, sl, h)) begin
+        if (found) begin
           j = q.slot[sl].block[h].job;
-          d.slot[sl].block[h].retries = bump(d.slot[sl].block[h].retries);
+          block_retry[sl][h] = block_retry[sl][h] + 1'b1;
           retry_trip[j] = retry_trip[j] + 1'b1;
           log_req[trip_log(st)] = make_log(
             q.job[j].tag,
@@ -494,27 +499,45 @@ module mnc_fault
             (st == StageDec) ? UnitDec : UnitRatrec,
             FaultWatchdog
           );
-          if (d.slot[sl].block[h].retries > q.job[j].retry_limit) begin
-            fault_req[j] = 1'b1;
-            log_req[LogJob] =
-              make_log(q.job[j].tag, q.slot[sl].block[h].cb, UnitFault, FaultRetries);
-          end
         end
       end
     end
 
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        d.slot[ss].block[hh].retries =
+          add_retries(d.slot[ss].block[hh].retries, block_retry[ss][hh]);
+      end
+    end
+
+    // A block past RETRY_LIMIT faults its job from the voted counts, a cycle after the retry,
+    // which keeps the compares off the report path. Its slot cannot be released meanwhile.
+    for (int k = 0; k < NumSlots * NumHalves; k++) begin
+      sl = 1'(k / NumHalves);
+      h  = 1'(k % NumHalves);
+      j  = q.slot[sl].block[h].job;
+      if (q.slot[sl].phase != SlotFree && q.slot[sl].block[h].valid
+          && q.slot[sl].block[h].retries > q.job[j].retry_limit
+          && q.job[j].phase == JobRun && !q.fault_pend[j]) begin
+        fault_req[j] = 1'b1;
+        log_req[LogJob] =
+          make_log(q.job[j].tag, q.slot[sl].block[h].cb, UnitFault, FaultRetries);
+      end
+    end
+
+    // the unload stage charges the oldest running job of the voted state
     if (trip[StageUnload]) begin
-      j = d.oldest_job;
-      if (d.job[j].phase != JobRun || enc_job(d.job[j])) begin
+      j = q.oldest_job;
+      if (q.job[j].phase != JobRun || enc_job(q.job[j])) begin
         j = !j;
       end
-      if (d.job[j].phase == JobRun && !enc_job(d.job[j])) begin
+      if (q.job[j].phase == JobRun && !enc_job(q.job[j])) begin
         retry_trip[j]         = retry_trip[j] + 1'b1;
-        d.job[j].unload_trips = bump(d.job[j].unload_trips);
-        log_req[LogUnload]    = make_log(d.job[j].tag, CbNone, UnitCrc, FaultWatchdog);
-        if (d.job[j].unload_trips > d.job[j].retry_limit) begin
+        d.job[j].unload_trips = bump(q.job[j].unload_trips);
+        log_req[LogUnload]    = make_log(q.job[j].tag, CbNone, UnitCrc, FaultWatchdog);
+        if (unload_last[j]) begin
           fault_req[j]    = 1'b1;
-          log_req[LogJob] = make_log(d.job[j].tag, CbNone, UnitFault, FaultRetries);
+          log_req[LogJob] = make_log(q.job[j].tag, CbNone, UnitFault, FaultRetries);
         end
       end
     end
@@ -579,8 +602,8 @@ module mnc_fault
     // stays valid until then
     for (int jj = 0; jj < NumJobs; jj++) begin
       if (q.job[jj].phase == JobAbort && d.job[jj].phase == JobAbort) begin
-        if (d.job[jj].abort_age != '1) begin
-          d.job[jj].abort_age = d.job[jj].abort_age + 1'b1;
+        if (q.job[jj].abort_age != '1) begin
+          d.job[jj].abort_age = q.job[jj].abort_age + 1'b1;
         end
         if (d.load_pres.valid && d.slot[d.load_pres.slot].block[0].job == 1'(jj)) begin
           d.load_pres.valid = 1'b0;
@@ -627,20 +650,22 @@ module mnc_fault
       end
     end
 
-    // finished jobs, with every write-back answered
+    // A job finishes once the voted state shows every block committed, every write-back
+    // answered and its slots released, a cycle after the last of these events, which keeps
+    // the stage reports off the job phase.
     for (int jj = 0; jj < NumJobs; jj++) begin
       slot_done = 1'b1;
       for (int ss = 0; ss < NumSlots; ss++) begin
-        if (d.slot[ss].phase != SlotFree && d.slot[ss].block[0].job == 1'(jj)) begin
+        if (q.slot[ss].phase != SlotFree && q.slot[ss].block[0].job == 1'(jj)) begin
           slot_done = 1'b0;
         end
       end
       if (enc_finish[jj] && d.job[jj].phase == JobRun) begin
         d.job[jj].out_done = 1'b1;
       end
-      if (d.job[jj].phase == JobRun && d.job[jj].next_cb == d.job[jj].num_cb
-          && d.job[jj].final_count == d.job[jj].num_cb && d.job[jj].out_done && slot_done
-          && !fault_req[jj]) begin
+      if (q.job[jj].phase == JobRun && d.job[jj].phase == JobRun
+          && q.job[jj].next_cb == q.job[jj].num_cb && q.job[jj].final_count == q.job[jj].num_cb
+          && q.job[jj].out_done && slot_done && !fault_req[jj]) begin
         d.job[jj].phase = JobPost;
       end
       if (d.job[jj].phase == JobRun && enc_job(d.job[jj]) && d.job[jj].out_done

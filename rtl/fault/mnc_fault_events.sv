@@ -29,6 +29,8 @@ module mnc_fault_events
   output log_pend_t        [    LogErr-1:0]      log_o,
   output logic             [ NumStages-1:0]      progress_o,
   output logic             [   NumJobs-1:0][2:0] retry_o,
+  output logic             [   NumJobs-1:0]      unload_last_o,
+  output retry_count_t                          block_retry_o,
   output block_end_t                            block_end_o,
   output logic                                  tb_valid_o
 );
@@ -49,6 +51,19 @@ module mnc_fault_events
 
   assign verdict_take = verdict_valid_i && !q.commit_valid;
 
+  // The unload retry count of a job moves at most once a cycle, because a trip needs a cycle
+  // without unload reports, so whether the next retry passes the limit is known from the voted
+  // count ahead of the report.
+  logic [NumJobs-1:0] unload_last;
+
+  always_comb begin
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      unload_last[jj] = bump(q.job[jj].unload_trips) > q.job[jj].retry_limit;
+    end
+  end
+
+  assign unload_last_o = unload_last;
+
   state_t                          ev;
   logic      [   NumJobs-1:0]      fault_ev;
   log_pend_t [    LogErr-1:0]      log_ev;
@@ -56,6 +71,7 @@ module mnc_fault_events
   logic      [   NumJobs-1:0][2:0] retry_ev;
   block_end_t                      block_end;
   logic                            tb_valid;
+  retry_count_t                    block_retry;
 
   assign state_o     = ev;
   assign fault_o     = fault_ev;
@@ -64,6 +80,7 @@ module mnc_fault_events
   assign retry_o     = retry_ev;
   assign block_end_o = block_end;
   assign tb_valid_o  = tb_valid;
+  assign block_retry_o = block_retry;
 
   always_comb begin
     logic                 j;
@@ -78,6 +95,7 @@ module mnc_fault_events
     log_ev    = '0;
     retry_ev  = '0;
     block_end = '0;
+    block_retry = '0;
     tb_valid  = 1'b0;
     progress = '0;
     j        = 1'b0;
@@ -124,6 +142,10 @@ module mnc_fault_events
           ev.job[jj].k0      = q.job[jj].k0 + (NcbWidth'(q.job[jj].zc) << q.job[jj].div_step);
         end
         ev.job[jj].div_step = q.job[jj].div_step - 1'b1;
+        // the store range end, from the length worked out at dispatch
+        if (q.job[jj].div_step == StepWidth'(DivSteps - 1)) begin
+          ev.job[jj].harq_end = add_offset(q.job[jj].next_harq, OffsetWidth'(q.job[jj].harq_end));
+        end
         if (q.job[jj].div_step == '0) begin
           ev.job[jj].phase = JobRun;
         end
@@ -156,13 +178,9 @@ module mnc_fault_events
           end
           StageRetry: begin
             ev.slot[sl].block[h].load_issued = 1'b0;
-            ev.slot[sl].block[h].retries = bump(ev.slot[sl].block[h].retries);
+            block_retry[sl][h] = block_retry[sl][h] + 1'b1;
             retry_ev[j] = retry_ev[j] + 1'b1;
             log_ev[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
-            if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
-              fault_ev[j]    = 1'b1;
-              log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
-            end
           end
           default: begin
             fault_ev[j]     = 1'b1;
@@ -201,13 +219,9 @@ module mnc_fault_events
           end
           StageRetry: begin
             ev.slot[sl].block[h].wb_issued = 1'b0;
-            ev.slot[sl].block[h].retries = bump(ev.slot[sl].block[h].retries);
+            block_retry[sl][h] = block_retry[sl][h] + 1'b1;
             retry_ev[j] = retry_ev[j] + 1'b1;
             log_ev[LogWb] = make_log(q.job[j].tag, cb, UnitRatrec, wb_done_i.kind);
-            if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
-              fault_ev[j]    = 1'b1;
-              log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
-            end
           end
           default: begin
             fault_ev[j]   = 1'b1;
@@ -249,15 +263,10 @@ module mnc_fault_events
             for (int hh = 0; hh < NumHalves; hh++) begin
               if (ev.slot[sl].block[hh].valid && !ev.slot[sl].block[hh].committed) begin
                 ev.hd_pending[ev.slot[sl].hd_buf][hh] = 1'b0;
-                ev.slot[sl].block[hh].retries         = bump(ev.slot[sl].block[hh].retries);
+                block_retry[sl][hh] = block_retry[sl][hh] + 1'b1;
                 if (dec_done_i.kind == FaultEccUncorr) begin
                   ev.slot[sl].block[hh].load_issued = 1'b0;
                   ev.slot[sl].block[hh].loaded      = 1'b0;
-                end
-                if (ev.slot[sl].block[hh].retries > ev.job[j].retry_limit) begin
-                  fault_ev[j] = 1'b1;
-                  log_ev[LogJob] =
-                    make_log(q.job[j].tag, ev.slot[sl].block[hh].cb, UnitFault, FaultRetries);
                 end
               end
               // a reload would race a running write-back, or combine twice onto a written region
@@ -311,7 +320,7 @@ module mnc_fault_events
           ev.commit.discard            = 1'b1;
           ev.slot[sl].phase            = SlotReady;
           retry_ev[j]                  = retry_ev[j] + 1'b1;
-          ev.slot[sl].block[h].retries = bump(q.slot[sl].block[h].retries);
+          block_retry[sl][h] = block_retry[sl][h] + 1'b1;
           if (verdict_i.status == StageRetry) begin
             log_ev[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
           end else begin
@@ -321,10 +330,6 @@ module mnc_fault_events
             if (q.slot[sl].block[hh].valid && !q.slot[sl].block[hh].committed) begin
               ev.hd_pending[q.slot[sl].hd_buf][hh] = 1'b0;
             end
-          end
-          if (ev.slot[sl].block[h].retries > ev.job[j].retry_limit) begin
-            fault_ev[j]    = 1'b1;
-            log_ev[LogJob] = make_log(q.job[j].tag, cb, UnitFault, FaultRetries);
           end
         end else begin
           ev.commit_valid = 1'b1;
@@ -371,7 +376,7 @@ module mnc_fault_events
             ev.job[j].unload_trips = bump(q.job[j].unload_trips);
             log_ev[LogUnload] =
               make_log(q.job[j].tag, unload_done_i.cb, UnitCrc, unload_done_i.kind);
-            if (ev.job[j].unload_trips > ev.job[j].retry_limit) begin
+            if (unload_last[j]) begin
               fault_ev[j]    = 1'b1;
               log_ev[LogJob] = make_log(q.job[j].tag, unload_done_i.cb, UnitFault, FaultRetries);
             end

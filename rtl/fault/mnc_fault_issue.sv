@@ -19,6 +19,110 @@ module mnc_fault_issue
   assign q = voted_i;
   assign state_o = next;
 
+  // The next allocation of each job is worked out for both jobs ahead of the job choice, so
+  // the address adders start at the voted state and only a select follows the choice.
+  typedef struct packed {
+    logic               dual;
+    logic [CbWidth-1:0] cb_second;
+    logic [CbWidth-1:0] next_cb;
+    logic [EWidth-1:0]  e_first;
+    logic [EWidth-1:0]  e_second;
+    mnc_addr_t          llr_second;
+    mnc_addr_t          harq_second;
+    mnc_addr_t          next_llr;
+    mnc_addr_t          next_harq;
+  } plan_t;
+
+  plan_t [NumJobs-1:0] plan;
+
+  // The load and write-back holds of each block are the checks of harq_blocked, worked out with
+  // one region end per block that all pairs share. They are registered and read by the searches
+  // in the next cycle. Only a new slot can raise a hold that was low, so every block is held in
+  // the cycle after an allocation.
+  logic [NumSlots-1:0][NumHalves-1:0] load_held;
+  logic [NumSlots-1:0][NumHalves-1:0] wb_held;
+
+  always_comb begin
+    mnc_addr_t  [NumJobs-1:0]                  stride;
+    range_end_t [NumSlots-1:0][NumHalves-1:0]  region_end;
+    logic                                      own;
+    // the hold reads only the store fields of the other job
+    /* verilator lint_off UNUSEDSIGNAL */
+    job_t                                      earlier;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                                      blocked;
+
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      stride[jj] = ncb_stride(q.job[jj].ncb);
+    end
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        region_end[ss][hh] = add_offset(q.slot[ss].block[hh].harq_addr,
+                                        OffsetWidth'(stride[q.slot[ss].block[hh].job]));
+      end
+    end
+
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        own     = q.slot[ss].block[hh].job;
+        earlier = q.job[!own];
+        blocked = earlier.harq_store && earlier.phase inside {JobDivide, JobRun, JobAbort}
+               && range_end_t'(earlier.harq_held) < region_end[ss][hh]
+               && range_end_t'(q.slot[ss].block[hh].harq_addr) < earlier.harq_end;
+        load_held[ss][hh] = q.job[own].harq_combine && q.oldest_job == !own && blocked;
+        for (int so = 0; so < NumSlots; so++) begin
+          for (int ho = 0; ho < NumHalves; ho++) begin
+            if (earlier.harq_combine && earlier.phase == JobRun
+                && q.slot[so].phase != SlotFree && q.slot[so].block[ho].valid
+                && q.slot[so].block[ho].job == !own
+                && range_end_t'(q.slot[so].block[ho].harq_addr) < region_end[ss][hh]
+                && range_end_t'(q.slot[ss].block[hh].harq_addr) < region_end[so][ho]) begin
+              blocked = 1'b1;
+            end
+          end
+        end
+        wb_held[ss][hh] = q.oldest_job == !own && blocked;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [OffsetWidth-1:0] pair;
+    logic [OffsetWidth-1:0] stride;
+
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      plan[jj].dual = q.job[jj].dual_en && q.job[jj].dual_allowed
+                   && q.job[jj].zc <= ZcWidth'(Cfg.ZMax / 2)
+                   && (q.job[jj].num_cb - q.job[jj].next_cb) >= CbWidth'(2);
+      plan[jj].cb_second = q.job[jj].next_cb + 1'b1;
+      plan[jj].e_first   = block_e(q.job[jj], q.job[jj].next_cb);
+      plan[jj].e_second  = block_e(q.job[jj], plan[jj].cb_second);
+
+      // the length of a pair from the two sizes, chosen after the sum
+      if (plan[jj].cb_second < q.job[jj].e1_first) begin
+        pair = OffsetWidth'(q.job[jj].e0) << 1;
+      end else if (q.job[jj].next_cb < q.job[jj].e1_first) begin
+        pair = OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1);
+      end else begin
+        pair = OffsetWidth'(q.job[jj].e1) << 1;
+      end
+      stride = OffsetWidth'(ncb_stride(q.job[jj].ncb));
+
+      plan[jj].llr_second  =
+        mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(plan[jj].e_first)));
+      plan[jj].harq_second = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride));
+      if (plan[jj].dual) begin
+        plan[jj].next_cb   = q.job[jj].next_cb + CbWidth'(2);
+        plan[jj].next_llr  = mnc_addr_t'(add_offset(q.job[jj].next_llr, pair));
+        plan[jj].next_harq = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride << 1));
+      end else begin
+        plan[jj].next_cb   = plan[jj].cb_second;
+        plan[jj].next_llr  = plan[jj].llr_second;
+        plan[jj].next_harq = plan[jj].harq_second;
+      end
+    end
+  end
+
   always_comb begin
     logic               j;
     logic               sl;
@@ -30,9 +134,6 @@ module mnc_fault_issue
     logic               fs_ok;
     logic               dual;
     logic               hb;
-    logic [CbWidth-1:0] cb;
-    logic [ EWidth-1:0] e_first;
-    logic [ EWidth-1:0] e_second;
     logic               pipeline_empty;
     logic               loads_pending;
     logic               slot_done;
@@ -51,10 +152,7 @@ module mnc_fault_issue
     found    = 1'b0;
     held     = 1'b0;
     hb       = 1'b0;
-    cb       = '0;
     dual     = 1'b0;
-    e_first  = '0;
-    e_second = '0;
     slot_new = '0;
     alloc    = 1'b0;
     load_set = 1'b0;
@@ -118,12 +216,7 @@ module mnc_fault_issue
       fs_ok = fs_ok && pipeline_empty;
     end
     if (lj_ok && fs_ok) begin
-      cb = cur.job[lj].next_cb;
-      dual     = cur.job[lj].dual_en && cur.job[lj].dual_allowed
-              && cur.job[lj].zc <= ZcWidth'(Cfg.ZMax / 2)
-              && (cur.job[lj].num_cb - cb) >= CbWidth'(2);
-      e_first = block_e(cur.job[lj], cb);
-      e_second = block_e(cur.job[lj], cb + 1'b1);
+      dual = plan[lj].dual;
       alloc = 1'b1;
       slot_new[fs] = 1'b1;
       cur.slot[fs] = '0;
@@ -131,39 +224,35 @@ module mnc_fault_issue
       cur.slot[fs].dual = dual;
       cur.slot[fs].block[0].valid = 1'b1;
       cur.slot[fs].block[0].job = lj;
-      cur.slot[fs].block[0].cb = cb;
-      cur.slot[fs].block[0].e = e_first;
+      cur.slot[fs].block[0].cb = cur.job[lj].next_cb;
+      cur.slot[fs].block[0].e = plan[lj].e_first;
       cur.slot[fs].block[0].llr_addr = cur.job[lj].next_llr;
       cur.slot[fs].block[0].harq_addr = cur.job[lj].next_harq;
       if (dual) begin
         cur.slot[fs].block[1].valid = 1'b1;
         cur.slot[fs].block[1].job = lj;
-        cur.slot[fs].block[1].cb = cb + 1'b1;
-        cur.slot[fs].block[1].e = e_second;
-        cur.slot[fs].block[1].llr_addr = cur.job[lj].next_llr + mnc_addr_t'(e_first);
-        cur.slot[fs].block[1].harq_addr = cur.job[lj].next_harq + ncb_stride(cur.job[lj].ncb);
-        cur.job[lj].next_cb = cb + CbWidth'(2);
-        cur.job[lj].next_llr = cur.job[lj].next_llr + mnc_addr_t'(e_first) + mnc_addr_t'(e_second);
-        cur.job[lj].next_harq = cur.job[lj].next_harq + (ncb_stride(cur.job[lj].ncb) << 1);
-      end else begin
-        cur.job[lj].next_cb   = cb + 1'b1;
-        cur.job[lj].next_llr  = cur.job[lj].next_llr + mnc_addr_t'(e_first);
-        cur.job[lj].next_harq = cur.job[lj].next_harq + ncb_stride(cur.job[lj].ncb);
+        cur.slot[fs].block[1].cb = plan[lj].cb_second;
+        cur.slot[fs].block[1].e = plan[lj].e_second;
+        cur.slot[fs].block[1].llr_addr = plan[lj].llr_second;
+        cur.slot[fs].block[1].harq_addr = plan[lj].harq_second;
       end
+      cur.job[lj].next_cb   = plan[lj].next_cb;
+      cur.job[lj].next_llr  = plan[lj].next_llr;
+      cur.job[lj].next_harq = plan[lj].next_harq;
     end
 
-    // load commands in block order, a combining load after the earlier job's overlapping stores
-    if (!cur.load_pres.valid) begin
+    // Load commands in block order, a combining load after the earlier job's overlapping
+    // stores. The search reads the voted slots, so a new slot is loaded from the second cycle
+    // after its allocation, once its hold is known.
+    if (!q.load_pres.valid) begin
       found = 1'b0;
       for (int k = 0; k < NumSlots * NumHalves; k++) begin
-        sl = (k / NumHalves == 0) ? cur.older_slot : !cur.older_slot;
+        sl = (k / NumHalves == 0) ? q.older_slot : !q.older_slot;
         h  = 1'((k % NumHalves) != 0);
-        if (!found && cur.slot[sl].phase == SlotLoad && cur.slot[sl].block[h].valid
-            && !cur.slot[sl].block[h].load_issued && !cur.slot[sl].block[h].loaded) begin
+        if (!found && q.slot[sl].phase == SlotLoad && q.slot[sl].block[h].valid
+            && !q.slot[sl].block[h].load_issued && !q.slot[sl].block[h].loaded) begin
           found = 1'b1;
-          j = cur.slot[sl].block[h].job;
-          held = cur.job[j].harq_combine &&
-            harq_blocked(q, j, cur.slot[sl].block[h].harq_addr, cur.job[j].ncb, 1'b0);
+          held  = q.load_hold[sl][h];
           if (!held) begin
             cur.load_pres = '{valid: 1'b1, slot: sl, half: h};
             load_set = 1'b1;
@@ -172,18 +261,19 @@ module mnc_fault_issue
       end
     end
 
-    // write-back commands in block order once a block is loaded
-    if (!cur.wb_pres.valid) begin
+    // Write-back commands in block order once a block is loaded. The search reads the voted
+    // slots, because a slot allocated or released in this cycle has no write-back to send.
+    if (!q.wb_pres.valid) begin
       found = 1'b0;
       for (int k = 0; k < NumSlots * NumHalves; k++) begin
-        sl = (k / NumHalves == 0) ? cur.older_slot : !cur.older_slot;
+        sl = (k / NumHalves == 0) ? q.older_slot : !q.older_slot;
         h  = 1'((k % NumHalves) != 0);
-        j  = cur.slot[sl].block[h].job;
-        if (!found && cur.slot[sl].phase != SlotFree && cur.slot[sl].block[h].valid
-            && cur.slot[sl].block[h].loaded && cur.job[j].harq_store && cur.job[j].phase == JobRun
-            && !cur.slot[sl].block[h].wb_issued && !cur.slot[sl].block[h].wb_done) begin
+        j  = q.slot[sl].block[h].job;
+        if (!found && q.slot[sl].phase != SlotFree && q.slot[sl].block[h].valid
+            && q.slot[sl].block[h].loaded && q.job[j].harq_store && q.job[j].phase == JobRun
+            && !q.slot[sl].block[h].wb_issued && !q.slot[sl].block[h].wb_done) begin
           found = 1'b1;
-          held  = harq_blocked(q, j, cur.slot[sl].block[h].harq_addr, cur.job[j].ncb, 1'b1);
+          held  = q.wb_hold[sl][h];
           if (!held) begin
             cur.wb_pres = '{valid: 1'b1, slot: sl, half: h};
             wb_set = 1'b1;
@@ -244,6 +334,8 @@ module mnc_fault_issue
       end
     end
     next.older_slot = cur.older_slot;
+    next.load_hold  = alloc ? '1 : load_held;
+    next.wb_hold    = alloc ? '1 : wb_held;
     if (alloc) begin
       next.job[lj].next_cb   = cur.job[lj].next_cb;
       next.job[lj].next_llr  = cur.job[lj].next_llr;

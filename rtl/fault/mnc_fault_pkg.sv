@@ -35,6 +35,9 @@ package mnc_fault_pkg;
   localparam int unsigned EncEnc = 1;
   localparam int unsigned EncRm = 2;
 
+  // offsets added to addresses in one cycle, with the upper address bits selected by the carry
+  localparam int unsigned OffsetWidth = EWidth + 2;
+
   // end of a reserved range, one bit above the address
   typedef logic [AddrWidthMax:0] range_end_t;
 
@@ -155,6 +158,9 @@ package mnc_fault_pkg;
     logic half;
   } ref_t;
 
+  // retries of each block in one cycle, added to its count at once
+  typedef logic [NumSlots-1:0][NumHalves-1:0][1:0] retry_count_t;
+
   typedef struct packed {
     logic           valid;
     mnc_log_entry_t entry;
@@ -177,11 +183,20 @@ package mnc_fault_pkg;
     logic                                oldest_job;
     logic                                halted;
     logic [NumJobs-1:0]                  fault_pend;
+    logic [NumSlots-1:0][NumHalves-1:0]  load_hold;
+    logic [NumSlots-1:0][NumHalves-1:0]  wb_hold;
   } state_t;
 
   // helpers
   function automatic logic [StatWidth-1:0] bump(logic [StatWidth-1:0] value);
     return (value == '1) ? value : value + 1'b1;
+  endfunction
+
+  function automatic logic [StatWidth-1:0] add_retries(logic [StatWidth-1:0] value,
+                                                       logic [1:0] amount);
+    logic [StatWidth:0] sum;
+    sum = {1'b0, value} + (StatWidth + 1)'(amount);
+    return sum[StatWidth] ? '1 : sum[StatWidth-1:0];
   endfunction
 
   // the helpers below read a few fields of whole job and block contexts
@@ -190,18 +205,29 @@ package mnc_fault_pkg;
     return (cb < job.e1_first) ? job.e0 : job.e1;
   endfunction
 
-  function automatic mnc_addr_t ncb_stride(logic [NcbWidth-1:0] ncb);
-    logic [StrideWidth-1:0] rounded;
-    rounded = ({1'b0, ncb} + StrideWidth'(15)) & ~StrideWidth'(15);
-    return mnc_addr_t'(rounded);
+  // The upper address bits come from an increment worked out beside the low sum, because a
+  // ripple carry through all address bits does not fit the cycle behind the block choice.
+  function automatic range_end_t add_offset(mnc_addr_t base, logic [OffsetWidth-1:0] offset);
+    logic [OffsetWidth:0]                low;
+    logic [AddrWidthMax-OffsetWidth:0]   high;
+    low  = {1'b0, base[OffsetWidth-1:0]} + {1'b0, offset};
+    high = {1'b0, base[AddrWidthMax-1:OffsetWidth]};
+    return {low[OffsetWidth] ? high + 1'b1 : high, low[OffsetWidth-1:0]};
   endfunction
 
-  // end of the store range of all blocks of a job
-  function automatic range_end_t store_end(mnc_addr_t base, logic [CbWidth-1:0] num_cb,
-                                           logic [NcbWidth-1:0] ncb);
+  // Ncb rounded up to whole 16-byte beats, as an increment of the beat count
+  function automatic mnc_addr_t ncb_stride(logic [NcbWidth-1:0] ncb);
+    logic [StrideWidth-5:0] beats;
+    beats = {1'b0, ncb[NcbWidth-1:4]} + (StrideWidth - 4)'(|ncb[3:0]);
+    return mnc_addr_t'({beats, 4'b0000});
+  endfunction
+
+  // length of the store range of all blocks of a job
+  function automatic range_end_t store_length(logic [CbWidth-1:0] num_cb,
+                                              logic [NcbWidth-1:0] ncb);
     logic [CbWidth+StrideWidth-1:0] length;
     length = (CbWidth + StrideWidth)'(num_cb) * (CbWidth + StrideWidth)'(ncb_stride(ncb));
-    return range_end_t'(base) + range_end_t'(length);
+    return range_end_t'(length);
   endfunction
 
   function automatic logic [DivWidth-1:0] k0_numerator(logic bg, logic [1:0] rv,
@@ -299,7 +325,8 @@ package mnc_fault_pkg;
     job.next_llr      = {entry.desc.in_addr_hi, entry.desc.in_addr_lo};
     job.next_harq     = {entry.desc.harq_addr_hi, entry.desc.harq_addr_lo};
     job.harq_held     = job.next_harq;
-    job.harq_end      = store_end(job.next_harq, entry.desc.num_cb, entry.desc.ncb);
+    // the first cycle of the division adds the HARQ address to this length
+    job.harq_end      = store_length(entry.desc.num_cb, entry.desc.ncb);
     job.ils           = zc_lift_set(entry.desc.zc);
     job.div_step      = StepWidth'(DivSteps - 1);
     job.div_rem       = k0_numerator(entry.desc.bg, entry.desc.rv, entry.desc.ncb);
@@ -358,14 +385,14 @@ package mnc_fault_pkg;
     range_end_t region_end;
     logic       blocked;
     earlier = state.job[!job];
-    access_end = range_end_t'(addr) + range_end_t'(ncb_stride(ncb));
+    access_end = add_offset(addr, OffsetWidth'(ncb_stride(ncb)));
     blocked    = earlier.harq_store && earlier.phase inside {JobDivide, JobRun, JobAbort}
               && range_end_t'(earlier.harq_held) < access_end
               && range_end_t'(addr) < earlier.harq_end;
     for (int s = 0; s < NumSlots; s++) begin
       for (int h = 0; h < NumHalves; h++) begin
-        region_end = range_end_t'(state.slot[s].block[h].harq_addr) +
-          range_end_t'(ncb_stride(earlier.ncb));
+        region_end = add_offset(state.slot[s].block[h].harq_addr,
+                                OffsetWidth'(ncb_stride(earlier.ncb)));
         if (write && earlier.harq_combine && earlier.phase == JobRun
             && state.slot[s].phase != SlotFree && state.slot[s].block[h].valid
             && state.slot[s].block[h].job == !job

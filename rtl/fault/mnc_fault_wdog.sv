@@ -30,10 +30,13 @@ module mnc_fault_wdog
   );
 
   // one timer per stage, restarted on every handshake of the stage
+  logic [WdogWidth-1:0] last;
+
+  assign last = limit_i - 1'b1;
+
   always_comb begin
     for (int st = 0; st < NumTimers; st++) begin
-      trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0
-                && q[st] + 1'b1 >= limit_i;
+      trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0 && q[st] >= last;
       if (!counting_i[st] || progress_i[st] || trip_o[st]) begin
         d[st] = '0;
       end else begin
