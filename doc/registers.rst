@@ -327,7 +327,13 @@ Timing
 
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_regs SYNTH_KEEP=``) meets 15.625 ns with
-0.46 ns of slack at worst, with ideal clocks and before repair, on the path
-from the APB request to PSLVERR. LOG_COUNT is cleared by any full aligned
-write, because it refuses none, so the decode of refused writes does not
-reach the write address of the log RAM.
+0.92 ns of slack at worst, with ideal clocks and before repair, on the path
+from the APB request into the fault log RAM. LOG_COUNT is cleared by any
+full aligned write, because it refuses none, so the decode of refused
+writes does not reach the write address of the log RAM. For the same
+reason the configuration registers and the staging words are written on
+a full aligned write to their address alone, with the rising order of the
+three thresholds for THRESH. These are exactly the writes that PSLVERR
+accepts at those addresses, and the assertions ``a_cfg_strobe_accepted``,
+``a_cfg_strobe_taken`` and ``a_stage_strobe_taken`` check it in
+simulation.

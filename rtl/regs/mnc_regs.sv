@@ -432,13 +432,22 @@ module mnc_regs
     apb_resp_o.prdata  = (is_read && read_wait_q) ? read_state.data : '0;
   end
 
-  // write strobes
+  // The configuration registers and staging words refuse only a threshold order that does not
+  // rise, so their strobes skip the PSLVERR decode of the whole map, which keeps that decode off
+  // the path from the address into their flops.
+  logic plain_write;
+  logic thresh_order_ok;
+
+  assign plain_write     = write_first && aligned && full_strobe;
+  assign thresh_order_ok = new_t0 <= new_t1 && new_t1 <= new_t2;
+
   always_comb begin
     for (int i = 0; i < NumCfgRegs; i++) begin
-      cfg_write[i] = write_ok && addr == CfgAddr[i];
+      cfg_write[i] = plain_write && addr == CfgAddr[i]
+                  && (CfgAddr[i] != AddrThresh || thresh_order_ok);
     end
     for (int w = 0; w < DescWords; w++) begin
-      stage_write[w] = write_ok && stage_region && stage_index == 4'(w);
+      stage_write[w] = plain_write && stage_region && stage_index == 4'(w);
     end
   end
 
@@ -579,6 +588,22 @@ module mnc_regs
     |count_clear |-> write_ok);
   a_slverr_only_in_access: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     apb_resp_o.pslverr |-> access);
+  // the short strobes write exactly where the full decode accepts the write
+  logic cfg_address;
+
+  always_comb begin
+    cfg_address = 1'b0;
+    for (int i = 0; i < NumCfgRegs; i++) begin
+      cfg_address = cfg_address || addr == CfgAddr[i];
+    end
+  end
+
+  a_cfg_strobe_accepted: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    cfg_write != '0 || stage_write != '0 |-> write_ok);
+  a_cfg_strobe_taken: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    write_ok && cfg_address |-> cfg_write != '0);
+  a_stage_strobe_taken: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    write_ok && stage_region |-> stage_write != '0);
 
   initial begin
     assert (Cfg.RingDepth == 16 && Cfg.FaultLogDepth == 16 && Cfg.QueueDepth == 16)
