@@ -336,4 +336,6 @@ a full aligned write to their address alone, with the rising order of the
 three thresholds for THRESH. These are exactly the writes that PSLVERR
 accepts at those addresses, and the assertions ``a_cfg_strobe_accepted``,
 ``a_cfg_strobe_taken`` and ``a_stage_strobe_taken`` check it in
-simulation.
+simulation. The paths into the staging words and the configuration
+registers have 4.46 ns of slack in the same run (1.01 ns and 2.74 ns with
+the strobes of the full decode).

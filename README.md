@@ -137,7 +137,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | cycles per iteration, BG2, Zc 384 | at most 246 | 222 (181 fresh, 11 forwarded, 5 residue, 0 stalled) | `make test ONLY=dec@paths` |
 | decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.3 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
-| the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
+| the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.16 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct or flagged | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none flagged, missed or hung, 403 of the correct ones counted; 300 of 300 with flops only, 85 counted; on the RTL of this release before its timing changes and the decoder's lockstep and `Q` register fixes | `make seu SEU_RUNS=2`, `make seu-flops` |
 | single upsets of the codec build ending correct or flagged | at least 99 % of 2,000 | not measured in full on this release's RTL: before the decoder's lockstep copies were cleared at block start, seed 1 gave 1,000 of 1,000 correct (500 in encode jobs, none flagged), and seed 2 was stopped after 178 upsets, all correct, so the campaign fails its count; after that change, 300 of 300 with flops only (one run on seed 1), none flagged, 55 counted | `make seu-codec`, `make seu-codec-flops SEU_CODEC_RUNS=1` |
