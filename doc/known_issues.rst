@@ -36,7 +36,12 @@ Features not built
   passed its kept check (64 minutes) on the RTL before job control held
   encode input during a decode load, and its merged check on the RTL of
   this release. The kept check of that last change of a few gates was not
-  run. ``make
+  run. After job control's retry-limit, finish and HARQ ordering decisions
+  were taken from the voted state, ``mnc_fault_wdog`` passed both checks
+  and ``mnc_fault`` passed its merged check, but the kept check of
+  ``mnc_fault`` had not finished after 72 minutes (its output partition
+  ``abort_job_o`` timed out in the pdr strategy after 30 minutes and was
+  still in the sat strategy), so it is not proved on that RTL. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,
