@@ -33,7 +33,13 @@ Features not built
   encode input during a decode load, and its merged check on the RTL of
   this release. The kept check of that last change of a few gates was not
   run. ``mnc_fault_enc`` passed both checks again on this release's RTL,
-  with the retry of a block that the rate matcher has lost. ``make
+  with the retry of a block that the rate matcher has lost.
+  After job control's retry-limit, finish and HARQ ordering decisions
+  were taken from the voted state, ``mnc_fault_wdog`` passed both checks
+  and ``mnc_fault`` passed its merged check, but the kept check of
+  ``mnc_fault`` had not finished after 72 minutes (its output partition
+  ``abort_job_o`` timed out in the pdr strategy after 30 minutes and was
+  still in the sat strategy), so it is not proved on that RTL. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,
@@ -69,8 +75,10 @@ Missed targets
   the read shifter, row parity, settled bits and largest message. The same
   run on the RTL just before those checks gave -2.53 ns with 5,946 failing
   endpoints on the same path, and an earlier run with the ``Q`` register
-  check gave -1.44 ns. Job control alone gives -1.11 ns, rate recovery
-  -0.88 ns, and the DMA and the schedule unit meet the clock.
+  check gave -1.44 ns. Job control alone
+  gives -0.82 ns with 144 failing endpoints (-1.11 ns and 237 before its
+  registered retry-limit check and HARQ ordering holds), rate recovery
+  -0.88 ns, and the schedule unit meets the clock.
   The DMA's delivery loop has since been shortened (head entry of each
   order queue held in the delivery state, next state formed beside the
   arbiter, one residue decoder per client). Alone, the DMA now meets the
@@ -457,11 +465,17 @@ Weaknesses
   command every two cycles and the verdict port one verdict every two
   cycles, and every stage report is seen a cycle later. The throughput
   tests still give 207.0 Mb/s in steady state, 171.5 Mb/s with HARQ store
-  and 150.6 Mb/s with HARQ combine, and 187.3 Mb/s from the first push
-  (0.2 Mb/s less than before).
+  and 187.3 Mb/s from the first push (0.2 Mb/s less than before). With
+  HARQ combine they give 150.1 Mb/s, 0.5 Mb/s less than before job
+  control's decisions were taken from the voted state. The cycles added
+  there are the likely cause, not a measured one: a later job's load sees
+  the earlier job's held part move one cycle later, a new block's load
+  command comes two cycles later, and a job finishes one cycle later.
 * The watchdog bound ``T`` and the abort bound of the job control chapter
   were not derived again for the cycle that the boundary registers and the
-  delayed fault add. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
+  delayed fault add, nor for the cycles of the registered retry-limit
+  check, the registered HARQ ordering holds (a new block's load command
+  comes two cycles later) and the finish from the voted state. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
   pass with them.
 * The TB input of an encode job waits while a decode block loads, so an
   encode job beside a stream of decode jobs runs slower. Its throughput in

@@ -140,7 +140,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | cycles per iteration, BG2, Zc 384 | at most 246 | 222 (181 fresh, 11 forwarded, 5 residue, 0 stalled) | `make test ONLY=dec@paths` |
 | decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.3 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
-| the same with HARQ combine | none | 150.6 Mb/s | `make test ONLY=throughput_combine` |
+| the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.16 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 408 of the correct ones counted; 299 of 300 with flops only, one miss (a shifter flop in a failing job); on c9dd64e | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 1,998 of 2,000 (99.90 %), 1,001 in encode jobs, two misses (the rate matcher's fill ending FAULT without a retry), 271 of the correct ones counted; 299 of 300 with flops only, one miss of the same kind; on c9dd64e | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
