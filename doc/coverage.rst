@@ -258,7 +258,8 @@ the tests of ``COV_FLOP_TESTS``         flop upsets, left out by the build (see 
 ``codec_tbin_retry``
 ``sched@1``, ``sched@2``                the schedule unit testbench stops Verilator's translation
                                         with an internal fault, so it was not built
-``cover_sched_bg2_ranges``              known failure, as in the simulator
+``cover_sched_bg2_ranges``              failed, as it did in the simulator on that RTL, before the
+                                        schedule load checked the ranges of each base graph
 the 96-lane and formal top-level        not run for lack of time, because each of the three builds
 testbenches (``dv/tb/tb_zmax96.f``,     takes about 20 minutes under this load. The 96-lane build has
 ``formal/sim/top.f``) and the decoder   the RTL of the decode-only build at another ``ZMax``

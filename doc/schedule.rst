@@ -223,12 +223,15 @@ stream. The load fails, and ``load_err_o`` stays high until the next load starts
 
 * a stream ends with a beat that has ``err`` set,
 * the header has the wrong magic or version, a layer count of zero or more
-  than 46, an edge word count of zero or an odd one, more edge words than
-  the RAM holds below the tables, a total that does not match its counts,
-  or nonzero reserved bits,
+  than the rows of its base graph (46 for BG1, 42 for BG2), an edge word
+  count of zero or an odd one, more edge words than the RAM holds below
+  the tables, a total that does not match its counts, or nonzero reserved
+  bits,
 * a layer word has a row, degree class or extension-parity column out of
-  range, a degree of zero or above 31, an odd first index, edges past the
-  end of its section, or nonzero reserved bits,
+  range (rows 0 to 45 and columns 0 to 67 in the BG1 sections, rows 0 to
+  41 and columns 0 to 51 in the BG2 sections), a degree of zero or above
+  31, an odd first index, edges past the end of its section, or nonzero
+  reserved bits,
 * an edge word has a column or row out of range, a shift value of 384 or
   more, or nonzero reserved bits,
 * the second stream ends before or after its last expected word.

@@ -313,7 +313,7 @@ cover_sched_images     25 schedule images that each break one rule of the image 
                        SCHED_ERROR. A job pushed without a schedule waits for a good
                        load, a second SCHED_LOAD.START during a load ends with
                        PSLVERR, and a load during a decode waits for it
-cover_sched_bg2_ranges a BG2 layer row of 44 and a BG2 edge column of 60, which lie     fail
+cover_sched_bg2_ranges a BG2 layer row of 44 and a BG2 edge column of 60, which lie     pass
                        inside the BG1 ranges: each load must fail
 cover_checks           BG1 descriptors against the check table: K' + F != K (also       pass
                        where the sum wraps to K in 14 bits), Ncb just outside and at

@@ -128,8 +128,8 @@ module mnc_sched_load
         && header.version == ImageVersion
         && header.bg1_layers != '0
         && header.bg2_layers != '0
-        && header.bg1_layers <= 8'(NumLayersMax)
-        && header.bg2_layers <= 8'(NumLayersMax)
+        && header.bg1_layers <= 8'(LayersBg1)
+        && header.bg2_layers <= 8'(LayersBg2)
         && header.bg1_edge_words != '0
         && header.bg2_edge_words != '0
         && header.bg1_edge_words[0] == 1'b0
@@ -166,11 +166,17 @@ module mnc_sched_load
   mnc_sched_ram_edge_t    ram_edge;
   logic                   layer_ok;
   logic                   edge_ok;
+  logic [7:0]             row_limit;
+  logic [7:0]             col_limit;
   logic                   section_end;
 
   assign image_layer = mnc_sched_image_layer_t'(img_data.data);
   assign image_edge  = mnc_sched_image_edge_t'(img_data.data);
   assign section_end = count_q == section_words - 16'd1;
+
+  // ranges of the section's base graph
+  assign row_limit = bg_sel ? 8'(LayersBg2) : 8'(LayersBg1);
+  assign col_limit = bg_sel ? 8'(ColsBg2) : 8'(ColsBg1);
 
   always_comb begin
     entry.row       = image_layer.row[LayerWidth-1:0];
@@ -178,9 +184,9 @@ module mnc_sched_load
     entry.ext_col   = image_layer.ext_col[ColWidth-1:0];
     entry.degree    = image_layer.degree[DegreeWidth-1:0];
     entry.addr      = edge_base + mnc_sched_addr_t'(image_layer.first >> 1);
-    layer_ok = image_layer.row < 8'(NumLayersMax)
+    layer_ok = image_layer.row < row_limit
         && image_layer.deg_class < 8'(NumDegClasses)
-        && (image_layer.ext_col < 8'(NumColsMax) || image_layer.ext_col == 8'(NoExtCol))
+        && (image_layer.ext_col < col_limit || image_layer.ext_col == 8'(NoExtCol))
         && image_layer.degree != '0
         && image_layer.degree < 8'(1 << DegreeWidth)
         && image_layer.first[0] == 1'b0
@@ -188,8 +194,8 @@ module mnc_sched_load
         && image_layer.rsvd == '0;
 
     ram_edge.col = image_edge.col[ColWidth-1:0];
-    edge_ok      = image_edge.col < 8'(NumColsMax)
-        && image_edge.row < 8'(NumLayersMax)
+    edge_ok      = image_edge.col < col_limit
+        && image_edge.row < row_limit
         && image_edge.rsvd == '0;
     for (int unsigned s = 0; s < NumLiftSets; s++) begin
       ram_edge.value[s] = image_edge.value[s][ValueWidth-1:0];
