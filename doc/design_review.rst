@@ -135,7 +135,7 @@ so.
      - high
      - Parity carried through moving registers, and duplicate-and-compare
        on transforming stages, with a retry before data is committed.
-     - parity from the DMA read path through rate recovery to the channel buffer, on the write-back funnel and on the DMA output queues, a duplicated HARQ combining adder and rate-recovery split, duplicated stages of the rate matcher, a duplicated block CRC that also checks the TB CRC advance and an emit-pass parity check in the output stage, and parity on the decoder read-out; ``upset_ratrec_data``, ``upset_ratrec_dup``, ``upset_rmw_word``, ``upset_wb_funnel``, ``upset_split``, ``upset_tb_crc``, ``upset_dma_deliver``, ``upset_dec_registers`` and ``ratmatch@upset_state`` inject upsets there; the decoder's read shifter is not covered (listed as a known issue)
+     - parity from the DMA read path through rate recovery to the channel buffer, on the write-back funnel and on the DMA output queues, a duplicated HARQ combining adder and rate-recovery split, duplicated stages of the rate matcher, a duplicated block CRC that also checks the TB CRC advance and an emit-pass parity check in the output stage, parity on the decoder read-out, a lane-sum check of the decoder's read shifter and two copies of its row parity and settled bits; ``upset_ratrec_data``, ``upset_ratrec_dup``, ``upset_rmw_word``, ``upset_wb_funnel``, ``upset_split``, ``upset_tb_crc``, ``upset_dma_deliver``, ``upset_dec_registers``, ``upset_dec_shifter``, ``codec_rm_refill`` and ``ratmatch@upset_state`` inject upsets there
    * - S3
      - The hard-decision buffer is released at the CRC verdict while its
        payload still waits for the write path, so a later block overwrites

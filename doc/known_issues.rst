@@ -128,12 +128,6 @@ Failing tests
   record undercounts whenever one read corrects words of several banks.
   The rate recovery chapter reports every corrected word, and the job
   control chapter requires the counts to be exact.
-* ``cover_sched_bg2_ranges`` (``known``): a schedule image whose first BG2
-  layer word has row 44, or whose first BG2 edge word has column 60, loads
-  with SCHED_LOAD.READY and no error. Both values lie inside the ranges of
-  BG1 but outside those of BG2 (rows 0 to 41, columns 0 to 51), which the
-  load must refuse as out of range. Software that loads the generated image
-  is not affected, because the image holds no such word.
 
 Other checks not met
 --------------------
