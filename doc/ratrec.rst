@@ -402,15 +402,26 @@ write-back command for an    taken and dropped
 aborted job
 ============================ ==================================================
 
-Events of the decoder port, the chunk writes and the write-back reads go
-to ``err_o`` with the job of the read. The decoder's event goes out first.
-A chunk-write or write-back event that cannot go out waits in one register
-per source, the chunk write ahead of the write-back. An event that finds
-its register still full is added to ``more_corrected`` or
-``more_uncorrectable`` of the event sent in that cycle (saturated at 3),
-and so is a masked upset of a triplicated register when another event goes
-out. A masked upset alone goes out as a corrected event of kind
-``FaultTmr``, charged to the loading job.
+Every corrected and every uncorrectable word that the unit reads is
+counted once on ``err_o`` for the job of the read: each bank word of a
+decoder read, each chunk-write read and each write-back read. A masked
+upset of a triplicated register counts as one corrected error of the
+loading job. The decoder's flags are registered per bank and counted in
+the next cycle, which keeps the count off the RAM read path.
+
+The event sent in a cycle takes its job from the decoder's read, else from
+a chunk-write event, else from a write-back event, else from a masked
+upset. A chunk-write or write-back event that cannot go out waits in one
+register per source, and an event that finds its register still full is
+counted in the cycle it arrives. The event carries up to four errors of
+each kind of its job (``corrected`` and ``more_corrected``,
+``uncorrectable`` and ``more_uncorrectable``). The errors of a cycle that
+do not fit, or that belong to the other job, are kept in an owed count per
+job and kind (``u_owed``, triplicated, 5 bits, saturating at 31). They go
+out with the next events of their job, or in an event of their own when no
+other event is sent. Its kind is ``FaultEccUncorr`` when it carries an
+uncorrectable error, ``FaultTmr`` when a masked upset alone chose it, and
+``FaultNone`` otherwise.
 
 ``idle_job_o[j]`` is high when neither the load nor the write-back holds a
 block of job ``j``, and no write response or ``wb_done`` of job ``j`` is
@@ -489,6 +500,7 @@ count
 column activity flags               triplicated                    none, outvoted
 (``u_activity``)
 held error events (``u_held_err``)  triplicated                    none, outvoted
+owed error counts (``u_owed``)      triplicated                    none, outvoted
 write-back funnel bytes (``cur_q``, parity per byte from the       write-back RETRY
 ``acc_q``, ``out_data_q``)          piece queue, checked as the
                                     beat leaves
@@ -507,7 +519,9 @@ forwarded sum in the cycle a chunk of case 23 reads it (load RETRY), one
 copy of the stage flags, the clear counter and the activity flags (load
 OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
 and ``acc_q`` (write-back RETRY, then written again correctly). It also
-makes chunk-write events meet a full register and checks the count. In
+makes chunk-write events meet a full register and checks the count, and
+reads one column whose words in four banks are all corrected, then one
+corrected and three uncorrectable, and checks both counts. In
 two more loads it flips a split value together with its parity as the
 split register takes it, and one bit of ``split_copy_q`` while it waits
 for the engines (load RETRY each). The top-level upset tests draw upsets

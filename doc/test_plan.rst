@@ -271,8 +271,9 @@ upset_sched_state   ``seu`` with 20 upsets in the schedule unit's triplicated   
                     registers, the repair and read address registers and the
                     loader's staged word: at least 99 % correct or flagged
 upset_ratrec_rmw    ``seu`` with 20 upsets in the read-modify-write word, forwarded  pass
-                    sum, stage flags, clear counter, activity flags and held events
-                    of the channel buffer: at least 99 % correct or flagged
+                    sum, stage flags, clear counter, activity flags, held events
+                    and owed error counts of the channel buffer: at least 99 %
+                    correct or flagged
 upset_wb_bytes      ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
                     parity: at least 99 % correct or flagged
 upset_log_forward   a fault log read that starts in the cycle in which a             pass

@@ -502,8 +502,8 @@ module mnc_ratrec_buf
   logic                 dec_slot_q;
   logic                 out_valid_q;
   logic                 out_slot_q;
-  logic                 out_corrected_q;
-  logic                 out_uncorrectable_q;
+  logic  [NumBanks-1:0] out_corrected_q;
+  logic  [NumBanks-1:0] out_uncorrectable_q;
   gran_t [NumBanks-1:0] dec_gran;
   logic  [NumBanks-1:0] dec_corrected;
   logic  [NumBanks-1:0] dec_uncorrectable;
@@ -538,18 +538,19 @@ module mnc_ratrec_buf
 
   assign ch_rd_err_o = dec_valid_q && |dec_uncorrectable;
 
-  // the flags of the decoder's read are registered before they become an event
+  // The flags of the decoder's read are registered per bank before they become an event, and
+  // counted in the next cycle to keep the count off the RAM read path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q         <= 1'b0;
       out_slot_q          <= 1'b0;
-      out_corrected_q     <= 1'b0;
-      out_uncorrectable_q <= 1'b0;
+      out_corrected_q     <= '0;
+      out_uncorrectable_q <= '0;
     end else begin
       out_valid_q         <= dec_valid_q;
       out_slot_q          <= dec_slot_q;
-      out_corrected_q     <= dec_valid_q && |dec_corrected;
-      out_uncorrectable_q <= dec_valid_q && |dec_uncorrectable;
+      out_corrected_q     <= dec_valid_q ? dec_corrected : '0;
+      out_uncorrectable_q <= dec_valid_q ? dec_uncorrectable : '0;
     end
   end
 
@@ -560,11 +561,11 @@ module mnc_ratrec_buf
 
   always_comb begin
     dec_err                = '0;
-    dec_err.valid          = out_valid_q && (out_corrected_q || out_uncorrectable_q);
+    dec_err.valid          = out_valid_q && (|out_corrected_q || |out_uncorrectable_q);
     dec_err.job            = slot_job_i[out_slot_q];
-    dec_err.corrected      = out_corrected_q && !out_uncorrectable_q;
-    dec_err.uncorrectable  = out_uncorrectable_q;
-    dec_err.kind           = out_uncorrectable_q ? FaultEccUncorr : FaultNone;
+    dec_err.corrected      = |out_corrected_q;
+    dec_err.uncorrectable  = |out_uncorrectable_q;
+    dec_err.kind           = |out_uncorrectable_q ? FaultEccUncorr : FaultNone;
     load_err               = '0;
     load_err.valid         = load_corrected || load_uncorrectable_o;
     load_err.job           = load_job_i;
@@ -580,9 +581,19 @@ module mnc_ratrec_buf
   end
 
   // Chunk-write and write-back events wait in one triplicated register each behind the
-  // decoder's. An event that finds its register still full goes into the more_ counts of the
-  // event sent in that cycle, and masked upsets of this unit's triplicated registers count as
-  // corrected.
+  // decoder's. Every word of the cycle is counted for its own job, and the event sent takes up to
+  // four of each kind for its job. The rest waits in the owed counts and goes out with the job's
+  // next events, or alone when the port is free. Masked upsets of this unit's triplicated
+  // registers count as corrected.
+  localparam int unsigned OwedWidth = 5;
+  localparam int unsigned TotalWidth = OwedWidth + 2;
+  localparam int unsigned EventMax = 1 << ErrCountWidth;
+
+  typedef struct packed {
+    logic [1:0][OwedWidth-1:0] corrected;
+    logic [1:0][OwedWidth-1:0] uncorrectable;
+  } owed_t;
+
   mnc_err_t [1:0] fresh_err;
   mnc_err_t       load_err_q;
   mnc_err_t       wb_err_q;
@@ -593,7 +604,10 @@ module mnc_ratrec_buf
   logic     [1:0] sent_err;
   logic     [1:0] lost_err;
   logic           held_mismatch;
+  logic           owed_mismatch;
   logic           tmr_event;
+  owed_t          owed_q;
+  owed_t          owed_d;
 
   // The chunk-write and write-back events come straight from a RAM read, so they are
   // registered, held twice, before they meet the others.
@@ -613,7 +627,7 @@ module mnc_ratrec_buf
 
   assign fresh_err = {wb_err_q, load_err_q};
   assign tmr_event = clr_mismatch || stage_mismatch || activity_mismatch || held_mismatch ||
-                     ch_req_mismatch;
+                     ch_req_mismatch || owed_mismatch;
 
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
@@ -645,9 +659,8 @@ module mnc_ratrec_buf
     .mismatch_o(held_mismatch)
   );
 
+  // event job and kind
   always_comb begin
-    int unsigned more_corr;
-    int unsigned more_uncorr;
     if (dec_err.valid) begin
       send_err = dec_err;
     end else if (next_err[0].valid) begin
@@ -657,30 +670,94 @@ module mnc_ratrec_buf
     end else begin
       send_err = '0;
       if (tmr_event) begin
-        send_err.valid     = 1'b1;
-        send_err.job       = load_job_i;
-        send_err.corrected = 1'b1;
-        send_err.kind      = FaultTmr;
+        send_err.valid = 1'b1;
+        send_err.job   = load_job_i;
+        send_err.kind  = FaultTmr;
+      end else if (owed_q != '0) begin
+        send_err.valid = 1'b1;
+        send_err.job   = owed_q.corrected[0] == '0 && owed_q.uncorrectable[0] == '0;
       end
     end
-    more_corr   = 0;
-    more_uncorr = 0;
-    for (int unsigned e = 0; e < 2; e++) begin
-      more_corr   += 32'(lost_err[e] && fresh_err[e].corrected);
-      more_uncorr += 32'(lost_err[e] && fresh_err[e].uncorrectable);
-    end
-    if (tmr_event && !(send_err.corrected && send_err.kind == FaultTmr)) begin
-      more_corr += 1;
-    end
-    send_err.more_corrected     = (more_corr >= (1 << ErrCountWidth)) ? '1 : ErrCountWidth'(more_corr);
-    send_err.more_uncorrectable = (more_uncorr >= (1 << ErrCountWidth)) ? '1 :
-                                                                           ErrCountWidth'(more_uncorr);
   end
+
+  // counts of the cycle by job
+  logic [1:0][TotalWidth-1:0] corr_total;
+  logic [1:0][TotalWidth-1:0] uncorr_total;
+  logic      [TotalWidth-1:0] corr_take;
+  logic      [TotalWidth-1:0] uncorr_take;
+  mnc_err_t                   send_counted;
+
+  always_comb begin
+    for (int unsigned j = 0; j < 2; j++) begin
+      corr_total[j]   = TotalWidth'(owed_q.corrected[j]);
+      uncorr_total[j] = TotalWidth'(owed_q.uncorrectable[j]);
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      corr_total[dec_err.job]   += TotalWidth'(out_corrected_q[b]);
+      uncorr_total[dec_err.job] += TotalWidth'(out_uncorrectable_q[b]);
+    end
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (sent_err[e] || lost_err[e]) begin
+        corr_total[next_err[e].job]   += TotalWidth'(sent_err[e] && next_err[e].corrected);
+        uncorr_total[next_err[e].job] += TotalWidth'(sent_err[e] && next_err[e].uncorrectable);
+        corr_total[fresh_err[e].job]  += TotalWidth'(lost_err[e] && fresh_err[e].corrected);
+        uncorr_total[fresh_err[e].job] += TotalWidth'(lost_err[e] && fresh_err[e].uncorrectable);
+      end
+    end
+    if (tmr_event) begin
+      corr_total[load_job_i] += 1'b1;
+    end
+
+    corr_take   = '0;
+    uncorr_take = '0;
+    if (send_err.valid) begin
+      corr_take   = (corr_total[send_err.job] > TotalWidth'(EventMax)) ? TotalWidth'(EventMax) :
+                                                                          corr_total[send_err.job];
+      uncorr_take = (uncorr_total[send_err.job] > TotalWidth'(EventMax)) ?
+                    TotalWidth'(EventMax) : uncorr_total[send_err.job];
+    end
+
+    send_counted                    = send_err;
+    send_counted.corrected          = corr_take != '0;
+    send_counted.uncorrectable      = uncorr_take != '0;
+    send_counted.more_corrected     = (corr_take != '0) ? ErrCountWidth'(corr_take - 1'b1) : '0;
+    send_counted.more_uncorrectable = (uncorr_take != '0) ? ErrCountWidth'(uncorr_take - 1'b1) :
+                                                            '0;
+    if (uncorr_take != '0) begin
+      send_counted.kind = FaultEccUncorr;
+    end
+
+    for (int unsigned j = 0; j < 2; j++) begin
+      logic [TotalWidth-1:0] corr_left;
+      logic [TotalWidth-1:0] uncorr_left;
+      corr_left   = corr_total[j];
+      uncorr_left = uncorr_total[j];
+      if (send_err.valid && send_err.job == j[0]) begin
+        corr_left   = corr_left - corr_take;
+        uncorr_left = uncorr_left - uncorr_take;
+      end
+      owed_d.corrected[j]     = (corr_left >= TotalWidth'(1 << OwedWidth)) ? '1 :
+                                                                              OwedWidth'(corr_left);
+      owed_d.uncorrectable[j] = (uncorr_left >= TotalWidth'(1 << OwedWidth)) ? '1 :
+                                                                              OwedWidth'(uncorr_left);
+    end
+  end
+
+  mnc_tmr_reg #(
+    .T(owed_t)
+  ) u_owed (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (owed_d),
+    .q_o       (owed_q),
+    .mismatch_o(owed_mismatch)
+  );
 
   mnc_err_reg u_err_reg (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .d_i   (send_err),
+    .d_i   (send_counted),
     .q_o   (err_o)
   );
 

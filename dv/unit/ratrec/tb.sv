@@ -583,15 +583,17 @@ module tb;
 
   // flip a bit of one slot word, bank 0 or 3
   task automatic flip(bit slot, int unsigned bank, int unsigned addr, int unsigned bit_index);
-    if (slot == 1'b0 && bank == 3) begin
-      u_dut.u_buf.g_slot[0].g_bank[3].u_ram.flip_bit(addr, bit_index);
-    end else if (slot == 1'b0) begin
-      u_dut.u_buf.g_slot[0].g_bank[0].u_ram.flip_bit(addr, bit_index);
-    end else if (bank == 3) begin
-      u_dut.u_buf.g_slot[1].g_bank[3].u_ram.flip_bit(addr, bit_index);
-    end else begin
-      u_dut.u_buf.g_slot[1].g_bank[0].u_ram.flip_bit(addr, bit_index);
-    end
+    case ({slot, 2'(bank)})
+      3'b000:  u_dut.u_buf.g_slot[0].g_bank[0].u_ram.flip_bit(addr, bit_index);
+      3'b001:  u_dut.u_buf.g_slot[0].g_bank[1].u_ram.flip_bit(addr, bit_index);
+      3'b010:  u_dut.u_buf.g_slot[0].g_bank[2].u_ram.flip_bit(addr, bit_index);
+      3'b011:  u_dut.u_buf.g_slot[0].g_bank[3].u_ram.flip_bit(addr, bit_index);
+      3'b100:  u_dut.u_buf.g_slot[1].g_bank[0].u_ram.flip_bit(addr, bit_index);
+      3'b101:  u_dut.u_buf.g_slot[1].g_bank[1].u_ram.flip_bit(addr, bit_index);
+      3'b110:  u_dut.u_buf.g_slot[1].g_bank[2].u_ram.flip_bit(addr, bit_index);
+      default: u_dut.u_buf.g_slot[1].g_bank[3].u_ram.flip_bit(addr, bit_index);
+    endcase
+    if (bank > 3) $fatal(1, "flip reaches banks 0 to 3 only");
   endtask
 
   task automatic read_one(bit slot, int unsigned col, logic [ChBits-1:0] want, bit with_err);
@@ -1012,10 +1014,14 @@ module tb;
   // register full and is counted in the event sent with it. The forced decoder flags hold for a
   // third cycle, because a register keeps a released value until its next clock.
   int unsigned more_corrected_seen = 0;
+  int unsigned more_uncorrectable_seen = 0;
 
   always @(negedge clk) begin
     #1;
-    if (rst_n && err.valid) more_corrected_seen += int'(err.more_corrected);
+    if (rst_n && err.valid) begin
+      more_corrected_seen += int'(err.more_corrected);
+      more_uncorrectable_seen += int'(err.more_uncorrectable);
+    end
   end
 
   task automatic more_events();
@@ -1160,6 +1166,37 @@ module tb;
         errors++;
         $error("write-back read: %0d uncorrectable events, expected one",
                uncorrectable_events - uncorrectable_before);
+      end
+    end
+
+    // One decoder read with words of four banks corrected, then one with one corrected and three
+    // uncorrectable. Every word must be counted.
+    begin
+      int unsigned words_corrected;
+      int unsigned words_uncorrectable;
+      words_corrected     = corrected_events + more_corrected_seen;
+      words_uncorrectable = uncorrectable_events + more_uncorrectable_seen;
+      for (int unsigned bank = 0; bank < 4; bank++) flip(1'b0, bank, 6, 11 + bank);
+      read_one(1'b0, 8, want_column(last_index, 8), 1'b0);
+      repeat (4) @(negedge clk);
+      if (corrected_events + more_corrected_seen - words_corrected != 4 ||
+          uncorrectable_events + more_uncorrectable_seen != words_uncorrectable) begin
+        errors++;
+        $error("four corrected words in one read: %0d corrected and %0d uncorrectable counted",
+               corrected_events + more_corrected_seen - words_corrected,
+               uncorrectable_events + more_uncorrectable_seen - words_uncorrectable);
+      end
+      words_corrected     = corrected_events + more_corrected_seen;
+      words_uncorrectable = uncorrectable_events + more_uncorrectable_seen;
+      for (int unsigned bank = 1; bank < 4; bank++) flip(1'b0, bank, 6, 100 + bank);
+      read_one(1'b0, 8, want_column(last_index, 8), 1'b1);
+      repeat (4) @(negedge clk);
+      if (corrected_events + more_corrected_seen - words_corrected != 1 ||
+          uncorrectable_events + more_uncorrectable_seen - words_uncorrectable != 3) begin
+        errors++;
+        $error("one corrected and three uncorrectable words in one read: %0d and %0d counted",
+               corrected_events + more_corrected_seen - words_corrected,
+               uncorrectable_events + more_uncorrectable_seen - words_uncorrectable);
       end
     end
 
