@@ -312,7 +312,7 @@ error_charge        job A (BG1 Zc 24, C = 2) and job B (BG2 Zc 16) in flight    
                     schedule registers is flipped in one cycle. Every flipped word
                     must first be read while B's stream is open, B's CORRECTED must
                     be exactly 6 and A's 0, both records otherwise as the model's
-error_charge_banks  the same pair with B a BG2 Zc 192 job. Once B is loaded, one     known
+error_charge_banks  the same pair with B a BG2 Zc 192 job. Once B is loaded, one     pass
                     bit is flipped in column 5 of banks 0 to 3 of its channel-buffer
                     slot, so each decoder read of that column meets four corrected
                     words in one cycle. B's CORRECTED must be four per read of the
