@@ -67,7 +67,7 @@ Missed targets
   stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
   decoder with the ``Q`` register check gives -1.44 ns with 1,944 failing
   endpoints (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), job control
-  -1.11 ns, rate recovery -0.88 ns, and the DMA and the schedule unit meet
+  -1.11 ns, rate recovery -1.04 ns, and the DMA and the schedule unit meet
   the clock. The DMA's delivery loop has since been shortened (head entry
   of each order queue held in the delivery state, next state formed beside
   the arbiter, one residue decoder per client). The whole build has not been
@@ -111,13 +111,7 @@ Missed targets
 Failing tests
 -------------
 
-* ``error_charge_banks``: a decoder read of a channel-buffer column whose
-  words in banks 0 to 3 each hold one flipped bit adds 1 to the job's
-  CORRECTED instead of 4. The rate recovery unit reports one corrected
-  error on ``err_o`` for the whole read, with ``more_corrected`` 0, so the
-  record undercounts whenever one read corrects words of several banks.
-  The rate recovery chapter reports every corrected word, and the job
-  control chapter requires the counts to be exact.
+No test of the list is marked as a known failure.
 
 Other checks not met
 --------------------
@@ -180,6 +174,14 @@ Weaknesses
   only with the output stage's idle report held low (``abort_idle``,
   ``abort_idle_bound``). The reports of the DMA, rate recovery and the
   decoder are not held in any test.
+* The per-bank error flags of a rate recovery decoder read
+  (``out_corrected_q``, ``out_uncorrectable_q``) are single flops, so an
+  upset in one of them adds or drops one count without a trace. The owed
+  error counts of rate recovery saturate at 31 per job and kind, and a
+  count still owed when job control stops counting for the job is lost.
+  They drain by at least four a cycle whenever no other event of the unit
+  goes out. The unit testbench carries two counts into a later event, and
+  no test fills the owed counts further.
 
 * Residue reads make decoded values differ from strictly sequential layered
   decoding, and in dual-block mode a half's values depend on the pair's

@@ -225,21 +225,27 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 343,968 cells and
-misses 15.625 ns by 0.93 ns at worst, with 3,073 failing endpoints. All of
-them are the decoder read outputs, which come straight from the RAM read
-and its correction and are timed there against the 6 ns output delay that
-the constraints give every port. In the whole build they end at the
-decoder's own input register instead. Every path between registers of the
-unit meets the clock. The worst paths are these.
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 341,078 cells and
+misses 15.625 ns by 1.04 ns at worst, with 3,221 failing endpoints. Of
+these, 3,073 are the decoder read outputs, which come straight from the
+RAM read and its correction and are timed there against the 6 ns output
+delay that the constraints give every port. In the whole build they end
+at the decoder's own input register instead. The other 148 are paths
+between registers of the engines and the write-back, which do not pass the
+error count logic. Before the decoder's error flags were counted per bank,
+the same command gave -0.93 ns with only the 3,073 port endpoints failing,
+and every path between registers met the clock by at least 0.16 ns. The
+worst paths are these.
 
 =============================================== =============
 path                                            worst slack
 =============================================== =============
-RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.93 ns
-RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -0.88 ns
-write-back control to funnel accumulator        +0.17 ns
-load mode to chunk arbiter queue                +0.18 ns
+RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -1.04 ns
+RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.98 ns
+engine used count to its shadow copy            -0.42 ns
+load mode to chunk arbiter queue                -0.13 ns
+RAM read to write-back piece parity             -0.04 ns
+load control to the owed error counts           +0.05 ns
 =============================================== =============
 
 Before the split was built twice, the same command gave 335,939 cells and
@@ -520,7 +526,7 @@ copy of the stage flags, the clear counter and the activity flags (load
 OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
 and ``acc_q`` (write-back RETRY, then written again correctly). It also
 makes chunk-write events meet a full register and checks the count, and
-reads one column whose words in four banks are all corrected, then one
+reads one column whose words in six banks are all corrected, then three
 corrected and three uncorrectable, and checks both counts. In
 two more loads it flips a split value together with its parity as the
 split register takes it, and one bit of ``split_copy_q`` while it waits

@@ -583,17 +583,21 @@ module tb;
 
   // flip a bit of one slot word, bank 0 or 3
   task automatic flip(bit slot, int unsigned bank, int unsigned addr, int unsigned bit_index);
-    case ({slot, 2'(bank)})
-      3'b000:  u_dut.u_buf.g_slot[0].g_bank[0].u_ram.flip_bit(addr, bit_index);
-      3'b001:  u_dut.u_buf.g_slot[0].g_bank[1].u_ram.flip_bit(addr, bit_index);
-      3'b010:  u_dut.u_buf.g_slot[0].g_bank[2].u_ram.flip_bit(addr, bit_index);
-      3'b011:  u_dut.u_buf.g_slot[0].g_bank[3].u_ram.flip_bit(addr, bit_index);
-      3'b100:  u_dut.u_buf.g_slot[1].g_bank[0].u_ram.flip_bit(addr, bit_index);
-      3'b101:  u_dut.u_buf.g_slot[1].g_bank[1].u_ram.flip_bit(addr, bit_index);
-      3'b110:  u_dut.u_buf.g_slot[1].g_bank[2].u_ram.flip_bit(addr, bit_index);
-      default: u_dut.u_buf.g_slot[1].g_bank[3].u_ram.flip_bit(addr, bit_index);
+    if (bank > 5) $fatal(1, "flip reaches banks 0 to 5 only");
+    case ({slot, 3'(bank)})
+      4'h0:    u_dut.u_buf.g_slot[0].g_bank[0].u_ram.flip_bit(addr, bit_index);
+      4'h1:    u_dut.u_buf.g_slot[0].g_bank[1].u_ram.flip_bit(addr, bit_index);
+      4'h2:    u_dut.u_buf.g_slot[0].g_bank[2].u_ram.flip_bit(addr, bit_index);
+      4'h3:    u_dut.u_buf.g_slot[0].g_bank[3].u_ram.flip_bit(addr, bit_index);
+      4'h4:    u_dut.u_buf.g_slot[0].g_bank[4].u_ram.flip_bit(addr, bit_index);
+      4'h5:    u_dut.u_buf.g_slot[0].g_bank[5].u_ram.flip_bit(addr, bit_index);
+      4'h8:    u_dut.u_buf.g_slot[1].g_bank[0].u_ram.flip_bit(addr, bit_index);
+      4'h9:    u_dut.u_buf.g_slot[1].g_bank[1].u_ram.flip_bit(addr, bit_index);
+      4'ha:    u_dut.u_buf.g_slot[1].g_bank[2].u_ram.flip_bit(addr, bit_index);
+      4'hb:    u_dut.u_buf.g_slot[1].g_bank[3].u_ram.flip_bit(addr, bit_index);
+      4'hc:    u_dut.u_buf.g_slot[1].g_bank[4].u_ram.flip_bit(addr, bit_index);
+      default: u_dut.u_buf.g_slot[1].g_bank[5].u_ram.flip_bit(addr, bit_index);
     endcase
-    if (bank > 3) $fatal(1, "flip reaches banks 0 to 3 only");
   endtask
 
   task automatic read_one(bit slot, int unsigned col, logic [ChBits-1:0] want, bit with_err);
@@ -1169,20 +1173,20 @@ module tb;
       end
     end
 
-    // One decoder read with words of four banks corrected, then one with one corrected and three
-    // uncorrectable. Every word must be counted.
+    // One decoder read with words of six banks corrected, more than one event carries, then one
+    // with three corrected and three uncorrectable. Every word must be counted.
     begin
       int unsigned words_corrected;
       int unsigned words_uncorrectable;
       words_corrected     = corrected_events + more_corrected_seen;
       words_uncorrectable = uncorrectable_events + more_uncorrectable_seen;
-      for (int unsigned bank = 0; bank < 4; bank++) flip(1'b0, bank, 6, 11 + bank);
+      for (int unsigned bank = 0; bank < 6; bank++) flip(1'b0, bank, 6, 11 + bank);
       read_one(1'b0, 8, want_column(last_index, 8), 1'b0);
       repeat (4) @(negedge clk);
-      if (corrected_events + more_corrected_seen - words_corrected != 4 ||
+      if (corrected_events + more_corrected_seen - words_corrected != 6 ||
           uncorrectable_events + more_uncorrectable_seen != words_uncorrectable) begin
         errors++;
-        $error("four corrected words in one read: %0d corrected and %0d uncorrectable counted",
+        $error("six corrected words in one read: %0d corrected and %0d uncorrectable counted",
                corrected_events + more_corrected_seen - words_corrected,
                uncorrectable_events + more_uncorrectable_seen - words_uncorrectable);
       end
@@ -1191,10 +1195,10 @@ module tb;
       for (int unsigned bank = 1; bank < 4; bank++) flip(1'b0, bank, 6, 100 + bank);
       read_one(1'b0, 8, want_column(last_index, 8), 1'b1);
       repeat (4) @(negedge clk);
-      if (corrected_events + more_corrected_seen - words_corrected != 1 ||
+      if (corrected_events + more_corrected_seen - words_corrected != 3 ||
           uncorrectable_events + more_uncorrectable_seen - words_uncorrectable != 3) begin
         errors++;
-        $error("one corrected and three uncorrectable words in one read: %0d and %0d counted",
+        $error("three corrected and three uncorrectable words in one read: %0d and %0d counted",
                corrected_events + more_corrected_seen - words_corrected,
                uncorrectable_events + more_uncorrectable_seen - words_uncorrectable);
       end
