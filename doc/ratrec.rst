@@ -225,21 +225,27 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 343,968 cells and
-misses 15.625 ns by 0.93 ns at worst, with 3,073 failing endpoints. All of
-them are the decoder read outputs, which come straight from the RAM read
-and its correction and are timed there against the 6 ns output delay that
-the constraints give every port. In the whole build they end at the
-decoder's own input register instead. Every path between registers of the
-unit meets the clock. The worst paths are these.
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 341,078 cells and
+misses 15.625 ns by 1.04 ns at worst, with 3,221 failing endpoints. Of
+these, 3,073 are the decoder read outputs, which come straight from the
+RAM read and its correction and are timed there against the 6 ns output
+delay that the constraints give every port. In the whole build they end
+at the decoder's own input register instead. The other 148 are paths
+between registers of the engines and the write-back, which do not pass the
+error count logic. Before the decoder's error flags were counted per bank,
+the same command gave -0.93 ns with only the 3,073 port endpoints failing,
+and every path between registers met the clock by at least 0.16 ns. The
+worst paths are these.
 
 =============================================== =============
 path                                            worst slack
 =============================================== =============
-RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.93 ns
-RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -0.88 ns
-write-back control to funnel accumulator        +0.17 ns
-load mode to chunk arbiter queue                +0.18 ns
+RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -1.04 ns
+RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.98 ns
+engine used count to its shadow copy            -0.42 ns
+load mode to chunk arbiter queue                -0.13 ns
+RAM read to write-back piece parity             -0.04 ns
+load control to the owed error counts           +0.05 ns
 =============================================== =============
 
 Before the split was built twice, the same command gave 335,939 cells and
@@ -402,15 +408,26 @@ write-back command for an    taken and dropped
 aborted job
 ============================ ==================================================
 
-Events of the decoder port, the chunk writes and the write-back reads go
-to ``err_o`` with the job of the read. The decoder's event goes out first.
-A chunk-write or write-back event that cannot go out waits in one register
-per source, the chunk write ahead of the write-back. An event that finds
-its register still full is added to ``more_corrected`` or
-``more_uncorrectable`` of the event sent in that cycle (saturated at 3),
-and so is a masked upset of a triplicated register when another event goes
-out. A masked upset alone goes out as a corrected event of kind
-``FaultTmr``, charged to the loading job.
+Every corrected and every uncorrectable word that the unit reads is
+counted once on ``err_o`` for the job of the read: each bank word of a
+decoder read, each chunk-write read and each write-back read. A masked
+upset of a triplicated register counts as one corrected error of the
+loading job. The decoder's flags are registered per bank and counted in
+the next cycle, which keeps the count off the RAM read path.
+
+The event sent in a cycle takes its job from the decoder's read, else from
+a chunk-write event, else from a write-back event, else from a masked
+upset. A chunk-write or write-back event that cannot go out waits in one
+register per source, and an event that finds its register still full is
+counted in the cycle it arrives. The event carries up to four errors of
+each kind of its job (``corrected`` and ``more_corrected``,
+``uncorrectable`` and ``more_uncorrectable``). The errors of a cycle that
+do not fit, or that belong to the other job, are kept in an owed count per
+job and kind (``u_owed``, triplicated, 5 bits, saturating at 31). They go
+out with the next events of their job, or in an event of their own when no
+other event is sent. Its kind is ``FaultEccUncorr`` when it carries an
+uncorrectable error, ``FaultTmr`` when a masked upset alone chose it, and
+``FaultNone`` otherwise.
 
 ``idle_job_o[j]`` is high when neither the load nor the write-back holds a
 block of job ``j``, and no write response or ``wb_done`` of job ``j`` is
@@ -489,6 +506,7 @@ count
 column activity flags               triplicated                    none, outvoted
 (``u_activity``)
 held error events (``u_held_err``)  triplicated                    none, outvoted
+owed error counts (``u_owed``)      triplicated                    none, outvoted
 write-back funnel bytes (``cur_q``, parity per byte from the       write-back RETRY
 ``acc_q``, ``out_data_q``)          piece queue, checked as the
                                     beat leaves
@@ -507,7 +525,9 @@ forwarded sum in the cycle a chunk of case 23 reads it (load RETRY), one
 copy of the stage flags, the clear counter and the activity flags (load
 OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
 and ``acc_q`` (write-back RETRY, then written again correctly). It also
-makes chunk-write events meet a full register and checks the count. In
+makes chunk-write events meet a full register and checks the count, and
+reads one column whose words in six banks are all corrected, then three
+corrected and three uncorrectable, and checks both counts. In
 two more loads it flips a split value together with its parity as the
 split register takes it, and one bit of ``split_copy_q`` while it waits
 for the engines (load RETRY each). The top-level upset tests draw upsets

@@ -276,8 +276,9 @@ upset_sched_state      ``seu`` with 20 upsets in the schedule unit's triplicated
                        registers, the repair and read address registers and the
                        loader's staged word: at least 99 % correct or retried
 upset_ratrec_rmw       ``seu`` with 20 upsets in the read-modify-write word, forwarded  pass
-                       sum, stage flags, clear counter, activity flags and held events
-                       of the channel buffer: at least 99 % correct or retried
+                       sum, stage flags, clear counter, activity flags, held events
+                       and owed error counts of the channel buffer: at least 99 %
+                       correct or retried
 upset_wb_bytes         ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
                        parity: at least 99 % correct or retried
 upset_log_forward      a fault log read that starts in the cycle in which a             pass
@@ -347,7 +348,7 @@ error_charge           job A (BG1 Zc 24, C = 2) and job B (BG2 Zc 16) in flight 
                        schedule registers is flipped in one cycle. Every flipped word
                        must first be read while B's stream is open, B's CORRECTED must
                        be exactly 6 and A's 0, both records otherwise as the model's
-error_charge_banks     the same pair with B a BG2 Zc 192 job. Once B is loaded, one     known
+error_charge_banks     the same pair with B a BG2 Zc 192 job. Once B is loaded, one     pass
                        bit is flipped in column 5 of banks 0 to 3 of its channel-buffer
                        slot, so each decoder read of that column meets four corrected
                        words in one cycle. B's CORRECTED must be four per read of the
