@@ -40,10 +40,11 @@ unit              state class                              protection          e
 every unit        RAM words                                SECDED              corrected, or flagged and retried ``seu``, ``upset_reach``, unit tests
 ``mnc_top``       reset synchronizer                       three chains,       masked                            ``upset_rst_sync``
                                                            voted release
-``mnc_regs``      configuration registers                  parity              CFG_ERR, log entry, interrupt,    ``upset_cfg``, ``upset_flops_regs``
-                                                                               dispatch held until rewritten
+``mnc_regs``      configuration registers                  voting              masked, counted                   ``upset_cfg``, ``upset_class_regs_cfg``
+                                                                                                                 ``upset_flops_regs``
 ``mnc_regs``      staging words                            parity              push refused with PSLVERR         ``upset_cfg``
-``mnc_regs``      queue head register                      parity              DESC_LOST record                  ``upset_desc_answer``
+``mnc_regs``      queue head register                      parity, RAM read    answer from the second read,      ``upset_desc_answer``
+                                                           again               counted
 ``mnc_regs``      status, pulses, coalescing, counters,    voting              masked, counted                   ``upset_regs_tmr``
                   APB read state
 ``mnc_regs``      log entry forwarded to a read in its     SECDED, voting      corrected or masked, counted;     ``upset_log_forward``

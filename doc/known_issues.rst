@@ -176,6 +176,23 @@ Other checks not met
 Weaknesses
 ----------
 
+* The configuration registers are voted, so the register unit drives
+  ``cfg_ok`` of ``mnc_ctrl_t`` constant high. The hold state of dispatch
+  and its second sample of the settings in job control can no longer be
+  reached, and the dispatch section of the job control chapter still
+  describes the hold.
+* The queue answer register keeps one parity bit per 32-bit word, so an
+  even number of wrong bits in one word is not seen and the entry is
+  dispatched with them. The second read of the queue RAM costs one more
+  RAM read per dispatched entry, and it is used without SECDED correction.
+  An entry whose RAM word holds a corrected single-bit error and whose
+  answer register is then upset (two upsets) completes as DESC_LOST.
+* No directed test pushes into a full queue in the cycle after job control
+  read from it, where the slot is held for the second read. Only the
+  assertions against a push and a read of the same queue RAM address
+  (``a_push_read_apart``, ``a_no_collision``) check that case, in whatever
+  test reaches it.
+
 * The bound on the wait for idle after an abort is tested at the top level
   only with the output stage's idle report held low (``abort_idle``,
   ``abort_idle_bound``). The reports of the DMA, rate recovery and the

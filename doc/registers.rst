@@ -59,7 +59,7 @@ offset name             access reset        description
 0x000  ID               RO     0x4D4E434C   block identifier
 0x004  VERSION          RO     build        revision and build options
 0x008  CTRL             RW     0x00000000   enable, overlap and dual-block mode
-0x00C  STATUS           RO/W1C 0x00000000   busy, halted, record lost, parity error
+0x00C  STATUS           RO/W1C 0x00000000   busy, halted, record lost, staging parity
 0x010  IRQ_STATUS       W1C    0x00000000   pending interrupt causes
 0x014  IRQ_ENABLE       RW     0x00000000   interrupt cause enables
 0x018  IRQ_COALESCE     RW     0x00000001   completion interrupt coalescing
@@ -69,7 +69,7 @@ offset name             access reset        description
 0x028  SCHED_BASE_LO    RW     0x00000000   schedule image address, bits 31:0
 0x02C  SCHED_BASE_HI    RW     0x00000000   schedule image address, bits 39:32
 0x030  SCHED_LOAD       RW     0x00000000   schedule load start and state
-0x034  CFG_ERR          RO     0x00000000   configuration registers with a parity error
+0x034  CFG_ERR          RO     0x00000000   descriptor staging words with a parity error
 0x040  ALPHA0           RW     0xEEEEEEEE   normalization codes, degree classes 0 and 1
 0x044  ALPHA1           RW     0xEEEEEEEE   normalization codes, degree classes 2 and 3
 0x050  THRESH           RW     0x00602008   normalization bin thresholds
@@ -106,7 +106,7 @@ CTRL                 2       DUAL_EN          allow dual-block decoding
 STATUS               0       BUSY             a job is in flight or a descriptor is queued (RO)
 STATUS               1       HALTED           a job has faulted and the halt is not cleared (RO)
 STATUS               2       RECORD_LOST      a ring or log read met an uncorrectable error (W1C)
-STATUS               3       CFG_PARITY       a configuration register has a parity error (RO)
+STATUS               3       CFG_PARITY       a descriptor staging word has a parity error (RO)
 IRQ_STATUS           0       DONE             completion records are waiting (coalesced)
 IRQ_STATUS           1       FAULT            a fault log entry was written
 IRQ_STATUS           2       QUEUE_OVERFLOW   a push was refused by a full queue
@@ -123,10 +123,7 @@ SCHED_BASE_HI        7:0     ADDR             address bits 39:32
 SCHED_LOAD           0       START            write 1 to load the schedule image, reads as BUSY
 SCHED_LOAD           1       READY            a valid schedule is loaded (RO)
 SCHED_LOAD           2       ERROR            the last load failed (RO)
-CFG_ERR              9:0     REG              one bit per configuration register, in the order
-                                              CTRL, IRQ_ENABLE, IRQ_COALESCE, RETRY_LIMIT,
-                                              WDOG_LIMIT, SCHED_BASE_LO, SCHED_BASE_HI, ALPHA0,
-                                              ALPHA1, THRESH
+CFG_ERR              9:0     (reserved)       read as zero
 CFG_ERR              10      STAGE            a descriptor staging word has a parity error
 ALPHA0, ALPHA1       31:0    CODE             4-bit code ``a[d][b]``, meaning ``a/16``, at bit
                                               ``4 (4 d + b)`` of the pair ALPHA1:ALPHA0
@@ -154,30 +151,16 @@ Configuration registers
 Every register that job control, the decoder, the schedule unit or the
 interrupt logic reads is a configuration register: CTRL, IRQ_ENABLE,
 IRQ_COALESCE, RETRY_LIMIT, WDOG_LIMIT, SCHED_BASE_LO, SCHED_BASE_HI, ALPHA0,
-ALPHA1 and THRESH. Each keeps a parity bit, which is computed on every
-write over the stored bits. When a stored value or its parity bit is
-upset, so that they no longer match:
+ALPHA1 and THRESH. They are triplicated like the other voted state of the
+unit. The three copies are voted bit by bit every cycle, each copy reloads
+from the vote, and a write loads all three. An upset of one copy is
+therefore outvoted before any unit sees it, lasts one cycle and is counted
+in TMR_MISMATCH. A job in flight keeps running on the written values, and
+software has nothing to repair.
 
-1. the register's CFG_ERR bit and STATUS.CFG_PARITY are set,
-2. job control requests no further descriptor, so queued jobs wait,
-3. one fault log entry is written with unit REGS, kind CFG_PARITY and the
-   CFG_ERR bit index in its block field, which also sets IRQ_STATUS.FAULT
-   and raises ``irq_o`` if IRQ_ENABLE.FAULT is set.
-
-Software recovers by writing the register again with its intended value.
-The write clears the CFG_ERR bit, and dispatch resumes in the next cycle
-once no configuration register has an error. A register that is upset
-again after its rewrite writes a new log entry. When several registers
-are in error, their entries are written one a cycle, lowest CFG_ERR bit
-first, in cycles in which job control writes no entry.
-
-Jobs already in flight are not stopped. RETRY_LIMIT, WDOG_LIMIT and the
-CTRL modes are sampled at dispatch, two cycles after the request that
-checked the parity, so an upset in those two cycles reaches the job
-being dispatched. The decoder reads ALPHA0, ALPHA1 and THRESH while it
-runs, and a job in flight decodes with an upset value until the register
-is rewritten. Its blocks still pass the CB and TB CRC checks, so a wrong
-decision shows as a failed or retried block and not as data marked good.
+Dispatch is never held for the configuration registers. CFG_ERR bits 9:0
+read as zero and no fault log entry of kind CFG_PARITY is written, because
+a bitwise vote leaves no disagreement that it cannot mask.
 
 The reset values of ALPHA0 and ALPHA1 set every code to 14 (0.875), the
 value chosen by the error-rate study of the performance chapter. The reset
@@ -204,15 +187,28 @@ of the records means that a record was lost.
 A push to a queue that holds 16 entries ends with PSLVERR, sets the queue's
 OVERFLOW bit and IRQ_STATUS.QUEUE_OVERFLOW, and does not change the queue.
 Each staging word keeps a parity bit, and a push while any staging word has
-a parity error ends with PSLVERR. CFG_ERR.STAGE is set until that word is
-rewritten.
+a parity error ends with PSLVERR. CFG_ERR.STAGE and STATUS.CFG_PARITY are
+set until that word is rewritten. The staging words need no vote, because a
+refused push is seen by software before any job exists.
 
 The register that presents the head of a queue to job control keeps a
-parity bit per 32-bit word. An upset there while the entry waits for job
-control makes the entry lost. It completes as DESC_LOST with its queue and
-sequence number, like an entry that was read uncorrectable, and
-ECC_QUEUE.UNCORRECTABLE counts it. ECC_QUEUE counts a queue read one cycle
-after the read.
+parity bit per 32-bit word. The queue RAM reads the entry a second time in
+the cycle after the first read, so that the second copy is on the RAM
+output while the answer is presented. When a word of the answer register
+fails its parity check, the answer is taken from that second read instead,
+in the same cycle, and ECC_QUEUE.CORRECTED counts it. Job control still
+receives the answer two cycles after its request. The second read is not
+passed through the SECDED decoder, because the decoder would not fit in
+that cycle. It is therefore used only when the first read of the word was
+clean. An entry whose first read was uncorrectable completes as DESC_LOST,
+with its queue and sequence number, and ECC_QUEUE.UNCORRECTABLE counts it.
+So does an entry whose first read was corrected and whose answer register
+then fails its parity check. ECC_QUEUE counts a queue read one cycle after
+the read.
+
+The slot of the entry is reserved for the cycle of the second read. A push
+to the same queue in that cycle sees the queue as full, as it was before
+the entry was read, and ends with PSLVERR and OVERFLOW.
 
 Completion ring
 ---------------
@@ -281,12 +277,12 @@ TMR_MISMATCH.
 =================================== ============================== ==========================================
 state                               protection                     effect of one upset
 =================================== ============================== ==========================================
-configuration registers             parity per register            CFG_ERR bit, STATUS.CFG_PARITY, log
-                                                                   entry and IRQ_STATUS.FAULT, dispatch
-                                                                   held until the register is rewritten
-descriptor staging words            parity per word                push refused with PSLVERR and
-                                                                   CFG_ERR.STAGE until the word is rewritten
-queue head register                 parity per word                entry completes as DESC_LOST
+configuration registers             triplicated                    corrected, TMR_MISMATCH
+descriptor staging words            parity per word                push refused with PSLVERR,
+                                                                   CFG_ERR.STAGE and STATUS.CFG_PARITY
+                                                                   until the word is rewritten
+queue head register                 parity per word, second RAM    answer taken from the second read,
+                                    read                           counted in ECC_QUEUE.CORRECTED
 queue, ring and log RAMs            SECDED                         corrected and counted, or DESC_LOST,
                                                                    or PSLVERR and RECORD_LOST on a read
 queue push and pop state, ring and  triplicated                    corrected, TMR_MISMATCH
@@ -301,12 +297,10 @@ edges, SCHED_LOAD and HALT_CLEAR
 pulses
 coalescing count and timer          triplicated                    corrected, TMR_MISMATCH
 ECC and TMR_MISMATCH counters       triplicated                    corrected, TMR_MISMATCH
-reported configuration errors       triplicated                    corrected, TMR_MISMATCH
 =================================== ============================== ==========================================
 
-An upset of a configuration register is the only one that needs software,
-which must keep the values it wrote and rewrite the registers that CFG_ERR
-names.
+An upset of a staging word is the only one that needs software, which
+writes the staging words again before it repeats the refused push.
 
 Halt
 ----

@@ -275,8 +275,25 @@ upset_ratrec_rmw    ``seu`` with 20 upsets in the read-modify-write word, forwar
                     of the channel buffer: at least 99 % correct or flagged
 upset_wb_bytes      ``seu`` with 20 upsets in the write-back funnel bytes and their  pass
                     parity: at least 99 % correct or flagged
-upset_log_forward   a fault log read that starts in the cycle in which a             pass
-                    configuration parity error writes the same entry: the read
+upset_cfg           one bit flipped in each of the three copies of each              pass
+                    configuration register while a job runs: the register reads
+                    back unchanged, TMR_MISMATCH counts every flip, CFG_ERR and
+                    STATUS.CFG_PARITY stay clear, nothing is logged and the job ends
+                    as the model predicts; a staging word with one flipped bit sets
+                    CFG_ERR.STAGE and STATUS.CFG_PARITY and refuses the push until
+                    the word is written again
+upset_desc_answer   four queued jobs, with one bit of the queue's answer register    pass
+                    flipped while it is presented: a descriptor bit, the lost flag,
+                    a parity bit and another descriptor bit; the first three jobs
+                    complete as the model predicts; the fourth, whose queue RAM word
+                    has one flipped bit, completes as DESC_LOST; ECC_QUEUE reads 4
+                    corrected and 1 uncorrectable
+upset_regs_tmr      one copy of each voted register class of the register unit       pass
+                    flipped while a job runs: every flip is counted in TMR_MISMATCH
+                    and the job ends as the model predicts
+upset_log_forward   a fault log read that starts in the cycle in which the DESC_LOST pass
+                    entry of a descriptor with two flipped bits in its queue RAM
+                    word is written: the read
                     returns the new entry, also with one flipped bit of the
                     forwarded word at nine places (ECC_LOG counts one corrected) or
                     one flipped copy of the forward select (TMR_MISMATCH counts);
@@ -563,9 +580,6 @@ counted   correct with RETRIES as the model predicts, and counted in the
 masked    correct with RETRIES as the model predicts
 recovered correct or flagged
 detected  correct or flagged, and at least one of the eight must be flagged
-config    correct or flagged, with CFG_ERR and STATUS.CFG_PARITY set after
-          the job and clear once the configuration registers are written
-          again
 live      as its unit requires, for each of eight upsets that a probe
           showed to be live (see below)
 ========= ================================================================
@@ -625,8 +639,8 @@ KEY                  class              flops under ``u_dut``                   
 ``err_events``       registered error   the two-copy event registers ``u_err_reg``   plain job      detected  pass
                      events             of the DMA and its engines, rate recovery,
                                         the schedule unit and the CRC stage
-``regs_cfg``         configuration      ``u_regs.cfg_q`` or ``u_regs.u_cfg.cfg_q``   plain job      config    pass
-                     registers          and the parity bits
+``regs_cfg``         configuration      the copies of ``u_regs.u_cfg.u_value``       plain job      counted   pass
+                     registers
 ``regs_pointers``    queue, ring and    the copies of ``u_queue.u_push_count``,      plain job      counted   pass
                      log pointers       ``u_queue.u_pop_state``,
                                         ``u_ring.u_pointers``, ``u_log.u_pointers``

@@ -119,19 +119,8 @@
 #define MNC_SCHED_LOAD_ERROR_SHIFT 2u
 #define MNC_SCHED_LOAD_ERROR_MASK  0x00000004u
 
-/* CFG_ERR */
-#define MNC_CFG_ERR_CTRL          0u
-#define MNC_CFG_ERR_IRQ_ENABLE    1u
-#define MNC_CFG_ERR_IRQ_COALESCE  2u
-#define MNC_CFG_ERR_RETRY_LIMIT   3u
-#define MNC_CFG_ERR_WDOG_LIMIT    4u
-#define MNC_CFG_ERR_SCHED_BASE_LO 5u
-#define MNC_CFG_ERR_SCHED_BASE_HI 6u
-#define MNC_CFG_ERR_ALPHA0        7u
-#define MNC_CFG_ERR_ALPHA1        8u
-#define MNC_CFG_ERR_THRESH        9u
+/* CFG_ERR, bits 9:0 reserved */
 #define MNC_CFG_ERR_STAGE         10u
-#define MNC_CFG_ERR_REG_MASK      0x000003FFu
 #define MNC_CFG_ERR_STAGE_MASK    0x00000400u
 
 /* ALPHA0 and ALPHA1, degree class d and bin b */
@@ -302,7 +291,7 @@
 #define MNC_FAULT_WATCHDOG   6u
 #define MNC_FAULT_RETRIES    7u
 #define MNC_FAULT_SELF_CHECK 8u
-#define MNC_FAULT_CFG_PARITY 9u
+/* 9 is reserved */
 #define MNC_FAULT_DESC_LOST  10u
 #define MNC_FAULT_SCHED_ERR  11u
 

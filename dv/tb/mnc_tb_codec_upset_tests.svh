@@ -98,7 +98,7 @@ task automatic judge_encode_upset(input mnc_desc_t desc, input mnc_tb_codec_case
   end
 endtask
 
-// waits for one record within the bound, repairing configuration registers on the way
+// waits for one record within the bound
 task automatic wait_record(input longint unsigned start, input longint unsigned bound,
                            output bit got, output bit lost, output mnc_record_t rec);
   got  = 1'b0;
@@ -106,7 +106,6 @@ task automatic wait_record(input longint unsigned start, input longint unsigned 
   rec  = '0;
   while (!got && cycle - start < bound) begin
     host.idle(32);
-    cfg_repair();
     take_record(got, lost, rec);
   end
 endtask

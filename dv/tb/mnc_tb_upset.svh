@@ -263,7 +263,6 @@ typedef enum int unsigned {
   ExpectMasked,
   ExpectRecovered,
   ExpectDetected,
-  ExpectConfig,
   ExpectLive
 } upset_expect_e;
 
@@ -294,9 +293,8 @@ function automatic void init_upset_classes();
   // job control and registers
   add_class("fault_state", "job-control state", "fault", "u_dut.u_fault.", "job", 1,
             ExpectCounted);
-  add_class("regs_cfg", "configuration registers", "regs",
-            {"u_dut.u_regs.cfg_q,u_dut.u_regs.cfg_parity_q,u_dut.u_regs.u_cfg.cfg_q,",
-             "u_dut.u_regs.u_cfg.cfg_parity_q"}, "job", 1, ExpectConfig);
+  add_class("regs_cfg", "configuration registers", "regs", "u_dut.u_regs.u_cfg.u_value.", "job",
+            1, ExpectCounted);
   add_class("regs_pointers", "queue, ring and log pointers", "regs",
             {"u_dut.u_regs.u_queue.u_push_count.,u_dut.u_regs.u_queue.u_pop_state.,",
              "u_dut.u_regs.u_ring.u_pointers.,u_dut.u_regs.u_log.u_pointers."}, "job", 1,

@@ -1,16 +1,34 @@
 // One log read that meets the write of the same entry in its setup cycle, with flips of the
 // forwarded word or of a forward select copy in the first access cycle. A negative bit leaves the
-// word alone.
-task automatic log_forward_read(input int unsigned reg_index, input int flip_a, input int flip_b,
+// word alone. The entry is the DESC_LOST entry of a descriptor whose queue RAM word has two
+// flipped bits.
+task automatic log_forward_read(input int unsigned tag, input int flip_a, input int flip_b,
                                 input int select_copy, output logic [31:0] data,
                                 output bit error, output logic [31:0] expected,
                                 output bit met);
   logic [31:0] count;
   int unsigned index;
+  int unsigned word;
+  mnc_tb_job   job;
   host.apb_read(RegLogCount, count);
   index = int'(count[19:16]);
-  expected = {16'h0, 8'(reg_index), 4'(UnitRegs), 4'(FaultCfgParity)};
-  flip_flop("u_dut.u_regs.u_cfg.cfg_q", 32 * reg_index + 5);
+  expected = {16'h0, 8'(CbNone), 4'(UnitRegs), 4'(FaultDescLost)};
+
+  // a lost descriptor gives the log write
+  host.set_ctrl(1'b0, 1'b1);
+  clear_writes();
+  host.push_job(invalid_desc(16'(tag)), 0, 1'b0, job);
+  host.idle(2);
+  watch_writes = 1'b0;
+  if (queue_writes.size() == 0) $fatal(1, "no queue RAM write seen for a push");
+  word = queue_writes[0];
+  ram_flip(RamQueue, word, 3);
+  ram_flip(RamQueue, word, 4);
+  job.status = StatusDescLost;
+  job.check_fields = 1'b0;
+  job.tag_free = 1'b1;
+  job.no_traffic = 1'b1;
+  host.set_ctrl(1'b1, 1'b1);
 
   // the read starts in the cycle of the log write
   met = 1'b0;
@@ -22,7 +40,7 @@ task automatic log_forward_read(input int unsigned reg_index, input int flip_a, 
     @(negedge clk);
   end
   if (!met) begin
-    sb.fail("no fault log write within 64 cycles of a configuration parity error");
+    sb.fail("no fault log write within 64 cycles of a lost descriptor");
     data = '0;
     error = 1'b0;
     return;
@@ -43,8 +61,10 @@ task automatic log_forward_read(input int unsigned reg_index, input int flip_a, 
       end
     end
   join
-  cfg_repair();
-  host.apb_write(RegIrqStatus, IrqFault);
+  host.drain(500_000);
+  host.apb_write(RegHaltClear, 32'h1);
+  host.apb_write(RegIrqStatus, IrqDone | IrqFault);
+  host.apb_write(RegEccQueue, 32'h0);
 endtask
 
 // flips a flop bit in the current cycle, beside another flip
@@ -151,7 +171,7 @@ task automatic test_upset_log_forward();
   if (count != logged.size()) sb.fail($sformatf("LOG_COUNT %0d, expected %0d", count, logged.size()));
   foreach (logged[i]) begin
     host.apb_read(RegLogEntry + 12'(4 * i), data);
-    expected = {16'h0, 8'(logged[i]), 4'(UnitRegs), 4'(FaultCfgParity)};
+    expected = {16'h0, 8'(CbNone), 4'(UnitRegs), 4'(FaultDescLost)};
     if (data !== expected) sb.fail($sformatf("log entry %0d 0x%08h, expected 0x%08h", i, data, expected));
   end
   host.apb_check(RegEccLog, 32'h0);

@@ -7,7 +7,6 @@ typedef enum int unsigned {
 } upset_outcome_e;
 
 localparam logic [11:0] EccRegs[3] = '{RegEccQueue, RegEccRing, RegEccLog};
-localparam logic [31:0] StatusCfgParityMask = 32'h8;
 
 // error counters that software can see, read after every job
 typedef struct {
@@ -334,7 +333,6 @@ task automatic test_seu();
     ring_moved_back = 1'b0;
     while (!got && !ring_moved_back && cycle - job.push_cycle < bound) begin
       host.idle(32);
-      cfg_repair();
       take_record(got, lost, rec);
     end
     wait (injected);
@@ -508,18 +506,6 @@ function automatic void restore_job_input();
   foreach (saved_input[a]) poke(a, saved_input[a]);
 endfunction
 
-// the configuration that seu_bring_up leaves, written again after a parity error
-task automatic write_upset_config(input int unsigned wdog);
-  host.apb_write(RegIrqEnable, 32'h0);
-  host.apb_write(RegIrqCoalesce, 32'h1);
-  host.apb_write(RegRetryLimit, 32'(sb.retry_limit));
-  host.apb_write(RegWdogLimit, 32'(wdog));
-  host.apb_write(RegSchedBaseLo, SchedAddr[31:0]);
-  host.apb_write(RegSchedBaseHi, {24'h0, SchedAddr[39:32]});
-  host.program_config();
-  host.set_ctrl(1'b1, 1'b1, 1'b1);
-endtask
-
 // Directed upsets in one protected state class (+upset_class=KEY). One job of the class's kind
 // is staged once and run without an upset, which gives the cycles in which the trigger unit
 // holds its work. Each later run of the same job takes one upset in a flop of the class at one
@@ -664,25 +650,6 @@ task automatic test_upset_class();
           good &= outcome == UpsetCorrect && !retried;
           verdict = "masked, no retry";
         end
-        ExpectConfig: begin
-          logic [31:0] cfg_err;
-          logic [31:0] status;
-          host.apb_read(RegCfgErr, cfg_err);
-          host.apb_read(RegStatus, status);
-          good &= cfg_err[9:0] != 0 && (status & StatusCfgParityMask) != 0;
-          detail = $sformatf("%s, CFG_ERR 0x%03h, STATUS 0x%h", detail, cfg_err, status);
-          write_upset_config(wdog);
-          host.apb_write(RegIrqStatus, IrqFault);
-          host.apb_read(RegCfgErr, cfg_err);
-          host.apb_read(RegStatus, status);
-          if (cfg_err != 0 || (status & StatusCfgParityMask) != 0) begin
-            good = 1'b0;
-            detail = $sformatf("%s, CFG_ERR 0x%03h after the registers were written again",
-                               detail, cfg_err);
-          end
-          read_upset_counts(last_counts);
-          verdict = "correct or flagged, CFG_ERR and STATUS.CFG_PARITY set, cleared by a write";
-        end
         default: verdict = "correct or flagged";
       endcase
       if (flagged || retried) acted++;
@@ -762,7 +729,6 @@ task automatic probe_job(input int unsigned kind, input int unsigned n, input in
   lost = 1'b0;
   while (!got && cycle - job.push_cycle < bound) begin
     host.idle(32);
-    cfg_repair();
     take_record(got, lost, rec);
   end
   clean = 1'b0;

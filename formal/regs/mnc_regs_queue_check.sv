@@ -56,6 +56,17 @@ module mnc_regs_queue_check
 
   assign read = desc_req_i && |nonempty;
 
+  // the slot just read stays taken for the cycle of its second read
+  logic [NumQueues-1:0] full_expected;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      full_expected[q] = level[q] == SeqWidth'(Cfg.QueueDepth)
+                      || (reading_q && expected_queue_q == QueueWidth'(q)
+                          && level[q] == SeqWidth'(Cfg.QueueDepth - 1));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_q         <= '0;
@@ -145,10 +156,10 @@ module mnc_regs_queue_check
   a_level_range: assert property (@(posedge clk_i) !rst_ni
     || (level[0] <= SeqWidth'(Cfg.QueueDepth) && level[1] <= SeqWidth'(Cfg.QueueDepth)
         && level[2] <= SeqWidth'(Cfg.QueueDepth) && level[3] <= SeqWidth'(Cfg.QueueDepth)));
-  a_full_0: assert property (@(posedge clk_i) !rst_ni || full_o[0] == (level[0] == SeqWidth'(Cfg.QueueDepth)));
-  a_full_1: assert property (@(posedge clk_i) !rst_ni || full_o[1] == (level[1] == SeqWidth'(Cfg.QueueDepth)));
-  a_full_2: assert property (@(posedge clk_i) !rst_ni || full_o[2] == (level[2] == SeqWidth'(Cfg.QueueDepth)));
-  a_full_3: assert property (@(posedge clk_i) !rst_ni || full_o[3] == (level[3] == SeqWidth'(Cfg.QueueDepth)));
+  a_full_0: assert property (@(posedge clk_i) !rst_ni || full_o[0] == full_expected[0]);
+  a_full_1: assert property (@(posedge clk_i) !rst_ni || full_o[1] == full_expected[1]);
+  a_full_2: assert property (@(posedge clk_i) !rst_ni || full_o[2] == full_expected[2]);
+  a_full_3: assert property (@(posedge clk_i) !rst_ni || full_o[3] == full_expected[3]);
   a_next_seq: assert property (@(posedge clk_i) !rst_ni || next_seq_o == pushed_q);
   a_pending: assert property (@(posedge clk_i) !rst_ni || pending_o == (|nonempty));
   a_answered_in_time: assert property (@(posedge clk_i) !rst_ni || desc_valid_o == presenting_q);
@@ -176,7 +187,7 @@ module mnc_regs_queue_check
     a_level_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
       level[q] <= SeqWidth'(Cfg.QueueDepth));
     a_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      full_o[q] == (level[q] == SeqWidth'(Cfg.QueueDepth)));
+      full_o[q] == full_expected[q]);
   end
   a_next_seq: assert property (@(posedge clk_i) disable iff (!rst_ni)
     next_seq_o == pushed_q);

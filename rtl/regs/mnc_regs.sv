@@ -80,38 +80,30 @@ module mnc_regs
   assign stage_index  = addr[5:2];
   assign stage_region = addr[11:6] == 6'b0000_10 && stage_index < 4'(DescWords);
 
-  // configuration registers and staging words with parity
+  // voted configuration registers, staging words with parity
   logic [NumCfgRegs-1:0][31:0] cfg_q;
-  logic [NumCfgRegs-1:0]       cfg_err;
   logic [NumCfgRegs-1:0]       cfg_write;
   logic [ DescWords-1:0][31:0] stage_q;
   logic [ DescWords-1:0]       stage_word_err;
   logic [ DescWords-1:0]       stage_write;
   logic                        stage_err;
   logic                        log_write;
-  logic                        own_entry;
-  logic [   CbWidth-1:0]       own_index;
   logic                        cfg_mismatch;
 
   mnc_regs_cfg #(
     .NumRegs   (NumCfgRegs),
     .NumStage  (DescWords),
     .Mask      (CfgMask),
-    .ResetValue(CfgReset),
-    .IndexWidth(CbWidth)
+    .ResetValue(CfgReset)
   ) u_cfg (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .wdata_i       (apb_req_i.pwdata),
     .write_i       (cfg_write),
     .cfg_o         (cfg_q),
-    .err_o         (cfg_err),
     .stage_write_i (stage_write),
     .stage_o       (stage_q),
     .stage_err_o   (stage_word_err),
-    .log_busy_i    (log_valid_i),
-    .report_o      (own_entry),
-    .report_index_o(own_index),
     .tmr_mismatch_o(cfg_mismatch)
   );
 
@@ -122,7 +114,8 @@ module mnc_regs
     ctrl_o.enable      = cfg_q[CfgCtrl][0];
     ctrl_o.overlap     = cfg_q[CfgCtrl][1];
     ctrl_o.dual_en     = cfg_q[CfgCtrl][2];
-    ctrl_o.cfg_ok      = !(|cfg_err);
+    // the vote masks an upset, so dispatch is never held for the configuration
+    ctrl_o.cfg_ok      = 1'b1;
     ctrl_o.retry_limit = cfg_q[CfgRetryLimit][7:0];
     ctrl_o.wdog_limit  = cfg_q[CfgWdogLimit][23:0];
     ctrl_o.alpha       = {cfg_q[CfgAlpha1], cfg_q[CfgAlpha0]};
@@ -201,7 +194,7 @@ module mnc_regs
 
   assign ring_words = ring_data;
 
-  // fault log, own entries wait for a free cycle
+  // fault log
   mnc_log_entry_t                     log_entry;
   logic                               log_clear;
   logic           [ CounterWidth-1:0] log_count;
@@ -212,13 +205,8 @@ module mnc_regs
   logic                               log_uncorrectable;
   logic                               log_mismatch;
 
-  always_comb begin
-    log_write = log_valid_i || own_entry;
-    log_entry = log_i;
-    if (!log_valid_i) begin
-      log_entry = '{tag: '0, cb: own_index, unit: UnitRegs, kind: FaultCfgParity};
-    end
-  end
+  assign log_write = log_valid_i;
+  assign log_entry = log_i;
 
   assign log_setup = setup && !apb_req_i.pwrite && log_region;
 
@@ -297,7 +285,7 @@ module mnc_regs
         end
         AddrCtrl:        read_data = cfg_q[CfgCtrl];
         AddrStatus: begin
-          read_data = {28'd0, |cfg_err, record_lost, halted_i, busy_i || queue_pending};
+          read_data = {28'd0, stage_err, record_lost, halted_i, busy_i || queue_pending};
         end
         AddrIrqStatus:   read_data = 32'(irq_status);
         AddrIrqEnable:   read_data = cfg_q[CfgIrqEnable];
@@ -313,7 +301,7 @@ module mnc_regs
         end
         AddrCfgErr: begin
           writable  = 1'b0;
-          read_data = {21'd0, stage_err, cfg_err};
+          read_data = {21'd0, stage_err, 10'd0};
         end
         AddrAlpha0:      read_data = cfg_q[CfgAlpha0];
         AddrAlpha1:      read_data = cfg_q[CfgAlpha1];

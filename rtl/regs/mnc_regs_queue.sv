@@ -48,12 +48,16 @@ module mnc_regs_queue
 
   logic       [NumQueues-1:0][SeqWidth-1:0] level_full;
   logic       [NumQueues-1:0]               nonempty;
+  logic       [NumQueues-1:0]               held;
 
+  // The slot of the entry just read is read again in the next cycle, so a push into it must
+  // wait one cycle to avoid a write to the address being read.
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       level_full[q] = push_count[q] - pop_state.pop_count[q];
       nonempty[q]   = level_full[q] != '0;
-      full_o[q]     = level_full[q] >= SeqWidth'(Cfg.QueueDepth);
+      held[q]       = pop_state.read_pending && pop_state.queue_index == QueueWidth'(q);
+      full_o[q]     = level_full[q] >= SeqWidth'(Cfg.QueueDepth) - SeqWidth'(held[q]);
       level_o[q]    = LevelWidth'(level_full[q]);
     end
   end
@@ -120,6 +124,7 @@ module mnc_regs_queue
   logic [         CheckBits-1:0] push_check;
   logic [      RamAddrWidth-1:0] wr_addr;
   logic [      RamAddrWidth-1:0] rd_addr;
+  logic                          rd_en;
   logic [DescBits+CheckBits-1:0] rd_word;
 
   mnc_secded_enc #(
@@ -130,7 +135,9 @@ module mnc_regs_queue
   );
 
   assign wr_addr = {push_queue_i, push_count[push_queue_i][IndexWidth-1:0]};
-  assign rd_addr = {read_queue, pop_state.pop_count[read_queue][IndexWidth-1:0]};
+  assign rd_en   = read || pop_state.read_pending;
+  assign rd_addr = pop_state.read_pending ? {pop_state.queue_index, pop_state.seq[IndexWidth-1:0]}
+                 : {read_queue, pop_state.pop_count[read_queue][IndexWidth-1:0]};
 
   mnc_ram_1r1w #(
     .Width(DescBits + CheckBits),
@@ -141,7 +148,7 @@ module mnc_regs_queue
     .wr_addr_i(wr_addr),
     .wr_data_i({push_check, push_desc_i}),
     .wr_mask_i(1'b1),
-    .rd_en_i  (read),
+    .rd_en_i  (rd_en),
     .rd_addr_i(rd_addr),
     .rd_data_o(rd_word)
   );
@@ -156,11 +163,14 @@ module mnc_regs_queue
   logic                          rd_uncorrectable;
   mnc_desc_t                     out_desc_q;
   logic                          out_lost_q;
+  logic                          out_clean_q;
   logic        [DescWords32-1:0] out_parity_q;
   desc_words_t                   rd_words;
   desc_words_t                   out_words;
   logic        [DescWords32-1:0] out_parity_err;
   logic                          out_bad;
+  mnc_desc_t                     answer_desc;
+  logic                          answer_lost;
 
   mnc_secded_dec #(
     .DataWidth(DescBits)
@@ -173,13 +183,17 @@ module mnc_regs_queue
   );
 
   // A lost entry carries no trustworthy field but its queue and sequence number. The answer
-  // register keeps a parity bit per word, and a mismatch reports the entry lost too.
+  // register keeps a parity bit per word. The entry is read from the RAM a second time in the
+  // cycle after the first read, and on a parity mismatch the answer is taken from that read.
+  // The second read bypasses the decoder to meet the clock, so it is used only when the first
+  // read needed no correction, and otherwise the entry is reported lost.
   assign rd_words = desc_words_t'(rd_uncorrectable ? '0 : rd_desc);
 
   always_ff @(posedge clk_i) begin
     if (pop_state.read_pending) begin
-      out_desc_q <= mnc_desc_t'(rd_words[DescBits-1:0]);
-      out_lost_q <= rd_uncorrectable;
+      out_desc_q  <= mnc_desc_t'(rd_words[DescBits-1:0]);
+      out_lost_q  <= rd_uncorrectable;
+      out_clean_q <= !rd_corrected && !rd_uncorrectable;
       for (int w = 0; w < DescWords32; w++) begin
         out_parity_q[w] <= ^rd_words[32*w+:32] ^ (w == 0 && rd_uncorrectable);
       end
@@ -194,16 +208,21 @@ module mnc_regs_queue
     end
   end
 
-  assign out_bad         = |out_parity_err;
+  assign out_bad     = |out_parity_err;
+  assign answer_desc = !out_bad ? out_desc_q
+                     : mnc_desc_t'(rd_word[DescBits-1:0] & {DescBits{out_clean_q}});
+  assign answer_lost = out_bad ? !out_clean_q : out_lost_q;
+
   assign desc_valid_o    = pop_state.out_valid;
-  assign desc_o.desc     = out_desc_q;
+  assign desc_o.desc     = answer_desc;
   assign desc_o.queue    = pop_state.queue_index;
   assign desc_o.seq      = pop_state.seq;
-  assign desc_o.lost     = out_lost_q || out_bad;
+  assign desc_o.lost     = answer_lost;
   assign pending_o       = |nonempty;
-  assign corrected_o     = pop_state.read_pending && rd_corrected;
+  assign corrected_o     = (pop_state.read_pending && rd_corrected)
+                        || (pop_state.out_valid && out_bad && out_clean_q);
   assign uncorrectable_o = (pop_state.read_pending && rd_uncorrectable)
-                        || (pop_state.out_valid && out_bad && !out_lost_q);
+                        || (pop_state.out_valid && out_bad && !out_clean_q && !out_lost_q);
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -228,7 +247,7 @@ module mnc_regs_queue
   a_read_strict_priority: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     read |-> (read_queue == '0) || !(|(nonempty & ((NumQueues'(1) << read_queue) - 1'b1))));
   a_push_read_apart: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    push_i && read |-> wr_addr != rd_addr);
+    push_i && rd_en |-> wr_addr != rd_addr);
   a_one_request: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     desc_req_i |-> !pop_state.read_pending && !pop_state.out_valid);
 
