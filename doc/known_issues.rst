@@ -188,10 +188,12 @@ Weaknesses
   An entry whose RAM word holds a corrected single-bit error and whose
   answer register is then upset (two upsets) completes as DESC_LOST.
 * No directed test pushes into a full queue in the cycle after job control
-  read from it, where the slot is held for the second read. Only the
-  assertions against a push and a read of the same queue RAM address
-  (``a_push_read_apart``, ``a_no_collision``) check that case, in whatever
-  test reaches it.
+  read from it, where the slot is held for the second read. The queue proof
+  (``make formal``, ``regs_queue`` at a queue depth of 2) shows that the
+  queue reads as full in that cycle. The simulation assertions against a
+  push and a read of the same queue RAM address (``a_push_read_apart``,
+  ``a_no_collision``) are not part of that proof and check the case only in
+  a test that reaches it.
 
 * The bound on the wait for idle after an abort is tested at the top level
   only with the output stage's idle report held low (``abort_idle``,
