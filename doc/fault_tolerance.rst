@@ -133,18 +133,18 @@ it still takes FAULT as a pass.
 
 The first section of this chapter allows an upset to end flagged with the
 job ending FAULT. The campaign counts that end as a miss when the job was
-not retried, because the target asks for a retried job. These single-upset
-sites of the unit chapters end that way and are listed as known issues:
-
-* the rate matcher's fill, whose upset ends the block with ``StageFatal``
-  and the job with FAULT (encoder chapter)
-* the output stage's shared CRC engines, where a transient while they
-  advance the TB CRC fails the job's TB check without a retry (decode
-  output stage chapter)
-* the queue head register of the register unit, whose parity error gives a
-  DESC_LOST record
-* the configuration registers, whose parity error holds dispatch while the
-  job in flight runs on with the upset value and is not retried
+not retried, because the target asks for a retried job. On the RTL of
+commit c9dd64e four single-upset sites ended that way: the rate matcher's
+fill, a transient in the output stage's shared CRC engines while they
+advanced the TB CRC, the register unit's queue answer register (DESC_LOST)
+and the configuration registers (dispatch held and the job in flight not
+retried). Each is now retried or masked, as the encoder, output stage and
+register chapters describe (``codec_rm_refill``, ``upset_tb_crc``,
+``upset_desc_answer``, ``upset_cfg``). A job still ends with FAULT and no
+retry where two upsets meet in one word whose data cannot be read again
+(an information column of the encoder, a hard-decision buffer word in the
+emit pass, or a queue word corrected on its first read whose answer
+register is then upset).
 
 The campaigns below ran under this rule on the RTL of commit c9dd64e.
 Counted upsets are correct ones that left a retry, a corrected error, a

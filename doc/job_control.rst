@@ -35,8 +35,9 @@ Dispatch
 --------
 
 Dispatch runs as a short pipeline of five cycles. Job control requests a
-descriptor in cycle ``t`` when, in cycle ``t - 1``, CTRL.ENABLE was set, no
-configuration register had a parity error, a schedule was loaded
+descriptor in cycle ``t`` when, in cycle ``t - 1``, CTRL.ENABLE was set,
+the register unit reported its configuration good (``cfg_ok``), a schedule
+was loaded
 (SCHED_LOAD.READY), a queue held an entry, the next job context was free and
 no earlier request was still in the pipeline. The register unit pops the
 head of the highest-priority queue in cycle ``t``, with queue 0 the
@@ -47,12 +48,13 @@ therefore takes part in the choice of cycle ``t``, and a descriptor pushed
 in cycle ``t`` or later waits for the next request. Jobs take the job numbers 0 and 1 in turn.
 
 CTRL.OVERLAP, CTRL.DUAL_EN, RETRY_LIMIT and WDOG_LIMIT are sampled per job
-in cycle ``t + 3``. Changing them affects only later jobs. When a
-configuration register has a parity error in cycle ``t + 3``, the
-descriptor is held, and the four settings are sampled again in the first
-cycle without a parity error, which is then cycle ``t + 3`` for the rest of
-the pipeline. A setting that an upset changed between the check in cycle
-``t - 1`` and the sample therefore never reaches the job.
+in cycle ``t + 3``. Changing them affects only later jobs. When
+``cfg_ok`` is low in cycle ``t + 3``, the descriptor is held, and the four
+settings are sampled again in the first cycle with ``cfg_ok`` high, which
+is then cycle ``t + 3`` for the rest of the pipeline. The register unit of
+this block votes its configuration registers and drives ``cfg_ok`` high,
+so the hold is kept for a register unit that checks its configuration
+instead.
 
 At dispatch each descriptor gets exactly one of these outcomes, in this
 order of precedence:

@@ -189,8 +189,9 @@ Weaknesses
 * The configuration registers are voted, so the register unit drives
   ``cfg_ok`` of ``mnc_ctrl_t`` constant high. The hold state of dispatch
   and its second sample of the settings in job control can no longer be
-  reached, and the dispatch section of the job control chapter still
-  describes the hold.
+  reached in this block. They stay in job control, whose TMR survival
+  proofs cover it as it is, and the fault
+  kind CFG_PARITY stays defined but is no longer written.
 * The queue answer register keeps one parity bit per 32-bit word, so an
   even number of wrong bits in one word is not seen and the entry is
   dispatched with them. The second read of the queue RAM costs one more
@@ -289,30 +290,16 @@ Weaknesses
   FAULT without a retry. No upset of the runs on c9dd64e ended flagged and
   retried, so the follow-up run of the class tests (``rerun_job``) and
   the lasting-fault end have not been seen to work.
-* Verilator (``--lint-only --timing`` on ``dv/tb/tb.f`` with
-  ``MNC_TB_NO_FLOP_TABLE``, as the coverage build reads it) stops with three
-  errors on c9dd64e, because ``mnc_tb_upset_directed.svh`` is included from
-  ``mnc_tb_tests.svh`` ahead of ``mnc_tb_upset_tests.svh``, which declares
-  ``upset_counts_t`` and ``upset_outcome_e``. A copy with that include
-  moved after ``mnc_tb_upset_tests.svh`` read without error. The coverage
-  build itself was not run.
-* Four single-upset sites of the unit chapters end flagged without a
-  retry, which the campaigns and class tests count as misses: the rate
-  matcher's fill (``StageFatal``, job FAULT), a transient in the output
-  stage's shared CRC engines while they advance the TB CRC (TB check
-  FAIL), the register unit's queue head register (DESC_LOST) and the
-  configuration registers (dispatch held, the job in flight not retried).
-  On c9dd64e the fill gave every miss of the codec campaigns: flips of
-  its checking copy (``u_ratmatch.g_fill[1].u_fill.acc_q``) ended encode
-  jobs with FAULT and no retry, two in ``make seu-codec SEU_CODEC_RUNS=4``
-  (1,998 of 2,000) and one in ``make seu-codec-flops SEU_CODEC_RUNS=2``
-  (299 of 300). None of the other three sites was drawn as a miss in the
-  four campaigns.
-* ``make seu-flops SEU_RUNS=2`` on c9dd64e missed one of 300 upsets. A
-  flip of ``u_dec.u_shift.in_range_q`` bit 23 at cycle 310,456 in a
-  dual-block BG2 Zc 96 job, whose two blocks the model also predicts to
-  fail, left one output byte different from the model with the model's
-  record (FAIL, no retry, nothing counted). The read shifter has no check.
+* On c9dd64e the campaigns missed four upsets, each since fixed and not
+  yet drawn again by a campaign on this release's RTL. Flips of the
+  checking copy of the rate matcher's fill
+  (``u_ratmatch.g_fill[1].u_fill.acc_q``) ended encode jobs with FAULT and
+  no retry, two in ``make seu-codec SEU_CODEC_RUNS=4`` (1,998 of 2,000)
+  and one in ``make seu-codec-flops SEU_CODEC_RUNS=2`` (299 of 300). A flip
+  of ``u_dec.u_shift.in_range_q`` bit 23 in ``make seu-flops SEU_RUNS=2``
+  (299 of 300) left one output byte of a failing dual-block job different
+  from the model with the model's record. The fill is now refilled from the
+  encoder's kept codeword, and the shifter's lane masks carry a check bit.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
