@@ -37,7 +37,8 @@ manager.
 
 - APB4 register file with four strict-priority descriptor queues of 16
   entries and a completion ring of 16 records, both in SECDED RAM, per-queue
-  sequence numbers in TMR counters, a fault log and interrupt coalescing.
+  sequence numbers in TMR counters, voted configuration registers, a fault
+  log and interrupt coalescing.
   Every transfer takes one wait state. Job control fetches each descriptor
   by a registered request, so the priority rule holds at the moment of
   dispatch.
@@ -55,8 +56,8 @@ manager.
 - Rate recovery for Qm 1 to 8 and rv 0 to 3 with fillers, limited Ncb,
   repetition with saturation in transmission order, HARQ preload and HARQ
   write-back, into two SECDED channel-buffer slots, with registered
-  handshakes to the DMA, parity on every value from the split to the bank
-  write, and triplicated or duplicated control. A job's HARQ store range
+  handshakes to the DMA, a duplicated split, parity on every value from
+  the split to the bank write, and triplicated or duplicated control. A job's HARQ store range
   is reserved at dispatch, so a later job never reads a region before the
   earlier job's write of it has its response.
 - Schedule memory loaded at run time from an image made by
@@ -69,8 +70,8 @@ manager.
   from the write stage or its register, then by residue update, and by a
   stall only as a last resort.
 - CRC24A, CRC24B and CRC16 checks at 128 bits a cycle and the packed TB
-  output stream, with a duplicated block check, a parity check of the emit
-  pass and TMR control.
+  output stream, with a duplicated block check that also checks the TB
+  CRC advance, a parity check of the emit pass and TMR control.
 - A 96-lane build (`rtl/mnc_decoder96.f`, top `mnc_top_zmax96`) for the
   layout flow, linted, elaborated and tested beside the 384-lane build.
 - Codec build (`rtl/mnc_codec.f`): a CRC attach stage (CRC24A or CRC16,
@@ -84,13 +85,13 @@ manager.
   output, loopback through the decoder and mixed runs are tested at the top
   level against py3gpp.
 - Upset protection of every unit: SECDED on every RAM, voted control
-  state and reset synchronizer, parity on moving registers, duplicated
-  transforming stages and error event registers, each with a retry from
-  retained input (see `doc/fault_tolerance.rst`).
+  state and reset synchronizer, parity on moving registers, lane-sum checks
+  of the decoder's shifters, duplicated transforming stages and error event
+  registers, each with a retry from retained input (see
+  `doc/fault_tolerance.rst`).
 
-Timing closure at 64 MHz and the completed layout are not done yet, and a
-few registers have no upset check. Every open point is
-listed in `doc/known_issues.rst`.
+Timing closure at 64 MHz and the completed layout are not done yet. Every
+open point is listed in `doc/known_issues.rst`.
 
 ## Use
 
