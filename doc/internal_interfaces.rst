@@ -74,7 +74,8 @@ stay one per block, with ``half`` naming the lanes.
 ``j``: queued commands are discarded, running stages stop at the next
 safe point, and the unit reports ``idle_job_o[j]`` once it holds no state
 and no outstanding memory access for the job. The abort is a level, held
-until every unit reports idle. A write client still sends every data beat
+until every unit reports idle. A command of a job under abort can be
+withdrawn before its transfer, so a unit must not take it as held. A write client still sends every data beat
 of each request that the DMA accepted, also after an abort.
 
 Encode path

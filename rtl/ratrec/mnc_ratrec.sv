@@ -622,7 +622,7 @@ module mnc_ratrec
   end
 
   a_cmd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_wait_q |-> load_cmd_valid_i && load_cmd_i == cmd_prev_q);
+    cmd_wait_q |-> (load_cmd_valid_i && load_cmd_i == cmd_prev_q) || abort_job_i[cmd_prev_q.job]);
   a_done_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_wait_q |-> load_done_valid_o && load_done_o == done_prev_q);
   a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
