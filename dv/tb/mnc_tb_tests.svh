@@ -979,6 +979,8 @@ task automatic run_test(input string name);
     "error_charge":      test_error_charge();
     "reset_decode":      test_reset_decode();
     "abort_idle_bound":  test_abort_idle_bound();
+    "abort_idle_unit":   test_abort_idle_unit();
+    "queue_full_dispatch": test_queue_full_dispatch();
     "error_count_halves": test_error_count_halves();
     "upset_log_forward": test_upset_log_forward();
     "upset_output_retry": test_upset_output_retry();

@@ -148,6 +148,7 @@ module tb;
   `include "mnc_tb_jc_tests.svh"
   `include "mnc_tb_dec_tests.svh"
   `include "mnc_tb_fault_tests.svh"
+  `include "mnc_tb_abort_tests.svh"
   `include "mnc_tb_codec_tests.svh"
   `include "mnc_tb_protect_tests.svh"
   `include "mnc_tb_cover_tests.svh"
