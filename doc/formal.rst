@@ -65,6 +65,7 @@ is the test that the testbench prints on success.
    reset_traffic@sva      formal/sim/top.f      tb   1     +test=reset_traffic
    irq_jobs@sva           formal/sim/top.f      tb   1     +test=irq_jobs
    dual@sva               formal/sim/top.f      tb   1     +test=dual
+   queue_full_dispatch@sva formal/sim/top.f     tb   1     +test=queue_full_dispatch
 
 ``formal/sim/common.f`` adds the FIFO and register checkers to the common
 block testbench (``dv/unit/common``). ``formal/sim/top.f`` adds the FIFO,

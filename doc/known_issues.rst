@@ -198,18 +198,27 @@ Weaknesses
   RAM read per dispatched entry, and it is used without SECDED correction.
   An entry whose RAM word holds a corrected single-bit error and whose
   answer register is then upset (two upsets) completes as DESC_LOST.
-* No directed test pushes into a full queue in the cycle after job control
-  read from it, where the slot is held for the second read. The queue proof
-  (``make formal``, ``regs_queue`` at a queue depth of 2) shows that the
-  queue reads as full in that cycle. The simulation assertions against a
-  push and a read of the same queue RAM address (``a_push_read_apart``,
-  ``a_no_collision``) are not part of that proof and check the case only in
-  a test that reaches it.
+* ``queue_full_dispatch`` pushes into a full queue at every offset from two
+  cycles before to three cycles after a dispatch read, and the push in the
+  cycle after the read is refused, as the register chapter gives for the
+  slot held for the second read. An APB transfer takes three cycles, so no
+  test pushes in two successive cycles, for example once in the cycle of
+  the read and again in the next. No test upsets the answer register while
+  a push meets the held slot, so the second read has not been used in that
+  cycle. The simulation assertions against a push and a read of the same
+  queue RAM address (``a_push_read_apart``, ``a_no_collision``) are not part
+  of the queue proof (``make formal``, ``regs_queue`` at a queue depth of 2).
 
 * The bound on the wait for idle after an abort is tested at the top level
-  only with the output stage's idle report held low (``abort_idle``,
-  ``abort_idle_bound``). The reports of the DMA, rate recovery and the
-  decoder are not held in any test.
+  with the idle report of the output stage (``abort_idle``,
+  ``abort_idle_bound``), the DMA (``abort_idle_dma``), rate recovery
+  (``abort_idle_ratrec``) and the decoder (``abort_idle_dec``) held low,
+  one unit at a time. The report is forced on its net into job control.
+  In the third round of the last three the held unit has work of the job at
+  the abort, but its own report rises within 300 cycles, so no test meets
+  the bound with a unit that is still busy when the record is posted. The
+  idle reports of the encode units of the codec build are not held in any
+  test.
 * The per-bank error flags of a rate recovery decoder read
   (``out_corrected_q``, ``out_uncorrectable_q``) are single flops, so an
   upset in one of them adds or drops one count without a trace. The owed

@@ -32,8 +32,9 @@ upset injector     ``mnc_tb_upset.svh``. Flips one bit of a RAM model through it
                    its next write. The flops come from the generated include
                    ``mnc_tb_upset_flops.svh``
 tests              ``mnc_tb_tests.svh``, ``mnc_tb_upset_tests.svh``,
-                   ``mnc_tb_fault_tests.svh`` and ``mnc_tb_codec_tests.svh``, one
-                   test a run, selected by ``+test=NAME``
+                   ``mnc_tb_fault_tests.svh``, ``mnc_tb_abort_tests.svh`` and
+                   ``mnc_tb_codec_tests.svh``, one test a run, selected by
+                   ``+test=NAME``
 ================== ==================================================================
 
 Every test starts from reset, loads the schedule image
@@ -108,6 +109,18 @@ priority               jobs in all four queues, dispatched by priority after the
                        already presented
 queue_full             16 pushes, a refused 17th push, OVERFLOW, QUEUE_OVERFLOW,        pass
                        QUEUE_SEQ unchanged
+queue_full_dispatch    one queue filled to 16 entries with dispatch off, then dispatch   pass
+                       on and DESC_PUSH to that queue in every APB transfer (16
+                       pushes) or in every second one with the tag rewritten in
+                       between (10 pushes), after six start delays, over all four
+                       queues. Every push answer must follow the full rule, by which
+                       a push whose first access cycle is that of a dispatch read of
+                       the full queue, or the cycle after it, is refused with
+                       OVERFLOW. Pushes must meet every offset from -2 to 3 cycles of
+                       such a read. Every accepted push posts exactly one INVALID
+                       record with its tag, in sequence order per queue, and
+                       ECC_QUEUE stays zero. ``queue_full_dispatch@sva`` runs it with
+                       the queue and push checkers of the formal chapter bound in
 ring_full              24 records against a ring of 16, a refused tail write, no record pass
                        lost
 invalid                one descriptor per validation rule, each INVALID without AXI     pass
@@ -379,6 +392,18 @@ abort_idle_bound       the same fault twice. With the idle report held low the r
                        abort, with a FAULT/WATCHDOG entry. With the idle report
                        released 200 cycles after the abort the record must follow the
                        release, before the bound, without that entry
+abort_idle_dma         as ``abort_idle_bound`` at WDOG_LIMIT 4,000, with the DMA's idle  pass
+                       report held low on its net into job control instead, and a
+                       third round held like the first: a BG1 Zc 44 job (C = 3,
+                       HARQ_STORE, random LLRs) under write responses 300 cycles late
+                       whose third block's input read meets two SLVERRs while the
+                       second block decodes and writes back, so the DMA must report
+                       work of the job at the abort. Every round must also log the
+                       fault itself (RATREC, SLVERR, the block), the units must
+                       report idle for the job once the record is read, and after
+                       HALT_CLEAR a clean job must equal the model
+abort_idle_ratrec      the same with the idle report of rate recovery                   pass
+abort_idle_dec         the same with the idle report of the decoder                     pass
 error_count_halves     a BG2 Zc 256 job whose first hard-decision buffer word takes one  pass
                        flipped bit in each half once written: CORRECTED must be two for
                        every read of the word by the output stage before it is written
