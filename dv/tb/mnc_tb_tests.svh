@@ -1009,6 +1009,8 @@ task automatic run_test(input string name);
     "upset_cfg":         test_upset_cfg();
     "upset_desc_answer": test_upset_desc_answer();
     "upset_regs_tmr":    test_upset_regs_tmr();
+    "upset_wout_harq":   test_upset_wout_harq();
+    "upset_judge_retried": test_upset_judge_retried();
     default:             run_codec_test(name);
   endcase
 endtask

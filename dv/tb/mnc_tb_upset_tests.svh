@@ -829,10 +829,16 @@ task automatic probe_job(input int unsigned kind, input int unsigned n, input in
   sb.posted.delete();
 endtask
 
+// +retry_limit=N sets RETRY_LIMIT, so that a single upset that costs a retry can end the job
 task automatic seu_bring_up(input int unsigned wdog);
+  int unsigned limit;
   bring_up(1'b1, 1'b1);
   host.apb_write(RegWdogLimit, 32'(wdog));
   sb.wdog_limit = wdog;
+  if ($value$plusargs("retry_limit=%d", limit)) begin
+    host.apb_write(RegRetryLimit, 32'(limit));
+    sb.retry_limit = limit;
+  end
   host.apb_write(RegLogCount, 32'h0);
 endtask
 

@@ -145,6 +145,7 @@ module tb;
   `include "mnc_tb_tests.svh"
   `include "mnc_tb_upset_tests.svh"
   `include "mnc_tb_upset_directed.svh"
+  `include "mnc_tb_upset_wout_tests.svh"
   `include "mnc_tb_jc_tests.svh"
   `include "mnc_tb_dec_tests.svh"
   `include "mnc_tb_fault_tests.svh"
