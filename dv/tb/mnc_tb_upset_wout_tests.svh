@@ -1,5 +1,7 @@
-// write bursts whose W beats are still to come, by AW address, oldest first
+// write bursts whose W beats are still to come, by AW address, oldest first, and the AW
+// handshakes of each address since the test last cleared them
 longint unsigned w_burst_addrs[$];
+int unsigned     w_burst_sends[longint unsigned];
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -9,18 +11,24 @@ always @(posedge clk) begin
         w_burst_addrs.size() != 0) begin
       void'(w_burst_addrs.pop_front());
     end
-    if (axi_req.aw_valid === 1'b1 && axi_resp.aw_ready === 1'b1)
-      w_burst_addrs.push_back(longint'(axi_req.aw.addr));
+    if (axi_req.aw_valid === 1'b1 && axi_resp.aw_ready === 1'b1) begin
+      longint unsigned addr;
+      addr = longint'(axi_req.aw.addr);
+      w_burst_addrs.push_back(addr);
+      w_burst_sends[addr] = w_burst_sends.exists(addr) ? w_burst_sends[addr] + 1 : 1;
+    end
   end
 end
 
 // True while a W beat of a burst into [low, high] is presented and was not held at the last edge.
 // A flip of a held head beat would change WDATA during its handshake, a known weakness that the
 // memory model reports as a protocol error, so such cycles are left out.
-function automatic bit region_beat_presented(input longint unsigned low,
-                                             input longint unsigned high);
+// With again set, only a beat of a burst sent for the second time counts.
+function automatic bit harq_beat_presented(input longint unsigned low, input longint unsigned high,
+                                           input bit again);
   return axi_req.w_valid === 1'b1 && u_mem.w_stall_q !== 1'b1 && w_burst_addrs.size() != 0 &&
-         w_burst_addrs[0] >= low && w_burst_addrs[0] <= high;
+         w_burst_addrs[0] >= low && w_burst_addrs[0] <= high &&
+         (!again || w_burst_sends[w_burst_addrs[0]] >= 2);
 endfunction
 
 // The offset in the queue storage of the presented beat's data, found by its value. False when
@@ -88,9 +96,14 @@ endtask
 // The first runs flip bit 92, whose flip in the codec flop campaign on an earlier RTL left the
 // next combine job wrong. Later bits are drawn over the whole storage, and in every second run
 // over the data bits of the presented beat where its value is found once, because most entries
-// hold no beat to be sent. A
-// clean combine job in another slot follows every run and must equal the model. A wrong
-// follow-up is printed as a case, and the block is then reset and the clean job run once more.
+// hold no beat to be sent. A clean combine job in another slot follows every run and must equal
+// the model. A wrong end or follow-up is printed as a case, and the block is then reset and the
+// clean job run once more.
+//
+// With +wout_slverr the first HARQ write burst of every run, the upset-free one included, takes
+// one SLVERR, and the flip is aimed at a beat of the burst sent again. The DMA then ends the
+// request with an error, so the job may end with FAULT, as the campaign's job on the earlier RTL
+// did, and only its clean follow-up must equal the model.
 task automatic test_upset_wout_harq();
   localparam string Queue = "u_dut.u_dma.u_wr.u_wout.g_plain_data.storage_q";
   localparam int unsigned CampaignBit = 92;
@@ -98,6 +111,7 @@ task automatic test_upset_wout_harq();
   int unsigned     upsets;
   int unsigned     wdog;
   int              place;
+  bit              slverr;
   longint unsigned busy[$];
   longint unsigned duration;
   longint unsigned bound;
@@ -113,12 +127,14 @@ task automatic test_upset_wout_harq();
   int unsigned     counted;
   int unsigned     resent;
   int unsigned     head_hits;
+  int unsigned     faulted;
   int unsigned     failures;
   int unsigned     lasting;
   int unsigned     ends[upset_end_e];
 
   upsets = 24;
   void'($value$plusargs("upsets=%d", upsets));
+  slverr = $test$plusargs("wout_slverr");
   wdog = 8192;
   init_upset_places();
   place = find_upset_place(Queue);
@@ -136,9 +152,11 @@ task automatic test_upset_wout_harq();
   harq_high = store_end(desc);
   clear_writes();
   aw_start = u_mem.aw_count;
+  w_burst_sends.delete();
+  if (slverr) u_mem.inject_error(harq_low, harq_high, 1, 1'b0, 1'b1, AxiRespSlvErr);
   host.push_job(desc, 0, 1'b1, job);
   while (ring_write_cycles.size() == 0 && cycle - job.push_cycle < 2_000_000) begin
-    if (region_beat_presented(harq_low, harq_high)) busy.push_back(cycle - job.push_cycle);
+    if (harq_beat_presented(harq_low, harq_high, slverr)) busy.push_back(cycle - job.push_cycle);
     @(negedge clk);
   end
   host.drain(2_000_000);
@@ -146,8 +164,9 @@ task automatic test_upset_wout_harq();
   if (ring_write_cycles.size() == 0) $fatal(1, "the job without an upset posted no record");
   duration = ring_write_cycles[0] - job.push_cycle;
   clean_bursts = u_mem.aw_count - aw_start;
-  $display("upset_wout_harq: HARQ region 0x%0h to 0x%0h, the job takes %0d cycles and %0d write bursts without an upset, a HARQ W beat is presented in %0d",
-           harq_low, harq_high, duration, clean_bursts, busy.size());
+  $display("upset_wout_harq: HARQ region 0x%0h to 0x%0h%s, the job takes %0d cycles and %0d write bursts without an upset, a HARQ W beat%s is presented in %0d",
+           harq_low, harq_high, slverr ? " with one SLVERR" : "", duration, clean_bursts,
+           slverr ? " of the burst sent again" : "", busy.size());
   if (busy.size() == 0) $fatal(1, "no HARQ W beat was presented");
   sb.jobs.delete();
   sb.posted.delete();
@@ -160,6 +179,7 @@ task automatic test_upset_wout_harq();
   counted      = 0;
   resent       = 0;
   head_hits    = 0;
+  faulted      = 0;
   failures     = 0;
   lasting      = 0;
   for (int unsigned n = 0; landed < upsets; n++) begin
@@ -175,6 +195,7 @@ task automatic test_upset_wout_harq();
     bit              late;
     bit              head;
     bit              aimed;
+    bit              campaign;
     // static, because a Verilator build stops at its start on a null pointer where a wait
     // reads an automatic variable that a fork shares
     static bit       injected;
@@ -190,20 +211,25 @@ task automatic test_upset_wout_harq();
                         landed));
       break;
     end
+    campaign = !slverr && landed < CampaignRuns;
     upset.place     = place;
     upset.index     = upset_places[place].first;
     upset.copy      = 0;
     upset.word      = 0;
-    upset.bit_index = landed < CampaignRuns ? CampaignBit :
+    upset.bit_index = campaign ? CampaignBit :
         $urandom_range(int'(upset_places[place].bits) - 1, 0);
     upset.held      = 1'b1;
     upset.known     = 1'b1;
-    offset = busy[$urandom_range(busy.size() - 1, 0)];
+    offset = slverr ? 64'($urandom_range(busy.size() - 1, 0)) :
+        busy[$urandom_range(busy.size() - 1, 0)];
     restore_job_input();
     desc.tag = 16'(16'h9100 + n);
     u_mem.clear_written();
+    u_mem.faults.delete();
     clear_writes();
     aw_start = u_mem.aw_count;
+    w_burst_sends.delete();
+    if (slverr) u_mem.inject_error(harq_low, harq_high, 1, 1'b0, 1'b1, AxiRespSlvErr);
 
     // the drawn cycle, or the next one with a HARQ W beat presented, before the record
     injected = 1'b0;
@@ -215,15 +241,26 @@ task automatic test_upset_wout_harq();
     fork
       begin
         logic [$bits(axi_req.w)-1:0] presented;
-        while (cycle - job.push_cycle < offset && ring_write_cycles.size() == 0) @(negedge clk);
-        while (!region_beat_presented(harq_low, harq_high) && ring_write_cycles.size() == 0)
+        // The burst sent again lasts a few cycles, whose timing moves with the memory's
+        // latency, so after a SLVERR the offset counts its beats instead of cycles.
+        if (slverr) begin
+          for (longint unsigned beat = 0; beat < offset && ring_write_cycles.size() == 0;) begin
+            if (harq_beat_presented(harq_low, harq_high, 1'b1)) beat++;
+            @(negedge clk);
+          end
+        end else begin
+          while (cycle - job.push_cycle < offset && ring_write_cycles.size() == 0) @(negedge clk);
+        end
+        while (!harq_beat_presented(harq_low, harq_high, slverr) &&
+               ring_write_cycles.size() == 0) begin
           @(negedge clk);
+        end
         if (ring_write_cycles.size() != 0) begin
           late = 1'b1;
         end else begin
           presented = axi_req.w;
           burst = w_burst_addrs[0];
-          if (landed >= CampaignRuns && n % 2 == 1) begin
+          if (!campaign && (slverr || n % 2 == 1)) begin
             int unsigned offset_found;
             if (presented_data_at(int'(upset_places[place].bits), offset_found)) begin
               upset.bit_index = offset_found + $urandom_range($bits(axi_req.w.data) - 1, 0);
@@ -247,8 +284,9 @@ task automatic test_upset_wout_harq();
     judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
     retried = got && !lost && rec.retries != job.model.record.retries;
     stimulus = late ? "no HARQ W beat before the record" :
-        $sformatf("%s, %0d cycles after the push, W beat of the burst at 0x%0h%s%s", upset_text(upset),
-                  upset.cycle - job.push_cycle, burst,
+        $sformatf("%s, %0d cycles after the push, W beat of the burst at 0x%0h%s%s%s",
+                  upset_text(upset), upset.cycle - job.push_cycle, burst,
+                  slverr ? " sent again after its SLVERR" : "",
                   aimed ? ", aimed at the presented beat's data" : "",
                   head ? ", the presented beat changed" : "");
 
@@ -264,6 +302,7 @@ task automatic test_upset_wout_harq();
       continue;
     end
     landed++;
+    if (got && !lost && rec.status == StatusFault) faulted++;
     clear_fault(got, lost, rec);
     host.apb_write(RegIrqStatus, 32'h3f);
     sb.jobs.delete();
@@ -276,12 +315,13 @@ task automatic test_upset_wout_harq();
     ends[ending]++;
 
     // A counted flip spoilt a beat, so its burst must have gone out again or the block was
-    // retried, as the DMA chapter requires.
-    good = ending inside {EndCorrect, EndRetried} && clean;
+    // retried, as the DMA chapter requires. After a SLVERR the request may end with an error,
+    // which faults the job without a retry.
+    good = clean && (ending inside {EndCorrect, EndRetried} || (slverr && ending == EndNoRetry));
     if (flagged) counted++;
     if (bursts > clean_bursts) resent++;
     if (head) head_hits++;
-    if (flagged && bursts <= clean_bursts && !retried) good = 1'b0;
+    if (!slverr && flagged && bursts <= clean_bursts && !retried) good = 1'b0;
     $display("upset_wout_harq %0d: %s: %s%s, %s, %0d write bursts against %0d; follow-up %s, %s",
              n, stimulus, end_text(ending), flagged ? " and counted" : "", detail, bursts,
              clean_bursts, clean ? "correct" : "WRONG", follow);
@@ -314,11 +354,13 @@ task automatic test_upset_wout_harq();
   end
 
   print_ends(ends);
-  $display("upset_wout_harq: %0d upsets, %0d counted, %0d with the burst sent again, %0d changed the presented beat, %0d not as required, %0d wrong follow-up jobs, %0d drawn again on unknown bits",
-           landed, counted, resent, head_hits, failures, lasting, unknown_bits);
+  $display("upset_wout_harq: %0d upsets, %0d counted, %0d with a burst sent again, %0d changed the presented beat, %0d jobs ended FAULT, %0d not as required, %0d wrong follow-up jobs, %0d drawn again on unknown bits",
+           landed, counted, resent, head_hits, faulted, failures, lasting, unknown_bits);
   if (landed != 0 && counted == 0) sb.fail("no upset met a beat of the W output queue");
+  if (slverr && faulted == 0) sb.fail("no upset after a SLVERR ended its request with an error");
   $asserton(0, u_dut);
 endtask
+
 
 // Runs of a job whose single upset the upset judge must class as flagged and retried. Under
 // RETRY_LIMIT 0 one flip of the output stage's buffer input register, which costs one decode
