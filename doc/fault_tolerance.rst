@@ -57,7 +57,9 @@ every unit        RAM words                                SECDED              c
                   first-cycle ready
 ``mnc_dma``       read output queues and realign residue   SECDED              corrected                         ``dma@1``, ``upset_dma_deliver``,
                                                                                                                  ``upset_class_dma_deliver``
-``mnc_dma``       W output queue data                      parity, slot voted  burst sent again from its slot    ``dma@1``, ``upset_dma_deliver``
+``mnc_dma``       W output queue data                      parity, slot voted  burst sent again from its slot    ``dma@1``, ``upset_dma_deliver``,
+                                                                                                                 ``upset_class_dma_wout``,
+                                                                                                                 ``upset_wout_harq``
 ``mnc_ratrec``    stream engines and load control          voting, two copies  masked, or load retried           ``upset_ratrec_tmr``, ``upset_ratrec_dup``
 ``mnc_ratrec``    read-modify-write word and sum           parity per lane     load retried                      ``upset_rmw_word``, ``upset_ratrec_rmw``
 ``mnc_ratrec``    HARQ combining adder                     two copies          load retried                      ``ratrec@1``

@@ -151,7 +151,8 @@ Other checks not met
   build.
 * The flop-upset tests, the ``upset_class_*`` runs, ``upset_cfg``,
   ``upset_desc_answer``, ``upset_regs_tmr``, ``upset_log_forward``,
-  ``upset_output_retry``, ``codec_enc_retry``, ``codec_tbin_retry`` and
+  ``upset_output_retry``, the ``upset_wout_harq`` runs,
+  ``upset_judge_retried``, ``codec_enc_retry``, ``codec_tbin_retry`` and
   ``codec_upset_flops_encode`` do not run in the coverage build, because
   they need the flop table that the build leaves out.
 * ``make coverage-ci`` is not part of ``make ci``. It passes with 94.1 % of
@@ -168,7 +169,10 @@ Other checks not met
   (about 7.5 minutes each) and ``upset_class_dma_deliver`` (87 s at half
   size). ``.ci/run`` on a fresh clone of this release with an
   empty HOME, on 8 cores beside a full ``make test`` at low priority, took
-  27 minutes (161 CPU minutes) and ended 245 passed, 0 failed.
+  27 minutes (161 CPU minutes) and ended 245 passed, 0 failed. The four
+  ``upset_wout_harq`` runs, ``upset_judge_retried`` and
+  ``upset_class_crc_input_limit0`` were added after that run, about 15 CPU
+  minutes at full size.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
@@ -279,17 +283,29 @@ Weaknesses
   seu-codec-flops`` (run 2, upset 115, a flip of
   ``u_dma.u_wr.u_wout.g_plain_data.storage_q`` bit 92) ended a HARQ
   combine job with FAULT, and the next job of the same kind without an
-  upset was also wrong until the block was reset. That upset is now caught
-  and its burst sent again, but the wrong second job was not explained,
-  and the case was not run again on this release. The flop campaign of
-  this release drew two upsets in that queue, both correct.
+  upset was also wrong until the block was reset. The cause of the wrong
+  second job was not found. That upset is now caught and its burst sent
+  again. The case itself (its cycle, job and memory state) was not run
+  again, but ``upset_wout_harq`` and ``codec_upset_wout_harq`` flip the
+  same bit in four runs of a HARQ combine job during its write-back and
+  20 more bits of the queue in further runs, and
+  ``upset_wout_harq_slverr`` and ``codec_upset_wout_harq_slverr`` end such
+  a job with FAULT through a flip in a burst sent again after a SLVERR.
+  Every clean combine job after those runs equalled the model (see the
+  test plan). They cover one job shape (BG2 Zc 20, C = 2), one seed and
+  only cycles in which the presented W beat was not held at the last edge.
 * The upset judge runs a clean follow-up job only after a job that did not
   end correct, so a lasting fault left by a job that ended correct is
   charged to the next upset, whose miss line names the previous upset.
   ``codec_upset`` keeps its own rule and still passes a job that ends
-  FAULT without a retry. No upset of the runs on c9dd64e ended flagged and
-  retried, so the follow-up run of the class tests (``rerun_job``) and
-  the lasting-fault end have not been seen to work.
+  FAULT without a retry. Under the default RETRY_LIMIT of 2 no single
+  upset of the runs on c9dd64e, nor of ``upset_wout_harq``, ended flagged
+  and retried. That end and the follow-up jobs of the class tests
+  (``rerun_job``) and of the campaign (``probe_job``) have been run only
+  under RETRY_LIMIT 0 (``upset_judge_retried``,
+  ``upset_class_crc_input_limit0``). The lasting-fault end has been seen
+  only with a follow-up job that the memory model makes fail with a write
+  DECERR, not with damage left in the block.
 * On c9dd64e the campaigns missed four upsets, each since fixed and not
   yet drawn again by a campaign on this release's RTL. Flips of the
   checking copy of the rate matcher's fill

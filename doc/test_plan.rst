@@ -313,6 +313,39 @@ upset_output_retry     a BG1 Zc 24 job (C = 2) run six times, each with one upse
                        DMA (beats 1, 4 and 7). Each flip must change the RAM write or
                        the presented beat, and the job must end with the model's output
                        and record and one retry or more
+upset_wout_harq        a HARQ combine and store job (BG2 Zc 20, C = 2, rv2, Qm 4) run   pass
+                       24 times, each with one flipped bit of the DMA W output queue
+                       data (``u_dma.u_wr.u_wout.g_plain_data.storage_q``) in a cycle
+                       of the upset-free run in which a W beat of a HARQ write-back
+                       burst is presented, or the next such cycle. The bit is drawn
+                       over the whole storage, and in every second run over the data
+                       bits of the presented beat, found by its value. Each run must
+                       end correct, or flagged and retried, a counted run must show
+                       its burst sent again or a retry, and at least one run must be
+                       counted. A clean combine job from another slot follows every
+                       run and must equal the model. A wrong end or follow-up is
+                       printed as a case, and the clean job is then run again after a
+                       reset. Cycles in which the presented beat was held at the last
+                       edge are left out (see the known issues).
+                       ``codec_upset_wout_harq`` runs it in the codec build
+upset_wout_harq_slverr ``upset_wout_harq`` with 8 runs (``+wout_slverr``) in which the  pass
+                       first HARQ write burst takes one SLVERR and the flip is aimed at
+                       the data of a presented beat of the burst sent again. The DMA
+                       then ends the request with an error, so the job may end with
+                       FAULT without a retry, but it must not end OK with wrong data or
+                       write outside its regions, at least one run must end FAULT, and
+                       every clean follow-up job must equal the model.
+                       ``codec_upset_wout_harq_slverr`` runs it in the codec build
+upset_judge_retried    a BG1 Zc 24 job (C = 2) under RETRY_LIMIT 0, run three times     pass
+                       with one flipped bit of the output stage's buffer input
+                       register at its first write into the hard-decision buffer:
+                       each job must end FAULT with RETRIES 1 and a FAULT/RETRIES log
+                       entry, which the upset judge must class as flagged and retried.
+                       The follow-up job then runs as in the class tests
+                       (``rerun_job``) and as in the campaign (``probe_job``), and the
+                       end must stay flagged and retried. In the third run the memory
+                       model answers a write of the follow-up job with DECERR, and the
+                       judge must then call the end a lasting fault
 fillers_qm             K' < K at every Qm (1, 2, 4, 6, 8) on both base graphs,          pass
                        repetition at Qm 1, 4 and 8, rv2 with a limited Ncb at Qm 2 and
                        6, and a C = 2 job at Qm 6 with unequal E
@@ -594,6 +627,34 @@ without the ``_random`` copies) passed at full size on commit c9dd64e
 ended correct, none ended flagged and retried, and none left a lasting
 fault. They were not run at the halved size of CI.
 
+``upset_wout_harq``, ``codec_upset_wout_harq``, their ``_slverr`` lines and
+``upset_judge_retried`` passed (seed 1, ``make test JOBS=2`` with a list of
+those five lines). The first two gave the same draws and ends in both
+builds. Of the 24 upsets of each, 15 were counted with CORRECTED 1, the burst
+sent again (12 write bursts against 11) and the model's output, among them
+all 10 aimed flips, and 13 of the 15 changed the presented beat. Bit 92
+was counted in one of its four runs. The other 9 upsets ended correct
+without a count. Every clean follow-up job equalled the model, no upset
+met an unknown bit, and the runs took 439 s and 680 s (112 s and 301 s of
+CPU) on a loaded machine. In ``upset_wout_harq_slverr`` and its codec
+copy all 8 aimed flips changed the presented beat of the burst sent again
+and ended the job with FAULT, CORRECTED 1, HARQ_INCOMPLETE 0 and 5 write
+bursts, no retry and nothing written outside the job's regions. Every
+clean follow-up job, which runs before the block is reset, equalled the
+model. The runs took 45 s and 324 s (19 s and 176 s of CPU).
+
+A single upset under the default RETRY_LIMIT of 2 is retried and then ends
+correct, so the flagged and retried end needs a job that ends other than OK
+after its retry. ``upset_judge_retried`` and
+``upset_class_crc_input_limit0`` run under RETRY_LIMIT 0 for that reason.
+They are the first runs in which that end and its follow-up jobs were
+seen, and ``upset_judge_retried`` also shows the lasting-fault end with a
+follow-up job that the memory model makes fail. In ``upset_judge_retried``
+each of the three jobs ended FAULT with RETRIES 1, UNCORRECTABLE 1 and a
+FAULT/RETRIES log entry, and the judge gave flagged and retried after
+``rerun_job`` and ``probe_job`` and a lasting fault after the follow-up
+with the DECERR. It took 119 s (94 s of CPU).
+
 Directed upsets
 ---------------
 
@@ -788,6 +849,16 @@ schedule event charged to job 0) and pass since the funnel parity and the
 charging by job were added. ``upset_class_crc_input`` flagged 2 of 8 upsets
 (the rest hit the unused upper half of the register at Zc 24) and
 ``upset_class_err_events`` 3 of 8 on the branch that added them.
+
+``upset_class_crc_input_limit0`` runs the ``crc_input`` class under
+RETRY_LIMIT 0. The campaigns and the class runs take ``+retry_limit=N``,
+which sets the register after each reset of the block. A flagged upset
+then ends its job with FAULT and RETRIES 1, which the judge classes as
+flagged and retried, and the class test runs its clean follow-up job. In its run (``make test
+ONLY=upset_class_crc_input_limit0``, seed 1) 3 of 8 upsets ended flagged
+and retried with UNCORRECTABLE 1, each followed by a correct clean job, and
+5 ended correct without a count. The run took 672 s (169 s of CPU) on a
+loaded machine.
 
 Upset campaign
 --------------
