@@ -857,8 +857,7 @@ then ends its job with FAULT and RETRIES 1, which the judge classes as
 flagged and retried, and the class test runs its clean follow-up job. In its run (``make test
 ONLY=upset_class_crc_input_limit0``, seed 1) 3 of 8 upsets ended flagged
 and retried with UNCORRECTABLE 1, each followed by a correct clean job, and
-5 ended correct without a count. The run took 672 s (169 s of CPU) on a
-loaded machine.
+5 ended correct without a count. The run took 120 s (115 s of CPU).
 
 Upset campaign
 --------------
