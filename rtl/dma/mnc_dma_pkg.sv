@@ -1,3 +1,15 @@
+// The proofs define smaller read geometry, because a package constant cannot be a module
+// parameter. Without these defines the design keeps its sizes.
+`ifndef MNC_DMA_BURST_BEATS
+`define MNC_DMA_BURST_BEATS 16
+`endif
+`ifndef MNC_DMA_RD_SLOTS
+`define MNC_DMA_RD_SLOTS 8
+`endif
+`ifndef MNC_DMA_RD_QUEUE_DEPTH
+`define MNC_DMA_RD_QUEUE_DEPTH 16
+`endif
+
 package mnc_dma_pkg;
 
   import mnc_pkg::*;
@@ -5,7 +17,7 @@ package mnc_dma_pkg;
   // burst geometry
   localparam int unsigned Lanes = AxiDataWidth / 8;
   localparam int unsigned LaneWidth = $clog2(Lanes);
-  localparam int unsigned BurstBeats = 16;
+  localparam int unsigned BurstBeats = `MNC_DMA_BURST_BEATS;
   localparam int unsigned BeatWidth = $clog2(BurstBeats);
   localparam int unsigned BeatCountWidth = BeatWidth + 1;
   localparam int unsigned BeatAddrWidth = AddrWidthMax - LaneWidth;
@@ -15,9 +27,9 @@ package mnc_dma_pkg;
   localparam logic [3:0] AxiCacheNone = 4'b0000;
 
   // read engine
-  localparam int unsigned RdSlots = 8;
+  localparam int unsigned RdSlots = `MNC_DMA_RD_SLOTS;
   localparam int unsigned RdSlotWidth = $clog2(RdSlots);
-  localparam int unsigned RdQueueDepth = 16;
+  localparam int unsigned RdQueueDepth = `MNC_DMA_RD_QUEUE_DEPTH;
   localparam int unsigned RdQueuePtrWidth = $clog2(RdQueueDepth) + 1;
   localparam int unsigned RdOutDepth = 4;
   localparam int unsigned RdStreamCount = 6;
