@@ -2,10 +2,11 @@ Formal proofs
 =============
 
 The proofs cover the blocks whose faults simulation finds least easily:
-the common FIFO, the triplicated register, the descriptor queues and the
-push path of the register file. Each proof runs with SymbiYosys on a small
-instance of the unit, and each property is also checked as concurrent SVA
-in the simulator on an existing testbench.
+the common FIFO, the triplicated register, the descriptor queues, the
+push path of the register file and the delivery of the DMA read engine.
+Each proof runs with SymbiYosys on a small instance of the unit. The
+properties of the first four are also checked as concurrent SVA in the
+simulator on an existing testbench.
 
 Structure
 ---------
@@ -16,7 +17,8 @@ a tracked entry) and states each property twice. With ``FORMAL`` defined it
 uses a clocked ``assert property`` of one expression, which is the form the
 proof flow reads. Otherwise it uses concurrent SVA with implications, for
 simulation. Both forms share the same reference logic, so they state the
-same property.
+same property. The checker of the DMA read delivery has the proof form
+only.
 
 A proof top (``*_prove.sv``) instantiates the unit and its checker, starts
 in reset and leaves every other input free. Reset can be asserted again at
@@ -46,8 +48,10 @@ formal-long`` runs ``formal/proofs_long.list`` in the same way, outside CI.
 It holds the second proof of the descriptor queue control, by abc pdr
 without helper invariants, which repeats the properties of the k-induction
 proof and took 346 s on an idle machine. In CI, beside the tests, it ran
-past its former limit of 600 s. ``ONLY=regex`` selects proofs by name.
-Results and logs are written to ``build/formal/proofs/``. A proof counts as
+past its former limit of 600 s. It also holds the DMA read delivery to a
+depth of 14 cycles, whose last step alone took about 200 s. ``ONLY=regex``
+selects proofs by name. Results and logs are written to
+``build/formal/proofs/``. A proof counts as
 passed only when the run ends with status PASS. A failure, an unknown
 result, an engine error or a time-out counts as failed.
 
@@ -208,6 +212,114 @@ triplicated register, and the helpers are proved with the other
 properties. The data check drives every descriptor bit freely and checks
 all properties, helpers excepted, to a bounded depth.
 
+DMA read delivery
+-----------------
+
+The proof top (``formal/dma/mnc_dma_rd_prove.sv``) instantiates the read
+engine ``mnc_dma_rd`` with its four clients and a smaller geometry. The
+slot count, burst length and order queue depth are constants of
+``mnc_dma_pkg``, and a package constant cannot take a module parameter, so
+the package takes them from defines that keep the design's values unless
+they are given. The proof script defines them as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Constant
+     - Design value
+     - Proof value
+   * - ``MNC_DMA_RD_SLOTS``
+     - ``RdSlots``
+     - 8
+     - 2
+   * - ``MNC_DMA_BURST_BEATS``
+     - ``BurstBeats``
+     - 16
+     - 4
+   * - ``MNC_DMA_RD_QUEUE_DEPTH``
+     - ``RdQueueDepth``
+     - 16
+     - 4
+
+The data width, the output queue depth and the client count keep their
+values. The proof reads a stand-in for ``mnc_tmr_reg``
+(``formal/common/mnc_tmr_reg_plain.sv``), a plain register with the same
+enable and reset value, because three copies of every register made even
+shallow runs too slow. The triplicated register proof above shows that the
+voted output equals this plain register. No upsets are injected, so no
+parity error occurs on delivery.
+
+The proof top models the memory. ARREADY is free, and the beats of each
+accepted AR return in order on its slot. A free choice picks in every
+cycle whether a beat returns and from which outstanding slot, so bursts
+of different slots return in any order and interleaved at beat level,
+after any latency. Every response is OKAY, and ``abort_job_i`` is held
+low. Client data ready is free.
+
+Requests are free within these limits:
+
+* the start offset and the length keep a stream inside one 256-byte
+  window, with a length of at least 1,
+* bits 11 to 8 of the address hold the client and the stream number
+  modulo 4, and the upper bits are zero,
+* a client has at most four open streams (accepted and not yet ended with
+  ``last``).
+
+The byte at window address ``a`` with tag ``t`` (bits 11 to 8) is
+``a ^ {t, t}``. A byte of another stream at the same place in its window
+therefore never matches, but bytes at different places of two streams can
+be equal. The checker (``formal/dma/mnc_dma_rd_check.sv``)
+keeps the offset and length of every open stream per client in request
+order and counts the beats delivered of the oldest one. From these it
+forms the expected data of the next beat, so the properties below state
+that, within the depth of the run, every client receives its streams in
+request order, each beat once, with the data of its addresses, whatever
+the memory's order and latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - a_open
+     - a client presents a beat only while it has an open stream
+   * - a_data
+     - every byte of a presented beat below the stream length is the
+       memory byte at the stream's next address
+   * - a_last
+     - ``last`` is set exactly on beat ``(len - 1) / 16`` of the stream
+   * - a_no_err
+     - no beat carries ``err``
+   * - a_open_range
+     - the checker's count of open streams stays within its four entries
+   * - a_ar_slot_free
+     - an AR is never sent for a slot that still has a burst outstanding
+   * - a_ar_window, a_ar_no_wrap
+     - every AR lies below 4 KB, where all requests are, and ends on or
+       before the next burst boundary
+   * - a_r_ready
+     - RREADY is high whenever the memory presents a beat
+   * - a_no_event
+     - no event on ``err_o`` without upsets
+
+The covers reach a stream ending on client 0, one of three beats on
+client 1, a second stream on client 3, streams ending on two clients, a
+final beat sent from the held data (flush), a beat returned before an
+older burst has completed, beats of two slots interleaved and both slots
+outstanding.
+
+The proof is bounded. A stream can end at step 11 after reset at the
+earliest (c_stream), and a beat of a stream with a start offset can leave
+at step 12 (c_offset), so
+the depth of 13 (``make formal``) checks the first streams of each client
+and the depth of 14 (``make formal-long``) one cycle more. Nothing states
+that every requested beat is delivered in the end. A lost beat is found
+when a later beat of its client arrives, but a stream whose last beat
+never comes is not. The unit's own concurrent assertions are not read by
+the proof flow. There is no simulation counterpart, because the memory of
+the unit testbench holds other data.
+
 Register file push
 ------------------
 
@@ -231,9 +343,11 @@ Results
 -------
 
 Times are wall clock for one ``make formal`` run on an eight-core machine
-loaded about five times over by other jobs, so they vary. The whole run
-took 433 seconds and ended with 10 passed, 0 failed. The pdr proof without
-helpers was run alone by ``make formal-long``.
+with a load average of about 75 from other jobs, so they vary. The whole
+run took 760 seconds and ended with 12 passed, 0 failed. The pdr proof
+without helpers was run alone by ``make formal-long`` on an idle machine,
+and the DMA read delivery to depth 14 by ``make formal-long ONLY=dma_rd``
+beside the ``make formal`` run.
 
 .. list-table::
    :header-rows: 1
@@ -247,22 +361,22 @@ helpers was run alone by ``make formal-long``.
      - abc pdr
      - full proof
      - proved
-     - 1.5 s
+     - 1.3 s
    * - FIFO, depth 3
      - abc pdr
      - full proof
      - proved
-     - 2.6 s
+     - 1.8 s
    * - FIFO covers, depths 2 and 3
      - smtbmc yices
      - 12 and 14 cycles
      - reached
-     - 2.2 s and 2.1 s
+     - 1.5 s and 1.8 s
    * - Triplicated register
      - abc pdr
      - full proof
      - proved
-     - 2.0 s
+     - 1.6 s
    * - Triplicated register cover
      - smtbmc yices
      - 8 cycles
@@ -272,7 +386,7 @@ helpers was run alone by ``make formal-long``.
      - smtbmc yices, k-induction
      - full proof (k = 4)
      - proved
-     - 7.8 s
+     - 5.3 s
    * - Descriptor queues, control, without helpers (``make formal-long``)
      - abc pdr
      - full proof
@@ -282,30 +396,51 @@ helpers was run alone by ``make formal-long``.
      - abc bmc3
      - 8 cycles (bounded)
      - no failure
-     - 399 s
+     - 386.6 s
    * - Descriptor queue covers
      - smtbmc yices
      - 16 cycles
      - reached
-     - 5.3 s
+     - 8.9 s
    * - Register file push
      - smtbmc yices, k-induction
      - full proof (k = 2)
      - proved
-     - 8.1 s
+     - 12.7 s
    * - Register file push cover
      - smtbmc yices
      - 40 cycles
      - not run
      - none
+   * - DMA read delivery
+     - abc bmc3
+     - 13 cycles (bounded)
+     - no failure
+     - 148.0 s
+   * - DMA read delivery (``make formal-long``)
+     - abc bmc3
+     - 14 cycles (bounded)
+     - no failure
+     - 331.7 s
+   * - DMA read delivery covers
+     - smtbmc yices
+     - 16 cycles
+     - reached at steps 8 to 13
+     - 190.0 s
 
 Open items
 ----------
 
-The DMA read reassembly has no proof. Its slot count, burst length and
-data width are package constants (``RdSlots``, ``BurstBeats``,
-``AxiDataWidth``), so no small instance can be built, and no proof of the
-full-size unit was attempted.
+The DMA read delivery is proved to a depth of 14 cycles only, on two
+slots of four beats and with the plain-register stand-in, so long runs
+of streams are not reached. An order queue of four entries never fills
+behind two slots, because only a marker enters it without a slot, so the
+wait of a splitter for queue space is not exercised. Delivery after
+a read error, a retry, a parity rewind or an abort is outside the proof,
+because the memory answers OKAY, no upsets are injected and
+``abort_job_i`` is low. An unbounded proof needs invariants that tie the
+slot table, the order queues and the delivery state to the checker, and
+none was attempted.
 
 The descriptor data path of the queues (a_tracked_intact, a_no_correction)
 is checked to 8 cycles from reset only. That depth lets a tracked entry
@@ -333,4 +468,11 @@ RTL outside the repository, to show that it can fail:
   by a_strict_priority in simulation,
 * a take that adds two to the pop counter, caught by the control proof,
 * a push accepted into a full queue, caught by the register file proof
-  and by both push checks in simulation.
+  and by both push checks in simulation,
+* a realign shifted by one byte for a stream with a start offset, caught
+  by a_data of the DMA read proof at depth 13 (step 12) and not at depth
+  12,
+* a buffer beat read before it has arrived, caught by a_no_event of the
+  DMA read proof at step 8, because the stale word fails its parity,
+* an order queue head that misses the entry pushed in the same cycle,
+  caught by a_data of the DMA read proof at step 11.

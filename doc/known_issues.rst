@@ -46,9 +46,14 @@ Features not built
   DMA, register unit, decoder block state) are not in the proof. The CRC
   attach stage cannot be read by the proof flow, because of its beat
   buffer RAM.
-* No formal proof covers the DMA read reassembly, because its slot and
-  burst sizes are package constants, so no small instance can be built.
-  The descriptor data through the queues is checked to a depth of 8 cycles
+* The DMA read delivery is proved to a bounded depth only, 13 cycles from
+  reset in ``make formal`` and 14 in ``make formal-long``. The instance has
+  two slots of four beats and order queues of four entries, a plain
+  register stands in for each triplicated one, and the memory answers
+  OKAY with no aborts and no upsets. Retries, parity rewinds, aborts and
+  the wait for order queue space are not reached, and that every
+  requested beat is delivered in the end is not proved.
+* The descriptor data through the queues is checked to a depth of 8 cycles
   only (``make formal``).
 
 Missed targets

@@ -10,6 +10,7 @@ depth13: depth 13
 depth14: depth 14
 cover: mode cover
 cover: depth 16
+cover: vcd off
 
 [engines]
 bmc: abc bmc3
