@@ -245,8 +245,8 @@ they are given. The proof script defines them as below.
 The data width, the output queue depth and the client count keep their
 values. The proof reads a stand-in for ``mnc_tmr_reg``
 (``formal/common/mnc_tmr_reg_plain.sv``), a plain register with the same
-enable and reset value, because three copies of every register made even
-shallow runs too slow. The triplicated register proof above shows that the
+enable and reset value, so the proof holds one copy of the state instead
+of three. The triplicated register proof above shows that the
 voted output equals this plain register. No upsets are injected, so no
 parity error occurs on delivery.
 
@@ -344,10 +344,10 @@ Results
 
 Times are wall clock for one ``make formal`` run on an eight-core machine
 with a load average of about 75 from other jobs, so they vary. The whole
-run took 760 seconds and ended with 12 passed, 0 failed. The pdr proof
+run took 616 seconds and ended with 12 passed, 0 failed. The pdr proof
 without helpers was run alone by ``make formal-long`` on an idle machine,
 and the DMA read delivery to depth 14 by ``make formal-long ONLY=dma_rd``
-beside the ``make formal`` run.
+beside an earlier ``make formal`` run.
 
 .. list-table::
    :header-rows: 1
@@ -361,32 +361,32 @@ beside the ``make formal`` run.
      - abc pdr
      - full proof
      - proved
-     - 1.3 s
+     - 2.0 s
    * - FIFO, depth 3
      - abc pdr
      - full proof
      - proved
-     - 1.8 s
+     - 1.9 s
    * - FIFO covers, depths 2 and 3
      - smtbmc yices
      - 12 and 14 cycles
      - reached
-     - 1.5 s and 1.8 s
+     - 1.1 s and 1.3 s
    * - Triplicated register
      - abc pdr
      - full proof
      - proved
-     - 1.6 s
+     - 1.5 s
    * - Triplicated register cover
      - smtbmc yices
      - 8 cycles
      - reached
-     - 1.4 s
+     - 2.0 s
    * - Descriptor queues, control
      - smtbmc yices, k-induction
      - full proof (k = 4)
      - proved
-     - 5.3 s
+     - 5.5 s
    * - Descriptor queues, control, without helpers (``make formal-long``)
      - abc pdr
      - full proof
@@ -396,17 +396,17 @@ beside the ``make formal`` run.
      - abc bmc3
      - 8 cycles (bounded)
      - no failure
-     - 386.6 s
+     - 289.0 s
    * - Descriptor queue covers
      - smtbmc yices
      - 16 cycles
      - reached
-     - 8.9 s
+     - 7.1 s
    * - Register file push
      - smtbmc yices, k-induction
      - full proof (k = 2)
      - proved
-     - 12.7 s
+     - 9.2 s
    * - Register file push cover
      - smtbmc yices
      - 40 cycles
@@ -416,7 +416,7 @@ beside the ``make formal`` run.
      - abc bmc3
      - 13 cycles (bounded)
      - no failure
-     - 148.0 s
+     - 134.4 s
    * - DMA read delivery (``make formal-long``)
      - abc bmc3
      - 14 cycles (bounded)
@@ -426,7 +426,7 @@ beside the ``make formal`` run.
      - smtbmc yices
      - 16 cycles
      - reached at steps 8 to 13
-     - 190.0 s
+     - 161.4 s
 
 Open items
 ----------
