@@ -1,5 +1,6 @@
-// The proofs define smaller read geometry, because a package constant cannot be a module
-// parameter. Without these defines the design keeps its sizes.
+// proof geometry
+// the read proof sets smaller sizes here, because a package constant cannot be a
+// module parameter
 `ifndef MNC_DMA_BURST_BEATS
 `define MNC_DMA_BURST_BEATS 16
 `endif
