@@ -141,6 +141,7 @@ module mnc_crc_attach
   logic [WordWidth-1:0]    mem_word;
   logic [1:0]              ecc_corrected;
   logic [1:0]              ecc_uncorrectable;
+  logic                    beat_differ;
   logic                    buf_wr_en;
   logic [BufAddrWidth-1:0] buf_wr_addr;
   logic [BeatWidth-1:0]    buf_wr_data;
@@ -359,6 +360,7 @@ module mnc_crc_attach
     .bus_err_o      (rd_bus_err),
     .corrected_o    (ecc_corrected),
     .uncorrectable_o(ecc_uncorrectable),
+    .beat_differ_o  (beat_differ),
     .tmr_mismatch_o (tmr_mismatch[1])
   );
 
@@ -564,7 +566,7 @@ module mnc_crc_attach
       if (ecc_uncorrectable != '0) begin
         errs_d.uncorrectable = 1'b1;
       end
-      if (load_tail && crc_mismatch) begin
+      if ((load_tail && crc_mismatch) || beat_differ) begin
         errs_d.self_check = 1'b1;
       end
       if (parity_fail) begin

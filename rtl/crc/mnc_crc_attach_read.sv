@@ -43,6 +43,7 @@ module mnc_crc_attach_read
   output logic                      bus_err_o,
   output logic [1:0]                corrected_o,
   output logic [1:0]                uncorrectable_o,
+  output logic                      beat_differ_o,
   output logic                      tmr_mismatch_o
 );
 
@@ -60,9 +61,20 @@ module mnc_crc_attach_read
     logic                      first_done;
   } read_t;
 
+  typedef struct packed {
+    logic valid;
+    logic last;
+    logic err;
+  } beat_flags_t;
+
   read_t                     rd_q;
   read_t                     rd_d;
   logic                      beat_fire;
+  beat_flags_t               beat_flags_d;
+  beat_flags_t               beat_flags_q;
+  logic                      beat_flags_mismatch;
+  logic                      read_mismatch;
+  logic [1:0][WordWidth-1:0] beat_data_q;
   logic [CheckWidth-1:0]     beat_check;
   logic                      ram_re;
   logic                      re_stay;
@@ -134,12 +146,12 @@ module mnc_crc_attach_read
     if (rd_req_valid_o && rd_req_ready_i) begin
       rd_d.pending = 1'b0;
     end
-    if (beat_fire) begin
+    if (beat_flags_q.valid) begin
       rd_d.beats_in = rd_q.beats_in + 1'b1;
-      if (rd_data_i.last) begin
+      if (beat_flags_q.last) begin
         rd_d.complete = 1'b1;
       end
-      if (rd_data_i.err) begin
+      if (beat_flags_q.err) begin
         rd_d.bus_err = 1'b1;
       end
     end
@@ -153,20 +165,54 @@ module mnc_crc_attach_read
     .en_i      (1'b1),
     .d_i       (rd_d),
     .q_o       (rd_q),
-    .mismatch_o(tmr_mismatch_o)
+    .mismatch_o(read_mismatch)
   );
+
+  // Every beat is registered before its check bits are formed, because the read data port
+  // comes straight from the DMA's queue correction. The data is held twice and compared at
+  // the write, since it has no check bits yet, and the flags are voted.
+  assign beat_flags_d.valid = beat_fire;
+  assign beat_flags_d.last  = rd_data_i.last;
+  assign beat_flags_d.err   = rd_data_i.err;
+
+  mnc_tmr_reg #(
+    .T(beat_flags_t)
+  ) u_beat_tmr (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (beat_flags_d),
+    .q_o       (beat_flags_q),
+    .mismatch_o(beat_flags_mismatch)
+  );
+
+  // each copy is a kept instance, so synthesis cannot merge the two
+  for (genvar c = 0; c < 2; c++) begin : g_beat
+    mnc_tmr_copy #(
+      .T(logic [WordWidth-1:0])
+    ) u_data (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (rd_data_i.data),
+      .q_o   (beat_data_q[c])
+    );
+  end
+
+  assign beat_differ_o  = beat_flags_q.valid && beat_data_q[0] != beat_data_q[1];
+  assign tmr_mismatch_o = read_mismatch || beat_flags_mismatch;
 
   // beat buffer ports, the buffer itself sits in the parent
   mnc_secded_enc #(
     .DataWidth(WordWidth)
   ) u_beat_ecc (
-    .data_i (rd_data_i.data),
+    .data_i (beat_data_q[0]),
     .check_o(beat_check)
   );
 
-  assign buf_wr_en_o   = beat_fire && !rd_q.complete && rd_q.beats_in < BeatIndexWidth'(Depth);
+  assign buf_wr_en_o   = beat_flags_q.valid && !rd_q.complete &&
+                         rd_q.beats_in < BeatIndexWidth'(Depth);
   assign buf_wr_addr_o = BufAddrWidth'(rd_q.beats_in);
-  assign buf_wr_data_o = {beat_check, rd_data_i.data};
+  assign buf_wr_data_o = {beat_check, beat_data_q[0]};
   assign buf_rd_en_o   = ram_re;
   assign buf_rd_addr_o = BufAddrWidth'(issue_index);
 
@@ -230,7 +276,7 @@ module mnc_crc_attach_read
   a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o));
   a_beat_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_fire |-> rd_q.beats_in < BeatIndexWidth'(Depth) && !rd_q.complete);
+    beat_flags_q.valid |-> rd_q.beats_in < BeatIndexWidth'(Depth) && !rd_q.complete);
   a_beats_bounded: assert property (@(posedge clk_i) disable iff (!rst_ni)
     run_i |-> beats_i <= BeatIndexWidth'(Depth));
   a_read_before_use: assert property (@(posedge clk_i) disable iff (!rst_ni)
