@@ -11,7 +11,7 @@ module mnc_ratmatch_fill
   input  logic                     clk_i,
   input  logic                     rst_ni,
 
-  // block geometry, stable for two cycles before enable_i rises and while it is high
+  // block geometry, stable for three cycles before enable_i rises and while it is high
   input  logic                     enable_i,
   input  logic                     bg_i,
   input  logic [ZcWidth-1:0]       zc_i,
@@ -156,8 +156,8 @@ module mnc_ratmatch_fill
 
   assign load_second_info_left = less_zc(info_end_q, zc_q);
   assign load_second_ncb_left  = less_zc(ncb_q, zc_q);
-  assign load_second_take      = take_of(ColWidth'(3) < info_cols_q, load_second_info_left,
-                                         load_second_ncb_left, zc_q);
+  assign load_second_take      = take_of(ColWidth'(3) < info_cols_q, second_info_left_q,
+                                         second_ncb_left_q, zc_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,7 +184,8 @@ module mnc_ratmatch_fill
       acc_q        <= '0;
       count_q      <= '0;
       word_q       <= '0;
-      // the load takes two steps, inputs first and the takes from them
+      // the load takes three steps: inputs, then the first take and the counts after
+      // column 2, then the take of column 3 from those counts
       zc_q         <= zc_i;
       info_cols_q  <= load_info_cols;
       info_end_q   <= info_end_i;
@@ -238,6 +239,8 @@ module mnc_ratmatch_fill
 `ifndef SYNTHESIS
   a_next_take: assert property (@(posedge clk_i) disable iff (!rst_ni)
     enable_i |-> next_take == take_of(next_is_info, next_info_left, next_ncb_left, zc_q));
+  a_load_settled: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enable_i |-> second_take_q == load_second_take);
   a_count_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q <= CountWidth'(AccWidth));
   a_col_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
