@@ -476,22 +476,25 @@ module tb;
   // single upsets, at most one per block attempt: a voted copy, the beat buffer or a data
   // register, each forced and released so that it holds the flipped value until its next clock
   // edge
-  int unsigned flips[12];
+  int unsigned flips[13];
   int unsigned flip_attempt = 0;
   int unsigned flip_block = 0;
   int unsigned flip_case = 0;
   bit          aim_pad;
+  bit          aim_beat;
 
-  // a pad bit of the first word lives for a cycle or two only, so it is aimed at directly
+  // a pad bit of the first word and a beat ahead of the buffer live for a cycle or two only,
+  // so they are aimed at directly
   always @(negedge clk) begin
     aim_pad = u_dut.src_q.w_valid && u_dut.src_q.w_first && u_dut.blk_q.pad != 0 &&
               $urandom_range(0, 3) == 0;
+    aim_beat = !aim_pad && u_dut.u_read.beat_flags_q.valid && $urandom_range(0, 63) == 0;
     if (upsets && rst_n && !all_done && !abort_now && u_dut.blk_q.state.name() == "StRun" &&
         !(flip_case == cur_case && flip_block == cur_block && flip_attempt == attempt) &&
-        (aim_pad || $urandom_range(0, 40) == 0)) begin
+        (aim_pad || aim_beat || $urandom_range(0, 40) == 0)) begin
       int unsigned kind;
-      kind         = aim_pad ? 10 : $urandom_range(0, 10);
-      if (!aim_pad && kind == 10) begin
+      kind         = aim_pad ? 10 : aim_beat ? 12 : $urandom_range(0, 10);
+      if (!aim_pad && !aim_beat && kind == 10) begin
         kind = 11;
       end
       flip_case    = cur_case;
@@ -587,6 +590,20 @@ module tb;
           force u_dut.w_q = value;
           release u_dut.w_q;
         end
+        12: begin
+          logic [127:0] value;
+          if ($urandom_range(0, 1) == 0) begin
+            value = u_dut.u_read.g_beat[0].u_data.value_q;
+            value[$urandom_range(0, 127)] ^= 1'b1;
+            force u_dut.u_read.g_beat[0].u_data.value_q = value;
+            release u_dut.u_read.g_beat[0].u_data.value_q;
+          end else begin
+            value = u_dut.u_read.g_beat[1].u_data.value_q;
+            value[$urandom_range(0, 127)] ^= 1'b1;
+            force u_dut.u_read.g_beat[1].u_data.value_q = value;
+            release u_dut.u_read.g_beat[1].u_data.value_q;
+          end
+        end
         default: begin
           logic [1023:0] value;
           int unsigned   index;
@@ -641,7 +658,7 @@ module tb;
              flips[0], flips[1], flips[2], flips[3], flips[4], flips[5]);
     $display("flips: cb crc %0d low beat %0d column %0d packer control %0d pad %0d", flips[6],
              flips[7], flips[8], flips[9], flips[10]);
-    $display("double flips in the buffer %0d", flips[11]);
+    $display("double flips in the buffer %0d, staged beat %0d", flips[11], flips[12]);
     $display("%0d corrected, %0d voting events, %0d cycles", corrected, tmr_events, cycle);
     if (errors == 0) begin
       $display("PASS crcattach");
