@@ -624,6 +624,7 @@ module mnc_ratmatch
         end
       end
       RmRefill: begin
+        // the fill loads the block geometry in three steps while the wait lasts
         ctrl_d.refill_wait = refill_wait_q + 2'd1;
         ctrl_d.last_taken  = 1'b0;
         if (refill_wait_q == 2'd2) begin
