@@ -497,6 +497,10 @@ module tb;
       if (!aim_pad && !aim_beat && kind == 10) begin
         kind = 11;
       end
+      // a double flip needs a beat that is written and not yet read, or it falls to the buffer
+      if (kind == 11 && u_dut.u_read.rd_q.beats_in <= u_dut.u_read.rd_q.fetch + 1) begin
+        kind = 2;
+      end
       flip_case    = cur_case;
       flip_block   = cur_block;
       flip_attempt = attempt;
@@ -578,10 +582,8 @@ module tb;
           int unsigned first;
           word  = u_dut.u_read.rd_q.beats_in - 1;
           first = $urandom_range(0, 135);
-          if (u_dut.u_read.rd_q.beats_in > u_dut.u_read.rd_q.fetch + 1) begin
-            u_dut.u_buf.flip_bit(word, first);
-            u_dut.u_buf.flip_bit(word, first + 1);
-          end
+          u_dut.u_buf.flip_bit(word, first);
+          u_dut.u_buf.flip_bit(word, first + 1);
         end
         10: begin
           logic [127:0] value;
