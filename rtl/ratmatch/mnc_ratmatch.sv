@@ -58,6 +58,8 @@ module mnc_ratmatch
   localparam int unsigned WordAddrWidth = BankAddrWidth + 1;
   localparam int unsigned ResidueWidth = $clog2(WordWidth);
   localparam int unsigned TotalWidth = EWidth + 1;
+  localparam int unsigned AddrSplit = 20;
+  localparam int unsigned BeatShift = $clog2(WordWidth / 8);
 
   typedef enum logic [3:0] {
     RmIdle,
@@ -116,12 +118,15 @@ module mnc_ratmatch
     logic [1:0]          refill_wait;
   } ctrl_t;
 
-  // k0 in packed order and the block's output size, recomputed every cycle
+  // k0 in packed order, the block's output size and the low half of its write address,
+  // recomputed every cycle
   typedef struct packed {
     logic [NcbWidth-1:0]   info_end;
     logic [NcbWidth-1:0]   k0_over;
     logic [NcbWidth-1:0]   k0_packed;
     logic [TotalWidth-1:0] total_bits;
+    logic                  addr_carry;
+    logic [AddrSplit-1:0]  addr_low;
   } geometry_t;
 
   // packer state at the end of the block
@@ -282,9 +287,11 @@ module mnc_ratmatch
   logic [NcbWidth-1:0] two_zc;
   logic [NcbWidth-1:0] k0_packed_q;
   stream_t             start_state;
+  mnc_addr_t           start_addr;
 
-  assign two_zc   = NcbWidth'(block.zc) << 1;
-  assign info_end = (NcbWidth'(block.kprime) > two_zc) ? NcbWidth'(block.kprime) - two_zc : '0;
+  assign start_addr = mnc_addr_t'(start_state.beat) << BeatShift;
+  assign two_zc     = NcbWidth'(block.zc) << 1;
+  assign info_end   = (NcbWidth'(block.kprime) > two_zc) ? NcbWidth'(block.kprime) - two_zc : '0;
 
   always_comb begin
     geometry_d.info_end   = info_end;
@@ -292,6 +299,8 @@ module mnc_ratmatch
     geometry_d.k0_packed  = block.k0 - ((geometry.k0_over < NcbWidth'(block.filler)) ?
         geometry.k0_over : NcbWidth'(block.filler));
     geometry_d.total_bits = TotalWidth'(start_state.residue_count) + TotalWidth'(block.e);
+    {geometry_d.addr_carry, geometry_d.addr_low} = (AddrSplit + 1)'(block.out_addr[AddrSplit-1:0]) +
+        (AddrSplit + 1)'(start_addr[AddrSplit-1:0]);
   end
 
   mnc_tmr_reg #(
@@ -538,14 +547,17 @@ module mnc_ratmatch
   assign resp_fire        = out_resp_valid_i && out_resp_ready_o;
   assign stream_window    = (state_q == RmRun && run_started_q) || state_q == RmResp;
 
-  // the request is registered when the divisions end, as its address sum is long
+  // The request is registered when the divisions end. Its address is summed in two halves,
+  // the low one with the geometry a cycle ahead, to keep the carry short.
   dma_req_t req_d;
   dma_req_t req_q;
   logic     req_mismatch;
 
   always_comb begin
     req_d      = '0;
-    req_d.addr = block.out_addr + (mnc_addr_t'(start_state.beat) << $clog2(WordWidth / 8));
+    req_d.addr = {block.out_addr[$bits(mnc_addr_t)-1:AddrSplit] +
+                  start_addr[$bits(mnc_addr_t)-1:AddrSplit] +
+                  ($bits(mnc_addr_t) - AddrSplit)'(geometry.addr_carry), geometry.addr_low};
     req_d.len  = bytes;
     req_d.job  = block.job;
   end
@@ -832,6 +844,8 @@ module mnc_ratmatch
     done_valid_o && !done_ready_i && !abort_q[done_o.job] |=> done_valid_o && $stable(done_o));
   a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_req_valid_o && !out_req_ready_i |=> out_req_valid_o && $stable(out_req_o));
+  a_req_addr: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_req_valid_o |-> out_req_o.addr == block.out_addr + start_addr);
   a_req_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_req_valid_o |-> out_req_o.addr[3:0] == '0);
   a_resp_expected: assert property (@(posedge clk_i) disable iff (!rst_ni)
