@@ -103,8 +103,11 @@ module tb;
     return field(index, 0) == 2 ? ColsBg2 : ColsBg1;
   endfunction
 
+  // odd jobs start 256 bytes below a 1 MiB boundary, so their later blocks carry into the
+  // upper half of the request address
   function automatic mnc_addr_t base_of(int unsigned index);
-    return mnc_addr_t'(40'h10_0000_0000) + mnc_addr_t'(index) * mnc_addr_t'(40'h100_0000);
+    return mnc_addr_t'(40'h10_0000_0000) + mnc_addr_t'(index) * mnc_addr_t'(40'h100_0000) +
+           ((index % 2 == 1) ? mnc_addr_t'(40'hf_ff00) : '0);
   endfunction
 
   initial begin
