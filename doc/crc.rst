@@ -549,6 +549,16 @@ the read is requested only in the start state, when the whole buffer is
 free, so the unit accepts every beat of its stream without waiting for the
 encoder.
 
+Every beat is registered before its check bits are formed, and it is
+written into the buffer one cycle after it was taken. The DMA delivers
+its read data through the correction of its own output queue, and that
+path followed by the encoder did not fit the clock in the codec build. The
+staged data is held in two copies (``u_read.g_beat``), which are compared
+when the beat is written, and its ``valid``, ``last`` and ``err`` flags
+are voted (``u_read.u_beat_tmr``). The beat count, the end of the stream
+and the bus error are taken from the staged beat, so a beat is counted
+only once it is in the buffer.
+
 The word source (``u_read``, module ``mnc_crc_attach_read``, which also
 makes the request and drives the buffer ``u_buf``) reads the buffer one beat ahead of its
 use and forms 128-bit words from two adjacent beats through a funnel
@@ -590,15 +600,15 @@ encode path, so the unit keeps one checkpoint.
 Done record
 -----------
 
-============== ================== ====================================================
+============== ================== ==========================================================
 ``status``     ``kind``           cause
-============== ================== ====================================================
+============== ================== ==========================================================
 ``StageOk``    ``FaultNone``      every column of the block passed without ``err``
 ``StageFatal`` ``FaultSlvErr``    the read ended with a beat that has ``err``
 ``StageRetry`` ``FaultEccUncorr`` an uncorrectable beat in the buffer
-``StageRetry`` ``FaultSelfCheck`` the two CRC copies disagree
+``StageRetry`` ``FaultSelfCheck`` the two CRC copies or the two staged beat copies disagree
 ``StageRetry`` ``FaultParity``    the block parity does not match at the last column
-============== ================== ====================================================
+============== ================== ==========================================================
 
 The first matching row in the table decides. Once a delivery has started,
 the unit always sends all ``Kb`` columns. From the cycle a check has
@@ -624,6 +634,8 @@ match.
 =========================== ========================== ============================================
 state                       protection                 effect of an upset
 =========================== ========================== ============================================
+staged beat data            two copies                 ``StageRetry``, ``FaultSelfCheck``
+staged beat flags           ``u_read.u_beat_tmr``      masked, ``FaultTmr`` event
 beat buffer                 SECDED per beat            one bit corrected and reported, two bits give
                                                        ``StageRetry``, ``FaultEccUncorr``
 buffer output, held beat    SECDED per beat            as the beat buffer
@@ -676,24 +688,30 @@ Performance
 
 In the no-stall run of the unit testbench (``make test
 ONLY=crcattach@perf``, with a memory model that answers at once), a block
-of ``K' = 8448`` bits at ``Zc = 384`` (66 words) sent its done record 83
+of ``K' = 8448`` bits at ``Zc = 384`` (66 words) sent its done record 84
 cycles after its command was taken, the last block of a three-block job
-109 cycles after it, and a block with a single word 25 cycles after it.
-The setup, the step-back of the TB CRC and the serial TB CRC bits add to
-the word count. Because the next command is taken only after the done
-record, the read latency of the memory adds to every block. With the first
-beat of every read 100 cycles after its request (``make test
-ONLY=crcattach@latency``), the same blocks took 183, 207 and 125 cycles.
+109 cycles after it, and a block with a single word 26 cycles after it.
+The setup, the step-back of the TB CRC, the staged beat and the serial TB
+CRC bits add to the word count. Because the next command is taken only
+after the done record, the read latency of the memory adds to every block.
+With the first beat of every read 100 cycles after its request (``make
+test ONLY=crcattach@latency``), the same blocks took 184, 208 and 126
+cycles.
 This is well below the encoding time of a block, so the stage does not
 set the rate of an encode job.
 
 Synthesis of the unit alone at the slow corner (``make synth
 SYNTH_TOP=mnc_crc_attach SYNTH_KEEP= FILELIST=dv/unit/crcattach/lint.f``)
-met the 15.625 ns clock with a worst slack of 0.39 ns, in 36,510 cells
-with 3,333 registers. The beat buffer became five 64-word RAM macros and
+met the 15.625 ns clock with a worst slack of 2.00 ns, in 37,126 cells
+with 3,636 registers. The beat buffer became five 64-word RAM macros and
 four words of flops. The worst path runs from the
 buffer RAM through the SECDED correction and the funnel into the word
-parity.
+parity. The same target gave 1.11 ns on this path, 36,493 cells and 3,371
+registers before the staged beat was added, although the path itself was
+not changed. The staged beat reaches the buffer with more than 10 ns of
+slack. The read data port is not timed in a synthesis of the unit alone,
+because the constraints give its inputs no delay, so the path from the
+DMA that the staged beat shortens shows only in the codec build.
 
 Verification
 ------------
@@ -715,29 +733,32 @@ test                  what it checks
 ===================== ====================================================================
 ``crcattach@1``       every case, every column and request against the expected values
 ``crcattach@2``       the same from a random start state of the unit
-``crcattach@upset``   one upset per block attempt in a voted copy, the beat buffer, the
-                      held beat, the word register (pad bits of the first word included),
-                      the accumulator, the column register or a CRC register, or two bits
-                      of one buffered beat; a delivery without ``err`` must be right, and a
-                      ``StageRetry`` record must follow a delivery with ``err``
+``crcattach@upset``   one upset per block attempt in a voted copy, a staged beat copy, the
+                      beat buffer, the held beat, the word register (pad bits of the first
+                      word included), the accumulator, the column register or a CRC
+                      register, or two bits of one buffered beat; a delivery without
+                      ``err`` must be right, and a ``StageRetry`` record must follow a
+                      delivery with ``err``
 ``crcattach@perf``    no stalls, prints the cycles per block
 ``crcattach@latency`` as ``crcattach@perf`` with a read latency of 100 cycles
 ===================== ====================================================================
 
 Over these five tests (``make coverage ONLY=crcattach``) the unit's line
-coverage was 99.1 % and its branch coverage 96.5 %. The lines not run are
-the default branch of the block sequence and the event kind of a corrected
-beat alone. The branches not taken are, in addition, an abort whose read
+coverage was 99.1 % and its branch coverage 97.0 %. The lines not run are
+the default branch of the block sequence and an abort while the done
+record waits. The branches not taken are, in addition, an abort whose read
 is still running and two events of one kind in one cycle.
 
 In the upset run the assertions ``a_info_stable`` and ``a_column_lanes``
 are turned off, because a flipped bit in the column register breaks them
 on purpose and must be found by the parity instead.
 
-``make crcattach-faults`` plants five faults, each on its own copy of the
+``make crcattach-faults`` plants six faults, each on its own copy of the
 design, and runs ``crcattach@1`` and the upset test with seeds 3, 7 and 11
 against each: no block parity check, no comparison of the CRC copies, no
-step-back of the TB CRC, no masking of the pad bits at the CRC input and
-no ``err`` on the columns after a failed check. The target passes when
-every fault makes at least one run fail. All five were caught, the CRC
-comparison and the column ``err`` on two of the three upset seeds.
+step-back of the TB CRC, no masking of the pad bits at the CRC input, no
+``err`` on the columns after a failed check and no comparison of the
+staged beat copies. A copy must build, and a run fails at its first error,
+because the simulator stops there. The target passes when every fault
+makes at least one run fail. All six were caught, the CRC comparison on
+two of the three upset seeds and the others on all three.
