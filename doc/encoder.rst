@@ -447,8 +447,19 @@ double the rate matcher's flops and cells.
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
 ``mnc_enc``      70,120    9,497     3.44
-``mnc_ratmatch`` 83,377    9,110     0.87
+``mnc_ratmatch`` 83,385    9,173     2.86
 ================ ========= ========= ================
+
+The rate matcher's row is a run after two timing changes. The fill's take
+of column 3 is formed one cycle behind the counts it starts from, and the
+fill loads the block geometry in three steps during the three cycles of
+the refill wait, so the fill takes no longer. The write request address is
+summed in two 20-bit halves, and the low half with its carry is registered
+with the geometry, which the divisions leave many cycles to settle. The
+run before them gave 0.87 ns in 83,377 cells with 9,110 flops, on the
+request address sum, and 1.54 ns on the fill's take. Those two paths now
+have 7.13 ns and 8.44 ns, and the worst path runs through the
+stream reader's position update.
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,
