@@ -224,6 +224,37 @@ against twice ``Zc`` beside the subtractions. The encoder's registered read
 adds one cycle to each pass (725 cycles for a BG1 block, see the encoder
 chapter).
 
+After the table above was recorded, the failing paths of the CRC attach
+stage and the rate matcher were mended as below, and the codec build was
+run after the first two changes and again after the third.
+
+=============== =========== ================================================ ===============================================
+unit            slack (ns)  failing path                                     change
+=============== =========== ================================================ ===============================================
+mnc_crc_attach  -0.711      DMA output-queue pointer through the DMA's       every read beat is registered before its check
+                            queue correction and the beat's SECDED encoder   bits are formed, in two copies compared at the
+                            into the beat buffer flop bank                   write and with voted flags, one cycle more per
+                                                                             block
+mnc_ratmatch    -0.618      lifting size of a fill into its take of column   the take is formed one cycle after the counts
+                            3                                                it starts from, within the refill wait
+mnc_ratmatch    -0.279      saved start state through the 40-bit sum of the  the sum is split into two 20-bit halves, and the
+                            write request address                            low half with its carry is registered with the
+                                                                             geometry
+=============== =========== ================================================ ===============================================
+
+The -0.279 ns path of the rate matcher is from the run after the first two
+changes, which gave +0.430 ns for the CRC attach stage. After the third
+change the CRC attach stage met the clock with +0.371 ns and the rate
+matcher with +1.548 ns, both without failing endpoints. The CRC attach
+stage's worst path is now the buffer read into the word parity, and its
+staged beat is reached from the DMA with 4.25 ns to spare. The rate
+matcher's worst path is now the stream reader's position update, its
+request address has 6.24 ns and the fill's take 7.08 ns. The whole build
+still failed in that run, with -3.804 ns in job control's voted state,
+9,900 failing endpoints and a total negative slack of -18,873 ns. The
+register unit, whose RTL was not changed, gave -0.186 ns with 45 failing
+endpoints against +0.945 ns in the run before, and the DMA +1.368 ns.
+
 A path inside a unit can be slower in the whole build than in a synthesis
 of the unit alone. The CRC attach stage's word parity path had +0.75 ns in
 the unit alone and -0.64 ns in the first run of the whole build, so a unit

@@ -86,12 +86,16 @@ Missed targets
   clock by 0.73 ns at its read data ports and by 2.84 ns inside the unit
   (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``).
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
-  last run, after the timing changes of this release, gave -5.39 ns with
-  8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job
-  control's dispatch state, then the decoder (-2.83 ns), the DMA
-  (-1.28 ns), rate recovery (-0.85 ns), the CRC attach stage (-0.71 ns,
-  from a DMA output-queue pointer into its beat buffer) and the rate
-  matcher (-0.62 ns). The encoder and the encode sequencer meet the clock.
+  last run, after the CRC attach stage registered its read beats and the
+  rate matcher shortened its fill take and request address, gave -3.80 ns
+  with 9,900 failing endpoints and a total negative slack of -18,873 ns,
+  worst in job control's voted state (``u_state``), then the decoder (-3.74
+  ns), rate recovery (-2.25 ns) and the register unit (-0.19 ns, whose RTL
+  was not changed and which gave +0.95 ns in the run before). The CRC attach
+  stage (+0.37 ns), the rate matcher (+1.55 ns), the DMA, the encoder and
+  the encode sequencer meet the clock. The run recorded in the
+  implementation chapter gave -5.39 ns with 8,346 failing endpoints, with
+  the CRC attach stage at -0.71 ns and the rate matcher at -0.62 ns.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the
