@@ -308,17 +308,18 @@ module mnc_fault_issue
       end
     end
 
-    // unload commands one block at a time, in block order
-    if (!cur.unload_pres.valid && !cur.unload_wait.valid && !cur.commit_valid) begin
-      sl = cur.older_slot;
-      if (cur.slot[sl].phase == SlotFree
-          || ((cur.slot[sl].block[0].committed || !cur.slot[sl].block[0].valid)
-              && (cur.slot[sl].block[1].committed || !cur.slot[sl].block[1].valid))) begin
+    // Unload commands one block at a time, in block order. The search reads the voted slots,
+    // because a slot released, allocated or sent to decode in this cycle has no block to unload.
+    if (!q.unload_pres.valid && !q.unload_wait.valid && !q.commit_valid) begin
+      sl = q.older_slot;
+      if (q.slot[sl].phase == SlotFree
+          || ((q.slot[sl].block[0].committed || !q.slot[sl].block[0].valid)
+              && (q.slot[sl].block[1].committed || !q.slot[sl].block[1].valid))) begin
         sl = !sl;
       end
-      if (cur.slot[sl].phase == SlotDecoded && cur.job[cur.slot[sl].block[0].job].phase == JobRun) begin
-        h = cur.slot[sl].block[0].committed ? 1'b1 : 1'b0;
-        if (cur.slot[sl].block[h].valid && !cur.slot[sl].block[h].committed) begin
+      if (q.slot[sl].phase == SlotDecoded && q.job[q.slot[sl].block[0].job].phase == JobRun) begin
+        h = q.slot[sl].block[0].committed ? 1'b1 : 1'b0;
+        if (q.slot[sl].block[h].valid && !q.slot[sl].block[h].committed) begin
           cur.unload_pres = '{valid: 1'b1, slot: sl, half: h};
           unload_set = 1'b1;
         end
