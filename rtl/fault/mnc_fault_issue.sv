@@ -53,7 +53,7 @@ module mnc_fault_issue
     logic                                      blocked;
 
     for (int jj = 0; jj < NumJobs; jj++) begin
-      stride[jj] = ncb_stride(q.job[jj].ncb);
+      stride[jj] = region_stride(q.job[jj]);
     end
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
@@ -106,7 +106,7 @@ module mnc_fault_issue
       end else begin
         pair = OffsetWidth'(q.job[jj].e1) << 1;
       end
-      stride = OffsetWidth'(ncb_stride(q.job[jj].ncb));
+      stride = OffsetWidth'(region_stride(q.job[jj]));
 
       plan[jj].llr_second  =
         mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(plan[jj].e_first)));

@@ -78,6 +78,7 @@ package mnc_fault_pkg;
     logic                  early_term;
     logic                  dual_allowed;
     logic [NcbWidth-1:0]   ncb;
+    logic [StrideWidth-5:0] region_beats;
     logic [CbWidth-1:0]    num_cb;
     logic [CbWidth-1:0]    e1_first;
     logic [EWidth-1:0]     e0;
@@ -222,6 +223,11 @@ package mnc_fault_pkg;
     return mnc_addr_t'({beats, 4'b0000});
   endfunction
 
+  // the region stride of a job, held in beats so that no rounding follows the state register
+  function automatic mnc_addr_t region_stride(job_t job);
+    return mnc_addr_t'({job.region_beats, 4'b0000});
+  endfunction
+
   // length of the store range of all blocks of a job
   function automatic range_end_t store_length(logic [CbWidth-1:0] num_cb,
                                               logic [NcbWidth-1:0] ncb);
@@ -327,6 +333,7 @@ package mnc_fault_pkg;
     job.harq_held     = job.next_harq;
     // the first cycle of the division adds the HARQ address to this length
     job.harq_end      = store_length(entry.desc.num_cb, entry.desc.ncb);
+    job.region_beats  = (StrideWidth - 4)'(ncb_stride(entry.desc.ncb) >> 4);
     job.ils           = zc_lift_set(entry.desc.zc);
     job.div_step      = StepWidth'(DivSteps - 1);
     job.div_rem       = k0_numerator(entry.desc.bg, entry.desc.rv, entry.desc.ncb);
