@@ -87,8 +87,14 @@ module mnc_fault_issue
   end
 
   always_comb begin
-    logic [OffsetWidth-1:0] pair;
     logic [OffsetWidth-1:0] stride;
+    mnc_addr_t              llr_e0;
+    mnc_addr_t              llr_e1;
+    mnc_addr_t              llr_e0_e0;
+    mnc_addr_t              llr_e0_e1;
+    mnc_addr_t              llr_e1_e1;
+    logic                   first_e0;
+    logic                   second_e0;
 
     for (int jj = 0; jj < NumJobs; jj++) begin
       plan[jj].dual = q.job[jj].dual_en && q.job[jj].dual_allowed
@@ -97,23 +103,24 @@ module mnc_fault_issue
       plan[jj].cb_second = q.job[jj].next_cb + 1'b1;
       plan[jj].e_first   = block_e(q.job[jj], q.job[jj].next_cb);
       plan[jj].e_second  = block_e(q.job[jj], plan[jj].cb_second);
+      first_e0           = q.job[jj].next_cb < q.job[jj].e1_first;
+      second_e0          = plan[jj].cb_second < q.job[jj].e1_first;
+      stride             = OffsetWidth'(region_stride(q.job[jj]));
 
-      // the length of a pair from the two sizes, chosen after the sum
-      if (plan[jj].cb_second < q.job[jj].e1_first) begin
-        pair = OffsetWidth'(q.job[jj].e0) << 1;
-      end else if (q.job[jj].next_cb < q.job[jj].e1_first) begin
-        pair = OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1);
-      end else begin
-        pair = OffsetWidth'(q.job[jj].e1) << 1;
-      end
-      stride = OffsetWidth'(region_stride(q.job[jj]));
+      // Every input address is summed for each block size and pair of sizes, and the sizes of
+      // the next blocks only select a sum, which keeps the block compares ahead of the adders.
+      llr_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0)));
+      llr_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1)));
+      llr_e0_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0) << 1));
+      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr,
+                                         OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1)));
+      llr_e1_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1) << 1));
 
-      plan[jj].llr_second  =
-        mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(plan[jj].e_first)));
+      plan[jj].llr_second  = first_e0 ? llr_e0 : llr_e1;
       plan[jj].harq_second = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride));
       if (plan[jj].dual) begin
         plan[jj].next_cb   = q.job[jj].next_cb + CbWidth'(2);
-        plan[jj].next_llr  = mnc_addr_t'(add_offset(q.job[jj].next_llr, pair));
+        plan[jj].next_llr  = second_e0 ? llr_e0_e0 : first_e0 ? llr_e0_e1 : llr_e1_e1;
         plan[jj].next_harq = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride << 1));
       end else begin
         plan[jj].next_cb   = plan[jj].cb_second;
