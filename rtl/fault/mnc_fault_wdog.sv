@@ -29,18 +29,19 @@ module mnc_fault_wdog
     .mismatch_o(tmr_mismatch_o)
   );
 
-  // one timer per stage, restarted on every handshake of the stage
-  logic [WdogWidth-1:0] last;
-
-  assign last = limit_i - 1'b1;
+  // One timer per stage, restarted on every handshake of the stage. A timer trips once its
+  // count plus one reaches the limit, which compares the limit without first decrementing it.
+  logic [NumTimers-1:0][WdogWidth:0] count_next;
 
   always_comb begin
     for (int st = 0; st < NumTimers; st++) begin
-      trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0 && q[st] >= last;
+      count_next[st] = {1'b0, q[st]} + 1'b1;
+      trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0
+                && count_next[st] >= {1'b0, limit_i};
       if (!counting_i[st] || progress_i[st] || trip_o[st]) begin
         d[st] = '0;
       end else begin
-        d[st] = q[st] + 1'b1;
+        d[st] = count_next[st][WdogWidth-1:0];
       end
     end
   end
