@@ -29,19 +29,25 @@ module mnc_fault_wdog
     .mismatch_o(tmr_mismatch_o)
   );
 
-  // One timer per stage, restarted on every handshake of the stage. A timer trips once its
-  // count plus one reaches the limit, which compares the limit without first decrementing it.
-  logic [NumTimers-1:0][WdogWidth:0] count_next;
+  // One timer per stage, restarted on every handshake of the stage. A timer trips once its count
+  // reaches the limit minus one. The test is split into a compare with the limit and a carry-free
+  // check that the count plus one equals the limit, so neither side waits for an adder.
+  function automatic logic next_equals(logic [WdogWidth-1:0] count, logic [WdogWidth-1:0] limit);
+    logic [WdogWidth-1:0] carry_in;
+    logic [WdogWidth-1:0] carry_out;
+    carry_in  = count ^ WdogWidth'(1) ^ limit;
+    carry_out = (count & WdogWidth'(1)) | ((count ^ WdogWidth'(1)) & ~limit);
+    return carry_in == {carry_out[WdogWidth-2:0], 1'b0};
+  endfunction
 
   always_comb begin
     for (int st = 0; st < NumTimers; st++) begin
-      count_next[st] = {1'b0, q[st]} + 1'b1;
       trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0
-                && count_next[st] >= {1'b0, limit_i};
+                && (q[st] >= limit_i || next_equals(q[st], limit_i));
       if (!counting_i[st] || progress_i[st] || trip_o[st]) begin
         d[st] = '0;
       end else begin
-        d[st] = count_next[st][WdogWidth-1:0];
+        d[st] = q[st] + 1'b1;
       end
     end
   end
