@@ -73,6 +73,38 @@ module mnc_fault_events
   logic                            tb_valid;
   retry_count_t                    block_retry;
 
+  // The retries of a cycle are marked per report and counted after the reports, so the counts
+  // take no chain of increments through the report logic.
+  localparam int unsigned RetryLoad = 0;
+  localparam int unsigned RetryWb = 1;
+  localparam int unsigned RetryDec = 2;
+  localparam int unsigned RetryVerdict = 3;
+  localparam int unsigned RetryUnload = 4;
+  localparam int unsigned NumRetryReports = 5;
+
+  logic [NumRetryReports-1:0][NumJobs-1:0]                 job_retried;
+  logic [NumRetryReports-1:0][NumSlots-1:0][NumHalves-1:0] block_retried;
+
+  always_comb begin
+    logic [2:0] count;
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      count = '0;
+      for (int rr = 0; rr < NumRetryReports; rr++) begin
+        count = count + 3'(job_retried[rr][jj]);
+      end
+      retry_ev[jj] = count;
+    end
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        count = '0;
+        for (int rr = 0; rr < NumRetryReports; rr++) begin
+          count = count + 3'(block_retried[rr][ss][hh]);
+        end
+        block_retry[ss][hh] = count[1:0];
+      end
+    end
+  end
+
   assign state_o     = ev;
   assign fault_o     = fault_ev;
   assign log_o       = log_ev;
@@ -93,9 +125,9 @@ module mnc_fault_events
     ev        = q;
     fault_ev  = '0;
     log_ev    = '0;
-    retry_ev  = '0;
+    job_retried = '0;
     block_end = '0;
-    block_retry = '0;
+    block_retried = '0;
     tb_valid  = 1'b0;
     progress = '0;
     j        = 1'b0;
@@ -178,8 +210,8 @@ module mnc_fault_events
           end
           StageRetry: begin
             ev.slot[sl].block[h].load_issued = 1'b0;
-            block_retry[sl][h] = block_retry[sl][h] + 1'b1;
-            retry_ev[j] = retry_ev[j] + 1'b1;
+            block_retried[RetryLoad][sl][h] = 1'b1;
+            job_retried[RetryLoad][j] = 1'b1;
             log_ev[LogLoad] = make_log(q.job[j].tag, cb, UnitRatrec, load_done_i.kind);
           end
           default: begin
@@ -219,8 +251,8 @@ module mnc_fault_events
           end
           StageRetry: begin
             ev.slot[sl].block[h].wb_issued = 1'b0;
-            block_retry[sl][h] = block_retry[sl][h] + 1'b1;
-            retry_ev[j] = retry_ev[j] + 1'b1;
+            block_retried[RetryWb][sl][h] = 1'b1;
+            job_retried[RetryWb][j] = 1'b1;
             log_ev[LogWb] = make_log(q.job[j].tag, cb, UnitRatrec, wb_done_i.kind);
           end
           default: begin
@@ -257,13 +289,13 @@ module mnc_fault_events
           end
           StageRetry: begin
             log_ev[LogDec] = make_log(q.job[j].tag, cb, UnitDec, dec_done_i.kind);
-            retry_ev[j] = retry_ev[j] + 1'b1;
+            job_retried[RetryDec][j] = 1'b1;
             // an uncorrectable channel word needs the slot loaded again
             ev.slot[sl].phase = (dec_done_i.kind == FaultEccUncorr) ? SlotLoad : SlotReady;
             for (int hh = 0; hh < NumHalves; hh++) begin
               if (ev.slot[sl].block[hh].valid && !ev.slot[sl].block[hh].committed) begin
                 ev.hd_pending[ev.slot[sl].hd_buf][hh] = 1'b0;
-                block_retry[sl][hh] = block_retry[sl][hh] + 1'b1;
+                block_retried[RetryDec][sl][hh] = 1'b1;
                 if (dec_done_i.kind == FaultEccUncorr) begin
                   ev.slot[sl].block[hh].load_issued = 1'b0;
                   ev.slot[sl].block[hh].loaded      = 1'b0;
@@ -319,8 +351,8 @@ module mnc_fault_events
           ev.commit_valid              = 1'b1;
           ev.commit.discard            = 1'b1;
           ev.slot[sl].phase            = SlotReady;
-          retry_ev[j]                  = retry_ev[j] + 1'b1;
-          block_retry[sl][h] = block_retry[sl][h] + 1'b1;
+          job_retried[RetryVerdict][j] = 1'b1;
+          block_retried[RetryVerdict][sl][h] = 1'b1;
           if (verdict_i.status == StageRetry) begin
             log_ev[LogUnload] = make_log(q.job[j].tag, cb, UnitCrc, verdict_i.kind);
           end else begin
@@ -372,7 +404,7 @@ module mnc_fault_events
           end
           StageRetry: begin
             // the output stage repeats the block from its checkpoint and reports again
-            retry_ev[j] = retry_ev[j] + 1'b1;
+            job_retried[RetryUnload][j] = 1'b1;
             ev.job[j].unload_trips = bump(q.job[j].unload_trips);
             log_ev[LogUnload] =
               make_log(q.job[j].tag, unload_done_i.cb, UnitCrc, unload_done_i.kind);
