@@ -88,6 +88,8 @@ module mnc_fault
   logic   record_post;
 
   job_stats_t [NumJobs-1:0] stats;
+  logic       [NumJobs-1:0] stats_clear;
+  logic       [NumJobs-1:0] stats_counting;
 
   // all control state, voted every cycle
   mnc_tmr_reg #(
@@ -542,11 +544,13 @@ module mnc_fault
       end
     end
 
-    // logged error events of the units, counted by the statistics
+    // Logged error events of the units, counted by the statistics. A job counts from its
+    // dispatch until its record is taken, which the counting flags give without the events.
     for (int k = 0; k < NumErrSrcs; k++) begin
-      if (err_i[k].valid && d.job[err_i[k].job].phase != JobIdle && err_i[k].uncorrectable) begin
+      if (err_i[k].valid && stats_counting[err_i[k].job] && err_i[k].uncorrectable) begin
         j = err_i[k].job;
-        log_req[LogErr+k] = make_log(d.job[j].tag, CbNone, err_unit(k), err_i[k].kind);
+        log_req[LogErr+k] = make_log(stats_clear[j] ? disp_job.tag : q.job[j].tag, CbNone,
+                                     err_unit(k), err_i[k].kind);
       end
     end
 
@@ -715,8 +719,6 @@ module mnc_fault
 
   // fault log entries, one waiting per source
   // results of the jobs
-  logic       [NumJobs-1:0]      stats_clear;
-  logic       [NumJobs-1:0]      stats_counting;
   logic       [NumJobs-1:0][3:0] retry_add;
 
   // a job counts from its dispatch until its record is taken
