@@ -300,10 +300,15 @@ The encode sequencer alone, synthesized at the slow corner with
 has 3,401 cells and a worst slack of +0.76 ns, on a path from its state to
 the fault output, with the ports' 6 ns budget of the SDC. Job control of
 the decode-only build alone (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``)
-has a worst slack of -0.82 ns, from a slot phase through the unload choice
-into the sequencing state. The worst paths into the statistics, the fault
-log and the dispatch state have -0.32 ns, +2.18 ns and +3.86 ns. Job
-control of the codec build has not been synthesized alone.
+meets the clock with a worst slack of +0.68 ns, from the oldest-job pointer
+into a block's retry count. The worst paths into the statistics, the fault
+log and the dispatch state have +0.86 ns, +1.82 ns and +3.69 ns. The same
+run gave -0.82 ns with 144 failing endpoints, from a slot phase through the
+unload choice into the sequencing state, before the unload choice read the
+voted slots, the region stride was held in the job context, the watchdog
+trip test lost its decrement and the retries of the stage reports were
+counted after the reports. Job control of the codec build has not been
+synthesized alone.
 
 Dual-block mode
 ---------------
@@ -519,7 +524,8 @@ HARQ ordering
 
 A job with HARQ_STORE reserves its whole store range, from its HARQ
 address to that address plus ``C`` times the region stride (``Ncb``
-rounded up to 16 bytes), at dispatch. The length is computed in the
+rounded up to 16 bytes), at dispatch. The stride is kept in the job
+context in units of 16 bytes. The length is computed in the
 dispatch pipeline and added to the address in the first cycle of the
 ``k0`` division, before any later job can run. The reservation is released block
 by block from the bottom. Its held part starts at the region of the

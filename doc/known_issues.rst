@@ -75,11 +75,15 @@ Missed targets
   the read shifter, row parity, settled bits and largest message. The same
   run on the RTL just before those checks gave -2.53 ns with 5,946 failing
   endpoints on the same path, and an earlier run with the ``Q`` register
-  check gave -1.44 ns. Job control alone
-  gives -0.82 ns with 144 failing endpoints (-1.11 ns and 237 before its
-  registered retry-limit check and HARQ ordering holds), rate recovery
-  -1.04 ns (with the count of every corrected word of a cycle), and the
-  schedule unit meets the clock.
+  check gave -1.44 ns. Job control alone meets the clock by 0.68 ns
+  (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its unload
+  choice, HARQ ordering holds, watchdog trip and retry counts were
+  shortened (-0.82 ns with 144 failing endpoints before, and -1.11 ns
+  before its registered retry-limit check). The 384-lane build has not
+  been synthesized on that RTL, so its job-control figure above is still
+  the one of the older RTL. Rate recovery alone gives -1.04 ns (with the
+  count of every corrected word of a cycle), and the schedule unit meets
+  the clock.
   The DMA's delivery loop has since been shortened (head entry of each
   order queue held in the delivery state, next state formed beside the
   arbiter, one residue decoder per client). Alone, the DMA now meets the
