@@ -34,10 +34,10 @@ module mnc_fault_wdog
   // check that the count plus one equals the limit, so neither side waits for an adder.
   function automatic logic next_equals(logic [WdogWidth-1:0] count, logic [WdogWidth-1:0] limit);
     logic [WdogWidth-1:0] carry_in;
-    logic [WdogWidth-1:0] carry_out;
+    logic [WdogWidth-2:0] carry_out;
     carry_in  = count ^ WdogWidth'(1) ^ limit;
-    carry_out = (count & WdogWidth'(1)) | ((count ^ WdogWidth'(1)) & ~limit);
-    return carry_in == {carry_out[WdogWidth-2:0], 1'b0};
+    carry_out = (WdogWidth - 1)'((count & WdogWidth'(1)) | ((count ^ WdogWidth'(1)) & ~limit));
+    return carry_in == {carry_out, 1'b0};
   endfunction
 
   always_comb begin
