@@ -39,7 +39,12 @@ Features not built
   and ``mnc_fault`` passed its merged check, but the kept check of
   ``mnc_fault`` had not finished after 72 minutes (its output partition
   ``abort_job_o`` timed out in the pdr strategy after 30 minutes and was
-  still in the sat strategy), so it is not proved on that RTL. ``make
+  still in the sat strategy), so it is not proved on that RTL. After the
+  timing changes that followed (unload choice from the voted slots, region
+  stride in the job context, watchdog trip test, retry counts of the stage
+  reports), ``mnc_fault_wdog`` and ``mnc_fault_dispatch`` passed both
+  checks again. The kept check of ``mnc_fault`` was not run on that RTL,
+  because it takes more than an hour. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,
