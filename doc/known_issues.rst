@@ -43,7 +43,7 @@ Features not built
   timing changes that followed (unload choice from the voted slots, region
   stride in the job context, watchdog trip test, retry counts of the stage
   reports), ``mnc_fault_wdog`` and ``mnc_fault_dispatch`` passed both
-  checks again. The kept check of ``mnc_fault`` was not run on that RTL,
+  checks again, and ``mnc_fault`` passed its merged check. The kept check of ``mnc_fault`` was not run on that RTL,
   because it takes more than an hour. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
