@@ -53,7 +53,7 @@ module mnc_fault_issue
     logic                                      blocked;
 
     for (int jj = 0; jj < NumJobs; jj++) begin
-      stride[jj] = ncb_stride(q.job[jj].ncb);
+      stride[jj] = region_stride(q.job[jj]);
     end
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
@@ -87,8 +87,14 @@ module mnc_fault_issue
   end
 
   always_comb begin
-    logic [OffsetWidth-1:0] pair;
     logic [OffsetWidth-1:0] stride;
+    mnc_addr_t              llr_e0;
+    mnc_addr_t              llr_e1;
+    mnc_addr_t              llr_e0_e0;
+    mnc_addr_t              llr_e0_e1;
+    mnc_addr_t              llr_e1_e1;
+    logic                   first_e0;
+    logic                   second_e0;
 
     for (int jj = 0; jj < NumJobs; jj++) begin
       plan[jj].dual = q.job[jj].dual_en && q.job[jj].dual_allowed
@@ -97,23 +103,24 @@ module mnc_fault_issue
       plan[jj].cb_second = q.job[jj].next_cb + 1'b1;
       plan[jj].e_first   = block_e(q.job[jj], q.job[jj].next_cb);
       plan[jj].e_second  = block_e(q.job[jj], plan[jj].cb_second);
+      first_e0           = q.job[jj].next_cb < q.job[jj].e1_first;
+      second_e0          = plan[jj].cb_second < q.job[jj].e1_first;
+      stride             = OffsetWidth'(region_stride(q.job[jj]));
 
-      // the length of a pair from the two sizes, chosen after the sum
-      if (plan[jj].cb_second < q.job[jj].e1_first) begin
-        pair = OffsetWidth'(q.job[jj].e0) << 1;
-      end else if (q.job[jj].next_cb < q.job[jj].e1_first) begin
-        pair = OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1);
-      end else begin
-        pair = OffsetWidth'(q.job[jj].e1) << 1;
-      end
-      stride = OffsetWidth'(ncb_stride(q.job[jj].ncb));
+      // Every input address is summed for each block size and pair of sizes, and the sizes of
+      // the next blocks only select a sum, which keeps the block compares ahead of the adders.
+      llr_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0)));
+      llr_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1)));
+      llr_e0_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0) << 1));
+      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr,
+                                         OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1)));
+      llr_e1_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1) << 1));
 
-      plan[jj].llr_second  =
-        mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(plan[jj].e_first)));
+      plan[jj].llr_second  = first_e0 ? llr_e0 : llr_e1;
       plan[jj].harq_second = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride));
       if (plan[jj].dual) begin
         plan[jj].next_cb   = q.job[jj].next_cb + CbWidth'(2);
-        plan[jj].next_llr  = mnc_addr_t'(add_offset(q.job[jj].next_llr, pair));
+        plan[jj].next_llr  = second_e0 ? llr_e0_e0 : first_e0 ? llr_e0_e1 : llr_e1_e1;
         plan[jj].next_harq = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride << 1));
       end else begin
         plan[jj].next_cb   = plan[jj].cb_second;
@@ -308,17 +315,18 @@ module mnc_fault_issue
       end
     end
 
-    // unload commands one block at a time, in block order
-    if (!cur.unload_pres.valid && !cur.unload_wait.valid && !cur.commit_valid) begin
-      sl = cur.older_slot;
-      if (cur.slot[sl].phase == SlotFree
-          || ((cur.slot[sl].block[0].committed || !cur.slot[sl].block[0].valid)
-              && (cur.slot[sl].block[1].committed || !cur.slot[sl].block[1].valid))) begin
+    // Unload commands one block at a time, in block order. The search reads the voted slots,
+    // because a slot released, allocated or sent to decode in this cycle has no block to unload.
+    if (!q.unload_pres.valid && !q.unload_wait.valid && !q.commit_valid) begin
+      sl = q.older_slot;
+      if (q.slot[sl].phase == SlotFree
+          || ((q.slot[sl].block[0].committed || !q.slot[sl].block[0].valid)
+              && (q.slot[sl].block[1].committed || !q.slot[sl].block[1].valid))) begin
         sl = !sl;
       end
-      if (cur.slot[sl].phase == SlotDecoded && cur.job[cur.slot[sl].block[0].job].phase == JobRun) begin
-        h = cur.slot[sl].block[0].committed ? 1'b1 : 1'b0;
-        if (cur.slot[sl].block[h].valid && !cur.slot[sl].block[h].committed) begin
+      if (q.slot[sl].phase == SlotDecoded && q.job[q.slot[sl].block[0].job].phase == JobRun) begin
+        h = q.slot[sl].block[0].committed ? 1'b1 : 1'b0;
+        if (q.slot[sl].block[h].valid && !q.slot[sl].block[h].committed) begin
           cur.unload_pres = '{valid: 1'b1, slot: sl, half: h};
           unload_set = 1'b1;
         end
