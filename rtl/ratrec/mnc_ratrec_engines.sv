@@ -52,6 +52,7 @@ module mnc_ratrec_engines
   logic   [NumStreams-1:0]               head_par;
   logic   [NumStreams-1:0]               pop;
   logic   [NumStreams-1:0][KeyWidth-1:0] frontier;
+  logic   [NumStreams-1:0]               frontier_valid;
   logic   [NumStreams-1:0]               done;
   logic   [NumStreams-1:0]               err;
 
@@ -65,32 +66,33 @@ module mnc_ratrec_engines
       .NumVals (NumVals),
       .entry_t (entry_t)
     ) u_stream (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .zc_i        (zc_i),
-      .dual_i      (dual_i),
-      .half_i      (half_i),
-      .skip_en_i   (skip_en_i),
-      .kf_i        (kf_i),
-      .len_i       (len_i),
-      .kb_col_i    (kb_col_i),
-      .eq_i        (eq_i),
-      .init_i      (init_i[s]),
-      .active_i    (active_i[s]),
-      .v_i         (v_i),
-      .k_i         (k_i),
-      .ready_o     (ready[s]),
-      .load_i      (load_i),
-      .vals_i      (vals_i[s][NumVals-1:0]),
-      .cnt_i       (CntWidth'(cnt_i[s])),
-      .head_valid_o(head_valid[s]),
-      .head_o      (head[s]),
-      .head_par_o  (head_par[s]),
-      .pop_i       (pop[s]),
-      .frontier_o  (frontier[s]),
-      .done_o      (done[s]),
-      .err_o       (err[s])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_i),
+      .zc_i            (zc_i),
+      .dual_i          (dual_i),
+      .half_i          (half_i),
+      .skip_en_i       (skip_en_i),
+      .kf_i            (kf_i),
+      .len_i           (len_i),
+      .kb_col_i        (kb_col_i),
+      .eq_i            (eq_i),
+      .init_i          (init_i[s]),
+      .active_i        (active_i[s]),
+      .v_i             (v_i),
+      .k_i             (k_i),
+      .ready_o         (ready[s]),
+      .load_i          (load_i),
+      .vals_i          (vals_i[s][NumVals-1:0]),
+      .cnt_i           (CntWidth'(cnt_i[s])),
+      .head_valid_o    (head_valid[s]),
+      .head_o          (head[s]),
+      .head_par_o      (head_par[s]),
+      .pop_i           (pop[s]),
+      .frontier_o      (frontier[s]),
+      .frontier_valid_o(frontier_valid[s]),
+      .done_o          (done[s]),
+      .err_o           (err[s])
     );
   end
 
@@ -120,6 +122,28 @@ module mnc_ratrec_engines
     end
   end
 
+  // Keys are compared by a tree over their bits. A rippled compare of the whole key after the
+  // frontier's adder does not fit the cycle.
+  localparam int unsigned TreeLevels = $clog2(KeyWidth);
+  localparam int unsigned TreeBits = 1 << TreeLevels;
+
+  function automatic logic key_less(logic [KeyWidth-1:0] a, logic [KeyWidth-1:0] b);
+    logic [TreeBits-1:0] x;
+    logic [TreeBits-1:0] y;
+    logic [TreeBits-1:0] less;
+    logic [TreeBits-1:0] same;
+    x    = TreeBits'(a);
+    y    = TreeBits'(b);
+    less = ~x & y;
+    same = ~(x ^ y);
+    // each level joins every bit with the one a step above it, and bit 0 ends with the result
+    for (int unsigned level = 0; level < TreeLevels; level++) begin
+      less = (less >> (1 << level)) | ((same >> (1 << level)) & less);
+      same = (same >> (1 << level)) & same;
+    end
+    return less[0];
+  endfunction
+
   // oldest chunk first, once no stream can still make an older one; every pair of keys is
   // compared at once, because keys of different streams never tie
   logic [NumStreams-1:0][NumStreams-1:0] older;
@@ -130,8 +154,8 @@ module mnc_ratrec_engines
   always_comb begin
     for (int unsigned i = 0; i < NumStreams; i++) begin
       for (int unsigned j = 0; j < NumStreams; j++) begin
-        older[i][j] = i == j || !head_valid[j] || head[i].key < head[j].key;
-        below[i][j] = head[i].key < frontier[j];
+        older[i][j] = i == j || !head_valid[j] || key_less(head[i].key, head[j].key);
+        below[i][j] = !frontier_valid[j] || key_less(head[i].key, frontier[j]);
       end
       best[i]    = head_valid[i] && &older[i];
       pick_oh[i] = grant_en_q && best[i] && &below[i];

@@ -39,6 +39,7 @@ module mnc_ratrec_stream
   output logic                            head_par_o,
   input  logic                            pop_i,
   output logic   [KeyWidth-1:0]           frontier_o,
+  output logic                            frontier_valid_o,
   output logic                            done_o,
   output logic                            err_o
 );
@@ -162,7 +163,6 @@ module mnc_ratrec_stream
   logic                comp_b;
   logic [RunWidth-1:0] rem_a;
   logic [OffWidth-1:0] off_a;
-  logic [RunWidth-1:0] n_a;
   logic [RunWidth-1:0] n_b;
   logic [RunWidth-1:0] n_c;
   logic [CntWidth-1:0] consumed;
@@ -199,42 +199,79 @@ module mnc_ratrec_stream
   assign rem_a    = runs[0].len - used_q;
   assign off_a    = runs[0].off + OffWidth'(used_q);
 
-  // the values a cycle can place depend on the runs and the free places only, so the count
-  // is a single minimum
+  // The cycle's stop is a position counted from the start of the head run. The run ends and the
+  // stop come from registers alone, and the values on hand are compared as used_q + cnt_q, so
+  // the count of the cycle waits for one adder instead of a chain through the run lengths.
   localparam int unsigned SumWidth = RunWidth + 2;
 
-  logic [SumWidth-1:0] reach_a;
-  logic [SumWidth-1:0] reach_b;
+  logic [SumWidth-1:0] end_a;
+  logic [SumWidth-1:0] end_b;
+  logic [SumWidth-1:0] stop;
+  logic [SumWidth-1:0] reach;
+  logic [SumWidth-1:0] stop_at;
   logic [SumWidth-1:0] limit;
   logic [SumWidth-1:0] have;
+  logic [RunWidth-1:0] bound_a;
+  logic [RunWidth-1:0] bound_b;
+  logic [RunWidth-1:0] bound_c;
   logic                take_any;
+  logic                reach_stop;
 
   assign take_any = running && run_valid[0];
   assign have     = SumWidth'(cnt_q);
-  assign reach_a  = SumWidth'(rem_a);
-  assign reach_b  = SumWidth'(rem_a) + SumWidth'(runs[1].len);
+  assign end_a    = SumWidth'(runs[0].len);
+  assign end_b    = SumWidth'(runs[0].len) + SumWidth'(runs[1].len);
+  assign reach    = SumWidth'(used_q) + have;
+
+  // a run stops one value short of its end when no pending place is left for its chunk
+  assign bound_a = (free == '0) ? rem_a - 1'b1 : rem_a;
+  assign bound_b = (free == 2'd1) ? runs[1].len - 1'b1 : runs[1].len;
+  assign bound_c = runs[2].len - 1'b1;
+
+  // Every choice of the stop and of the values it leaves behind is at most two adders from the
+  // registers. The adders are rippled, so a longer chain would not fit the cycle.
+  logic [SumWidth-1:0] len_bc;
+  logic [SumWidth-1:0] short_a;
+  logic [SumWidth-1:0] short_b;
+  logic [SumWidth-1:0] rem_short;
+  logic [SumWidth-1:0] rem_wide;
+
+  assign len_bc    = SumWidth'(runs[1].len) + SumWidth'(runs[2].len);
+  assign short_a   = SumWidth'(runs[0].len) - 1'b1;
+  assign short_b   = SumWidth'(runs[1].len) - 1'b1;
+  assign rem_wide  = SumWidth'(rem_a);
+  assign rem_short = SumWidth'(runs[0].len) + ~SumWidth'(used_q);
+
+  // The choice is an and-or of one-hot terms, so that synthesis does not share an adder behind a
+  // multiplexer on the late free count.
+  logic [4:0] stop_pick;
+
+  assign stop_pick[0] = free == '0;
+  assign stop_pick[1] = !stop_pick[0] && !run_valid[1];
+  assign stop_pick[2] = !stop_pick[0] && run_valid[1] && free == 2'd1;
+  assign stop_pick[3] = !stop_pick[0] && run_valid[1] && free != 2'd1 && !run_valid[2];
+  assign stop_pick[4] = !stop_pick[0] && run_valid[1] && free != 2'd1 && run_valid[2];
+
+  assign stop  = ({SumWidth{stop_pick[0]}} & short_a) |
+                 ({SumWidth{stop_pick[1]}} & end_a) |
+                 ({SumWidth{stop_pick[2]}} & (end_a + short_b)) |
+                 ({SumWidth{stop_pick[3]}} & end_b) |
+                 ({SumWidth{stop_pick[4]}} & (short_a + len_bc));
+  assign limit = ({SumWidth{stop_pick[0]}} & rem_short) |
+                 ({SumWidth{stop_pick[1]}} & rem_wide) |
+                 ({SumWidth{stop_pick[2]}} & (rem_wide + short_b)) |
+                 ({SumWidth{stop_pick[3]}} & (rem_wide + SumWidth'(runs[1].len))) |
+                 ({SumWidth{stop_pick[4]}} & (rem_short + len_bc));
+
+  assign reach_stop = reach <= stop;
+  assign stop_at    = reach_stop ? reach : stop;
 
   always_comb begin
-    if (free == '0) begin
-      limit = reach_a - 1'b1;
-    end else if (!run_valid[1]) begin
-      limit = reach_a;
-    end else if (free == 2'd1) begin
-      limit = reach_b - 1'b1;
-    end else if (!run_valid[2]) begin
-      limit = reach_b;
-    end else begin
-      limit = reach_b + SumWidth'(runs[2].len) - 1'b1;
-    end
-  end
-
-  always_comb begin
-    comp_a   = take_any && free != '0 && have >= reach_a;
-    comp_b   = comp_a && run_valid[1] && free >= 2'd2 && have >= reach_b;
-    consumed = !take_any ? '0 : (have <= limit) ? cnt_q : CntWidth'(limit);
-    n_a      = comp_a ? rem_a : RunWidth'(consumed);
-    n_b      = comp_b ? runs[1].len : comp_a ? RunWidth'(SumWidth'(consumed) - reach_a) : '0;
-    n_c      = comp_b ? RunWidth'(SumWidth'(consumed) - reach_b) : '0;
+    comp_a   = take_any && free != '0 && reach >= end_a;
+    comp_b   = comp_a && run_valid[1] && free >= 2'd2 && reach >= end_b;
+    consumed = take_any ? CntWidth'(stop_at - SumWidth'(used_q)) : '0;
+    n_b      = comp_b ? runs[1].len : comp_a ? RunWidth'(stop_at - end_a) : '0;
+    n_c      = comp_b ? RunWidth'(stop_at - end_b) : '0;
   end
 
   assign push_final = running && finished && acc_mask_q != '0 && free != '0;
@@ -249,15 +286,9 @@ module mnc_ratrec_stream
   logic [ChunkLanes-1:0][ValW-1:0] data_b;
   logic [ChunkLanes-1:0]           lanes_c;
   logic [ChunkLanes-1:0][ValW-1:0] data_c;
-  logic [  SumWidth-1:0]           have_b;
-  logic [  SumWidth-1:0]           limit_b;
-  logic [  SumWidth-1:0]           have_c;
-  logic [  SumWidth-1:0]           limit_c;
+  logic [  SumWidth-1:0]           reach_b;
 
-  assign have_b  = have - reach_a;
-  assign limit_b = limit - reach_a;
-  assign have_c  = have - reach_b;
-  assign limit_c = limit - reach_b;
+  assign reach_b = end_b - SumWidth'(used_q);
 
   always_comb begin
     lanes_a = '0;
@@ -272,8 +303,7 @@ module mnc_ratrec_stream
         if (a == int'(off_a) + t) begin
           fill_a[a]  = 1'b1;
           data_a[a]  = vals_q[t];
-          lanes_a[a] = take_any && SumWidth'(t) < have && SumWidth'(t) < limit &&
-                       RunWidth'(t) < rem_a;
+          lanes_a[a] = take_any && SumWidth'(t) < have && RunWidth'(t) < bound_a;
         end
         if (t == int'(rem_a) + a) begin
           data_b[a] = vals_q[t];
@@ -282,9 +312,10 @@ module mnc_ratrec_stream
           data_c[a] = vals_q[t];
         end
       end
-      lanes_b[a] = comp_a && SumWidth'(a) < have_b && SumWidth'(a) < limit_b &&
-                   RunWidth'(a) < runs[1].len;
-      lanes_c[a] = comp_b && SumWidth'(a) < have_c && SumWidth'(a) < limit_c;
+      lanes_b[a] = comp_a && run_valid[1] && SumWidth'(a) + end_a < reach &&
+                   RunWidth'(a) < bound_b;
+      lanes_c[a] = comp_b && run_valid[2] && SumWidth'(a) + end_b < reach &&
+                   RunWidth'(a) < bound_c;
     end
   end
 
@@ -330,18 +361,15 @@ module mnc_ratrec_stream
   always_comb begin
     vals_left = vals_q;
     if (take_any) begin
-      vals_left = '0;
-      for (int unsigned t = 0; t < NumVals; t++) begin
-        for (int unsigned u = 0; u < NumVals; u++) begin
-          if (SumWidth'(u) == SumWidth'(t) + limit) begin
-            vals_left[t] = vals_q[u];
-          end
+      for (int unsigned k = 0; k < SumWidth; k++) begin
+        if (limit[k]) begin
+          vals_left = vals_left >> (ValW * (1 << k));
         end
       end
     end
   end
 
-  assign drained  = take_any ? have <= limit : cnt_q == '0;
+  assign drained  = take_any ? reach_stop : cnt_q == '0;
   assign beat_pop = running && drained && beat_valid;
 
   // pending chunks after pop and pushes
@@ -442,8 +470,9 @@ module mnc_ratrec_stream
       ctl_next.pcount = pcount_next;
       ctl_next.m      = m_now;
       ctl_next.taken  = consumed;
-      ctl_next.used   = comp_b ? n_c : comp_a ? n_b : used_q + n_a;
-      ctl_next.cnt    = drained ? (beat_valid ? head_cnt : '0) : cnt_q - consumed;
+      ctl_next.used   = comp_b ? n_c : comp_a ? n_b : take_any ? RunWidth'(stop_at) : used_q;
+      ctl_next.cnt    = drained ? (beat_valid ? head_cnt : '0) :
+                        take_any ? CntWidth'(reach - stop) : cnt_q;
       if (push_final) begin
         ctl_next.acc_mask = '0;
       end else if (comp_b) begin
@@ -519,9 +548,11 @@ module mnc_ratrec_stream
   assign done_o       = state_q == StRun && (!active_q || (finished && acc_mask_q == '0 &&
                                                            pcount_q == '0 && !beat_valid));
 
-  // lower bound on the key of every chunk still to come, the unfinished last chunk included
-  assign frontier_o = (running && !(finished && acc_mask_q == '0)) ?
-                      KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'd1), 3'(StreamId)}) : '1;
+  // Lower bound on the key of every chunk still to come, the unfinished last chunk included. Its
+  // valid bit goes out apart from the key, so the end of the stream does not wait at the head of
+  // the arbiter's key compare.
+  assign frontier_o       = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'd1), 3'(StreamId)});
+  assign frontier_valid_o = running && !(finished && acc_mask_q == '0);
 
   // parity of the write address, bank and mask of the head chunk, which travels with it
   logic [ColWidth-1:0] head_addr;
