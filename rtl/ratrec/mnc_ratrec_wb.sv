@@ -59,6 +59,7 @@ module mnc_ratrec_wb
 
   typedef struct packed {
     gran_t                    data;
+    logic                     erased;
     logic [CurWidth-1:0]      cnt;
     logic [1:0][CurWidth-1:0] cnt_copy;
   } piece_t;
@@ -206,8 +207,11 @@ module mnc_ratrec_wb
   gran_t               piece_data;
   logic [CurWidth-1:0] piece_cnt;
 
-  // an uncorrectable word goes out as zeros, which the region holds as erasures
-  assign piece_in.data     = rd_uncorrectable_i ? '0 : rd_data_i;
+  // An uncorrectable word goes out as zeros, which the region holds as erasures. The word is
+  // queued as read with a flag and cleared on the way out, to keep the late flag off the
+  // queue's data and parity.
+  assign piece_in.data     = rd_data_i;
+  assign piece_in.erased   = rd_uncorrectable_i;
   assign piece_in.cnt      = meta_cnt_q;
   assign piece_in.cnt_copy = {2{meta_cnt_q}};
   assign fifo_flush        = aborted_q || cmd_start;
@@ -234,7 +238,7 @@ module mnc_ratrec_wb
   assign piece_cnt  = (piece_head.cnt & piece_head.cnt_copy[0]) |
                       (piece_head.cnt & piece_head.cnt_copy[1]) |
                       (piece_head.cnt_copy[0] & piece_head.cnt_copy[1]);
-  assign piece_data = piece_head.data;
+  assign piece_data = piece_head.erased ? '0 : piece_head.data;
 
   // Byte funnel into 16-byte beats. Every byte carries its parity bit from the piece queue to
   // the beat register, which is checked as the beat leaves.
@@ -281,6 +285,24 @@ module mnc_ratrec_wb
                                                          BeatWidth'(wr_left_q);
   assign limit   = (wr_clip < space) ? wr_clip : space;
 
+  // The bytes of the cycle and the end of the beat are decided by comparisons against the
+  // registered fill, in parallel, instead of waiting for the take and its sum.
+  localparam int unsigned SrcWidth = CurWidth + 1;
+
+  logic                  take_all;
+  logic  [BeatWidth-1:0] fill_limit;
+  logic  [ SrcWidth-1:0] src_end;
+
+  assign take_all   = aborted_q || CurWidth'(limit) <= src_left;
+  assign fill_limit = fill_q + limit;
+  assign src_end    = SrcWidth'(fill_q) + SrcWidth'(src_left);
+
+  // both remainders of the region are formed before the take is known
+  logic [NcbWidth-1:0] wr_left_next;
+
+  assign wr_left_next = ({NcbWidth{take_all}} & (wr_left_q - NcbWidth'(limit))) |
+                        ({NcbWidth{!take_all}} & (wr_left_q - NcbWidth'(src_left)));
+
   // an aborted block still sends every beat of its request, with zero data
   always_comb begin
     src      = from_piece ? piece_data : cur_q;
@@ -309,9 +331,10 @@ module mnc_ratrec_wb
         end
       end
     end
-    fill_end = fill_q + take;
+    fill_end = take_all ? fill_limit : BeatWidth'(src_end);
     for (int unsigned i = 0; i < BeatBytes; i++) begin
-      take_byte[i]  = BeatWidth'(i) >= fill_q && BeatWidth'(i) < fill_end;
+      take_byte[i]  = BeatWidth'(i) >= fill_q && BeatWidth'(i) < fill_limit &&
+                      (aborted_q || SrcWidth'(i) < src_end);
       merged[i]     = take_byte[i] ? placed[i] : acc_q[i];
       merged_par[i] = take_byte[i] ? placed_par[i] : acc_par_q[i];
     end
@@ -326,8 +349,8 @@ module mnc_ratrec_wb
     end
   end
 
-  assign beat_full = advance && take == space;
-  assign beat_end  = advance && wr_left_q == NcbWidth'(take);
+  assign beat_full = advance && take_all && space <= wr_clip;
+  assign beat_end  = advance && take_all && wr_clip <= space && wr_left_q <= NcbWidth'(BeatBytes);
   assign piece_pop = advance && from_piece && piece_valid && !aborted_q;
 
   always_comb begin
@@ -394,9 +417,9 @@ module mnc_ratrec_wb
     end
 
     if (advance) begin
-      ctl_d.wr_left = wr_left_q - NcbWidth'(take);
+      ctl_d.wr_left = wr_left_next;
       if (!aborted_q) begin
-        ctl_d.cur_left = src_left - CurWidth'(take);
+        ctl_d.cur_left = take_all ? src_left - CurWidth'(limit) : '0;
       end
       ctl_d.fill = (beat_full || beat_end) ? '0 : fill_end;
     end
