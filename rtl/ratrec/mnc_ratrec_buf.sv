@@ -680,32 +680,68 @@ module mnc_ratrec_buf
     end
   end
 
-  // counts of the cycle by job
+  // Counts of the cycle by job. The bank flags are added by a tree and the single events by
+  // their own small sum, and each total adds these two to the owed count, because a rippled
+  // count of every flag in turn does not fit the cycle.
+  localparam int unsigned TreeLevels = $clog2(NumBanks);
+  localparam int unsigned TreeBits = 1 << TreeLevels;
+
+  function automatic logic [TotalWidth-1:0] count_ones(logic [NumBanks-1:0] flags);
+    logic [TreeBits-1:0][TotalWidth-1:0] part;
+    for (int unsigned k = 0; k < TreeBits; k++) begin
+      part[k] = (k < NumBanks) ? TotalWidth'(flags[k]) : '0;
+    end
+    for (int unsigned level = 0; level < TreeLevels; level++) begin
+      for (int unsigned k = 0; k < TreeBits; k += 2 << level) begin
+        part[k] = part[k] + part[k+(1<<level)];
+      end
+    end
+    return part[0];
+  endfunction
+
   logic [1:0][TotalWidth-1:0] corr_total;
   logic [1:0][TotalWidth-1:0] uncorr_total;
   logic      [TotalWidth-1:0] corr_take;
   logic      [TotalWidth-1:0] uncorr_take;
+  logic      [TotalWidth-1:0] bank_corr;
+  logic      [TotalWidth-1:0] bank_uncorr;
   mnc_err_t                   send_counted;
 
+  assign bank_corr   = count_ones(out_corrected_q);
+  assign bank_uncorr = count_ones(out_uncorrectable_q);
+
+  // The job tests stay in if statements, so that an unknown job in simulation drops its count
+  // as before instead of making the owed counts unknown for good.
   always_comb begin
     for (int unsigned j = 0; j < 2; j++) begin
-      corr_total[j]   = TotalWidth'(owed_q.corrected[j]);
-      uncorr_total[j] = TotalWidth'(owed_q.uncorrectable[j]);
-    end
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      corr_total[dec_err.job]   += TotalWidth'(out_corrected_q[b]);
-      uncorr_total[dec_err.job] += TotalWidth'(out_uncorrectable_q[b]);
-    end
-    for (int unsigned e = 0; e < 2; e++) begin
-      if (sent_err[e] || lost_err[e]) begin
-        corr_total[next_err[e].job]   += TotalWidth'(sent_err[e] && next_err[e].corrected);
-        uncorr_total[next_err[e].job] += TotalWidth'(sent_err[e] && next_err[e].uncorrectable);
-        corr_total[fresh_err[e].job]  += TotalWidth'(lost_err[e] && fresh_err[e].corrected);
-        uncorr_total[fresh_err[e].job] += TotalWidth'(lost_err[e] && fresh_err[e].uncorrectable);
+      logic [2:0]            event_corr;
+      logic [2:0]            event_uncorr;
+      logic [TotalWidth-1:0] read_corr;
+      logic [TotalWidth-1:0] read_uncorr;
+      event_corr   = '0;
+      event_uncorr = '0;
+      read_corr    = '0;
+      read_uncorr  = '0;
+      if (tmr_event && load_job_i == j[0]) begin
+        event_corr = 3'd1;
       end
-    end
-    if (tmr_event) begin
-      corr_total[load_job_i] += 1'b1;
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (sent_err[e] && next_err[e].job == j[0]) begin
+          event_corr   += 3'(next_err[e].corrected);
+          event_uncorr += 3'(next_err[e].uncorrectable);
+        end
+        if (lost_err[e] && fresh_err[e].job == j[0]) begin
+          event_corr   += 3'(fresh_err[e].corrected);
+          event_uncorr += 3'(fresh_err[e].uncorrectable);
+        end
+      end
+      if (dec_err.job == j[0]) begin
+        read_corr   = bank_corr;
+        read_uncorr = bank_uncorr;
+      end
+      corr_total[j]   = TotalWidth'(owed_q.corrected[j]) + TotalWidth'(event_corr) + read_corr;
+      uncorr_total[j] = TotalWidth'(owed_q.uncorrectable[j]) + TotalWidth'(event_uncorr) +
+                        read_uncorr;
     end
 
     corr_take   = '0;
@@ -733,8 +769,10 @@ module mnc_ratrec_buf
       corr_left   = corr_total[j];
       uncorr_left = uncorr_total[j];
       if (send_err.valid && send_err.job == j[0]) begin
-        corr_left   = corr_left - corr_take;
-        uncorr_left = uncorr_left - uncorr_take;
+        corr_left   = (corr_total[j] > TotalWidth'(EventMax)) ?
+                      corr_total[j] - TotalWidth'(EventMax) : '0;
+        uncorr_left = (uncorr_total[j] > TotalWidth'(EventMax)) ?
+                      uncorr_total[j] - TotalWidth'(EventMax) : '0;
       end
       owed_d.corrected[j]     = (corr_left >= TotalWidth'(1 << OwedWidth)) ? '1 :
                                                                               OwedWidth'(corr_left);
