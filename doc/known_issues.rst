@@ -84,7 +84,13 @@ Missed targets
   order queue held in the delivery state, next state formed beside the
   arbiter, one residue decoder per client). Alone, the DMA now meets the
   clock by 0.73 ns at its read data ports and by 2.84 ns inside the unit
-  (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``).
+  (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``). The paths between
+  registers of rate recovery have since been shortened too. Alone, it now
+  fails only at the decoder read ports, by 0.95 ns against their 6 ns
+  output delay, and its worst path between registers, from a RAM read into
+  the read-modify-write base parity, meets the clock by 0.40 ns (``make
+  synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``). The whole build has not been
+  synthesized again since.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, after the timing changes of this release, gave -5.39 ns with
   8,346 failing endpoints (-4.78 ns and 35,837 before them), worst in job

@@ -225,43 +225,67 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 341,078 cells and
-misses 15.625 ns by 1.04 ns at worst, with 3,221 failing endpoints. Of
-these, 3,073 are the decoder read outputs, which come straight from the
-RAM read and its correction and are timed there against the 6 ns output
-delay that the constraints give every port. In the whole build they end
-at the decoder's own input register instead. The other 148 are paths
-between registers of the engines and the write-back, which do not pass the
-error count logic. Before the decoder's error flags were counted per bank,
-the same command gave -0.93 ns with only the 3,073 port endpoints failing,
-and every path between registers met the clock by at least 0.16 ns. The
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 354,251 cells and
+misses 15.625 ns by 0.95 ns at worst, with 3,073 failing endpoints. All of
+them are the decoder read outputs, which come straight from the RAM read
+and its correction and are timed there against the 6 ns output delay that
+the constraints give every port. The RAM macro alone takes 5.2 ns from the
+clock to its data. In the whole build these paths end at the decoder's own
+input register instead. Every path between registers meets the clock. The
 worst paths are these.
 
-=============================================== =============
-path                                            worst slack
-=============================================== =============
-RAM read to ``ch_rd_err_o`` (port budget 6 ns)  -1.04 ns
-RAM read to ``ch_rd_data_o`` (port budget 6 ns) -0.98 ns
-engine used count to its shadow copy            -0.42 ns
-load mode to chunk arbiter queue                -0.13 ns
-RAM read to write-back piece parity             -0.04 ns
-load control to the owed error counts           +0.05 ns
-=============================================== =============
+================================================== =============
+path                                               worst slack
+================================================== =============
+RAM read to ``ch_rd_err_o`` (port budget 6 ns)     -0.95 ns
+RAM read to ``ch_rd_data_o`` (port budget 6 ns)    -0.86 ns
+RAM read to the read-modify-write base parity      +0.40 ns
+write-back funnel control to its beat register     +0.49 ns
+RAM read to write-back piece parity                +0.64 ns
+engine pending count to its value register         +1.47 ns
+engine stream index to the chunk arbiter queue     +1.61 ns
+chunk-write error event to the owed error counts   +6.40 ns
+================================================== =============
 
-Before the split was built twice, the same command gave 335,939 cells and
--0.88 ns, with 197 failing paths between registers (the worst, -0.40 ns,
-from an engine's used count into its pending chunks). The RAM read paths
-to the ports do not pass the split, and their slack moves by a few
-hundredths of a nanosecond from one netlist to the next.
+Before the changes below, the same command gave 341,078 cells and
+-1.04 ns, with 148 failing paths between registers besides the ports: an
+engine's used count into its shadow copy (-0.42 ns), the load mode into
+the chunk arbiter queue (-0.13 ns) and the RAM read into the write-back
+piece parity (-0.04 ns), while the owed error counts met the clock by
+0.05 ns. The RAM read paths to the ports do not pass the changed logic.
+Two runs of the same RTL gave the same slacks, but between runs whose RTL
+differed elsewhere in the unit, paths that no change touched moved by up
+to 1.5 ns, so a margin of a few tenths of a nanosecond does not hold for
+every later change.
 
 The decoder's request is registered at the unit boundary (``u_ch_req``).
 The split source and the engines' value count follow the load state one
 cycle late in ``u_mode``, so the state decode reaches neither the split
 register nor the chunk arbiter. The slot clear holds its filler bounds
-relative to the column being cleared (``u_clear``). Each stream engine
-selects the carry into the upper 16 bits of its keys and frontier instead
-of rippling it, and the write-back funnel places a piece by the registered
-fill level, so only the take of the cycle is late.
+relative to the column being cleared (``u_clear``). The adders and
+comparisons of the netlists read during the timing work were rippled, so
+the long paths keep few adders in series and use trees where many terms
+meet:
+
+* Each stream engine counts the values on hand from the start of its head
+  run (``used_q + cnt_q``) and compares them with run ends that come from
+  registers. The stop of the cycle and the shift of the remaining values
+  are chosen by a one-hot select among sums at most two adders deep, the
+  lane enables do not wait for that choice, and the remaining values pass
+  a logarithmic shifter.
+* The carry into the upper 16 bits of an engine's keys and frontier is
+  selected instead of rippled. The frontier's valid bit leaves the engine
+  apart from its key, and the arbiter compares keys by a tree over their
+  bits.
+* The write-back funnel places a piece by the registered fill level and
+  compares the fill with the room in the beat, the region and the piece in
+  parallel, so neither the bytes of the cycle nor the end of the beat wait
+  for the take. A piece of an uncorrectable word is queued as read with a
+  flag and cleared at the output of the piece queue, which keeps the late
+  flag off the queue's data and parity.
+* The error counts add the decoder read's bank flags by a tree, and each
+  job's total is the sum of its owed count, that tree and the few single
+  events of the cycle.
 
 Channel buffer
 --------------
