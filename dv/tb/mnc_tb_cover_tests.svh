@@ -723,6 +723,6 @@ task automatic run_cover_test(input string name);
     "cover_unload_watchdog": test_cover_unload_watchdog();
     "cover_decode_retry": test_cover_decode_retry();
     "cover_channel_retry": test_cover_channel_retry();
-    default:              $fatal(1, "unknown test %s", name);
+    default:              run_cover_jc_test(name);
   endcase
 endtask
