@@ -150,10 +150,41 @@ task automatic test_cover_hd_retry();
   finish_test();
 endtask
 
+// An encode job is the oldest job while every write is held, so the unload trips of a decode job
+// behind it are charged past it. Both end OK once the writes go out.
+task automatic test_cover_unload_encode();
+  localparam int unsigned Limit = 1500;
+  mnc_desc_t desc;
+  mnc_tb_job encode;
+  mnc_tb_job decode;
+  require_codec_build();
+  bring_up();
+  host.apb_write(RegLogCount, 32'h0);
+  set_limits(Limit, 7);
+  u_mem.set_write_hold(1'b1);
+  push_encode(load_codec_case("bg1_z384_c8"), 0, 16'hcf00, 0, encode);
+  encode.retries_free = 1'b1;
+  desc = job_at(small_bg2(16'hcf01), 2);
+  stage_input(desc, 0);
+  host.push_job(desc, 1, 1'b1, decode);
+  decode.retries_free = 1'b1;
+
+  wait (u_dut.unload_cmd_valid === 1'b1);
+  host.idle(Limit * 5 / 2);
+  if (encode.seen != 0) sb.fail("the encode job ended while its writes were held");
+  u_mem.set_write_hold(1'b0);
+  host.drain(1_000_000);
+  expect_log(16'hcf01, UnitCrc, FaultWatchdog, "CRC/WATCHDOG");
+  if (decode.record.retries == 0) sb.fail("the held decode output counted no retry");
+  set_limits(32'h0010_0000, 2);
+  finish_test();
+endtask
+
 task automatic run_cover_jc_test(input string name);
   case (name)
     "cover_withdraw": test_cover_withdraw();
     "cover_hd_retry": test_cover_hd_retry();
+    "cover_unload_encode": test_cover_unload_encode();
     default:          $fatal(1, "unknown test %s", name);
   endcase
 endtask
