@@ -135,9 +135,13 @@ no data. ``COV_CI_JOBS`` sets its jobs, ``JOBS`` by default.
 
 The list holds the first 27 tests in the order of ``make coverage-rank``
 over the decode-only and codec top-level tests of the run below, with the
-file list of the codec testbench. Each decode-only test of the list runs
-there as it does in its own build. The unit testbenches are left out,
-because each of them adds a build.
+file list of the codec testbench, and after them the six tests that were
+written for the missed branches of job control (``cover_channel_retry``,
+``cover_withdraw_decode``, ``cover_withdraw_wb``,
+``cover_withdraw_unload``, ``cover_hd_retry`` and
+``cover_unload_encode``). Each decode-only test of the list runs there as
+it does in its own build. The unit testbenches are left out, because each
+of them adds a build.
 
 Counting
 --------
@@ -177,6 +181,17 @@ simulator with the change.
 Verilator also requires a type to be declared before a task that uses it,
 even across included files, so ``dv/tb/tb.sv`` includes the directed
 upset tasks after the upset tests that declare their types.
+
+Verilator 5.052 stopped the translation of the codec testbench with an
+internal error (``EnumItemRef can't deref back to an Enum``, reported at
+the enumeration item ``u_dut.u_crc.StEmit`` that ``mnc_tb_protect_tests.svh``
+reads) once tests were added that read the schedule unit's scrubber
+signals or a constant of its package. Variants of the same tests that read
+only the schedule RAM's ports passed or failed the translation without a
+pattern that was found, and ``verilator --lint-only`` with the same
+options passed where the translation failed. These tests (a double-bit
+word in the BG2 layer table, one under the idle scrubber and one met by an
+encode pass) passed in the simulator but were left out of the project.
 
 Exclusions
 ----------

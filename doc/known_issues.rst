@@ -122,7 +122,13 @@ Missed targets
 Failing tests
 -------------
 
-No test of the list is marked as a known failure.
+* ``cover_withdraw_load`` fails on the assertion ``a_cmd_stable`` of the
+  rate recovery unit. Job control withdraws the load command of block 1 in
+  the cycle after ``abort_job_o`` rises, as the job control chapter
+  specifies, but the assertion requires a presented command to stay valid
+  and unchanged until it is taken and has no exception for an aborted job,
+  as the output stage's assertion has. The test is marked ``known``, and
+  its withdrawal of the load command is not counted by coverage.
 
 Other checks not met
 --------------------

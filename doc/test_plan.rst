@@ -356,6 +356,28 @@ cover_decode_retry     two bits of every P RAM word toggled every 50 cycles duri
 cover_channel_retry    two bits of every channel-buffer word toggled every 40 cycles:   pass
                        a BG1 job and a HARQ combine and store job each fault under
                        RETRY_LIMIT 1, and a later job ends OK
+cover_withdraw_load    a BG2 Zc 16 job (C = 3) with input reads answered after 2,000    fail
+                       cycles faults on its first load trip under WDOG_LIMIT 300 and
+                       RETRY_LIMIT 0 while the load of block 1 waits, with a
+                       RATREC/WATCHDOG and a FAULT/RETRIES entry, and a later job
+                       ends OK. See Known issues
+cover_withdraw_decode  the same with a BG1 Zc 64 job (C = 2) decoding 30 iterations     pass
+                       against WDOG_LIMIT 2,000 while block 1 waits for the decoder:
+                       FAULT, a DEC/WATCHDOG entry
+cover_withdraw_wb      the same with a HARQ_STORE job (C = 3) whose writes are held,    pass
+                       so that the write-back of a later block waits: FAULT, a
+                       FAULT/RETRIES entry, and a reset clears the output stage
+cover_withdraw_unload  the same with a C = 2 job whose output writes are held and a     pass
+                       plain job queued behind: both FAULT, and the job behind has
+                       its own CRC/WATCHDOG and FAULT/RETRIES entries
+cover_hd_retry         four bits of every hard-decision buffer word, two in each        pass
+                       half, toggled every 30 cycles: a BG2 Zc 256 job faults after
+                       its retries under RETRY_LIMIT 1 with CRC/ECC_UNCORR and
+                       FAULT/RETRIES entries, and a later job ends OK
+cover_unload_encode    an encode job (BG1 Zc 384, C = 8) as the oldest job and a        pass
+                       decode job behind it, every write held for 2.5 WDOG_LIMIT once
+                       the decode unloads: the decode job has a CRC/WATCHDOG entry
+                       and a retry, and both end OK (codec build)
 error_charge           job A (BG1 Zc 24, C = 2) and job B (BG2 Zc 16) in flight         pass
                        together, A as job 0 and B as job 1, with write responses
                        3,000 cycles late so that A is posted after B has decoded.
