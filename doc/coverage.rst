@@ -172,11 +172,13 @@ until it drops the reset, which gives every unit its falling edge.
 Verilator 5.052 stops a run at time zero with a null pointer where a
 ``wait`` reads an automatic variable that a fork shares, because it
 evaluates the condition of the wait outside the task, before the task has
-run. The three such variables of the top-level tests (in ``test_invalid``,
-``test_seu`` and ``test_upset_class``) are therefore declared ``static``.
-No two calls of these tasks overlap, so nothing else changes, and
-``invalid``, ``upset_class_crc_emit`` and ``upset_dec_block`` passed in the
-simulator with the change.
+run. The four such variables of the top-level tests (in ``test_invalid``,
+``test_seu``, ``test_upset_class`` and ``test_abort_idle_bound``) are
+therefore declared ``static``. No two calls of these tasks overlap, so
+nothing else changes, and ``invalid``, ``upset_class_crc_emit``,
+``upset_dec_block`` and ``abort_idle_bound`` passed in the simulator with
+the change. Because the wait is evaluated at time zero, one such variable
+stops every test of the build, not only its own.
 
 Verilator also requires a type to be declared before a task that uses it,
 even across included files, so ``dv/tb/tb.sv`` includes the directed
@@ -188,10 +190,11 @@ the enumeration item ``u_dut.u_crc.StEmit`` that ``mnc_tb_protect_tests.svh``
 reads) once tests were added that read the schedule unit's scrubber
 signals or a constant of its package. Variants of the same tests that read
 only the schedule RAM's ports passed or failed the translation without a
-pattern that was found, and ``verilator --lint-only`` with the same
-options passed where the translation failed. These tests (a double-bit
-word in the BG2 layer table, one under the idle scrubber and one met by an
-encode pass) passed in the simulator but were left out of the project.
+pattern that was found, and one variant that failed under ``make
+coverage-ci`` passed five times when the same command was started from a
+shell. These tests (a double-bit word in the BG2 layer table, one under
+the idle scrubber and one met by an encode pass) passed in the simulator
+but were left out of the project.
 
 Exclusions
 ----------
@@ -288,31 +291,46 @@ Job control and the schedule unit stay below 90 % of their branches. The
 lines that they miss in this run fall into the groups below. Those marked
 flop are reached only by a flop upset, which this build cannot inject, and
 the tests named run them in the simulator. Those marked RAM are reached by
-an uncorrectable word in a RAM that the injector of this build can flip,
-but no test does so yet. The rest are reachable from the ports but not
-met by any test.
+an uncorrectable word in a RAM that the injector of this build can flip.
+Those marked ports are reachable from the ports, and those marked none
+are not reached by any input, for the reason given.
 
 ================================================ ====== ===========================================
 lines                                            kind   how they are reached
 ================================================ ====== ===========================================
 ``mnc_fault_dispatch``: the second sample after  flop   ``upset_cfg``
 a configuration parity error (``DispHold``)
-``mnc_fault_events``: ``load_done`` and          RAM    a channel-buffer word with two bad bits
-``wb_done`` RETRY past the retry limit,                 read by the load or the write-back, or
-``dec_done`` RETRY of kind ECC_UNCORR (reload,          by the decoder
+``mnc_fault_events``: ``load_done`` and          RAM    ``cover_channel_retry``, which was not in
+``wb_done`` RETRY past the retry limit,                 the run above
+``dec_done`` RETRY of kind ECC_UNCORR (reload,
 and the fault of a job with HARQ_STORE)
-``mnc_fault_events``: verdict FATAL and RETRY,   flop,  ``upset_output_retry``, or a hard-decision
-``unload_done`` RETRY                            RAM    buffer word with two bad bits
+``mnc_fault_events``: verdict RETRY              RAM    ``cover_hd_retry`` and
+                                                        ``error_count_halves_double``, which were
+                                                        not in the run above
+``mnc_fault_events``: verdict FATAL              none   the output stage sends a verdict with
+                                                        status OK or RETRY only, so only an upset
+                                                        of the verdict reaches it
+``mnc_fault_events``: ``unload_done`` RETRY      flop   ``upset_output_retry``
 ``mnc_fault_enc``: RETRY and FATAL of            flop   ``codec_enc_retry``, ``codec_tbin_retry``,
 ``tbin_done``, ``enc_done`` and ``rm_done``             ``ratmatch@upset_state`` (unit)
-``mnc_fault``: withdrawal at an abort of a       ports  an abort in the cycles in which a command
-command that is presented but not accepted, and         is presented and not yet accepted
-of a pending commit
-``mnc_fault``: an unload-stage trip while the    ports  an encode job as the oldest job while a
-oldest job is not a running decode job                  decode block waits on the output stage
+``mnc_fault``: withdrawal at an abort of a       ports  ``cover_withdraw_decode`` and
+command that is presented but not accepted, and         ``cover_withdraw_unload``. The withdrawal
+of a pending commit                                     of a load command stops
+                                                        ``cover_withdraw_load`` on an assertion of
+                                                        the rate recovery unit (see Known issues)
+``mnc_fault``: an unload-stage trip while the    ports  ``cover_unload_encode`` (an encode job as
+oldest job is not a running decode job                  the oldest job) and
+                                                        ``cover_withdraw_unload`` (a faulted job as
+                                                        the oldest job)
 ``mnc_fault``: the bodies of the functions that  none   their call is reached in every trip. The
 find the block a trip charges and its log entry         cause of the missing count was not found
-``mnc_sched``: the scrubber's forced grant       ports  a port kept busy for 48 cycles
+``mnc_sched``: the scrubber's forced grant       flop   an upset of the scrubber's timer. The
+                                                        decoder's stream reads at most one word per
+                                                        pair of edges that the decoder takes, one
+                                                        edge a cycle, so the port is free within
+                                                        every few cycles and the scrubber's early
+                                                        request is granted first. The encoder's
+                                                        stream yields to that request
 ``mnc_sched``: read-word parity, lockstep,       flop   ``upset_sched_word``, ``upset_stream_pair``,
 list parity and masked TMR events                       ``upset_sched_state``
 ``mnc_sched_stream``: list parity and error      flop   ``upset_stream_pair``
@@ -320,19 +338,16 @@ edges, and an extension column past the table
 ``mnc_sched_load``: a staged word or input beat  flop   ``upset_sched_state``
 with a parity error and the second pass, and a
 header stream without its last flag
-``mnc_sched_skid``: the spare entry of the       ports  a loader that stalls while a beat waits
-loader's input register
+``mnc_sched_skid``: the spare entry of the       flop   an upset of the register's state. The
+loader's input register                                 loader takes a beat in every cycle of its
+                                                        header and body states, and beats arrive
+                                                        only in those states, so the main entry is
+                                                        never held while a second beat arrives
 ================================================ ====== ===========================================
 
 No exclusion was added for these lines, so the figures above count them
-as missed.
-
-``cover_channel_retry`` was added after the run above. Its data from
-``make coverage-ci COV_CI_LIST`` set to its line alone, merged with the
-data of that run by ``verilator_coverage`` and reported by ``make
-coverage-report``, give 90.9 % of the lines and 87.3 % of the branches of
-job control and 95.7 % and 93.3 % in total. It is not in
-``dv/coverage_ci.list``.
+as missed. The kinds of the two rows of the schedule unit that were
+marked ports before were found by reading the RTL, not by a test.
 
 Build and run time
 ------------------

@@ -128,7 +128,10 @@ Failing tests
   specifies, but the assertion requires a presented command to stay valid
   and unchanged until it is taken and has no exception for an aborted job,
   as the output stage's assertion has. The test is marked ``known``, and
-  its withdrawal of the load command is not counted by coverage.
+  its withdrawal of the load command is not counted by coverage. The
+  write-back unit's ``a_cmd_stable`` has the same form, so a withdrawn
+  write-back command would fail it too. No test has reached that
+  withdrawal, and this was found by reading the RTL.
 
 Other checks not met
 --------------------
