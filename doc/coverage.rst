@@ -190,9 +190,10 @@ the enumeration item ``u_dut.u_crc.StEmit`` that ``mnc_tb_protect_tests.svh``
 reads) once tests were added that read the schedule unit's scrubber
 signals or a constant of its package. Variants of the same tests that read
 only the schedule RAM's ports passed or failed the translation without a
-pattern that was found, and one variant that failed under ``make
-coverage-ci`` passed five times when the same command was started from a
-shell. These tests (a double-bit word in the BG2 layer table, one under
+pattern that was found. One variant stopped at that error within 15 s
+in each of its runs under ``make coverage-ci``, while the same command
+started from a shell ran 40 s without it in seven runs, after which it
+was stopped. These tests (a double-bit word in the BG2 layer table, one under
 the idle scrubber and one met by an encode pass) passed in the simulator
 but were left out of the project.
 
