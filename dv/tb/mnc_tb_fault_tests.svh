@@ -661,7 +661,7 @@ task automatic test_abort_idle_bound();
   mnc_desc_t       desc;
   mnc_tb_job       job;
   bit              logged;
-  static longint unsigned abort_cycle;
+  longint unsigned abort_cycle;
   longint unsigned release_cycle;
   longint unsigned post_cycle;
   bring_up();
