@@ -172,13 +172,17 @@ until it drops the reset, which gives every unit its falling edge.
 Verilator 5.052 stops a run at time zero with a null pointer where a
 ``wait`` reads an automatic variable that a fork shares, because it
 evaluates the condition of the wait outside the task, before the task has
-run. The four such variables of the top-level tests (in ``test_invalid``,
-``test_seu``, ``test_upset_class`` and ``test_abort_idle_bound``) are
-therefore declared ``static``. No two calls of these tasks overlap, so
-nothing else changes, and ``invalid``, ``upset_class_crc_emit``,
-``upset_dec_block`` and ``abort_idle_bound`` passed in the simulator with
-the change. Because the wait is evaluated at time zero, one such variable
-stops every test of the build, not only its own.
+run. The three such variables of the top-level tests (in ``test_invalid``,
+``test_seu`` and ``test_upset_class``) are therefore declared ``static``.
+No two calls of these tasks overlap, so nothing else changes, and
+``invalid``, ``upset_class_crc_emit`` and ``upset_dec_block`` passed in the
+simulator with the change. Because the wait is evaluated at time zero, one
+such variable stops every test of the build, not only its own.
+``abort_cycle`` of ``test_abort_idle_bound`` is such a variable. With
+the tests of this release, every test of ``make coverage-ci`` stopped at time zero with a null pointer at its wait
+(``mnc_tb_fault_tests.svh`` line 689). Declared ``static`` it passed in
+the simulator, but the translation of the codec testbench then stopped
+with the internal error described below, so the change was not kept.
 
 Verilator also requires a type to be declared before a task that uses it,
 even across included files, so ``dv/tb/tb.sv`` includes the directed
@@ -350,6 +354,17 @@ No exclusion was added for these lines, so the figures above count them
 as missed. The kinds of the two rows of the schedule unit that were
 marked ports before were found by reading the RTL, not by a test.
 
+``cover_channel_retry`` was added after the run above. Its data from
+``make coverage-ci COV_CI_LIST`` set to its line alone, merged with the
+data of that run by ``verilator_coverage`` and reported by ``make
+coverage-report``, give 90.9 % of the lines and 87.3 % of the branches of
+job control and 95.7 % and 93.3 % in total. No figures were measured for
+``cover_withdraw_decode``, ``cover_withdraw_wb``,
+``cover_withdraw_unload``, ``cover_hd_retry`` and ``cover_unload_encode``,
+because no coverage run of this release's tests got past the faults
+described under Counting. Which of the rows above they reach was found by
+reading the RTL and the tests, and the rows say so where a test is named.
+
 Build and run time
 ------------------
 
@@ -399,6 +414,16 @@ translation, 560 s of compile wall time, 19.0 CPU minutes in all), ran the
 26 tests in 3.6 CPU minutes, passed with the same figures, and took 923 s
 of wall time and about 23 CPU minutes.
 
+A ``make coverage-ci BUILD=build COV_CI_JOBS=2`` over the 32 tests of
+the list, at ``nice`` 10 on 8 cores under a load of 35 to 95 from other
+work, built the codec testbench in 17.0 minutes of wall time (409 s of
+translation at 1.4 GB, 608 s of compile wall time and 1077 s of compile
+CPU time at 6.0 GB) and took 17.1 minutes of wall time and 25.0 CPU
+minutes in all, but every test stopped at time zero (see Counting), so
+the time of the tests was not measured. An earlier attempt lost its
+compile to the memory of the machine (24 GB, of which other work held
+most), and the compiler was stopped by the kernel.
+
 Known issues
 ------------
 
@@ -411,7 +436,13 @@ Known issues
   counted.
 * Job control (86.8 %) and the schedule unit (84.0 %) stay below 90 % of
   their branches on their own, for the reasons given above.
-* ``make coverage-ci`` holds a branch margin of 1.0 % over the limit, so a
-  change of the RTL or of its tests can make it fail.
+* ``make coverage-ci`` fails with this release's tests. Every test stops
+  at time zero on ``abort_cycle`` of ``test_abort_idle_bound``, and
+  declaring it ``static``, or adding tests that read the schedule unit's
+  scrubber, makes Verilator stop the codec testbench's translation with an
+  internal error. Its last passing run held a branch margin of 1.0 %.
+* No coverage figures exist for the job-control tests added in this
+  release, and the schedule unit has no new test, so neither unit is shown
+  to reach 90 % of its branches.
 * Verilator randomizes the whole testbench for a random start state, not
   only the module named in the test list.

@@ -150,9 +150,12 @@ Other checks not met
 * Job control (90.3 % of lines, 86.8 % of branches) and the schedule unit
   (90.6 %, 84.0 %) stay below 90 % of their branches on their own. Most
   missed lines are reached only by flop upsets, which the coverage build
-  cannot inject, or by uncorrectable channel-buffer and hard-decision
-  buffer words, which no test yet injects. The coverage chapter lists
-  them.
+  cannot inject. Tests for the uncorrectable channel-buffer and
+  hard-decision buffer words and for the aborts that withdraw waiting
+  commands were added, but their coverage was not measured, because
+  ``make coverage-ci`` did not get past the faults below. The forced scrub
+  grant and the loader's spare input entry of the schedule unit are
+  reached only by upsets. The coverage chapter lists them.
 * ``dec@1`` and ``dec@2`` stopped in the previous release's coverage build
   with a null pointer in ``add_layer`` of the decoder unit testbench, after
   about 1,257,000 cycles with no mismatch. They pass in the simulator. The
@@ -163,7 +166,15 @@ Other checks not met
   ``upset_output_retry``, ``codec_enc_retry``, ``codec_tbin_retry`` and
   ``codec_upset_flops_encode`` do not run in the coverage build, because
   they need the flop table that the build leaves out.
-* ``make coverage-ci`` is not part of ``make ci``. It passes with 94.1 % of
+* ``make coverage-ci`` fails with this release's tests: every test stops
+  at time zero with a null pointer on ``abort_cycle`` of
+  ``test_abort_idle_bound``, and declaring it ``static`` made Verilator
+  stop the translation of the codec testbench with an internal error
+  (``EnumItemRef can't deref back to an Enum``). The same error kept three
+  schedule RAM tests out. The coverage chapter gives the details. Its
+  build alone took 17 minutes of wall time and 25 CPU minutes at two jobs
+  on a loaded machine.
+* ``make coverage-ci`` is not part of ``make ci``. It passed with 94.1 % of
   lines and 91.0 % of branches, a margin of 1.0 % on the branches, and
   took 923 s and about 23 CPU minutes at three jobs on a loaded machine,
   most of them in the codec build. Its time beside the other CI steps has
