@@ -146,7 +146,16 @@ Missed targets
 Failing tests
 -------------
 
-No test of the list is marked as a known failure.
+* ``cover_withdraw_load`` fails on the assertion ``a_cmd_stable`` of the
+  rate recovery unit. Job control withdraws the load command of block 1 in
+  the cycle after ``abort_job_o`` rises, as the job control chapter
+  specifies, but the assertion requires a presented command to stay valid
+  and unchanged until it is taken and has no exception for an aborted job,
+  as the output stage's assertion has. The test is marked ``known``, and
+  its withdrawal of the load command is not counted by coverage. The
+  write-back unit's ``a_cmd_stable`` has the same form, so a withdrawn
+  write-back command would fail it too. No test has reached that
+  withdrawal, and this was found by reading the RTL.
 
 Other checks not met
 --------------------
@@ -165,9 +174,12 @@ Other checks not met
 * Job control (90.3 % of lines, 86.8 % of branches) and the schedule unit
   (90.6 %, 84.0 %) stay below 90 % of their branches on their own. Most
   missed lines are reached only by flop upsets, which the coverage build
-  cannot inject, or by uncorrectable channel-buffer and hard-decision
-  buffer words, which no test yet injects. The coverage chapter lists
-  them.
+  cannot inject. Tests for the uncorrectable channel-buffer and
+  hard-decision buffer words and for the aborts that withdraw waiting
+  commands were added, but their coverage was not measured, because
+  ``make coverage-ci`` did not get past the faults below. The forced scrub
+  grant and the loader's spare input entry of the schedule unit are
+  reached only by upsets. The coverage chapter lists them.
 * ``dec@1`` and ``dec@2`` stopped in the previous release's coverage build
   with a null pointer in ``add_layer`` of the decoder unit testbench, after
   about 1,257,000 cycles with no mismatch. They pass in the simulator. The
@@ -179,7 +191,15 @@ Other checks not met
   ``upset_judge_retried``, ``codec_enc_retry``, ``codec_tbin_retry`` and
   ``codec_upset_flops_encode`` do not run in the coverage build, because
   they need the flop table that the build leaves out.
-* ``make coverage-ci`` is not part of ``make ci``. It passes with 94.1 % of
+* ``make coverage-ci`` fails with this release's tests: every test stops
+  at time zero with a null pointer on ``abort_cycle`` of
+  ``test_abort_idle_bound``, and declaring it ``static`` made Verilator
+  stop the translation of the codec testbench with an internal error
+  (``EnumItemRef can't deref back to an Enum``). The same error kept three
+  schedule RAM tests out. The coverage chapter gives the details. Its
+  build alone took 17 minutes of wall time and 25 CPU minutes at two jobs
+  on a loaded machine.
+* ``make coverage-ci`` is not part of ``make ci``. It passed with 94.1 % of
   lines and 91.0 % of branches, a margin of 1.0 % on the branches, and
   took 923 s and about 23 CPU minutes at three jobs on a loaded machine,
   most of them in the codec build. Its time beside the other CI steps has

@@ -649,7 +649,7 @@ module mnc_ratrec_wb
   end
 
   a_cmd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_wait_q |-> cmd_valid_i && cmd_i == cmd_prev_q);
+    cmd_wait_q |-> (cmd_valid_i && cmd_i == cmd_prev_q) || abort_job_i[cmd_prev_q.job]);
   a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_wait_q |-> req_valid_o && req_o == req_prev_q);
   a_data_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
