@@ -146,6 +146,8 @@ module mnc_dec_ctl
   logic                  lockstep_mismatch;
   logic                  head_valid;
   mnc_edge_t             head;
+  logic                  head_move;
+  logic [ColWidth-1:0]   next_col;
   logic                  issue;
   logic                  sched_err;
   logic                  stall_last;
@@ -324,6 +326,8 @@ module mnc_dec_ctl
     .edge_i            (edge_i),
     .head_valid_o      (head_valid),
     .head_o            (head),
+    .head_move_o       (head_move),
+    .next_col_o        (next_col),
     .class_i           (look_class),
     .land_i            (sb_land),
     .issue_o           (issue),
@@ -414,6 +418,9 @@ module mnc_dec_ctl
     .pending_o          (sb_pending),
     .land_o             (sb_land),
     .unbased_o          (unbased),
+    .head_col_i         (head.col),
+    .head_move_i        (head_move),
+    .next_col_i         (next_col),
     .issue_i            (issue),
     .issue_slot_i       (slot_q),
     .issue_half_active_i(head.half_active),

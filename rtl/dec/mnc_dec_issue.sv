@@ -24,6 +24,8 @@ module mnc_dec_issue
   // head of the stream and its read class
   output logic                  head_valid_o,
   output mnc_edge_t             head_o,
+  output logic                  head_move_o,
+  output logic [ColWidth-1:0]   next_col_o,
   input  mnc_dec_read_e         class_i,
   input  logic [TimeWidth-1:0]  land_i,
   input  logic                  full_i,
@@ -43,32 +45,56 @@ module mnc_dec_issue
   // Edges wait in a two-entry buffer, so that edge_ready does not depend on
   // the hazard check of the edge it takes. A flush or any state but run
   // empties it, which drops the edges of an iteration that is not run.
-  logic       head_valid;
-  mnc_edge_t  buf_head;
-  mnc_edge_t  head;
-  logic       buf_ready;
-  logic [1:0] buf_count;
-  logic       issue;
+  // The head is a register of its own, zero while the buffer is empty, so
+  // that the scoreboard lookup and the issue rules start at a flop.
+  logic      buf_flush;
+  logic      head_valid_q;
+  mnc_edge_t head_q;
+  logic      next_valid_q;
+  mnc_edge_t next_q;
+  logic      buf_ready;
+  logic      push;
+  logic      head_valid;
+  mnc_edge_t head;
+  logic      issue;
 
-  mnc_fifo #(
-    .T    (mnc_edge_t),
-    .Depth(2)
-  ) u_edge_buf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (!run_i || flush_i),
-    .in_valid_i (edge_valid_i),
-    .in_ready_o (buf_ready),
-    .in_data_i  (edge_i),
-    .out_valid_o(head_valid),
-    .out_ready_i(issue),
-    .out_data_o (buf_head),
-    .count_o    (buf_count)
-  );
+  assign buf_flush  = !run_i || flush_i;
+  assign buf_ready  = !next_valid_q;
+  assign push       = edge_valid_i && buf_ready;
+  assign head_valid = head_valid_q;
+  assign head       = head_q;
 
-  // an empty buffer shows a zero edge, so that both copies and the checks
-  // downstream see defined values
-  assign head         = head_valid ? buf_head : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+      next_valid_q <= 1'b0;
+    end else if (buf_flush) begin
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+      next_valid_q <= 1'b0;
+    end else if (issue || !head_valid_q) begin
+      head_valid_q <= next_valid_q || push;
+      head_q       <= next_valid_q ? next_q : push ? edge_i : '0;
+      next_valid_q <= 1'b0;
+    end else if (push) begin
+      next_valid_q <= 1'b1;
+    end
+  end
+
+  // the second entry needs no reset, it is shown only when valid
+  always_ff @(posedge clk_i) begin
+    if (push && !buf_flush && head_valid_q && !next_valid_q) begin
+      next_q <= edge_i;
+    end
+  end
+
+  // column of the head after a move, for the registered scoreboard lookup
+  assign head_move_o = buf_flush || issue || !head_valid_q;
+  assign next_col_o  = buf_flush    ? '0
+                     : next_valid_q ? next_q.col
+                     : edge_valid_i ? edge_i.col : '0;
+
   assign edge_ready_o = run_i ? buf_ready : 1'b1;
   assign head_valid_o = head_valid;
   assign head_o       = head;
@@ -175,10 +201,6 @@ module mnc_dec_issue
   assign addr_o       = issue_addr_q;
   assign core_last_o  = core_last;
   assign first_iter_o = first_iter_q;
-
-  logic unused_count;
-
-  assign unused_count = ^buf_count;
 
 `ifndef SYNTHESIS
   a_degree_range :

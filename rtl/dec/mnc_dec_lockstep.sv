@@ -30,6 +30,8 @@ module mnc_dec_lockstep
   input  mnc_edge_t                  edge_i,
   output logic                       head_valid_o,
   output mnc_edge_t                  head_o,
+  output logic                       head_move_o,
+  output logic [ColWidth-1:0]        next_col_o,
   input  mnc_dec_read_e              class_i,
   input  logic [TimeWidth-1:0]       land_i,
   output logic                       issue_o,
@@ -86,6 +88,8 @@ module mnc_dec_lockstep
     logic                  edge_ready;
     logic                  head_valid;
     mnc_edge_t             head;
+    logic                  head_move;
+    logic [ColWidth-1:0]   next_col;
     logic                  issue;
     logic                  sched_err;
     logic                  stall_last;
@@ -192,6 +196,8 @@ module mnc_dec_lockstep
       .edge_i      (edge_i),
       .head_valid_o(issue_copy[c].head_valid),
       .head_o      (issue_copy[c].head),
+      .head_move_o (issue_copy[c].head_move),
+      .next_col_o  (issue_copy[c].next_col),
       .class_i     (class_i),
       .land_i      (land_i),
       .full_i      (wseq_copy[0].full),
@@ -298,6 +304,8 @@ module mnc_dec_lockstep
   assign edge_ready_o  = issue_copy[0].edge_ready;
   assign head_valid_o  = issue_copy[0].head_valid;
   assign head_o        = head;
+  assign head_move_o   = issue_copy[0].head_move;
+  assign next_col_o    = issue_copy[0].next_col;
   assign issue_o       = issue;
   assign sched_err_o   = issue_copy[0].sched_err;
   assign stall_last_o  = issue_copy[0].stall_last;

@@ -33,6 +33,10 @@ module mnc_dec_look
   output logic                       pending_o,
   output logic [TimeWidth-1:0]       land_o,
   output logic                       unbased_o,
+  // head column of the scoreboard lookup, and the column it moves to
+  input  logic [ColWidth-1:0]        head_col_i,
+  input  logic                       head_move_i,
+  input  logic [ColWidth-1:0]        next_col_i,
   // issue of the head edge
   input  logic                       issue_i,
   input  logic [SlotWidth-1:0]       issue_slot_i,
@@ -136,8 +140,9 @@ module mnc_dec_look
     logic [QAddrWidth-1:0] res_wr_addr;
   } sb_view_t;
 
-  sb_view_t sb_copy [NumCopies];
-  sb_view_t sb_view [NumCopies];
+  sb_view_t             sb_copy [NumCopies];
+  sb_view_t             sb_view [NumCopies];
+  logic [NumCopies-1:0] sb_look_err;
 
   for (genvar c = 0; c < NumCopies; c++) begin : g_sb
     mnc_dec_sb #(
@@ -150,7 +155,9 @@ module mnc_dec_look
       .rst_ni         (rst_ni),
       .clear_i        (start_i || flush_i),
       .now_i          (now_i),
-      .look_col_i     (look_col_i),
+      .look_move_i    (head_move_i),
+      .look_next_col_i(next_col_i),
+      .look_col_i     (head_col_i),
       .look_pos_i     (look_pos_i),
       .look_last_i    (look_last_i),
       .read_class_o   (sb_copy[c].read_class),
@@ -159,8 +166,9 @@ module mnc_dec_look
       .writer_shift_o (sb_copy[c].writer_shift),
       .writer_we_o    (sb_copy[c].writer_we),
       .unbased_o      (sb_copy[c].unbased),
+      .look_err_o     (sb_look_err[c]),
       .issue_i        (issue_i),
-      .issue_col_i    (look_col_i),
+      .issue_col_i    (head_col_i),
       .issue_slot_i   (issue_slot_i),
       .issue_pos_i    (look_pos_i),
       .issue_shift_i  (look_shift_i),
@@ -210,7 +218,7 @@ module mnc_dec_look
   assign res_rot_o         = sb_copy[0].residue_rot;
   assign res_wr_en_o       = sb_copy[0].res_wr_en;
   assign res_wr_addr_o     = sb_copy[0].res_wr_addr;
-  assign check_err_o       = sb_view[0] != sb_view[1] || rec_err;
+  assign check_err_o       = sb_view[0] != sb_view[1] || sb_look_err != '0 || rec_err;
 
 `ifndef SYNTHESIS
   a_no_forward_readout :

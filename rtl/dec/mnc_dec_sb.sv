@@ -13,7 +13,10 @@ module mnc_dec_sb
   input  logic                  rst_ni,
   input  logic                  clear_i,
   input  logic [TimeWidth-1:0]  now_i,
-  // lookup for the edge at the head of the stream
+  // lookup for the edge at the head of the stream, registered from the
+  // column that the head moves to
+  input  logic                  look_move_i,
+  input  logic [ColWidth-1:0]   look_next_col_i,
   input  logic [ColWidth-1:0]   look_col_i,
   input  logic [PosWidth-1:0]   look_pos_i,
   input  logic                  look_last_i,
@@ -23,6 +26,7 @@ module mnc_dec_sb
   output logic [ShiftWidth-1:0] writer_shift_o,
   output logic [1:0]            writer_we_o,
   output logic                  unbased_o,
+  output logic                  look_err_o,
   // issue of an edge
   input  logic                  issue_i,
   input  logic [ColWidth-1:0]   issue_col_i,
@@ -68,8 +72,32 @@ module mnc_dec_sb
   logic [NumColsMax-1:0][QAddrWidth-1:0] mark_addr_q;
   logic [NumColsMax-1:0][ShiftWidth-1:0] mark_rot_q;
 
-  // landing cycles of the writes to the looked-up column
-  logic [ColWidth-1:0]  look;
+  // a landing write that clears its column's pending bit
+  logic land_clear;
+
+  assign land_clear = land_i && pending_q[land_col_i] && slot_q[land_col_i] == land_slot_i
+                   && pos_q[land_col_i] == land_pos_i;
+
+  // registered lookup
+  // The entry of the head column is taken one cycle ahead, from the column
+  // that the head moves to and from the entry already held, and the updates
+  // of the arrays in that cycle are applied to both. The lookup then starts
+  // at a flop, which takes the column select off the issue path.
+  typedef struct packed {
+    logic [ColWidth-1:0]   col;
+    logic                  pending;
+    logic                  based;
+    logic [SlotWidth-1:0]  slot;
+    logic [PosWidth-1:0]   pos;
+    logic [ShiftWidth-1:0] shift;
+    logic [1:0]            we;
+    logic                  prev_pending;
+    logic [TimeWidth-1:0]  prev_land;
+  } entry_t;
+
+  entry_t               look_q;
+  entry_t               fetched;
+  logic [ColWidth-1:0]  next_col;
   logic [TimeWidth-1:0] land;
   logic [TimeWidth-1:0] wait_cycles;
   logic [TimeWidth-1:0] prev_wait;
@@ -77,19 +105,114 @@ module mnc_dec_sb
   logic                 prev_ahead;
   logic                 residue_room;
 
-  assign look         = (look_col_i < ColWidth'(NumColsMax)) ? look_col_i : '0;
-  assign land         = base_q[slot_q[look]] + TimeWidth'(pos_q[look]);
-  assign wait_cycles  = land - now_i;
-  assign prev_wait    = prev_land_q[look] - now_i;
-  assign landed       = !pending_q[look] || wait_cycles[TimeWidth-1] || wait_cycles == '0;
-  assign prev_ahead   = prev_pending_q[look] && !prev_wait[TimeWidth-1] && prev_wait != '0;
+  assign next_col = (look_next_col_i < ColWidth'(NumColsMax)) ? look_next_col_i : '0;
+
+  always_comb begin
+    fetched.col          = next_col;
+    fetched.pending      = pending_q[next_col];
+    fetched.based        = based_q[next_col];
+    fetched.slot         = slot_q[next_col];
+    fetched.pos          = pos_q[next_col];
+    fetched.shift        = shift_q[next_col];
+    fetched.we           = we_q[next_col];
+    fetched.prev_pending = prev_pending_q[next_col];
+    fetched.prev_land    = prev_land_q[next_col];
+  end
+
+  // an entry as the arrays will hold it after this cycle
+  function automatic entry_t updated(entry_t entry);
+    entry_t result;
+    result = entry;
+    if (clear_i) begin
+      result.pending      = 1'b0;
+      result.based        = 1'b0;
+      result.prev_pending = 1'b0;
+    end else begin
+      if (land_clear && land_col_i == entry.col) begin
+        result.pending = 1'b0;
+      end
+      if (entry.prev_pending && entry.prev_land == now_i) begin
+        result.prev_pending = 1'b0;
+      end
+      if (base_set_i && entry.pending && entry.slot == base_slot_i) begin
+        result.based = 1'b1;
+      end
+      if (issue_i && issue_col_i == entry.col) begin
+        result.pending      = 1'b1;
+        result.based        = base_set_i && base_slot_i == issue_slot_i;
+        result.slot         = issue_slot_i;
+        result.pos          = issue_pos_i;
+        result.shift        = issue_shift_i;
+        result.we           = issue_we_i;
+        result.prev_pending = look_q.pending && !landed;
+        result.prev_land    = land;
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_q <= '0;
+    end else begin
+      look_q <= look_move_i ? updated(fetched) : updated(look_q);
+    end
+  end
+
+  // Time to the landing of each slot's base, taken a cycle ahead from the
+  // next base and the next cycle count, so that the landing check of the
+  // lookup is one addition. The cycle counter steps by one in every cycle.
+  logic [NumSlots-1:0][TimeWidth-1:0] base_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_wait_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (!clear_i && base_set_i && base_slot_i == SlotWidth'(s)) begin
+          base_wait_q[s] <= base_time_i - now_i - TimeWidth'(1);
+        end else begin
+          base_wait_q[s] <= base_q[s] - now_i - TimeWidth'(1);
+        end
+      end
+    end
+  end
+
+  // landing cycles of the writes to the looked-up column
+  assign land         = base_q[look_q.slot] + TimeWidth'(look_q.pos);
+  assign wait_cycles  = base_wait_q[look_q.slot] + TimeWidth'(look_q.pos);
+  assign prev_wait    = look_q.prev_land - now_i;
+  assign landed       = !look_q.pending || wait_cycles[TimeWidth-1] || wait_cycles == '0;
+  assign prev_ahead   = look_q.prev_pending && !prev_wait[TimeWidth-1] && prev_wait != '0;
   assign residue_room = !look_last_i || TimeWidth'(look_pos_i) >= wait_cycles;
 
-  assign pending_o      = pending_q[look];
+  assign pending_o      = look_q.pending;
   assign land_o         = land;
-  assign writer_shift_o = shift_q[look];
-  assign writer_we_o    = we_q[look];
-  assign unbased_o      = pending_q[look] && !based_q[look];
+  assign writer_shift_o = look_q.shift;
+  assign writer_we_o    = look_q.we;
+  assign unbased_o      = look_q.pending && !look_q.based;
+
+  // The registered entry is compared with the arrays at the head column in
+  // every cycle, off the issue path, so that an upset of the arrays or of the
+  // entry is seen while the column is held as well.
+  logic [ColWidth-1:0] look;
+  entry_t              direct;
+
+  assign look = (look_col_i < ColWidth'(NumColsMax)) ? look_col_i : '0;
+
+  always_comb begin
+    direct.col          = look;
+    direct.pending      = pending_q[look];
+    direct.based        = based_q[look];
+    direct.slot         = slot_q[look];
+    direct.pos          = pos_q[look];
+    direct.shift        = shift_q[look];
+    direct.we           = we_q[look];
+    direct.prev_pending = prev_pending_q[look];
+    direct.prev_land    = prev_land_q[look];
+  end
+
+  assign look_err_o = look_q != direct;
 
   // read class
   always_comb begin
@@ -99,7 +222,7 @@ module mnc_dec_sb
       read_class_o = ReadFresh;
     end else if (wait_cycles == TimeWidth'(1)) begin
       // a half left unwritten would read the P RAM in the cycle of the write
-      read_class_o = (we_q[look] == 2'b11) ? ReadForwardHeld : ReadStall;
+      read_class_o = (look_q.we == 2'b11) ? ReadForwardHeld : ReadStall;
     end else if (wait_cycles == TimeWidth'(2)) begin
       read_class_o = ReadForwardNow;
     end else if (residue_room) begin
@@ -137,8 +260,7 @@ module mnc_dec_sb
       prev_pending_q <= '0;
       mark_q         <= '0;
     end else begin
-      if (land_i && pending_q[land_col_i] && slot_q[land_col_i] == land_slot_i
-          && pos_q[land_col_i] == land_pos_i) begin
+      if (land_clear) begin
         pending_q[land_col_i] <= 1'b0;
       end
 
@@ -168,7 +290,7 @@ module mnc_dec_sb
         pos_q[issue_col_i]          <= issue_pos_i;
         shift_q[issue_col_i]        <= issue_shift_i;
         we_q[issue_col_i]           <= issue_we_i;
-        prev_pending_q[issue_col_i] <= pending_q[issue_col_i] && !landed;
+        prev_pending_q[issue_col_i] <= look_q.pending && !landed;
         prev_land_q[issue_col_i]    <= land;
         if (issue_residue_i) begin
           mark_q[issue_col_i]      <= 1'b1;
@@ -215,6 +337,11 @@ module mnc_dec_sb
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     issue_i && issue_residue_i |-> read_class_o == ReadResidue
       && (!mark_q[issue_col_i] || land_marked && land_col_i == issue_col_i));
+  a_look_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) look_q == direct);
+  a_base_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    base_wait_q[look_q.slot] == base_q[look_q.slot] - now_i);
   a_prev_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     prev_ahead |-> prev_wait <= TimeWidth'(2));
