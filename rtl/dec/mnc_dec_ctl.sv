@@ -147,6 +147,7 @@ module mnc_dec_ctl
   logic                  head_valid;
   mnc_edge_t             head;
   logic                  head_move;
+  logic                  head_drop;
   logic [ColWidth-1:0]   next_col;
   logic                  issue;
   logic                  sched_err;
@@ -327,6 +328,7 @@ module mnc_dec_ctl
     .head_valid_o      (head_valid),
     .head_o            (head),
     .head_move_o       (head_move),
+    .head_drop_o       (head_drop),
     .next_col_o        (next_col),
     .class_i           (look_class),
     .land_i            (sb_land),
@@ -420,6 +422,7 @@ module mnc_dec_ctl
     .unbased_o          (unbased),
     .head_col_i         (head.col),
     .head_move_i        (head_move),
+    .head_drop_i        (head_drop),
     .next_col_i         (next_col),
     .issue_i            (issue),
     .issue_slot_i       (slot_q),

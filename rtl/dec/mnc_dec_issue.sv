@@ -25,6 +25,7 @@ module mnc_dec_issue
   output logic                  head_valid_o,
   output mnc_edge_t             head_o,
   output logic                  head_move_o,
+  output logic                  head_drop_o,
   output logic [ColWidth-1:0]   next_col_o,
   input  mnc_dec_read_e         class_i,
   input  logic [TimeWidth-1:0]  land_i,
@@ -89,10 +90,11 @@ module mnc_dec_issue
     end
   end
 
-  // column of the head after a move, for the registered scoreboard lookup
-  assign head_move_o = buf_flush || issue || !head_valid_q;
-  assign next_col_o  = buf_flush    ? '0
-                     : next_valid_q ? next_q.col
+  // column of the head after a move, for the registered scoreboard lookup,
+  // which a flush leaves stale instead
+  assign head_move_o = issue || !head_valid_q;
+  assign head_drop_o = buf_flush;
+  assign next_col_o  = next_valid_q ? next_q.col
                      : edge_valid_i ? edge_i.col : '0;
 
   assign edge_ready_o = run_i ? buf_ready : 1'b1;

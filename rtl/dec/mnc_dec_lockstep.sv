@@ -31,6 +31,7 @@ module mnc_dec_lockstep
   output logic                       head_valid_o,
   output mnc_edge_t                  head_o,
   output logic                       head_move_o,
+  output logic                       head_drop_o,
   output logic [ColWidth-1:0]        next_col_o,
   input  mnc_dec_read_e              class_i,
   input  logic [TimeWidth-1:0]       land_i,
@@ -89,6 +90,7 @@ module mnc_dec_lockstep
     logic                  head_valid;
     mnc_edge_t             head;
     logic                  head_move;
+    logic                  head_drop;
     logic [ColWidth-1:0]   next_col;
     logic                  issue;
     logic                  sched_err;
@@ -197,6 +199,7 @@ module mnc_dec_lockstep
       .head_valid_o(issue_copy[c].head_valid),
       .head_o      (issue_copy[c].head),
       .head_move_o (issue_copy[c].head_move),
+      .head_drop_o (issue_copy[c].head_drop),
       .next_col_o  (issue_copy[c].next_col),
       .class_i     (class_i),
       .land_i      (land_i),
@@ -305,6 +308,7 @@ module mnc_dec_lockstep
   assign head_valid_o  = issue_copy[0].head_valid;
   assign head_o        = head;
   assign head_move_o   = issue_copy[0].head_move;
+  assign head_drop_o   = issue_copy[0].head_drop;
   assign next_col_o    = issue_copy[0].next_col;
   assign issue_o       = issue;
   assign sched_err_o   = issue_copy[0].sched_err;

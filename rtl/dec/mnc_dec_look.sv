@@ -36,6 +36,7 @@ module mnc_dec_look
   // head column of the scoreboard lookup, and the column it moves to
   input  logic [ColWidth-1:0]        head_col_i,
   input  logic                       head_move_i,
+  input  logic                       head_drop_i,
   input  logic [ColWidth-1:0]        next_col_i,
   // issue of the head edge
   input  logic                       issue_i,
@@ -74,16 +75,22 @@ module mnc_dec_look
   assign read_class_o = readout_i ? ReadFresh : sb_class;
   assign forward_o    = read_class_o inside {ReadForwardHeld, ReadForwardNow};
 
-  // rotation still to apply is (s - r) mod Zc, both below Zc
+  // Rotation still to apply is (s - r) mod Zc, both below Zc. Both outcomes
+  // are subtracted side by side, from s and from s + Zc, so that the offset
+  // read from the table meets one subtraction only.
+  logic [ShiftWidth-1:0] shift_up;
+
+  assign shift_up = look_shift_i + ShiftWidth'(zc_i);
+
   function automatic logic [ShiftWidth-1:0] rotation(logic [ShiftWidth-1:0] shift,
-                                                     logic [ShiftWidth-1:0] offset_in,
-                                                     logic [ZcWidth-1:0] zc);
+                                                     logic [ShiftWidth-1:0] shift_wrapped,
+                                                     logic [ShiftWidth-1:0] offset_in);
     logic [ShiftWidth:0] diff;
     diff = {1'b0, shift} - {1'b0, offset_in};
-    return diff[ShiftWidth] ? diff[ShiftWidth-1:0] + ShiftWidth'(zc) : diff[ShiftWidth-1:0];
+    return diff[ShiftWidth] ? shift_wrapped - offset_in : diff[ShiftWidth-1:0];
   endfunction
 
-  assign writer_rot = rotation(look_shift_i, writer_shift, zc_i);
+  assign writer_rot = rotation(look_shift_i, shift_up, writer_shift);
 
   // a forwarded half takes the writer's word, in the writer's order
   always_comb begin
@@ -94,7 +101,7 @@ module mnc_dec_look
       if (src_fwd_o[h]) begin
         rot_o[h] = writer_rot;
       end else if (written[t]) begin
-        rot_o[h] = rotation(look_shift_i, offset[t], zc_i);
+        rot_o[h] = rotation(look_shift_i, shift_up, offset[t]);
       end else begin
         rot_o[h] = look_shift_i;
       end
@@ -156,6 +163,7 @@ module mnc_dec_look
       .clear_i        (start_i || flush_i),
       .now_i          (now_i),
       .look_move_i    (head_move_i),
+      .look_drop_i    (head_drop_i),
       .look_next_col_i(next_col_i),
       .look_col_i     (head_col_i),
       .look_pos_i     (look_pos_i),

@@ -16,6 +16,7 @@ module mnc_dec_sb
   // lookup for the edge at the head of the stream, registered from the
   // column that the head moves to
   input  logic                  look_move_i,
+  input  logic                  look_drop_i,
   input  logic [ColWidth-1:0]   look_next_col_i,
   input  logic [ColWidth-1:0]   look_col_i,
   input  logic [PosWidth-1:0]   look_pos_i,
@@ -78,11 +79,30 @@ module mnc_dec_sb
   assign land_clear = land_i && pending_q[land_col_i] && slot_q[land_col_i] == land_slot_i
                    && pos_q[land_col_i] == land_pos_i;
 
+  // The pending, based, earlier-write and mark bits are cleared one cycle
+  // after the clear, so that the flush, which a memory parity error raises
+  // late in its cycle, stays off the scoreboard. Nothing issues, lands or sets
+  // a base in that cycle, because the flush empties the edge buffer and the
+  // write stage, and the lookup entry is stale then. The other fields have a
+  // meaning only while one of those bits is set, so they are written without
+  // regard to the clear.
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_i;
+    end
+  end
+
   // registered lookup
-  // The entry of the head column is taken one cycle ahead, from the column
-  // that the head moves to and from the entry already held, and the updates
-  // of the arrays in that cycle are applied to both. The lookup then starts
-  // at a flop, which takes the column select off the issue path.
+  // The entry of the head column is taken a cycle ahead, from the column that
+  // the head moves to or from the entry already held, with the cycle's updates
+  // of the arrays applied to both. It also holds the cycles to the landing of
+  // both writes, counted down in every cycle, so that the read class starts at
+  // a flop. The entry is stale for one cycle after a flush, while the head is
+  // empty, and is taken again from the next head.
   typedef struct packed {
     logic [ColWidth-1:0]   col;
     logic                  pending;
@@ -93,17 +113,31 @@ module mnc_dec_sb
     logic [1:0]            we;
     logic                  prev_pending;
     logic [TimeWidth-1:0]  prev_land;
+    logic [TimeWidth-1:0]  wait_cycles;
+    logic [TimeWidth-1:0]  prev_wait;
   } entry_t;
 
-  entry_t               look_q;
-  entry_t               fetched;
-  logic [ColWidth-1:0]  next_col;
-  logic [TimeWidth-1:0] land;
-  logic [TimeWidth-1:0] wait_cycles;
-  logic [TimeWidth-1:0] prev_wait;
-  logic                 landed;
-  logic                 prev_ahead;
-  logic                 residue_room;
+  entry_t                             look_q;
+  logic                               stale_q;
+  entry_t                             fetched;
+  logic [ColWidth-1:0]                next_col;
+  logic [NumSlots-1:0][TimeWidth-1:0] base_wait_next;
+  logic [TimeWidth-1:0]               new_base_wait;
+  logic [TimeWidth-1:0]               land;
+  logic [TimeWidth-1:0]               wait_cycles;
+  logic [TimeWidth-1:0]               prev_wait;
+  logic                               landed;
+  logic                               prev_ahead;
+  logic                               residue_room;
+
+  // cycles from the next cycle to each slot's base, without and with a new base
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      base_wait_next[s] = base_q[s] - now_i - TimeWidth'(1);
+    end
+  end
+
+  assign new_base_wait = base_time_i - now_i - TimeWidth'(1);
 
   assign next_col = (look_next_col_i < ColWidth'(NumColsMax)) ? look_next_col_i : '0;
 
@@ -117,71 +151,68 @@ module mnc_dec_sb
     fetched.we           = we_q[next_col];
     fetched.prev_pending = prev_pending_q[next_col];
     fetched.prev_land    = prev_land_q[next_col];
+    fetched.wait_cycles  = base_wait_next[fetched.slot] + TimeWidth'(fetched.pos);
+    fetched.prev_wait    = fetched.prev_land - now_i - TimeWidth'(1);
   end
 
-  // an entry as the arrays will hold it after this cycle
-  function automatic entry_t updated(entry_t entry);
+  // An entry as the arrays hold it in the next cycle. The fetched entry comes
+  // with its cycle counts for the next cycle, and the held one is counted down.
+  // A clear always comes with a flush, which leaves the entry stale.
+  function automatic entry_t updated(entry_t entry, logic held);
     entry_t result;
     result = entry;
-    if (clear_i) begin
+    if (held) begin
+      result.wait_cycles = entry.wait_cycles - TimeWidth'(1);
+      result.prev_wait   = entry.prev_wait - TimeWidth'(1);
+    end
+    if (land_clear && land_col_i == entry.col) begin
+      result.pending = 1'b0;
+    end
+    if (entry.prev_pending && entry.prev_land == now_i) begin
+      result.prev_pending = 1'b0;
+    end
+    if (base_set_i && entry.slot == base_slot_i) begin
+      result.wait_cycles = new_base_wait + TimeWidth'(entry.pos);
+      if (entry.pending) begin
+        result.based = 1'b1;
+      end
+    end
+    if (issue_i && issue_col_i == entry.col) begin
+      result.pending      = 1'b1;
+      result.based        = base_set_i && base_slot_i == issue_slot_i;
+      result.slot         = issue_slot_i;
+      result.pos          = issue_pos_i;
+      result.shift        = issue_shift_i;
+      result.we           = issue_we_i;
+      result.prev_pending = look_q.pending && !landed;
+      result.prev_land    = land;
+      result.wait_cycles  = ((base_set_i && base_slot_i == issue_slot_i) ? new_base_wait
+                                                                        : base_wait_next[issue_slot_i])
+                          + TimeWidth'(issue_pos_i);
+      result.prev_wait    = look_q.wait_cycles - TimeWidth'(1);
+    end
+    if (clear_q) begin
       result.pending      = 1'b0;
       result.based        = 1'b0;
       result.prev_pending = 1'b0;
-    end else begin
-      if (land_clear && land_col_i == entry.col) begin
-        result.pending = 1'b0;
-      end
-      if (entry.prev_pending && entry.prev_land == now_i) begin
-        result.prev_pending = 1'b0;
-      end
-      if (base_set_i && entry.pending && entry.slot == base_slot_i) begin
-        result.based = 1'b1;
-      end
-      if (issue_i && issue_col_i == entry.col) begin
-        result.pending      = 1'b1;
-        result.based        = base_set_i && base_slot_i == issue_slot_i;
-        result.slot         = issue_slot_i;
-        result.pos          = issue_pos_i;
-        result.shift        = issue_shift_i;
-        result.we           = issue_we_i;
-        result.prev_pending = look_q.pending && !landed;
-        result.prev_land    = land;
-      end
     end
     return result;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      look_q <= '0;
+      look_q  <= '0;
+      stale_q <= 1'b1;
     end else begin
-      look_q <= look_move_i ? updated(fetched) : updated(look_q);
-    end
-  end
-
-  // Time to the landing of each slot's base, taken a cycle ahead from the
-  // next base and the next cycle count, so that the landing check of the
-  // lookup is one addition. The cycle counter steps by one in every cycle.
-  logic [NumSlots-1:0][TimeWidth-1:0] base_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_wait_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (!clear_i && base_set_i && base_slot_i == SlotWidth'(s)) begin
-          base_wait_q[s] <= base_time_i - now_i - TimeWidth'(1);
-        end else begin
-          base_wait_q[s] <= base_q[s] - now_i - TimeWidth'(1);
-        end
-      end
+      look_q  <= look_move_i ? updated(fetched, 1'b0) : updated(look_q, 1'b1);
+      stale_q <= look_drop_i;
     end
   end
 
   // landing cycles of the writes to the looked-up column
   assign land         = base_q[look_q.slot] + TimeWidth'(look_q.pos);
-  assign wait_cycles  = base_wait_q[look_q.slot] + TimeWidth'(look_q.pos);
-  assign prev_wait    = look_q.prev_land - now_i;
+  assign wait_cycles  = look_q.wait_cycles;
+  assign prev_wait    = look_q.prev_wait;
   assign landed       = !look_q.pending || wait_cycles[TimeWidth-1] || wait_cycles == '0;
   assign prev_ahead   = look_q.prev_pending && !prev_wait[TimeWidth-1] && prev_wait != '0;
   assign residue_room = !look_last_i || TimeWidth'(look_pos_i) >= wait_cycles;
@@ -192,9 +223,9 @@ module mnc_dec_sb
   assign writer_we_o    = look_q.we;
   assign unbased_o      = look_q.pending && !look_q.based;
 
-  // The registered entry is compared with the arrays at the head column in
-  // every cycle, off the issue path, so that an upset of the arrays or of the
-  // entry is seen while the column is held as well.
+  // The entry is compared with the arrays at the head column in every cycle
+  // but a stale one, off the issue path, so that an upset of the arrays or of
+  // the entry is seen while the column is held as well.
   logic [ColWidth-1:0] look;
   entry_t              direct;
 
@@ -210,9 +241,11 @@ module mnc_dec_sb
     direct.we           = we_q[look];
     direct.prev_pending = prev_pending_q[look];
     direct.prev_land    = prev_land_q[look];
+    direct.wait_cycles  = base_q[direct.slot] - now_i + TimeWidth'(direct.pos);
+    direct.prev_wait    = direct.prev_land - now_i;
   end
 
-  assign look_err_o = look_q != direct;
+  assign look_err_o = !stale_q && look_q != direct;
 
   // read class
   always_comb begin
@@ -244,17 +277,9 @@ module mnc_dec_sb
     if (!rst_ni) begin
       pending_q      <= '0;
       based_q        <= '0;
-      slot_q         <= '0;
-      pos_q          <= '0;
-      shift_q        <= '0;
-      we_q           <= '0;
-      base_q         <= '0;
       prev_pending_q <= '0;
-      prev_land_q    <= '0;
       mark_q         <= '0;
-      mark_addr_q    <= '0;
-      mark_rot_q     <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       pending_q      <= '0;
       based_q        <= '0;
       prev_pending_q <= '0;
@@ -275,7 +300,6 @@ module mnc_dec_sb
       end
 
       if (base_set_i) begin
-        base_q[base_slot_i] <= base_time_i;
         for (int unsigned c = 0; c < NumColsMax; c++) begin
           if (pending_q[c] && slot_q[c] == base_slot_i) begin
             based_q[c] <= 1'b1;
@@ -286,14 +310,36 @@ module mnc_dec_sb
       if (issue_i) begin
         pending_q[issue_col_i]      <= 1'b1;
         based_q[issue_col_i]        <= base_set_i && base_slot_i == issue_slot_i;
-        slot_q[issue_col_i]         <= issue_slot_i;
-        pos_q[issue_col_i]          <= issue_pos_i;
-        shift_q[issue_col_i]        <= issue_shift_i;
-        we_q[issue_col_i]           <= issue_we_i;
         prev_pending_q[issue_col_i] <= look_q.pending && !landed;
-        prev_land_q[issue_col_i]    <= land;
         if (issue_residue_i) begin
-          mark_q[issue_col_i]      <= 1'b1;
+          mark_q[issue_col_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q      <= '0;
+      pos_q       <= '0;
+      shift_q     <= '0;
+      we_q        <= '0;
+      base_q      <= '0;
+      prev_land_q <= '0;
+      mark_addr_q <= '0;
+      mark_rot_q  <= '0;
+    end else begin
+      if (base_set_i) begin
+        base_q[base_slot_i] <= base_time_i;
+      end
+
+      if (issue_i) begin
+        slot_q[issue_col_i]      <= issue_slot_i;
+        pos_q[issue_col_i]       <= issue_pos_i;
+        shift_q[issue_col_i]     <= issue_shift_i;
+        we_q[issue_col_i]        <= issue_we_i;
+        prev_land_q[issue_col_i] <= land;
+        if (issue_residue_i) begin
           mark_addr_q[issue_col_i] <= issue_addr_i;
           mark_rot_q[issue_col_i]  <= issue_rot_i;
         end
@@ -338,12 +384,9 @@ module mnc_dec_sb
     issue_i && issue_residue_i |-> read_class_o == ReadResidue
       && (!mark_q[issue_col_i] || land_marked && land_col_i == issue_col_i));
   a_look_registered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) look_q == direct);
-  a_base_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    base_wait_q[look_q.slot] == base_q[look_q.slot] - now_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !stale_q |-> look_q == direct);
   a_prev_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i || stale_q)
     prev_ahead |-> prev_wait <= TimeWidth'(2));
 `endif
 
