@@ -105,13 +105,15 @@ Read pipeline
 Edges enter a two-entry buffer, and the edge at its head issues. The
 buffer keeps the hazard check of an edge out of the path from ``edge`` to
 ``edge_ready``, and adds one cycle between an edge being taken and its
-earliest issue. It is emptied at a flush and whenever the decoder is not
+earliest issue. Its head is a register of its own, which is zero while the
+buffer is empty. It is emptied at a flush and whenever the decoder is not
 decoding, which drops the edges of an iteration that is not run. The
-column looked up in the offset tables and the scoreboard is the head
-edge's column ORed with the read-out column, because the first is zero
-outside the run and the second is zero outside the read-out. This keeps
-the voted block state off the lookup. Cycles are counted from the issue
-cycle ``I`` of an edge.
+column looked up in the offset tables is the head edge's column ORed with
+the read-out column, because the first is zero outside the run and the
+second is zero outside the read-out. This keeps the voted block state off
+the lookup. The scoreboard looks up the head edge's column alone, and its
+lookup is registered (see the conflict resolution below). Cycles are
+counted from the issue cycle ``I`` of an edge.
 
 ======= ===================================================================
 cycle   action
@@ -225,15 +227,13 @@ macro's read off the adders.
 
 The remaining path (registered ``α`` through its fan-out to every lane,
 scaling, select, new message, add, saturation, P parity, P RAM) is one of
-the longest of the decoder, with the scoreboard lookup (edge buffer head,
-column select, landing cycle, read class) into the issue and the check hold
-flag. The paths that start at a RAM macro output are as long, because the
-macros' read access at the slow corner takes 5 to 7 ns of the cycle: the Q
-FIFO read through the new P value into the P RAM and into the source select
-of a forwarded read, the record and sign reads into the ``Q`` registers,
-and the sign and record parity checks through the fault flush into the
-scoreboard. ``Q + D`` is added beside the new message, so the residue adds
-one adder to the P path, not two.
+the longest of the decoder. The paths that start at a RAM macro output are
+as long, because the macros' read access at the slow corner takes 5 to 7 ns
+of the cycle: the Q FIFO read through the new P value into the P RAM and
+into the source select of a forwarded read, the record and sign reads into
+the ``Q`` registers, and the parity checks through the fault flush.
+``Q + D`` is added beside the new message, so the residue adds one adder to
+the P path, not two.
 
 Every write of a half that has stopped, or of a layer inactive for the
 half, is masked: P, sign and record RAM, offset table, written and record
@@ -342,6 +342,31 @@ counter. When a write of a marked column lands, its residue goes to the
 residue shifter and the mark is cleared. The Q FIFO address of an edge is
 known at issue, because it is the number of edges issued since the last
 flush, modulo ``QFifoDepth``.
+
+The scoreboard's entry for the head column is held in a register, so that
+the read class starts at a flop and not at the column select. The entry
+also holds the number of cycles to the landing of the newest write and of
+the write before it, which are counted down by one in every cycle, so the
+class needs no addition. In every cycle the entry for the next cycle is
+formed twice: from the held entry, and from the column of the edge that
+becomes the head if the head moves (the buffer's second entry, or the edge
+offered on ``edge`` when the buffer holds at most one). The updates that
+the scoreboard makes in that cycle (the issue, a landing write, the end of
+an earlier write and a layer base) are applied to both, and the move (an
+issue or an empty head) selects one of them at the end of the cycle. The
+count-down relies on the cycle counter stepping by one in every cycle. A
+flush leaves the entry stale for one cycle, in which the head is empty, so
+that the flush, which an issue can raise through a parity error, stays off
+the column select. The entry is compared in every cycle but a stale one
+with the columns at the head column, off the issue path.
+
+The scoreboard clears its pending, based, earlier-write and mark bits in
+the cycle after the flush, not in the flush cycle, because a memory parity
+error raises the flush late in its cycle. Nothing issues, lands or sets a
+base in that cycle, because the flush has emptied the edge buffer and the
+write stage. The positions, slots, shifts, enables, landing cycles, bases
+and residue addresses are written at every issue or base, with or without
+a flush, because they have a meaning only while one of those bits is set.
 
 Timing and path counts
 ----------------------
@@ -551,9 +576,9 @@ controller      cleared at block start            written before it is compared
 edge issue      issue gate, edge position,        gate cycle (written when the gate
                 iteration start, slot,            is set and read only while it
                 first-iteration flag, core layer  is), edge index (shown as zero
-                count, Q FIFO address (flush),    until the first issue), edge
-                edge buffer count and pointers    buffer entries (shown only when
-                (outside the run state)           valid)
+                count, Q FIFO address (flush),    until the first issue), second
+                edge buffer head and valid bits   edge buffer entry (shown only
+                (outside the run state)           when valid)
 write sequencer Q FIFO pointers and count, pop    Q FIFO side data (pushed before
                 state and position, held layer,   it is popped), write stage,
                 write valid, count and decision   count enables and layer flags
@@ -581,8 +606,9 @@ state                          protection                     effect           c
 ============================== ============================== ================ ============================
 scoreboard (pending, based,    two copies (``g_sb``),         block retried    ``UpsetPending``
 slot, position, shift, half    compared at every lookup and
-enables, layer bases, earlier  landing
-write)
+enables, layer bases, earlier  landing, registered entry
+write, registered entry)       compared with the columns in
+                               every cycle
 residue marks (mark, Q FIFO    in the scoreboard copies,      block retried    ``UpsetMark``
 address, rotation) and residue compared at the landing write
 write pipeline

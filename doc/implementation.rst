@@ -122,6 +122,15 @@ A unit alone meets its ports with the constraints' default input and
 output delays, so a unit figure alone does not show that the build meets
 the clock.
 
+The decoder's scoreboard lookup was registered after these runs (see the
+conflict resolution in the decoder chapter). Alone, the decoder then gave
+-1.24 ns with 547 failing endpoints and a total negative slack of -157 ns,
+against -2.41 ns, 5,555 endpoints and -3,923 ns on the RTL just before
+(``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``). Its worst path now runs
+from the voted block state through the write datapath into the flip flags
+of the iteration state, and the lookup and the issue meet the clock by
+0.86 ns or more. The tables above were not run again on that RTL.
+
 Codec build
 -----------
 

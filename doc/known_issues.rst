@@ -69,13 +69,19 @@ Missed targets
   copy) and the register unit -0.41 ns (``apb_req_i`` into the
   configuration staging words). The schedule unit (+1.08 ns), the output
   stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
-  decoder gives -2.41 ns with 5,555 failing endpoints (``make synth
-  SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst from the issue controller's edge
-  buffer count into the scoreboard's mark, on the RTL with the checks of
-  the read shifter, row parity, settled bits and largest message. The same
-  run on the RTL just before those checks gave -2.53 ns with 5,946 failing
-  endpoints on the same path, and an earlier run with the ``Q`` register
-  check gave -1.44 ns. Job control alone
+  decoder gives -1.24 ns with 547 failing endpoints and a total negative
+  slack of -157 ns (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst
+  from the voted block state through the write datapath into the flip
+  flags of the iteration state, then into its failed-lane count, the
+  forward register's parity and the P RAM's flop bank. The scoreboard
+  lookup and the issue, which were the worst before the lookup was
+  registered (-2.41 ns, 5,555 failing endpoints and -3,923 ns, from the
+  issue controller's edge buffer count into the scoreboard's mark), now
+  meet the clock by 0.86 ns or more. The flip flag path gave -0.43 ns in a
+  run one change earlier, which did not touch it, so paths from the block
+  state move by about 0.8 ns between runs. The whole build has not been
+  synthesized again since the lookup was registered. An earlier run with
+  the ``Q`` register check gave -1.44 ns. Job control alone
   gives -0.82 ns with 144 failing endpoints (-1.11 ns and 237 before its
   registered retry-limit check and HARQ ordering holds), rate recovery
   -1.04 ns (with the count of every corrected word of a cycle), and the
