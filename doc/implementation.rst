@@ -129,7 +129,13 @@ against -2.41 ns, 5,555 endpoints and -3,923 ns on the RTL just before
 (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``). Its worst path now runs
 from the voted block state through the write datapath into the flip flags
 of the iteration state, and the lookup and the issue meet the clock by
-0.86 ns or more. The tables above were not run again on that RTL.
+0.86 ns or more. The tables above were not run again on that RTL. A
+``make synth`` of the whole build on it gave -4.48 ns for the decoder with
+300 failing endpoints, worst from the schedule unit's edge output into the
+decoder's registered scoreboard entry (28 endpoints, through the column
+select and the addition of the landing count), and -1.10 ns without them.
+The build as a whole gave -4.48 ns, 2,683 failing endpoints and
+-2,275 ns.
 
 Codec build
 -----------

@@ -79,9 +79,19 @@ Missed targets
   issue controller's edge buffer count into the scoreboard's mark), now
   meet the clock by 0.86 ns or more. The flip flag path gave -0.43 ns in a
   run one change earlier, which did not touch it, so paths from the block
-  state move by about 0.8 ns between runs. The whole build has not been
-  synthesized again since the lookup was registered. An earlier run with
-  the ``Q`` register check gave -1.44 ns. Job control alone
+  state move by about 0.8 ns between runs. In the whole build (``make
+  synth``) on the same RTL the decoder gives -4.48 ns with 300 failing
+  endpoints, 28 of them the registered scoreboard entry: the schedule
+  unit's edge output arrives about 7 ns into the cycle, and the entry of
+  the edge that becomes the head is selected by its column and then
+  given its landing count by an addition. Without those endpoints the
+  decoder's worst is -1.10 ns (into the iteration state's scaled
+  thresholds). Forming the landing counts per column ahead of the column
+  select, or a register on the edge input, would take the addition off
+  that path. That run gave -4.48 ns for the whole build, 2,683 failing
+  endpoints and -2,275 ns (job control -4.15 ns, rate recovery
+  -2.02 ns). An earlier run with the ``Q`` register check gave -1.44 ns
+  for the decoder alone. Job control alone
   gives -0.82 ns with 144 failing endpoints (-1.11 ns and 237 before its
   registered retry-limit check and HARQ ordering holds), rate recovery
   -1.04 ns (with the count of every corrected word of a cycle), and the
