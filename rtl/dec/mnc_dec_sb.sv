@@ -141,6 +141,19 @@ module mnc_dec_sb
 
   assign next_col = (look_next_col_i < ColWidth'(NumColsMax)) ? look_next_col_i : '0;
 
+  // Cycle counts of every column for the next cycle, formed ahead of the
+  // column select, because the edge that becomes the head comes from the
+  // schedule unit late in the cycle.
+  logic [NumColsMax-1:0][TimeWidth-1:0] col_wait;
+  logic [NumColsMax-1:0][TimeWidth-1:0] col_prev_wait;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumColsMax; c++) begin
+      col_wait[c]      = base_wait_next[slot_q[c]] + TimeWidth'(pos_q[c]);
+      col_prev_wait[c] = prev_land_q[c] - now_i - TimeWidth'(1);
+    end
+  end
+
   always_comb begin
     fetched.col          = next_col;
     fetched.pending      = pending_q[next_col];
@@ -151,8 +164,8 @@ module mnc_dec_sb
     fetched.we           = we_q[next_col];
     fetched.prev_pending = prev_pending_q[next_col];
     fetched.prev_land    = prev_land_q[next_col];
-    fetched.wait_cycles  = base_wait_next[fetched.slot] + TimeWidth'(fetched.pos);
-    fetched.prev_wait    = fetched.prev_land - now_i - TimeWidth'(1);
+    fetched.wait_cycles  = col_wait[next_col];
+    fetched.prev_wait    = col_prev_wait[next_col];
   end
 
   // An entry as the arrays hold it in the next cycle. The fetched entry comes
