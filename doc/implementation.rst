@@ -130,12 +130,13 @@ against -2.41 ns, 5,555 endpoints and -3,923 ns on the RTL just before
 from the voted block state through the write datapath into the flip flags
 of the iteration state, and the lookup and the issue meet the clock by
 0.86 ns or more. The tables above were not run again on that RTL. A
-``make synth`` of the whole build on it gave -4.48 ns for the decoder with
-300 failing endpoints, worst from the schedule unit's edge output into the
-decoder's registered scoreboard entry (28 endpoints, through the column
-select and the addition of the landing count), and -1.10 ns without them.
-The build as a whole gave -4.48 ns, 2,683 failing endpoints and
--2,275 ns.
+``make synth`` of the whole build, after the landing counts were also
+formed per column ahead of the column select, gave -2.41 ns for the
+decoder with 303 failing endpoints, worst from the schedule unit's edge
+output into the decoder's registered scoreboard entry (22 endpoints), and
+-1.08 ns without them. The build as a whole gave -3.92 ns, 2,434 failing
+endpoints and -2,372 ns. The unit figures alone above were taken before
+the per-column counts.
 
 Codec build
 -----------

@@ -80,18 +80,19 @@ Missed targets
   meet the clock by 0.86 ns or more. The flip flag path gave -0.43 ns in a
   run one change earlier, which did not touch it, so paths from the block
   state move by about 0.8 ns between runs. In the whole build (``make
-  synth``) on the same RTL the decoder gives -4.48 ns with 300 failing
-  endpoints, 28 of them the registered scoreboard entry: the schedule
-  unit's edge output arrives about 7 ns into the cycle, and the entry of
-  the edge that becomes the head is selected by its column and then
-  given its landing count by an addition. Without those endpoints the
-  decoder's worst is -1.10 ns (into the iteration state's scaled
-  thresholds). Forming the landing counts per column ahead of the column
-  select, or a register on the edge input, would take the addition off
-  that path. That run gave -4.48 ns for the whole build, 2,683 failing
-  endpoints and -2,275 ns (job control -4.15 ns, rate recovery
-  -2.02 ns). An earlier run with the ``Q`` register check gave -1.44 ns
-  for the decoder alone. Job control alone
+  synth``) the decoder gives -2.41 ns with 303 failing endpoints, 22 of
+  them the registered scoreboard entry. The schedule unit's edge output
+  arrives about 7 ns into the cycle, and the entry of the edge that
+  becomes the head is selected by that edge's column. Without those
+  endpoints the decoder's worst is -1.08 ns (block state into the
+  iteration state's failed-lane count). A register on the edge input
+  would take the select off that path, but it adds a cycle before every
+  issue. Before the landing counts were formed per column ahead of the
+  select, the same build gave -4.48 ns on this path. The run gave
+  -3.92 ns for the whole build, 2,434 failing endpoints and -2,372 ns
+  (job control -3.92 ns, rate recovery -0.74 ns). An earlier run with
+  the ``Q`` register check gave -1.44 ns for the decoder alone. Job
+  control alone
   gives -0.82 ns with 144 failing endpoints (-1.11 ns and 237 before its
   registered retry-limit check and HARQ ordering holds), rate recovery
   -1.04 ns (with the count of every corrected word of a cycle), and the
