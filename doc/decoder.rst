@@ -350,7 +350,9 @@ the write before it, which are counted down by one in every cycle, so the
 class needs no addition. In every cycle the entry for the next cycle is
 formed twice: from the held entry, and from the column of the edge that
 becomes the head if the head moves (the buffer's second entry, or the edge
-offered on ``edge`` when the buffer holds at most one). The updates that
+offered on ``edge`` when the buffer holds at most one). Every column forms
+its counts for the next cycle ahead of the column select, because that
+edge arrives late in the cycle. The updates that
 the scoreboard makes in that cycle (the issue, a landing write, the end of
 an earlier write and a layer base) are applied to both, and the move (an
 issue or an empty head) selects one of them at the end of the cycle. The
