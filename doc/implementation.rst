@@ -124,19 +124,17 @@ the clock.
 
 The decoder's scoreboard lookup was registered after these runs (see the
 conflict resolution in the decoder chapter). Alone, the decoder then gave
--1.24 ns with 547 failing endpoints and a total negative slack of -157 ns,
+-0.94 ns with 488 failing endpoints and a total negative slack of -130 ns,
 against -2.41 ns, 5,555 endpoints and -3,923 ns on the RTL just before
 (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``). Its worst path now runs
-from the voted block state through the write datapath into the flip flags
-of the iteration state, and the lookup and the issue meet the clock by
-0.86 ns or more. The tables above were not run again on that RTL. A
-``make synth`` of the whole build, after the landing counts were also
-formed per column ahead of the column select, gave -2.41 ns for the
-decoder with 303 failing endpoints, worst from the schedule unit's edge
-output into the decoder's registered scoreboard entry (22 endpoints), and
--1.08 ns without them. The build as a whole gave -3.92 ns, 2,434 failing
-endpoints and -2,372 ns. The unit figures alone above were taken before
-the per-column counts.
+from the voted block state through the write datapath into the iteration
+state's failed-lane count, and the lookup and the issue meet the clock by
+0.38 ns or more. The tables above were not run again on that RTL. A
+``make synth`` of the whole build on it gave -2.41 ns for the decoder with
+303 failing endpoints, worst from the schedule unit's edge output into the
+decoder's registered scoreboard entry (22 endpoints), and -1.08 ns without
+them. The build as a whole gave -3.92 ns, 2,434 failing endpoints and
+-2,372 ns.
 
 Codec build
 -----------

@@ -69,17 +69,17 @@ Missed targets
   copy) and the register unit -0.41 ns (``apb_req_i`` into the
   configuration staging words). The schedule unit (+1.08 ns), the output
   stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
-  decoder gives -1.24 ns with 547 failing endpoints and a total negative
-  slack of -157 ns (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst
-  from the voted block state through the write datapath into the flip
-  flags of the iteration state, then into its failed-lane count, the
-  forward register's parity and the P RAM's flop bank. The scoreboard
-  lookup and the issue, which were the worst before the lookup was
-  registered (-2.41 ns, 5,555 failing endpoints and -3,923 ns, from the
-  issue controller's edge buffer count into the scoreboard's mark), now
-  meet the clock by 0.86 ns or more. The flip flag path gave -0.43 ns in a
-  run one change earlier, which did not touch it, so paths from the block
-  state move by about 0.8 ns between runs. In the whole build (``make
+  decoder gives -0.94 ns with 488 failing endpoints and a total negative
+  slack of -130 ns (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst
+  from the voted block state through the write datapath into the
+  iteration state's failed-lane count, then into the P RAM's flop bank
+  and the iteration state's flip flags. The scoreboard lookup and the
+  issue, which were the worst before the lookup was registered (-2.41 ns,
+  5,555 failing endpoints and -3,923 ns, from the issue controller's edge
+  buffer count into the scoreboard's mark), now meet the clock by 0.38 ns
+  or more. The flip flag path gave -0.43 ns and -1.24 ns in two runs
+  between which it was not changed, so paths from the block state move by
+  about 0.8 ns between runs. In the whole build (``make
   synth``) the decoder gives -2.41 ns with 303 failing endpoints, 22 of
   them the registered scoreboard entry. The schedule unit's edge output
   arrives about 7 ns into the cycle, and the entry of the edge that
