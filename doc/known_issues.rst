@@ -79,21 +79,35 @@ Missed targets
   copy) and the register unit -0.41 ns (``apb_req_i`` into the
   configuration staging words). The schedule unit (+1.08 ns), the output
   stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
-  decoder gives -2.41 ns with 5,555 failing endpoints (``make synth
-  SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst from the issue controller's edge
-  buffer count into the scoreboard's mark, on the RTL with the checks of
-  the read shifter, row parity, settled bits and largest message. The same
-  run on the RTL just before those checks gave -2.53 ns with 5,946 failing
-  endpoints on the same path, and an earlier run with the ``Q`` register
-  check gave -1.44 ns. Job control alone meets the clock by 0.68 ns
-  (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its unload
-  choice, HARQ ordering holds, watchdog trip and retry counts were
-  shortened (-0.82 ns with 144 failing endpoints before, and -1.11 ns
-  before its registered retry-limit check). The 384-lane build has not
-  been synthesized on that RTL, so its job-control figure above is still
-  the one of the older RTL. Rate recovery alone gives -1.04 ns (with the
-  count of every corrected word of a cycle), and the schedule unit meets
-  the clock.
+  decoder gives -0.94 ns with 488 failing endpoints and a total negative
+  slack of -130 ns (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst
+  from the voted block state through the write datapath into the
+  iteration state's failed-lane count, then into the P RAM's flop bank
+  and the iteration state's flip flags. The scoreboard lookup and the
+  issue, which were the worst before the lookup was registered (-2.41 ns,
+  5,555 failing endpoints and -3,923 ns, from the issue controller's edge
+  buffer count into the scoreboard's mark), now meet the clock by 0.38 ns
+  or more. The flip flag path gave -0.43 ns and -1.24 ns in two runs
+  between which it was not changed, so paths from the block state move by
+  about 0.8 ns between runs. In the whole build (``make
+  synth``) the decoder gives -2.41 ns with 303 failing endpoints, 22 of
+  them the registered scoreboard entry. The schedule unit's edge output
+  arrives about 7 ns into the cycle, and the entry of the edge that
+  becomes the head is selected by that edge's column. Without those
+  endpoints the decoder's worst is -1.08 ns (block state into the
+  iteration state's failed-lane count). A register on the edge input
+  would take the select off that path, but it adds a cycle before every
+  issue. Before the landing counts were formed per column ahead of the
+  select, the same build gave -4.48 ns on this path. The run gave
+  -3.92 ns for the whole build, 2,434 failing endpoints and -2,372 ns
+  (job control -3.92 ns, rate recovery -0.74 ns). An earlier run with
+  the ``Q`` register check gave -1.44 ns for the decoder alone. Job
+  control alone meets the clock by 0.68 ns (``make synth
+  SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its unload choice, HARQ
+  ordering holds, watchdog trip and retry counts were shortened (-0.82 ns
+  with 144 failing endpoints before, and -1.11 ns before its registered
+  retry-limit check). The whole-build run above was made before those job
+  control changes. The schedule unit meets the clock.
   The DMA's delivery loop has since been shortened (head entry of each
   order queue held in the delivery state, next state formed beside the
   arbiter, one residue decoder per client). Alone, the DMA now meets the

@@ -33,6 +33,11 @@ module mnc_dec_look
   output logic                       pending_o,
   output logic [TimeWidth-1:0]       land_o,
   output logic                       unbased_o,
+  // head column of the scoreboard lookup, and the column it moves to
+  input  logic [ColWidth-1:0]        head_col_i,
+  input  logic                       head_move_i,
+  input  logic                       head_drop_i,
+  input  logic [ColWidth-1:0]        next_col_i,
   // issue of the head edge
   input  logic                       issue_i,
   input  logic [SlotWidth-1:0]       issue_slot_i,
@@ -70,16 +75,22 @@ module mnc_dec_look
   assign read_class_o = readout_i ? ReadFresh : sb_class;
   assign forward_o    = read_class_o inside {ReadForwardHeld, ReadForwardNow};
 
-  // rotation still to apply is (s - r) mod Zc, both below Zc
+  // Rotation still to apply is (s - r) mod Zc, both below Zc. Both outcomes
+  // are subtracted side by side, from s and from s + Zc, so that the offset
+  // read from the table meets one subtraction only.
+  logic [ShiftWidth-1:0] shift_up;
+
+  assign shift_up = look_shift_i + ShiftWidth'(zc_i);
+
   function automatic logic [ShiftWidth-1:0] rotation(logic [ShiftWidth-1:0] shift,
-                                                     logic [ShiftWidth-1:0] offset_in,
-                                                     logic [ZcWidth-1:0] zc);
+                                                     logic [ShiftWidth-1:0] shift_wrapped,
+                                                     logic [ShiftWidth-1:0] offset_in);
     logic [ShiftWidth:0] diff;
     diff = {1'b0, shift} - {1'b0, offset_in};
-    return diff[ShiftWidth] ? diff[ShiftWidth-1:0] + ShiftWidth'(zc) : diff[ShiftWidth-1:0];
+    return diff[ShiftWidth] ? shift_wrapped - offset_in : diff[ShiftWidth-1:0];
   endfunction
 
-  assign writer_rot = rotation(look_shift_i, writer_shift, zc_i);
+  assign writer_rot = rotation(look_shift_i, shift_up, writer_shift);
 
   // a forwarded half takes the writer's word, in the writer's order
   always_comb begin
@@ -90,7 +101,7 @@ module mnc_dec_look
       if (src_fwd_o[h]) begin
         rot_o[h] = writer_rot;
       end else if (written[t]) begin
-        rot_o[h] = rotation(look_shift_i, offset[t], zc_i);
+        rot_o[h] = rotation(look_shift_i, shift_up, offset[t]);
       end else begin
         rot_o[h] = look_shift_i;
       end
@@ -136,8 +147,9 @@ module mnc_dec_look
     logic [QAddrWidth-1:0] res_wr_addr;
   } sb_view_t;
 
-  sb_view_t sb_copy [NumCopies];
-  sb_view_t sb_view [NumCopies];
+  sb_view_t             sb_copy [NumCopies];
+  sb_view_t             sb_view [NumCopies];
+  logic [NumCopies-1:0] sb_look_err;
 
   for (genvar c = 0; c < NumCopies; c++) begin : g_sb
     mnc_dec_sb #(
@@ -150,7 +162,10 @@ module mnc_dec_look
       .rst_ni         (rst_ni),
       .clear_i        (start_i || flush_i),
       .now_i          (now_i),
-      .look_col_i     (look_col_i),
+      .look_move_i    (head_move_i),
+      .look_drop_i    (head_drop_i),
+      .look_next_col_i(next_col_i),
+      .look_col_i     (head_col_i),
       .look_pos_i     (look_pos_i),
       .look_last_i    (look_last_i),
       .read_class_o   (sb_copy[c].read_class),
@@ -159,8 +174,9 @@ module mnc_dec_look
       .writer_shift_o (sb_copy[c].writer_shift),
       .writer_we_o    (sb_copy[c].writer_we),
       .unbased_o      (sb_copy[c].unbased),
+      .look_err_o     (sb_look_err[c]),
       .issue_i        (issue_i),
-      .issue_col_i    (look_col_i),
+      .issue_col_i    (head_col_i),
       .issue_slot_i   (issue_slot_i),
       .issue_pos_i    (look_pos_i),
       .issue_shift_i  (look_shift_i),
@@ -210,7 +226,7 @@ module mnc_dec_look
   assign res_rot_o         = sb_copy[0].residue_rot;
   assign res_wr_en_o       = sb_copy[0].res_wr_en;
   assign res_wr_addr_o     = sb_copy[0].res_wr_addr;
-  assign check_err_o       = sb_view[0] != sb_view[1] || rec_err;
+  assign check_err_o       = sb_view[0] != sb_view[1] || sb_look_err != '0 || rec_err;
 
 `ifndef SYNTHESIS
   a_no_forward_readout :
