@@ -318,11 +318,11 @@ and the fault of a job with HARQ_STORE)
 ``mnc_fault_events``: ``unload_done`` RETRY      flop   ``upset_output_retry``
 ``mnc_fault_enc``: RETRY and FATAL of            flop   ``codec_enc_retry``, ``codec_tbin_retry``,
 ``tbin_done``, ``enc_done`` and ``rm_done``             ``ratmatch@upset_state`` (unit)
-``mnc_fault``: withdrawal at an abort of a       ports  ``cover_withdraw_decode`` and
-command that is presented but not accepted, and         ``cover_withdraw_unload``. The withdrawal
-of a pending commit                                     of a load command stops
-                                                        ``cover_withdraw_load`` on an assertion of
-                                                        the rate recovery unit (see Known issues)
+``mnc_fault``: withdrawal at an abort of a       ports  ``cover_withdraw_decode``,
+command that is presented but not accepted, and         ``cover_withdraw_unload`` and
+of a pending commit                                     ``cover_withdraw_load``, which is not in
+                                                        the CI list and was not run in a
+                                                        coverage build
 ``mnc_fault``: an unload-stage trip while the    ports  ``cover_unload_encode`` (an encode job as
 oldest job is not a running decode job                  the oldest job) and
                                                         ``cover_withdraw_unload`` (a faulted job as

@@ -160,16 +160,7 @@ Missed targets
 Failing tests
 -------------
 
-* ``cover_withdraw_load`` fails on the assertion ``a_cmd_stable`` of the
-  rate recovery unit. Job control withdraws the load command of block 1 in
-  the cycle after ``abort_job_o`` rises, as the job control chapter
-  specifies, but the assertion requires a presented command to stay valid
-  and unchanged until it is taken and has no exception for an aborted job,
-  as the output stage's assertion has. The test is marked ``known``, and
-  its withdrawal of the load command is not counted by coverage. The
-  write-back unit's ``a_cmd_stable`` has the same form, so a withdrawn
-  write-back command would fail it too. No test has reached that
-  withdrawal, and this was found by reading the RTL.
+No test of the list is marked as a known failure.
 
 Other checks not met
 --------------------

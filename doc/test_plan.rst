@@ -402,11 +402,11 @@ cover_decode_retry     two bits of every P RAM word toggled every 50 cycles duri
 cover_channel_retry    two bits of every channel-buffer word toggled every 40 cycles:   pass
                        a BG1 job and a HARQ combine and store job each fault under
                        RETRY_LIMIT 1, and a later job ends OK
-cover_withdraw_load    a BG2 Zc 16 job (C = 3) with input reads answered after 2,000    fail
+cover_withdraw_load    a BG2 Zc 16 job (C = 3) with input reads answered after 2,000    pass
                        cycles faults on its first load trip under WDOG_LIMIT 300 and
                        RETRY_LIMIT 0 while the load of block 1 waits, with a
                        RATREC/WATCHDOG and a FAULT/RETRIES entry, and a later job
-                       ends OK. See Known issues
+                       ends OK
 cover_withdraw_decode  the same with a BG1 Zc 64 job (C = 2) decoding 30 iterations     pass
                        against WDOG_LIMIT 2,000 while block 1 waits for the decoder:
                        FAULT, a DEC/WATCHDOG entry
