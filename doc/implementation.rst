@@ -55,30 +55,29 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       25,809    1,019,478     11      578,830     -0.411       122
-mnc_fault      57,607      914,608      0            0     -4.711       705
-mnc_dma        64,301    2,209,229     10      962,666     -2.557       245
-mnc_ratrec    322,261   16,246,882    216   11,366,111     -0.747       272
-mnc_sched      35,483    1,023,905      3      450,307      1.077         0
-mnc_dec       821,124   38,854,238    514   28,321,514     -2.777     7,846
-mnc_crc        28,038    1,096,624     13      684,071      0.905         0
-ports                                                       1.340         0
-total       1,354,885   61,367,463    767   42,363,499     -4.711     9,190
+mnc_regs       29,634    1,082,684     11      578,830      0.314         0
+mnc_fault      52,274      871,496      0            0     -3.096     1,188
+mnc_dma        68,762    2,254,029     10      962,666      1.185         0
+mnc_ratrec    343,412   16,442,815    216   11,366,111      0.238         0
+mnc_sched      35,458    1,023,213      3      450,307      1.092         0
+mnc_dec       894,103   39,685,892    514   28,321,514     -4.096     1,090
+mnc_crc        27,978    1,098,446     13      684,071      0.208         0
+ports                                                       0.768         0
+total       1,451,909   62,461,258    767   42,363,499     -4.096     2,278
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on the RTL of this release
-before the check of the decoder's ``Q`` registers was added, which adds
-384 flops and a parity tree per lane to the decoder. The build holds
-155,131 registers. The timing does not close with ideal clocks before
-repair, and the failing endpoints add up to a total negative slack of
--9,975 ns. The estimate of the layout (wires, clock tree and port buffers)
-meets the 15.62 ns clock with 0.33 ns to spare, on a path from the
-decoder's block control into the iteration state of its lockstep
-sequencer. The run took 9.2 CPU minutes and 3.2 GB of memory. The run
-before the timing changes of this release gave -4.415 ns with 29,164
-failing endpoints and -35,793 ns, and earlier runs gave -4.649 ns,
--4.742 ns and -13.09 ns. The codec build is given in its own section
-below.
+The table records one run of ``make synth`` on commit 0a8f474, after the
+timing changes of job control, rate recovery and the decoder and with every
+upset check of this release. The build holds 158,771 registers. The
+timing does not close with ideal clocks before repair, and the failing
+endpoints add up to a total negative slack of -1,219 ns. The estimate of
+the layout (wires, clock tree and port buffers) meets the 15.62 ns clock
+with 0.04 ns to spare, on a path from the decoder's block control into the
+iteration state of its lockstep sequencer. The run took 9.6 CPU minutes
+and 5.1 GB of memory. The run before these changes gave -4.711 ns with
+9,190 failing endpoints and -9,975 ns, and earlier runs gave -4.415 ns,
+-4.649 ns, -4.742 ns and -13.09 ns. The codec build is given in its own
+section below.
 
 Worst paths
 -----------
@@ -86,55 +85,42 @@ Worst paths
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_fault       -4.711 registered port state (``u_ports.u_state``)    job-event entry of the fault log (``u_log.u_state``)
-mnc_dec         -2.777 edge buffer count of the issue controller      scoreboard mark address (``u_look``)
-                       (``u_lockstep.g_copy[0].u_issue``)
-mnc_dma         -2.557 voted client state (``u_rd.u_deliver``)        the same client state, another copy
-mnc_ratrec      -0.747 a stream's used count (``u_engines``)          the stream's shadow copy
-mnc_regs        -0.411 ``apb_req_i``                                  configuration staging word (``u_cfg.stage_q``)
-mnc_crc          0.905 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_sched        1.077 read of the schedule RAM macro                 ``read_parity_q2``
-ports            1.340 ``apb_req_i``                                  ``apb_resp_o``
+mnc_dec         -4.096 edge output of the schedule unit               registered scoreboard entry (``u_ctl.u_look``)
+                       (``u_sched.u_stream``)
+mnc_fault       -3.096 voted job state, one copy (``u_state``)        the job state, every copy
+mnc_crc          0.208 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_ratrec       0.238 write-back control (``u_wb.u_ctl``)            write-back cursor (``u_wb.cur_q``)
+mnc_regs         0.314 ``apb_req_i``                                  read data register of the log RAM (``u_log``)
+ports            0.768 ``apb_req_i``                                  ``apb_resp_o``
+mnc_sched        1.092 read of the schedule RAM macro                 ``read_parity_q2``
+mnc_dma          1.185 read realign residue (``u_rd.u_deliver``)      a client's output queue storage
 =========== ========== ============================================== =====================================================
 
-The timing changes of this release registered the decoder's ``Q`` in the
-read shifter's second cycle, the channel-buffer read request of the
-decoder at the boundary of rate recovery, the DMA's reassembly buffer read
-data before its parity check, the schedule loader's image input and the
-stage reports and handshakes at the boundary of job control, and gave APB
-writes a wait state. The paths of the previous table that crossed these
-boundaries are gone. Job control is now worse than before, because its
-registered port state feeds the fault log, the block sequencing state and
-the job statistics through long retry and count checks. The DMA path is
-the loop of its read delivery state (order queue head, slot beat count,
-credit and arbiter) through its vote.
+The decoder now holds the head of its edge buffer in a register and forms
+the scoreboard entry of the next head a cycle ahead. Its worst path starts
+in the schedule unit, whose edge output arrives about 7 ns into the cycle,
+and selects the entry by that edge's column. A register on the edge input
+would take the select off this path but would add a cycle before every
+issue. Job control chooses its next unload from the voted slots, keeps each
+job's HARQ region stride, sums its input addresses for every block size
+and counts stage retries after the reports. Its worst path is the next
+state of its job contexts formed from one voted copy. Rate recovery, the
+DMA and the register unit now meet the clock in the build.
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
-list for the encode units) gave these worst slacks after the changes:
--1.44 ns for the decoder with the ``Q`` register check (-4.77 ns before),
--1.11 ns for job control (-1.12 ns), -0.88 ns for rate recovery
-(-2.96 ns), +0.49 ns for the DMA (+0.21 ns), +1.48 ns for the schedule
-unit (+1.05 ns) and +0.95 ns for the register unit. The encode units were
-not run again alone: the CRC attach stage gave +1.59 ns, the encode
-sequencer +0.76 ns, the rate matcher +1.34 ns and the encoder +3.07 ns.
-A unit alone meets its ports with the constraints' default input and
-output delays, so a unit figure alone does not show that the build meets
-the clock.
-
-The decoder's scoreboard lookup was registered after these runs (see the
-conflict resolution in the decoder chapter). Alone, the decoder then gave
--0.94 ns with 488 failing endpoints and a total negative slack of -130 ns,
-against -2.41 ns, 5,555 endpoints and -3,923 ns on the RTL just before
-(``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``). Its worst path now runs
-from the voted block state through the write datapath into the iteration
-state's failed-lane count, and the lookup and the issue meet the clock by
-0.38 ns or more. The tables above were not run again on that RTL. A
-``make synth`` of the whole build on it gave -2.41 ns for the decoder with
-303 failing endpoints, worst from the schedule unit's edge output into the
-decoder's registered scoreboard entry (22 endpoints), and -1.08 ns without
-them. The build as a whole gave -3.92 ns, 2,434 failing endpoints and
--2,372 ns.
+list for the encode units) gave these worst slacks on the unit's RTL of
+this commit: +0.68 ns for job control (-0.82 ns with 144
+failing endpoints before its changes), -0.94 ns for the decoder with 488
+failing endpoints (-2.41 ns and 5,555 before), -0.95 ns for rate recovery
+at its decoder read ports only, with +0.40 ns between registers (-1.04 ns
+before), and +0.73 ns for the DMA at its read data ports. A unit alone
+meets its ports with the constraints' default input and output delays, so
+a unit figure alone does not show that the build meets the clock. Whole
+builds of RTL that differs only in other units have moved a unit's slack
+by more than a nanosecond. The decoder gave -2.41 ns in a whole build of
+its branch before the job control and rate recovery changes were merged,
+and -4.10 ns here on the same decoder RTL.
 
 Codec build
 -----------

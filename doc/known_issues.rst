@@ -65,60 +65,25 @@ Missed targets
 --------------
 
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``) after three attempts at its failing paths. The last
-  run, on the RTL of this release before the decoder's ``Q`` register
-  check, gave a worst setup slack of -4.71 ns with ideal clocks before
-  repair, 9,190 failing endpoints and a total negative slack of -9,975 ns
-  (the run before the timing changes of this release gave -4.42 ns,
-  29,164 endpoints and -35,793 ns). The layout estimate of synthesis meets
-  the clock by 0.33 ns. The worst paths per unit are in the implementation
-  chapter: job control -4.71 ns (from its registered port state into the
-  fault log), the decoder -2.78 ns (from the edge buffer count through
-  the scoreboard lookup), the DMA -2.56 ns (the loop of its read delivery
-  state), rate recovery -0.75 ns (a stream's used count into its shadow
-  copy) and the register unit -0.41 ns (``apb_req_i`` into the
-  configuration staging words). The schedule unit (+1.08 ns), the output
-  stage (+0.91 ns) and the ports (+1.34 ns) meet the clock. Alone, the
-  decoder gives -0.94 ns with 488 failing endpoints and a total negative
-  slack of -130 ns (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``), worst
-  from the voted block state through the write datapath into the
-  iteration state's failed-lane count, then into the P RAM's flop bank
-  and the iteration state's flip flags. The scoreboard lookup and the
-  issue, which were the worst before the lookup was registered (-2.41 ns,
-  5,555 failing endpoints and -3,923 ns, from the issue controller's edge
-  buffer count into the scoreboard's mark), now meet the clock by 0.38 ns
-  or more. The flip flag path gave -0.43 ns and -1.24 ns in two runs
-  between which it was not changed, so paths from the block state move by
-  about 0.8 ns between runs. In the whole build (``make
-  synth``) the decoder gives -2.41 ns with 303 failing endpoints, 22 of
-  them the registered scoreboard entry. The schedule unit's edge output
-  arrives about 7 ns into the cycle, and the entry of the edge that
-  becomes the head is selected by that edge's column. Without those
-  endpoints the decoder's worst is -1.08 ns (block state into the
-  iteration state's failed-lane count). A register on the edge input
-  would take the select off that path, but it adds a cycle before every
-  issue. Before the landing counts were formed per column ahead of the
-  select, the same build gave -4.48 ns on this path. The run gave
-  -3.92 ns for the whole build, 2,434 failing endpoints and -2,372 ns
-  (job control -3.92 ns, rate recovery -0.74 ns). An earlier run with
-  the ``Q`` register check gave -1.44 ns for the decoder alone. Job
-  control alone meets the clock by 0.68 ns (``make synth
-  SYNTH_TOP=mnc_fault SYNTH_KEEP=``), after its unload choice, HARQ
-  ordering holds, watchdog trip and retry counts were shortened (-0.82 ns
-  with 144 failing endpoints before, and -1.11 ns before its registered
-  retry-limit check). The whole-build run above was made before those job
-  control changes. The schedule unit meets the clock.
-  The DMA's delivery loop has since been shortened (head entry of each
-  order queue held in the delivery state, next state formed beside the
-  arbiter, one residue decoder per client). Alone, the DMA now meets the
-  clock by 0.73 ns at its read data ports and by 2.84 ns inside the unit
-  (``make synth SYNTH_TOP=mnc_dma SYNTH_KEEP=``). The paths between
-  registers of rate recovery have since been shortened too. Alone, it now
-  fails only at the decoder read ports, by 0.95 ns against their 6 ns
-  output delay, and its worst path between registers, from a RAM read into
-  the read-modify-write base parity, meets the clock by 0.40 ns (``make
-  synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``). The whole build has not been
-  synthesized again since.
+  (``make synth``) after four attempts at its failing paths. The last
+  run, on commit 0a8f474, gave a worst setup slack of -4.10 ns with ideal
+  clocks before repair, 2,278 failing endpoints and a total negative
+  slack of -1,219 ns (the run before this release's last timing changes
+  gave -4.71 ns, 9,190 endpoints and -9,975 ns). The layout estimate of
+  synthesis meets the clock by 0.04 ns. Two units fail. The decoder gives
+  -4.10 ns with 1,090 failing endpoints, worst from the schedule unit's
+  edge output, which arrives about 7 ns into the cycle, into the
+  decoder's registered scoreboard entry. A register on the edge input
+  would take that path away but add a cycle before every issue. Job
+  control gives -3.10 ns with 1,188 failing endpoints, from one voted
+  copy of its job state into the next job state. Alone, job control meets
+  the clock by 0.68 ns and the decoder gives -0.94 ns with 488 failing
+  endpoints (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``, the same for
+  ``mnc_dec``), so most of the whole-build loss of job control comes from
+  its place in the build. The decoder gave -2.41 ns in a whole build of
+  its own branch and -4.10 ns here on the same decoder RTL. Rate
+  recovery alone fails only at its decoder read ports, by 0.95 ns against
+  their 6 ns output delay, and meets the clock in the build.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, after the CRC attach stage registered its read beats and the
   rate matcher shortened its fill take and request address, gave -3.80 ns

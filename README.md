@@ -147,13 +147,13 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 1,998 of 2,000 (99.90 %), 1,001 in encode jobs, two misses (the rate matcher's fill ending FAULT without a retry), 271 of the correct ones counted; 299 of 300 with flops only, one miss of the same kind; on c9dd64e | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.71 ns with ideal clocks before repair, 9,190 failing endpoints (-4.42 ns and 29,164 before this release's timing changes; the layout estimate meets the clock by 0.33 ns), before the decoder's `Q` register check | `make synth` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -5.39 ns with ideal clocks before repair, 8,346 failing endpoints (-4.78 ns and 35,837 before this release's timing changes; the layout estimate meets the clock by 0.12 ns), worst in job control's dispatch state | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
-| line and branch coverage of rtl/, CI share | at least 90 % each | 94.1 % lines, 91.0 % branches, 26 tests in the codec build, 923 s and about 23 CPU minutes at three jobs on a loaded machine | `make coverage-ci` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on all seven job-control controllers, each run alone, before job control's port register was added; since then run again on the dispatch controller, the new port register and `mnc_fault` (all pass; the `mnc_fault` kept check before the last few-gate change of job control) | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| line and branch coverage of rtl/, CI share | at least 90 % each | no figure on this release: the coverage build stops every test at time zero (see doc/known_issues.rst); the previous release gave 94.1 % lines and 91.0 % branches | `make coverage-ci` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers pass both checks and `mnc_fault` passes its merged check, while its kept check is not proved (not finished after 72 minutes on the RTL before the timing changes, not run since) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
