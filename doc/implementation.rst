@@ -135,67 +135,65 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on the RTL of this release after its timing changes and
-the decoder's ``Q`` register check, before job control held encode input
-while a decode block loads (a change of a few gates in job control). Its
-columns are those of the decode-only table. The encode sequencer's figures
-are also counted in job control.
+records one run on commit 0a8f474, the RTL of the decode-only table above.
+Its columns are those of the decode-only table. The encode sequencer's
+figures are also counted in job control.
 
 ================= ========= ============ ====== ============ ========== =========
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             25,808    1,019,060     11      578,830      0.611         0
-mnc_fault            62,506      991,910      0            0     -5.387       729
-mnc_dma              66,070    2,225,276     10      962,666     -1.276       183
-mnc_ratrec          322,255   16,249,104    216   11,366,111     -0.846       108
-mnc_sched            60,518    1,416,464      3      450,307      0.609         0
-mnc_dec             841,155   39,075,902    514   28,321,514     -2.826     7,301
-mnc_crc              28,027    1,096,277     13      684,071      0.864         0
-mnc_crc_attach       37,215      757,434      5      263,104     -0.711         4
-mnc_enc              69,905    2,402,151     26    1,368,143      2.133         0
-mnc_ratmatch         83,395    2,100,702     10      962,666     -0.618        21
-mnc_fault_enc         2,632       38,202      0            0      2.139         0
-ports                                                             1.444         0
-total             1,597,172   67,337,154    808   44,957,413     -5.387     8,346
+mnc_regs             29,782    1,083,902     11      578,830      0.764         0
+mnc_fault            58,926      972,402      0            0     -2.503     1,086
+mnc_dma              70,513    2,273,301     10      962,666      1.214         0
+mnc_ratrec          345,494   16,453,302    216   11,366,111      0.366         0
+mnc_sched            60,594    1,416,505      3      450,307      0.826         0
+mnc_dec             895,552   39,714,017    514   28,321,514     -2.680       254
+mnc_crc              28,298    1,100,509     13      684,071      1.321         0
+mnc_crc_attach       37,904      773,766      5      263,104      0.644         0
+mnc_enc              69,975    2,403,013     26    1,368,143      2.405         0
+mnc_ratmatch         84,240    2,107,580     10      962,666      0.741         0
+mnc_fault_enc         2,967       40,751      0            0      1.768         0
+ports                                                             0.981         0
+total             1,681,578   68,301,055    808   44,957,413     -2.680     1,340
 ================= ========= ============ ====== ============ ========== =========
 
-The build holds 182,594 registers, and the failing endpoints add up to a
-total negative slack of -14,178 ns. The layout estimate of synthesis meets
-the clock with 0.12 ns to spare, on a path from the decoder's block control
-into its lockstep sequencer. The encode path adds 31 macros of 64 words
-(26 for the encoder's codeword buffers and 5 for the CRC attach stage's
-beat buffer) and the rate matcher's 10 macros of 256 words to the macros of
-the decode-only build. The run before the timing changes of this release
-gave -4.782 ns with 35,837 failing endpoints and -45,117 ns.
+The build holds 186,175 registers, and the failing endpoints add up to a
+total negative slack of -1,003 ns. The layout estimate of synthesis meets
+the clock with 0.03 ns to spare, on a path from the decoder's block control
+into its lockstep sequencer. The run took 11.3 CPU minutes and 5.6 GB of
+memory. The encode path adds 31 macros of 64 words (26 for the encoder's
+codeword buffers and 5 for the CRC attach stage's beat buffer) and the rate
+matcher's 10 macros of 256 words to the macros of the decode-only build.
+Earlier runs gave -5.387 ns with 8,346 failing endpoints and -14,178 ns,
+-3.804 ns with 9,900 endpoints and -18,873 ns after the changes of the
+encode stages below, and -4.782 ns with 35,837 endpoints before the timing
+changes of the previous release.
 
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
-mnc_fault           -5.387 dispatch state (``u_dispatch.u_state``)        the same dispatch state, another field
-mnc_dec             -2.826 edge buffer count of the issue controller      scoreboard mark address (``u_look``)
-mnc_dma             -1.276 voted client state (``u_rd.u_deliver``)        the same client state
-mnc_ratrec          -0.846 write-back control (``u_wb.u_ctl``)            write-back accumulator (``u_wb.acc_q``)
-mnc_crc_attach      -0.711 DMA output-queue pointer copy                  write data of the beat buffer flop bank (``u_buf``)
-                           (``u_dma/u_rd.u_deliver.g_out[3]``)
-mnc_ratmatch        -0.618 lifting size of a fill (``g_fill[1]``)         the fill's second take
+mnc_dec             -2.680 edge output of the schedule unit               registered scoreboard entry (``u_ctl.u_look``)
+                           (``u_sched.u_stream``)
+mnc_fault           -2.503 voted job state, one copy (``u_state``)        the job statistics state (``u_stats.u_state``)
+mnc_ratrec           0.366 write-back control (``u_wb.u_ctl``)            write-back accumulator (``u_wb.acc_q``)
+mnc_crc_attach       0.644 read of the beat buffer macro                  word parity (``mem_parity_q``)
+mnc_ratmatch         0.741 stream reader's read selection                 the stream reader's position
 =============== ========== ============================================== =====================================================
 
-The encoder and the encode sequencer meet the clock. The CRC attach stage
-and the rate matcher miss it by less than a nanosecond, the CRC attach
-stage on a path that starts at a DMA output-queue pointer. Job control is
-worst in its dispatch state, which the decode-only build does not show
-among its worst paths.
+Only the decoder and job control fail, on the paths of the decode-only
+build. Every encode unit, rate recovery and the DMA meet the clock.
 
 The slacks of a unit can differ between the two builds by more than a
-nanosecond even where its RTL is the same. The rate recovery gave
--2.671 ns and -3.750 ns, and the register unit, whose RTL differs only in
-a constant bit of a read value, -1.016 ns and +0.356 ns. A unit figure
-from one build therefore does not show how the other build will time.
+nanosecond even where its RTL is the same. In the runs on 0a8f474 the
+decoder gave -4.096 ns and -2.680 ns and job control -3.096 ns and
+-2.503 ns. Earlier, rate recovery gave -2.671 ns and -3.750 ns, and the
+register unit, whose RTL differs only in a constant bit of a read value,
+-1.016 ns and +0.356 ns. A unit figure from one build therefore does not
+show how the other build will time.
 
 The first run of the codec build failed in every encode unit. Each of its
-paths was mended in the RTL as below. The CRC attach stage now fails on
-another path, given above.
+paths was mended in the RTL as below.
 
 =============== =========== ================================================ ===============================================
 unit            first run   failing path                                     change
@@ -224,9 +222,9 @@ against twice ``Zc`` beside the subtractions. The encoder's registered read
 adds one cycle to each pass (725 cycles for a BG1 block, see the encoder
 chapter).
 
-After the table above was recorded, the failing paths of the CRC attach
-stage and the rate matcher were mended as below, and the codec build was
-run after the first two changes and again after the third.
+Later runs of the codec build showed the CRC attach stage and the rate
+matcher failing again, and these paths were mended as below. The codec
+build was run after the first two changes and again after the third.
 
 =============== =========== ================================================ ===============================================
 unit            slack (ns)  failing path                                     change
@@ -250,10 +248,7 @@ stage's worst path is now the buffer read into the word parity, and its
 staged beat is reached from the DMA with 4.25 ns to spare. The rate
 matcher's worst path is now the stream reader's position update, its
 request address has 6.24 ns and the fill's take 7.08 ns. The whole build
-still failed in that run, with -3.804 ns in job control's voted state,
-9,900 failing endpoints and a total negative slack of -18,873 ns. The
-register unit, whose RTL was not changed, gave -0.186 ns with 45 failing
-endpoints against +0.945 ns in the run before, and the DMA +1.368 ns.
+of that run is given among the earlier runs above.
 
 A path inside a unit can be slower in the whole build than in a synthesis
 of the unit alone. The CRC attach stage's word parity path had +0.75 ns in

@@ -85,16 +85,13 @@ Missed targets
   recovery alone fails only at its decoder read ports, by 0.95 ns against
   their 6 ns output delay, and meets the clock in the build.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
-  last run, after the CRC attach stage registered its read beats and the
-  rate matcher shortened its fill take and request address, gave -3.80 ns
-  with 9,900 failing endpoints and a total negative slack of -18,873 ns,
-  worst in job control's voted state (``u_state``), then the decoder (-3.74
-  ns), rate recovery (-2.25 ns) and the register unit (-0.19 ns, whose RTL
-  was not changed and which gave +0.95 ns in the run before). The CRC attach
-  stage (+0.37 ns), the rate matcher (+1.55 ns), the DMA, the encoder and
-  the encode sequencer meet the clock. The run recorded in the
-  implementation chapter gave -5.39 ns with 8,346 failing endpoints, with
-  the CRC attach stage at -0.71 ns and the rate matcher at -0.62 ns.
+  last run, on commit 0a8f474, gave -2.68 ns with 1,340 failing endpoints
+  and a total negative slack of -1,003 ns, in the decoder (-2.68 ns, the
+  schedule unit's edge output into the scoreboard entry) and job control
+  (-2.50 ns, its voted job state into the job statistics). Every encode
+  unit, rate recovery, the DMA and the register unit meet the clock. The
+  run before the timing changes of the encode stages gave -5.39 ns with
+  8,346 failing endpoints.
 * Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
   target 0.3 dB (``make perf``), measured with the present convergence
   rule. Rounding down with a one-step offset and α code 14 and the

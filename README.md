@@ -148,7 +148,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | -5.39 ns with ideal clocks before repair, 8,346 failing endpoints (-4.78 ns and 35,837 before this release's timing changes; the layout estimate meets the clock by 0.12 ns), worst in job control's dispatch state | `make synth-codec` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
