@@ -171,19 +171,15 @@ Other checks not met
   took 923 s and about 23 CPU minutes at three jobs on a loaded machine,
   most of them in the codec build. Its time beside the other CI steps has
   not been measured.
-* ``make ci`` is not shown to meet its aim of half an hour on the two
-  cores of the CI machine, because no full ``make ci JOBS=2`` was run. The
-  previous release's ``.ci/run`` took 140 CPU minutes. This release halves
-  the campaigns in CI and runs lint, elab and formal beside the tests, but
-  adds new tests, among them the codec tests (about 18 minutes of
-  simulation on a loaded machine), the two rate-recovery live class runs
-  (about 7.5 minutes each) and ``upset_class_dma_deliver`` (87 s at half
-  size). ``.ci/run`` on a fresh clone of this release with an
-  empty HOME, on 8 cores beside a full ``make test`` at low priority, took
-  27 minutes (161 CPU minutes) and ended 245 passed, 0 failed. The four
-  ``upset_wout_harq`` runs, ``upset_judge_retried`` and
-  ``upset_class_crc_input_limit0`` were added after that run, about 15 CPU
-  minutes at full size.
+* ``make ci`` does not meet its aim of half an hour on the two cores of
+  the CI machine. ``.ci/run`` on a fresh clone of commit e72fb36 with an
+  empty HOME and a bare PATH, on 8 cores beside synthesis and upset
+  campaigns at low priority, took 35 minutes and ended 286 passed, 0
+  failed. Its 246 tests took 200 CPU minutes (1,659 s of wall time at 8
+  jobs), so two cores need well over an hour for the tests alone. The
+  campaigns run at half size there, and lint, elab, formal and the mutants
+  run beside the tests. The largest shares are the codec tests, the
+  rate-recovery live class runs and the upset tests of this release.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
