@@ -107,9 +107,15 @@ CRC stages
 Unprotected state
 -----------------
 
-Every state class of the table above has a check. The known issues list
-gives the weaknesses of the checks themselves, for example the voted
-control inputs that both copies of the rate-recovery split share.
+Every state class of the table above has a check. The count and pointers
+of the encoder's output FIFO (``u_enc.u_out.u_fifo``, an instance of the
+shared ``mnc_fifo``) are not in the table and have no check. A flip there
+while the encoder is idle leaves its output stage wrong until a reset, and
+encode jobs then end FAULT after their retries (see the campaign below).
+The other instances of ``mnc_fifo`` were not examined for this case. The
+known issues list gives the weaknesses of the checks themselves, for
+example the voted control inputs that both copies of the rate-recovery
+split share.
 
 Upset campaign
 --------------
@@ -148,54 +154,60 @@ retry where two upsets meet in one word whose data cannot be read again
 emit pass, or a queue word corrected on its first read whose answer
 register is then upset).
 
-The campaigns below ran under this rule on the RTL of commit c9dd64e.
+The campaigns below ran under this rule on the RTL of commit e72fb36.
 Counted upsets are correct ones that left a retry, a corrected error, a
-log entry or a TMR mismatch.
+log entry or a TMR mismatch. The last row is ``make seu`` with flop upsets
+only and the full 2,000 draws (``make seu SEU_UPSETS=2000 SEU_RUNS=4
+SEU_ARGS=+upset_kind=flop SEU_DIR=build/seu_flops2k``).
 
 ===================================================== ====== ======= ======= ======= ====== ====
 campaign                                              upsets correct counted retried missed hung
 ===================================================== ====== ======= ======= ======= ====== ====
-``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   408     0       0      0
-``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    299     85      0       1      0
-``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  1,998   271     0       2      0
-``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    299     48      0       1      0
+``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   444     0       0      0
+``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    300     100     0       0      0
+``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  1,999   242     0       1      0
+``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    300     56      0       0      0
+flop upsets only, 2,000 draws, seeds 1 to 4           2,000  2,000   629     0       0      0
 ===================================================== ====== ======= ======= ======= ====== ====
 
-``make seu`` meets the target with 2,000 of 2,000 (100.00 %). 168 of its
-upsets landed in flops and 1,832 in RAM bits, and 8 more met an unknown
-bit and were drawn again. The four runs took 3,836,961 cycles and about
-31 minutes side by side. ``make seu-flops`` gave 299 of 300 (99.67 %).
-Its one miss was a flip of bit 23 of the decoder's shifter register
-``u_dec.u_shift.in_range_q`` at cycle 310,456 in a dual-block job of BG2
-Zc 96 whose two blocks the model also predicts to fail. The record equalled
-the model's (FAIL, no retry, nothing counted), but one output byte
-differed, so the end is wrong data. The read shifter is unprotected state
-(see above). The clean follow-up job was correct.
+``make seu`` meets the target with 2,000 of 2,000 (100.00 %). 192 of its
+upsets landed in flops and 1,808 in RAM bits, and 10 more met an unknown
+bit and were drawn again. By unit the decoder took 1,146 upsets, rate
+recovery 611, the schedule unit 114, the DMA 63, the register unit 36,
+the output stage 19 and job control 11. The four runs took 3,858,073
+cycles and 55 minutes side by side, most of it beside the CI run at low
+priority. The flop-only run of 2,000 draws gave 2,000 of 2,000, with 163
+more draws on unknown bits drawn again. By unit the decoder took 1,012 of
+its upsets, rate recovery 399, the DMA 232, job control 152, the schedule
+unit 95, the output stage 62 and the register unit 48. ``make seu-flops``
+gave 300 of 300.
 
-``make seu-codec-flops`` gave 299 of 300 (99.67 %), 149 of them in encode
-jobs, in about 25 minutes. By unit the decoder took 135 upsets, rate
-recovery 57, the DMA 30, the schedule unit and the rate matcher 19 each,
-job control 14, the encoder 11, the CRC attach stage 7, and the register
-unit and the output stage 4 each. Its one miss was a flip of bit 353 of
-the checking copy of the rate matcher's fill
-(``u_ratmatch.g_fill[1].u_fill.acc_q``) at cycle 283,662 in an encode job
-of ``bg2_z56_c2``. The job ended FAULT with one uncorrectable error and no
-retry, and its output bytes were right, so the end is flagged without a
-retry.
+``make seu-codec`` gave 1,999 of 2,000 (99.95 %), above the target. 999 of
+its upsets met encode jobs, 186 landed in flops and 1,814 in RAM bits, and
+18 more met an unknown bit and were drawn again. By unit the decoder took
+1,075 upsets, rate recovery 564, the schedule unit 102, the encoder 71, the
+DMA 53, the rate matcher 43, the register unit 31, the output stage 27, the
+CRC attach stage 23 and job control 10. Its one miss, in seed 1, is a
+lasting fault charged to a channel-buffer upset of an encode job at cycle
+525,805, whose encode job (``bg2_z104_ncb_rv3``) ended FAULT after three
+retries with 375 output bytes wrong, and whose clean follow-up job was
+wrong too. The upset before it, at cycle 524,371 during a decode job, was
+a flip of bit 1 of the count of the encoder's output FIFO
+(``u_enc.u_out.u_fifo.count_q``), which that job did not use and which
+ended correct. The shared FIFO (``mnc_fifo``) has no check of its own, and
+in the encoder's output stage nothing else checks its count or pointers,
+so the flip leaves the stage wrong until a reset. This is the unprotected
+state that the known issues list. ``make seu-codec-flops`` gave 300 of 300,
+148 of them in encode jobs.
 
-``make seu-codec`` meets the target with 1,998 of 2,000 (99.90 %). 1,001
-of its upsets met encode jobs, 184 landed in flops and 1,816 in RAM bits,
-and 17 more met an unknown bit and were drawn again. By unit the decoder
-took 1,095 upsets, rate recovery 533, the schedule unit 133, the encoder
-63, the DMA 57, the rate matcher 47, the register unit 28, the output
-stage 19, job control 13 and the CRC attach stage 12. The four runs took
-3,764,458 cycles and about 18 minutes side by side. Both misses were in
-seed 3 and were flips of the checking copy of the rate matcher's fill
-(``u_ratmatch.g_fill[1].u_fill.acc_q`` bit 276 at cycle 393,214 and bit
-466 at cycle 439,875), each in an encode job of ``bg1_z44_c3`` that ended
-FAULT with one uncorrectable error and no retry. The first job had written
-388 output bytes that differ from py3gpp's stream, the second none. The
-clean follow-up jobs were correct.
+On commit c9dd64e the campaigns missed four upsets under this rule: two
+flips of the checking copy of the rate matcher's fill in ``make
+seu-codec`` and one in ``make seu-codec-flops`` (FAULT without a retry),
+and a flip of bit 23 of the decoder's read shifter register
+(``u_dec.u_shift.in_range_q``) in ``make seu-flops`` (one wrong output byte
+in a failing dual-block job). The fill is now refilled from the encoder's
+kept codeword and the read shifter is checked, and the campaigns above
+drew no miss there.
 
 On the RTL of the previous release the one miss of ``make seu`` was a
 flip of the output stage's hard-decision input register

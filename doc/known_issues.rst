@@ -315,23 +315,30 @@ Weaknesses
   charged to the next upset, whose miss line names the previous upset.
   ``codec_upset`` keeps its own rule and still passes a job that ends
   FAULT without a retry. Under the default RETRY_LIMIT of 2 no single
-  upset of the runs on c9dd64e, nor of ``upset_wout_harq``, ended flagged
-  and retried. That end and the follow-up jobs of the class tests
+  upset of the campaigns on c9dd64e and e72fb36, nor of
+  ``upset_wout_harq``, ended flagged and retried. That end and the follow-up jobs of the class tests
   (``rerun_job``) and of the campaign (``probe_job``) have been run only
   under RETRY_LIMIT 0 (``upset_judge_retried``,
   ``upset_class_crc_input_limit0``). The lasting-fault end has been seen
   only with a follow-up job that the memory model makes fail with a write
   DECERR, not with damage left in the block.
-* On c9dd64e the campaigns missed four upsets, each since fixed and not
-  yet drawn again by a campaign on this release's RTL. Flips of the
-  checking copy of the rate matcher's fill
-  (``u_ratmatch.g_fill[1].u_fill.acc_q``) ended encode jobs with FAULT and
-  no retry, two in ``make seu-codec SEU_CODEC_RUNS=4`` (1,998 of 2,000)
-  and one in ``make seu-codec-flops SEU_CODEC_RUNS=2`` (299 of 300). A flip
-  of ``u_dec.u_shift.in_range_q`` bit 23 in ``make seu-flops SEU_RUNS=2``
-  (299 of 300) left one output byte of a failing dual-block job different
-  from the model with the model's record. The fill is now refilled from the
-  encoder's kept codeword, and the shifter's lane masks carry a check bit.
+* The count and pointers of the encoder's output FIFO
+  (``u_enc.u_out.u_fifo``, an instance of the shared ``mnc_fifo``) have
+  no check. In ``make seu-codec SEU_CODEC_RUNS=4`` on e72fb36 a flip of
+  bit 1 of its count at cycle 524,371 of seed 1, during a decode job that
+  ended correct, left the output stage wrong. The next encode job
+  (``bg2_z104_ncb_rv3``) ended FAULT after three retries with 375 output
+  bytes wrong, and the clean follow-up job was wrong too, a lasting fault
+  until a reset. It is the campaign's one miss (1,999 of 2,000). A check
+  of the count against the pointers, with a flush and a retry of the
+  block, has not been built, and the other instances of ``mnc_fifo`` were
+  not examined for this case.
+* On c9dd64e the campaigns missed four upsets: flips of the checking copy
+  of the rate matcher's fill that ended encode jobs with FAULT and no
+  retry (two in ``make seu-codec``, one in ``make seu-codec-flops``) and a
+  flip of ``u_dec.u_shift.in_range_q`` bit 23 in ``make seu-flops``. Both
+  places are now checked, and the campaigns on e72fb36 drew no miss there,
+  but no directed run repeats those four draws.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
@@ -368,11 +375,6 @@ Weaknesses
   it, of the read shifter's valid while it holds a word, of a settled bit
   that a later write of the layer would have set anyway, and of the row
   parity or settled bits of a half that is not running.
-* The upset campaigns (``make seu``, ``make seu-flops``, ``make
-  seu-codec``) were not run again after the checks of the decoder's read
-  shifter, shifter control ranks, row parity, settled bits and largest
-  message were added. Those registers were the last misses of the earlier
-  campaigns.
 * ALPHA0, ALPHA1 and THRESH are read by the decoder while it runs. After
   an upset the register is flagged and dispatch is held, but the job in
   flight decodes with the upset value until software rewrites it. Its
@@ -404,13 +406,14 @@ Weaknesses
   still use such writes.
 * Masked upsets in the TMR registers of the output stage leave no count in
   any record or register.
-* The upset campaign draws places by bit count, so only about 9 % of its
-  upsets land in flops (168 of 2,000 in ``make seu SEU_RUNS=4`` on
-  c9dd64e). Small places are seldom drawn at all, and that run drew one
+* The upset campaign draws places by bit count, so only about 10 % of its
+  upsets land in flops (192 of 2,000 in ``make seu SEU_RUNS=4`` on
+  e72fb36, 168 on c9dd64e). The flop-only run of 2,000 draws is not a
+  make target of its own. Small places are seldom drawn at all, and that run drew one
   upset in the log RAM, two in the ring RAM and none in the reset
   synchronizer. The cycle is drawn without regard to whether the hit word
-  or flop holds work of the job, and 1,592 of its 2,000 upsets ended
-  correct with nothing counted. Its figure says little
+  or flop holds work of the job, and 1,556 of the 2,000 upsets on e72fb36
+  ended correct with nothing counted. Its figure says little
   about upsets in live state, which the class runs test. An upset that hits
   a flop bit still unknown in the simulator is drawn again, so bits that
   stay unknown through a job are sampled only by directed runs. In

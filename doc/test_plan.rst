@@ -1089,7 +1089,7 @@ the same with HARQ store, ``throughput_store``   3,099 cycles a     none
                                                  block, 174.0 Mb/s
 ================================================ ================== ==========
 
-The upset campaigns ran on the RTL of commit c9dd64e. Their breakdown, the
+The upset campaigns ran on the RTL of commit e72fb36. Their breakdown, the
 codec campaigns and the earlier results are given in the fault-tolerance
 chapter under Upset campaign. The 100-upset ``seu`` test of the list gave
 100 of 100 correct, 22 of them counted, and its upsets were the first 100
