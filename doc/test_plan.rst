@@ -1072,15 +1072,15 @@ retried, ``make seu SEU_RUNS=4 SEU_JOBS=4``      100.00 %
 (seeds 1 to 4, 500 each)
 the same, ``seu`` as listed (100 upsets, seed    100 of 100,        99 %
 1)                                               100.00 %
-single flop upsets ending correct, or flagged    299 of 300,        99 %
-and retried, ``make seu-flops SEU_RUNS=2``       99.67 %
+single flop upsets ending correct, or flagged    300 of 300,        99 %
+and retried, ``make seu-flops SEU_RUNS=2``       100.00 %
 (seeds 1 and 2, 150 each)
-single upsets of the codec build ending          1,998 of 2,000,    99 %
-correct, or flagged and retried,                 99.90 %
+single upsets of the codec build ending          1,999 of 2,000,    99 %
+correct, or flagged and retried,                 99.95 %
 ``make seu-codec SEU_CODEC_RUNS=4`` (seeds 1
 to 4, 500 each)
-single flop upsets of the codec build ending     299 of 300,        99 %
-correct, or flagged and retried,                 99.67 %
+single flop upsets of the codec build ending     300 of 300,        99 %
+correct, or flagged and retried,                 100.00 %
 ``make seu-codec-flops SEU_CODEC_RUNS=2``
 (seeds 1 and 2, 150 each)
 BG1 Zc 384, ten one-block jobs, second to tenth  3,119 cycles a     160 Mb/s
