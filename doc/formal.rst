@@ -49,7 +49,8 @@ It holds the second proof of the descriptor queue control, by abc pdr
 without helper invariants, which repeats the properties of the k-induction
 proof and took 346 s on an idle machine. In CI, beside the tests, it ran
 past its former limit of 600 s. It also holds the DMA read delivery to a
-depth of 14 cycles, whose last step alone took about 200 s. ``ONLY=regex``
+depth of 14 cycles, whose last step alone took about 200 s, and the
+descriptor data of the queues to a depth of 8. ``ONLY=regex``
 selects proofs by name. Results and logs are written to
 ``build/formal/proofs/``. A proof counts as
 passed only when the run ends with status PASS. A failure, an unknown
@@ -395,9 +396,14 @@ beside an earlier ``make formal`` run.
      - 346 s, alone on an idle machine
    * - Descriptor queues, all descriptor bits free
      - abc bmc3
+     - 7 cycles (bounded)
+     - no failure
+     - 73.3 s
+   * - Descriptor queues, all descriptor bits free (``make formal-long``)
+     - abc bmc3
      - 8 cycles (bounded)
      - no failure
-     - 289.0 s
+     - 178.0 s, alone on an idle machine
    * - Descriptor queue covers
      - smtbmc yices
      - 16 cycles
@@ -444,10 +450,12 @@ slot table, the order queues and the delivery state to the checker, and
 none was attempted.
 
 The descriptor data path of the queues (a_tracked_intact, a_no_correction)
-is checked to 8 cycles from reset only. That depth lets a tracked entry
-wait behind another and leave while a higher priority queue holds an
-entry (the cover is reached at step 5), but filling every queue takes 10
-steps, beyond it. A full proof needs an invariant over the queue RAM.
+is checked to 7 cycles from reset in ``make formal`` and to 8 in ``make
+formal-long`` only. Depth 8 had taken 178 seconds alone, and more than the
+900 seconds of its limit beside a CI test run, so CI runs depth 7. Both
+depths let a tracked entry wait behind another and leave while a higher
+priority queue holds an entry (the cover is reached at step 5), but
+filling every queue takes 10 steps, beyond them. A full proof needs an invariant over the queue RAM.
 Without the helper invariants, k-induction at depth 12 failed on
 unreachable states, and abc pdr had not finished after five minutes with
 the data checks included.

@@ -58,8 +58,8 @@ Features not built
   OKAY with no aborts and no upsets. Retries, parity rewinds, aborts and
   the wait for order queue space are not reached, and that every
   requested beat is delivered in the end is not proved.
-* The descriptor data through the queues is checked to a depth of 8 cycles
-  only (``make formal``).
+* The descriptor data through the queues is checked to a depth of 7 cycles
+  only in ``make formal``, and of 8 in ``make formal-long``, outside CI.
 
 Missed targets
 --------------

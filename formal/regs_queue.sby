@@ -3,6 +3,7 @@ control_kind
 control_pdr
 control_bmc
 data_bmc
+data_bmc8
 cover
 
 [options]
@@ -12,7 +13,9 @@ control_pdr: mode prove
 control_bmc: mode bmc
 control_bmc: depth 16
 data_bmc: mode bmc
-data_bmc: depth 8
+data_bmc: depth 7
+data_bmc8: mode bmc
+data_bmc8: depth 8
 cover: mode cover
 cover: depth 16
 
@@ -21,12 +24,14 @@ control_kind: smtbmc yices
 control_pdr: abc pdr
 control_bmc: abc bmc3
 data_bmc: abc bmc3
+data_bmc8: abc bmc3
 cover: smtbmc yices
 
 [script]
 control_pdr: read_slang -DFORMAL -G Depth=2 -G FreeBits=0 -G DataChecks=0 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
 control_bmc: read_slang -DFORMAL -G Depth=2 -G FreeBits=0 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
 data_bmc: read_slang -DFORMAL -G Depth=2 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
+data_bmc8: read_slang -DFORMAL -G Depth=2 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
 cover: read_slang -DFORMAL -G Depth=2 -G FreeBits=4 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
 control_kind: read_slang -DFORMAL -G Depth=2 -G FreeBits=0 -G DataChecks=0 -G Helpers=1 -f rtl/common/common.f formal/regs/mnc_regs_queue_check.sv rtl/regs/mnc_regs_queue.sv formal/regs/mnc_regs_queue_prove.sv --top mnc_regs_queue_prove
 control_kind: hierarchy -top mnc_regs_queue_prove

@@ -104,7 +104,7 @@ make test          # every test of dv/tests.list, ONLY=name selects some
 make campaigns     # the upset campaigns of dv/tests.list alone, at full size
 make test-times    # enter the CPU times of the last test run into dv/tests.times
 make formal        # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
-make formal-long   # the queue control proof by abc pdr without helper invariants (outside CI)
+make formal-long   # the queue control proof without helper invariants and the deeper bounded proofs (outside CI)
 make coverage      # line and branch coverage of rtl/ in Verilator (outside CI)
 make coverage-ci   # the CI share of coverage: the codec build and dv/coverage_ci.list (not yet in make ci)
 make coverage-rank # tests of the last make coverage ranked by the coverage they add per CPU second
