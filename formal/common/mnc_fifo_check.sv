@@ -12,7 +12,8 @@ module mnc_fifo_check #(
   input logic                  out_valid_o,
   input logic                  out_ready_i,
   input logic [     Width-1:0] out_data_o,
-  input logic [CountWidth-1:0] count_o
+  input logic [CountWidth-1:0] count_o,
+  input logic                  error_o
 );
 
   logic push;
@@ -37,13 +38,13 @@ module mnc_fifo_check #(
   assign pick = pick_q;
 `endif
 
-  // reference fill level
+  // reference fill level, emptied with the fifo when it reports a broken count
   logic [CountWidth-1:0] level_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q <= '0;
-    end else if (flush_i) begin
+    end else if (flush_i || error_o) begin
       level_q <= '0;
     end else begin
       level_q <= level_q + CountWidth'(push) - CountWidth'(pop);
@@ -66,7 +67,7 @@ module mnc_fifo_check #(
       tracking_q  <= 1'b0;
       ahead_q     <= '0;
       delivered_q <= 1'b0;
-    end else if (flush_i) begin
+    end else if (flush_i || error_o) begin
       tracking_q  <= 1'b0;
       ahead_q     <= '0;
       delivered_q <= 1'b0;
@@ -96,6 +97,7 @@ module mnc_fifo_check #(
   assign checks_on = rst_ni && !flush_i;
 
   a_count_matches: assert property (@(posedge clk_i) !rst_ni || count_o == level_q);
+  a_intact: assert property (@(posedge clk_i) !rst_ni || !error_o);
   a_count_range: assert property (@(posedge clk_i) !rst_ni || count_o <= CountWidth'(Depth));
   a_ready_level: assert property (@(posedge clk_i) !rst_ni || in_ready_o == (level_q != CountWidth'(Depth)));
   a_valid_level: assert property (@(posedge clk_i) !rst_ni || out_valid_o == (level_q != '0));
@@ -107,6 +109,8 @@ module mnc_fifo_check #(
 `else
   a_count_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_o == level_q);
+  a_intact: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !error_o);
   a_count_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_o <= CountWidth'(Depth));
   a_ready_level: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -16,6 +16,7 @@ module mnc_fifo_prove #(
   logic                   out_valid;
   word_t                  out_data;
   logic  [CountWidth-1:0] count;
+  logic                   error;
 
   // start in reset
   logic                   initial_q = 1'b1;
@@ -43,7 +44,8 @@ module mnc_fifo_prove #(
     .out_valid_o(out_valid),
     .out_ready_i(out_ready_i),
     .out_data_o (out_data),
-    .count_o    (count)
+    .count_o    (count),
+    .error_o    (error)
   );
 
   mnc_fifo_check #(
@@ -59,7 +61,8 @@ module mnc_fifo_prove #(
     .out_valid_o(out_valid),
     .out_ready_i(out_ready_i),
     .out_data_o (out_data),
-    .count_o    (count)
+    .count_o    (count),
+    .error_o    (error)
   );
 
 endmodule

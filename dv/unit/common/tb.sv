@@ -126,6 +126,7 @@ module tb;
   logic       fifo_out_ready;
   fifo_word_t fifo_out_data;
   logic [2:0] fifo_count;
+  logic       fifo_error;
   fifo_word_t expected[$];
 
   mnc_fifo #(
@@ -141,11 +142,14 @@ module tb;
     .out_valid_o(fifo_out_valid),
     .out_ready_i(fifo_out_ready),
     .out_data_o (fifo_out_data),
-    .count_o    (fifo_count)
+    .count_o    (fifo_count),
+    .error_o    (fifo_error)
   );
 
   always @(posedge clk) begin
-    if (rst_n && fifo_out_valid && fifo_out_ready) begin
+    if (rst_n && fifo_error) begin
+      expected.delete();
+    end else if (rst_n && fifo_out_valid && fifo_out_ready) begin
       if (expected.size() == 0 || expected[0] != fifo_out_data) begin
         $error("fifo: unexpected word %h", fifo_out_data);
         errors++;
@@ -216,6 +220,74 @@ module tb;
     repeat (10) @(negedge clk);
     if (expected.size() != 0) begin
       $error("fifo: %0d words lost", expected.size());
+      errors++;
+    end
+
+    // one flipped bit of the count or of a pointer, at every fill level: the fifo
+    // takes and gives nothing in that cycle, reports it and is empty after the edge
+    $assertoff(0, u_fifo);
+    for (int place = 0; place < 11; place++) begin
+      for (int level = 0; level <= 5; level++) begin
+        logic [2:0] count_value;
+        logic [3:0] ptr_value;
+        fifo_in_valid = 1'b1;
+        fifo_out_ready = 1'b0;
+        // move the pointers around the ring first
+        repeat (place % 5) begin
+          @(negedge clk);
+          fifo_out_ready = 1'b1;
+        end
+        fifo_out_ready = 1'b0;
+        while (fifo_count != 3'(level)) begin
+          fifo_in_valid = fifo_count < 3'(level);
+          fifo_out_ready = fifo_count > 3'(level);
+          fifo_in_data = 16'($urandom);
+          @(negedge clk);
+        end
+        fifo_in_valid = 1'b1;
+        fifo_out_ready = 1'b1;
+        if (place < 3) begin
+          count_value = u_fifo.count_q ^ (3'b1 << place);
+          force u_fifo.count_q = count_value;
+          release u_fifo.count_q;
+        end else if (place < 7) begin
+          ptr_value = u_fifo.wr_ptr_q ^ (4'b1 << (place - 3));
+          force u_fifo.wr_ptr_q = ptr_value;
+          release u_fifo.wr_ptr_q;
+        end else begin
+          ptr_value = u_fifo.rd_ptr_q ^ (4'b1 << (place - 7));
+          force u_fifo.rd_ptr_q = ptr_value;
+          release u_fifo.rd_ptr_q;
+        end
+        #1;
+        if (!fifo_error || fifo_in_ready || fifo_out_valid) begin
+          $error("fifo: flip %0d at level %0d: error %b ready %b valid %b", place, level,
+                 fifo_error, fifo_in_ready, fifo_out_valid);
+          errors++;
+        end
+        @(negedge clk);
+        fifo_in_valid = 1'b0;
+        if (fifo_error || fifo_count != '0 || fifo_out_valid || !fifo_in_ready) begin
+          $error("fifo: flip %0d at level %0d not cleared: count %0d", place, level, fifo_count);
+          errors++;
+        end
+      end
+    end
+    $asserton(0, u_fifo);
+
+    // and works on after it
+    for (int step = 0; step < 1000; step++) begin
+      @(negedge clk);
+      fifo_in_valid = ($urandom_range(99) < 60);
+      fifo_in_data = 16'($urandom);
+      fifo_out_ready = ($urandom_range(99) < 50);
+    end
+    @(negedge clk);
+    fifo_in_valid = 1'b0;
+    fifo_out_ready = 1'b1;
+    repeat (10) @(negedge clk);
+    if (expected.size() != 0) begin
+      $error("fifo: %0d words lost after the flips", expected.size());
       errors++;
     end
 
