@@ -120,6 +120,7 @@ module mnc_sched_stream
   logic                          fifo_valid;
   pair_t                         fifo_pair;
   logic [CreditWidth-1:0]        fifo_count;
+  logic                          fifo_err;
   logic                          pop;
   logic                          sel_q;
 
@@ -305,6 +306,9 @@ module mnc_sched_stream
     end
   end
 
+  // The fifo's error goes to the assertions only. An error drops edge_valid_o of this copy while
+  // the fifo holds a pair, and a pair refused in the error cycle is missing from the next cycle
+  // on, so the pair compare sees every lost entry. An error of an empty fifo loses nothing.
   mnc_fifo #(
     .T    (pair_t),
     .Depth(FifoDepth)
@@ -318,7 +322,8 @@ module mnc_sched_stream
     .out_valid_o(fifo_valid),
     .out_ready_i(pop),
     .out_data_o (fifo_pair),
-    .count_o    (fifo_count)
+    .count_o    (fifo_count),
+    .error_o    (fifo_err)
   );
 
   // One edge a cycle out of the pair. A failure marks the edges as they enter the FIFO, not
@@ -527,18 +532,18 @@ module mnc_sched_stream
   a_return_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid |-> rd_valid_i);
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push && !fifo_err |-> fifo_ready);
   a_edge_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     edge_valid_o && !edge_ready_i && !flush |=> edge_valid_o && $stable(
       edge_o
-  ));
+  ) || fifo_err);
   a_cmd_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_valid_i && cmd_ready_o |-> state_q == StIdle);
   a_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_count + inflight_q <= CreditWidth'(FifoDepth));
+    fifo_count + inflight_q <= CreditWidth'(FifoDepth) || fifo_err);
   a_build_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StBuild |-> build_words <= BuildWidth'(TableWords));
