@@ -85,6 +85,9 @@ module mnc_ratmatch_pack
     beat.last = sent_q == beats_q - LenWidth'(1);
   end
 
+  // The fifo's error is left unused. An error drops out_valid_o of this copy while the fifo
+  // holds a beat, and a beat held back in the error cycle leaves this copy a cycle behind, so
+  // the copy compare sees every lost or late beat. An error of an empty fifo loses nothing.
   mnc_fifo #(
     .T    (dma_wdata_t),
     .Depth(2)
@@ -99,7 +102,8 @@ module mnc_ratmatch_pack
     .out_ready_i(out_ready_i),
     .out_data_o (out_o),
     // verilator lint_off PINCONNECTEMPTY
-    .count_o    ()
+    .count_o    (),
+    .error_o    ()
     // verilator lint_on PINCONNECTEMPTY
   );
 
