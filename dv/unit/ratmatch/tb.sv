@@ -93,6 +93,7 @@ module tb;
   int unsigned  abort_run_job;
   bit           upsets;
   bit           upset_state;
+  bit           upset_fifo;
   bit           perf;
 
   function automatic int unsigned field(int unsigned index, int unsigned name);
@@ -133,12 +134,17 @@ module tb;
     end
     upsets = $test$plusargs("upsets");
     upset_state = $test$plusargs("upset_state");
+    upset_fifo  = $test$plusargs("upset_fifo");
     // the copies' own invariants break under a forced flip, the unit's checks stay on
     if (upset_state) begin
       $assertoff(0, u_dut.g_fill[0].u_fill, u_dut.g_fill[1].u_fill);
       $assertoff(0, u_dut.g_div[0].u_div, u_dut.g_div[1].u_div);
       $assertoff(0, u_dut.u_stream.g_copy[0].u_read, u_dut.u_stream.g_copy[1].u_read);
       $assertoff(0, u_dut.u_stream.g_copy[0].u_pack, u_dut.u_stream.g_copy[1].u_pack);
+    end
+    // a flagged block leaves its readers stalled on a group until the repeat starts them again
+    if (upset_fifo) begin
+      $assertoff(0, u_dut.u_stream.g_copy[0].u_read, u_dut.u_stream.g_copy[1].u_read);
     end
     perf   = $test$plusargs("perf");
   end
@@ -374,7 +380,7 @@ module tb;
       7: begin
         // the beat at the head of the driving packer's buffer, the one leaving next
         bit_index = $urandom_range(1, 128);
-        if (u_dut.u_stream.g_copy[0].u_pack.u_fifo.rd_ptr_q == 0) begin
+        if (u_dut.u_stream.g_copy[0].u_pack.u_fifo.rd_ptr_q.index == 0) begin
           `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.storage_q[0], bit_index)
         end else begin
           `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.storage_q[1], bit_index)
@@ -499,6 +505,181 @@ module tb;
     end
   endtask
 
+  // Count and pointer flips in one packer's beat fifo. A fresh block gets one flip while the
+  // unit is idle before its command and one in its run, with a beat in the fifo, with the fifo
+  // empty, or with the fifo empty as a beat arrives. The first and the last must flag the block
+  // and the second changes nothing. The cases step through phase, copy and bit, and the job
+  // list runs three times.
+  localparam int unsigned FifoFlipBits = 6;
+  localparam int unsigned FifoPhases = 3;
+  localparam int unsigned FifoRunCases = FifoPhases * 2 * FifoFlipBits;
+  localparam int unsigned FifoIdleCases = 2 * FifoFlipBits;
+  localparam int unsigned FifoPasses = 3;
+  localparam string FifoPhaseNames[FifoPhases] = '{"beat held", "fifo empty", "beat arriving"};
+  localparam bit FifoPhaseFlags[FifoPhases] = '{1'b1, 1'b0, 1'b1};
+
+  int unsigned fifo_idle_case = 0;
+  int unsigned fifo_run_case = 0;
+  bit          fifo_armed = 1'b0;
+  int unsigned fifo_delay = 0;
+  int          fifo_block_case = -1;
+  int unsigned fifo_injected[FifoPhases] = '{0, 0, 0};
+  int unsigned fifo_flagged[FifoPhases] = '{0, 0, 0};
+  int unsigned fifo_masked[FifoPhases] = '{0, 0, 0};
+  int unsigned fifo_unplaced = 0;
+  int unsigned err_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      err_events++;
+    end
+  end
+
+  function automatic string fifo_flip_name(int unsigned copy, int unsigned bit_index);
+    string names[3] = '{"count_q", "wr_ptr_q", "rd_ptr_q"};
+    return $sformatf("copy %0d %s bit %0d", copy, names[bit_index/2], bit_index % 2);
+  endfunction
+
+  task automatic fifo_flip(int unsigned copy, int unsigned bit_index);
+    case (bit_index / 2)
+      0: begin
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q, bit_index % 2)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_pack.u_fifo.count_q, bit_index % 2)
+      end
+      1: begin
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.wr_ptr_q, bit_index % 2)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_pack.u_fifo.wr_ptr_q, bit_index % 2)
+      end
+      default: begin
+        if (copy == 0) `FLIP(u_dut.u_stream.g_copy[0].u_pack.u_fifo.rd_ptr_q, bit_index % 2)
+        else `FLIP(u_dut.u_stream.g_copy[1].u_pack.u_fifo.rd_ptr_q, bit_index % 2)
+      end
+    endcase
+  endtask
+
+  function automatic bit fifo_error(int unsigned copy);
+    return copy == 0 ? u_dut.u_stream.g_copy[0].u_pack.u_fifo.error_o :
+        u_dut.u_stream.g_copy[1].u_pack.u_fifo.error_o;
+  endfunction
+
+  function automatic bit fifo_placed(int unsigned phase);
+    if (!(u_dut.state_q == 4'd6 && u_dut.run_started_q && !u_dut.upset_q)) begin
+      return 1'b0;
+    end
+    if (phase == 0) begin
+      return u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q != 0;
+    end
+    return u_dut.u_stream.g_copy[0].u_pack.state_q == 2'd1 &&
+        u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q == 0 &&
+        u_dut.u_stream.g_copy[0].u_pack.emit == (phase == 2);
+  endfunction
+
+  function automatic int unsigned fifo_case_phase(int unsigned run_case);
+    return run_case % FifoPhases;
+  endfunction
+
+  function automatic int unsigned fifo_case_copy(int unsigned run_case);
+    return (run_case / FifoPhases) % 2;
+  endfunction
+
+  function automatic int unsigned fifo_case_bit(int unsigned run_case);
+    return (run_case / (2 * FifoPhases)) % FifoFlipBits;
+  endfunction
+
+  // an idle flip must change nothing, so no event and no disagreement follows
+  task automatic fifo_idle_upset();
+    int unsigned copy;
+    int unsigned bit_index;
+    int unsigned events;
+    @(negedge clk);
+    if (u_dut.state_q != 4'd0 || u_dut.u_stream.g_copy[0].u_pack.u_fifo.count_q != 0 ||
+        u_dut.u_stream.g_copy[1].u_pack.u_fifo.count_q != 0) begin
+      $error("the unit is not idle with empty beat fifos before a block");
+      errors++;
+    end
+    copy      = fifo_idle_case % 2;
+    bit_index = (fifo_idle_case / 2) % FifoFlipBits;
+    events    = err_events;
+    fifo_flip(copy, bit_index);
+    fifo_idle_case++;
+    #1;
+    if (!fifo_error(copy)) begin
+      $error("an idle flip of %s gave no fifo error", fifo_flip_name(copy, bit_index));
+      errors++;
+    end
+    repeat (6) begin
+      @(negedge clk);
+      if (u_dut.stream_differ || u_dut.out_data_valid_o || u_dut.state_q != 4'd0) begin
+        $error("an idle flip of %s changed the unit", fifo_flip_name(copy, bit_index));
+        errors++;
+        break;
+      end
+    end
+    if (err_events != events) begin
+      $error("an idle flip of %s gave an error event", fifo_flip_name(copy, bit_index));
+      errors++;
+    end
+    @(posedge clk);
+  endtask
+
+  always @(negedge clk) begin
+    if (upset_fifo && rst_n && fifo_armed && fifo_placed(fifo_case_phase(fifo_run_case))) begin
+      if (fifo_delay != 0) begin
+        fifo_delay--;
+      end else begin
+        fifo_flip(fifo_case_copy(fifo_run_case), fifo_case_bit(fifo_run_case));
+        fifo_injected[fifo_case_phase(fifo_run_case)]++;
+        fifo_block_case = int'(fifo_run_case);
+        fifo_run_case++;
+        fifo_armed = 1'b0;
+        #1;
+        if (!fifo_error(fifo_case_copy(fifo_block_case))) begin
+          $error("a flip of %s gave no fifo error",
+                 fifo_flip_name(fifo_case_copy(fifo_block_case), fifo_case_bit(fifo_block_case)));
+          errors++;
+        end
+      end
+    end
+  end
+
+  task automatic arm_fifo_upset();
+    if (upset_fifo) begin
+      fifo_idle_upset();
+      fifo_armed      = 1'b1;
+      fifo_delay      = $urandom_range(0, 3);
+      fifo_block_case = -1;
+    end
+  endtask
+
+  // the block's done, with the run flip counted as flagged or masked
+  function automatic bit fifo_upset_flagged(int unsigned index, int unsigned block);
+    int unsigned phase;
+    string       what;
+    bit          flagged;
+    if (fifo_armed) begin
+      fifo_unplaced++;
+      fifo_armed = 1'b0;
+    end
+    if (!upset_fifo || fifo_block_case < 0) begin
+      return 1'b0;
+    end
+    phase   = fifo_case_phase(fifo_block_case);
+    what    = fifo_flip_name(fifo_case_copy(fifo_block_case), fifo_case_bit(fifo_block_case));
+    flagged = done.status == StageRetry && done.kind == FaultSelfCheck;
+    fifo_block_case = -1;
+    if (flagged) begin
+      fifo_flagged[phase]++;
+    end else if (done.status == StageOk) begin
+      fifo_masked[phase]++;
+    end
+    if (flagged != FifoPhaseFlags[phase] && (flagged || done.status == StageOk)) begin
+      $error("job %0d block %0d: a flip of %s, %s, was %s", index, block, what,
+             FifoPhaseNames[phase], flagged ? "flagged" : "not flagged");
+      errors++;
+    end
+    return flagged;
+  endfunction
+
   always @(posedge clk) begin
     done_ready <= rst_n && (perf || $urandom_range(0, 1) != 0);
     if (rst_n && cw_valid && cw_ready && cw_col.last) begin
@@ -617,76 +798,85 @@ module tb;
     wait (rst_n === 1'b0);
     wait (rst_n === 1'b1);
     @(posedge clk);
-    for (int i = 0; i < num_jobs; i++) begin
-      current_job = i;
-      for (int k = 0; k < field(i, 8); k++) begin
-        arm_upset();
-        send_cmd(i, k);
-        if (k == 1 && ((i == abort_fill_job && aborts == 0) ||
-            (i == abort_run_job && aborts == (abort_fill_job < num_jobs ? 1 : 0)))) begin
-          abort_block(i, k, i == abort_run_job);
-          k = -1;
-          continue;
-        end
-        if (i == 3 && k == 0) begin
-          send_cols(i, k, 1'b1);
-          @(posedge clk);
-        end
-        if (i == 6 && k == 1) begin
-          send_cols(i, k, 1'b0, 1'b1);
-          @(posedge clk);
-        end
-        send_cols(i, k, 1'b0);
-        forever begin
-          do begin
-            @(negedge clk);
-          end while (!(done_valid && done_ready));
-          @(posedge clk);
-          if (done.cb != CbWidth'(k) || done.job != 1'(i % 2)) begin
-            $error("job %0d: done for cb %0d, expected %0d", i, done.cb, k);
-            errors++;
-          end
-          if (done.status == StageRetry && i == slverr_job && done.kind == FaultSlvErr) begin
-            retries++;
-            send_cmd(i, k);
+    for (int pass = 0; pass < (upset_fifo ? FifoPasses : 1); pass++) begin
+      memory.delete();
+      for (int i = 0; i < num_jobs; i++) begin
+        current_job = i;
+        for (int k = 0; k < field(i, 8); k++) begin
+          arm_upset();
+          arm_fifo_upset();
+          send_cmd(i, k);
+          if (k == 1 && ((i == abort_fill_job && aborts == 0) ||
+              (i == abort_run_job && aborts == (abort_fill_job < num_jobs ? 1 : 0)))) begin
+            abort_block(i, k, i == abort_run_job);
+            k = -1;
             continue;
           end
-          if (upset_state && done.status != StageOk) begin
-            $display("job %0d block %0d: status %0d kind %0d after an upset of class %0d", i, k,
-                     done.status, done.kind, block_upset);
+          if (i == 3 && k == 0) begin
+            send_cols(i, k, 1'b1);
+            @(posedge clk);
           end
-          // a flagged block is written again from the held block, and a lost fill is filled
-          // again from a second delivery, as job control and the encoder do it
-          if (upset_state && done.kind == FaultSelfCheck && block_upset >= 0) begin
+          if (i == 6 && k == 1) begin
+            send_cols(i, k, 1'b0, 1'b1);
+            @(posedge clk);
+          end
+          send_cols(i, k, 1'b0);
+          forever begin
+            do begin
+              @(negedge clk);
+            end while (!(done_valid && done_ready));
+            @(posedge clk);
+            if (done.cb != CbWidth'(k) || done.job != 1'(i % 2)) begin
+              $error("job %0d: done for cb %0d, expected %0d", i, done.cb, k);
+              errors++;
+            end
+            if (fifo_upset_flagged(i, k)) begin
+              retries++;
+              send_cmd(i, k);
+              continue;
+            end
+            if (done.status == StageRetry && i == slverr_job && done.kind == FaultSlvErr) begin
+              retries++;
+              send_cmd(i, k);
+              continue;
+            end
+            if (upset_state && done.status != StageOk) begin
+              $display("job %0d block %0d: status %0d kind %0d after an upset of class %0d", i, k,
+                       done.status, done.kind, block_upset);
+            end
+            // a flagged block is written again from the held block, and a lost fill is filled
+            // again from a second delivery, as job control and the encoder do it
+            if (upset_state && done.kind == FaultSelfCheck && block_upset >= 0) begin
+              upset_armed = 1'b0;
+              if (done.status == StageRetry) begin
+                flagged[block_upset]++;
+                retries++;
+                send_cmd(i, k);
+                continue;
+              end
+              if (done.status == StageFatal) begin
+                fatal[block_upset]++;
+                retries++;
+                send_cmd(i, k);
+                send_cols(i, k, 1'b0);
+                continue;
+              end
+            end
+            if (done.status != StageOk) begin
+              $error("job %0d block %0d: status %0d kind %0d", i, k, done.status, done.kind);
+              errors++;
+            end
+            break;
+          end
+          if (upset_armed) begin
+            missed[upset_class]++;
             upset_armed = 1'b0;
-            if (done.status == StageRetry) begin
-              flagged[block_upset]++;
-              retries++;
-              send_cmd(i, k);
-              continue;
-            end
-            if (done.status == StageFatal) begin
-              fatal[block_upset]++;
-              retries++;
-              send_cmd(i, k);
-              send_cols(i, k, 1'b0);
-              continue;
-            end
           end
-          if (done.status != StageOk) begin
-            $error("job %0d block %0d: status %0d kind %0d", i, k, done.status, done.kind);
-            errors++;
-          end
-          break;
+          blocks++;
         end
-        if (upset_armed) begin
-          missed[upset_class]++;
-          upset_armed = 1'b0;
-        end
-        blocks++;
+        repeat (4) @(posedge clk);
+        check_job(i);
       end
-      repeat (4) @(posedge clk);
-      check_job(i);
     end
     all_sent = 1'b1;
   end
@@ -761,6 +951,19 @@ module tb;
       if (self_check_events == 0 || vote_events == 0 || idle_events == 0) begin
         $error("upset run: %0d self-check events (%0d of the idle reader), %0d voting events",
                self_check_events, idle_events, vote_events);
+        errors++;
+      end
+    end
+    if (upset_fifo) begin
+      for (int p = 0; p < FifoPhases; p++) begin
+        $display("fifo flips in the run, %-13s %0d injected, %0d rewritten, %0d masked",
+                 FifoPhaseNames[p], fifo_injected[p], fifo_flagged[p], fifo_masked[p]);
+      end
+      $display("fifo flips while idle: %0d, blocks without a run flip: %0d", fifo_idle_case,
+               fifo_unplaced);
+      if (fifo_run_case < FifoRunCases || fifo_idle_case < FifoIdleCases) begin
+        $error("fifo flips: %0d of %0d run cases and %0d of %0d idle cases made", fifo_run_case,
+               FifoRunCases, fifo_idle_case, FifoIdleCases);
         errors++;
       end
     end
