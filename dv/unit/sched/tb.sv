@@ -431,6 +431,253 @@ module tb;
     end
   endtask
 
+  // Count and pointer flips in one copy's prefetch fifo, of either stream. A flip while no
+  // stream is open, or while the list is built and the fifo is empty, must change nothing. A
+  // flip as the first pair enters the empty fifo, or while the fifo is full behind a held
+  // edge, must end the stream with an err edge and an uncorrectable FaultTmr event, and a held
+  // edge must stay until it is taken. The edges before the err edge must all be right.
+  localparam int unsigned FifoFlipBits = 12;
+  localparam int unsigned FifoPhases = 4;
+  localparam string FifoPhaseNames[FifoPhases] = '{"no stream", "list build", "first pair",
+                                                   "edge held"};
+  localparam bit FifoPhaseFlags[FifoPhases] = '{1'b0, 1'b0, 1'b1, 1'b1};
+
+  logic [63:0] flip_bits;
+  int unsigned fifo_flagged[2][FifoPhases];
+  int unsigned fifo_masked[2][FifoPhases];
+
+`define FLIP(path, index) \
+  begin \
+    flip_bits = 64'(path); \
+    flip_bits[index] = ~flip_bits[index]; \
+    force path = flip_bits; \
+    release path; \
+  end
+
+  function automatic string fifo_flip_name(input bit enc_side, input int unsigned copy,
+                                           input int unsigned bit_index);
+    string names[3] = '{"count_q", "wr_ptr_q", "rd_ptr_q"};
+    return $sformatf("%s copy %0d %s bit %0d", enc_side ? "encoder" : "decoder", copy,
+                     names[bit_index/4], bit_index % 4);
+  endfunction
+
+  task automatic fifo_flip(input bit enc_side, input int unsigned copy, input int unsigned bit_index);
+    case ({enc_side, 1'(copy)})
+      2'b00: begin
+        case (bit_index / 4)
+          0: `FLIP(u_dut.u_stream.g_copy[0].u_stream.u_fifo.count_q, bit_index % 4)
+          1: `FLIP(u_dut.u_stream.g_copy[0].u_stream.u_fifo.wr_ptr_q, bit_index % 4)
+          default: `FLIP(u_dut.u_stream.g_copy[0].u_stream.u_fifo.rd_ptr_q, bit_index % 4)
+        endcase
+      end
+      2'b01: begin
+        case (bit_index / 4)
+          0: `FLIP(u_dut.u_stream.g_copy[1].u_stream.u_fifo.count_q, bit_index % 4)
+          1: `FLIP(u_dut.u_stream.g_copy[1].u_stream.u_fifo.wr_ptr_q, bit_index % 4)
+          default: `FLIP(u_dut.u_stream.g_copy[1].u_stream.u_fifo.rd_ptr_q, bit_index % 4)
+        endcase
+      end
+      2'b10: begin
+        case (bit_index / 4)
+          0: `FLIP(u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.u_fifo.count_q, bit_index % 4)
+          1: `FLIP(u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.u_fifo.wr_ptr_q, bit_index % 4)
+          default: `FLIP(u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.u_fifo.rd_ptr_q, bit_index % 4)
+        endcase
+      end
+      default: begin
+        case (bit_index / 4)
+          0: `FLIP(u_dut.g_enc.u_enc_stream.g_copy[1].u_stream.u_fifo.count_q, bit_index % 4)
+          1: `FLIP(u_dut.g_enc.u_enc_stream.g_copy[1].u_stream.u_fifo.wr_ptr_q, bit_index % 4)
+          default: `FLIP(u_dut.g_enc.u_enc_stream.g_copy[1].u_stream.u_fifo.rd_ptr_q, bit_index % 4)
+        endcase
+      end
+    endcase
+  endtask
+
+  function automatic bit fifo_error(input bit enc_side, input int unsigned copy);
+    case ({enc_side, 1'(copy)})
+      2'b00: return u_dut.u_stream.g_copy[0].u_stream.u_fifo.error_o;
+      2'b01: return u_dut.u_stream.g_copy[1].u_stream.u_fifo.error_o;
+      2'b10: return u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.u_fifo.error_o;
+      default: return u_dut.g_enc.u_enc_stream.g_copy[1].u_stream.u_fifo.error_o;
+    endcase
+  endfunction
+
+  // the moment of the flip, seen in copy 0 of the stream
+  function automatic bit fifo_placed(input bit enc_side, input int unsigned phase);
+    int unsigned state;
+    int unsigned count;
+    bit          push;
+    bit          valid;
+    if (enc_side) begin
+      state = u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.state_q;
+      count = u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.u_fifo.count_q;
+      push  = u_dut.g_enc.u_enc_stream.g_copy[0].u_stream.push;
+      valid = enc_edge_valid;
+    end else begin
+      state = u_dut.u_stream.g_copy[0].u_stream.state_q;
+      count = u_dut.u_stream.g_copy[0].u_stream.u_fifo.count_q;
+      push  = u_dut.u_stream.g_copy[0].u_stream.push;
+      valid = edge_valid;
+    end
+    case (phase)
+      1: return state == 1;
+      2: return state == 3 && count == 0 && push;
+      default: return valid && count > 2;
+    endcase
+  endfunction
+
+  task automatic fifo_upset(input bit enc_side, input int unsigned copy, input int unsigned bit_index,
+                            input int unsigned phase);
+    exp_edge_t   list[$];
+    string       what;
+    bit          job;
+    bit          flipped;
+    bit          just_flipped;
+    bit          flagged;
+    bit          taken_held;
+    int unsigned count;
+    int unsigned held_cycles;
+    mnc_edge_t   held;
+    longint unsigned start;
+    what = $sformatf("%s, %s", fifo_flip_name(enc_side, copy, bit_index), FifoPhaseNames[phase]);
+    job  = 1'(bit_index);
+    expected_pass(1'b1, 40, list);
+    err_seen.delete();
+    dec_err_edge = 1'b0;
+    enc_err_edge = 1'b0;
+    flipped      = 1'b0;
+    just_flipped = 1'b0;
+
+    if (phase == 0) begin
+      @(negedge clk);
+      fifo_flip(enc_side, copy, bit_index);
+      flipped = 1'b1;
+      #1;
+      if (!fifo_error(enc_side, copy)) fail($sformatf("%s: the fifo saw no error", what));
+      repeat (5) begin
+        @(negedge clk);
+        if (edge_valid || enc_edge_valid || !cmd_ready || !enc_cmd_ready) begin
+          fail($sformatf("%s: the idle stream changed", what));
+          break;
+        end
+      end
+    end
+
+    @(posedge clk);
+    if (enc_side) begin
+      enc_cmd_valid <= 1'b1;
+      enc_cmd       <= '{job: job, bg: 1'b1, zc: 9'd40, dual: 1'b0};
+      enc_edge_ready <= 1'b0;
+      @(posedge clk);
+      while (!enc_cmd_ready) @(posedge clk);
+      enc_cmd_valid <= 1'b0;
+    end else begin
+      stop       <= 1'b0;
+      cmd_valid  <= 1'b1;
+      cmd        <= '{job: job, bg: 1'b1, zc: 9'd40, dual: 1'b0};
+      col_active <= '1;
+      edge_ready <= 1'b0;
+      @(posedge clk);
+      while (!cmd_ready) @(posedge clk);
+      cmd_valid <= 1'b0;
+    end
+
+    // edges are checked at the falling edge, after the flip, and taken at the next rising edge
+    start       = cycle;
+    count       = 0;
+    flagged     = 1'b0;
+    held_cycles = 0;
+    taken_held  = 1'b0;
+    while (count < list.size() + 8 && !flagged) begin
+      bit        valid;
+      bit        ready;
+      mnc_edge_t seen;
+      @(negedge clk);
+      if (!flipped && fifo_placed(enc_side, phase)) begin
+        fifo_flip(enc_side, copy, bit_index);
+        flipped      = 1'b1;
+        just_flipped = 1'b1;
+        held         = enc_side ? enc_edge : edge_data;
+      end
+      ready = !(phase == 3 && (!flipped || held_cycles < 5));
+      if (enc_side) begin
+        enc_edge_ready = ready;
+      end else begin
+        edge_ready = ready;
+      end
+      #1;
+      if (just_flipped && !fifo_error(enc_side, copy)) begin
+        fail($sformatf("%s: the fifo saw no error", what));
+      end
+      just_flipped = 1'b0;
+      valid = enc_side ? enc_edge_valid : edge_valid;
+      seen  = enc_side ? enc_edge : edge_data;
+      if (phase == 3 && flipped && !taken_held) begin
+        if (!valid || seen !== held) begin
+          fail($sformatf("%s: the held edge changed", what));
+          taken_held = 1'b1;
+        end
+        held_cycles++;
+        taken_held = ready;
+      end
+      if (valid && ready) begin
+        if (seen.err) begin
+          flagged = 1'b1;
+        end else if (!same(seen, list[count%list.size()])) begin
+          fail($sformatf("%s: edge %0d is %s", what, count, show(seen)));
+        end
+        count++;
+        // the encoder pass ends on its final edge
+        if (enc_side && seen.iter_last) break;
+      end
+      if (cycle - start > 2000) begin
+        fail($sformatf("%s: the stream stalled after %0d edges", what, count));
+        break;
+      end
+    end
+    if (!flipped) fail($sformatf("%s: the flip found no place", what));
+    if (enc_side && !flagged && count != list.size()) begin
+      fail($sformatf("%s: the encoder pass ended after %0d edges", what, count));
+    end
+
+    @(negedge clk);
+    if (enc_side) begin
+      enc_edge_ready = 1'b0;
+    end else begin
+      edge_ready = 1'b0;
+      stop       = 1'b1;
+    end
+    repeat (5) @(posedge clk);
+    if (flagged) begin
+      fifo_flagged[enc_side][phase]++;
+      expect_err(FaultTmr, 1'b1, job, what);
+    end else begin
+      fifo_masked[enc_side][phase]++;
+      if (err_seen.size() != 0) fail($sformatf("%s: %0d error events", what, err_seen.size()));
+    end
+    if (flagged != FifoPhaseFlags[phase]) begin
+      fail($sformatf("%s: the stream was %s", what, flagged ? "flagged" : "not flagged"));
+    end
+    err_seen.delete();
+  endtask
+
+  task automatic fifo_upsets();
+    for (int unsigned side = 0; side < 2; side++) begin
+      for (int unsigned phase = 0; phase < FifoPhases; phase++) begin
+        fifo_flagged[side][phase] = 0;
+        fifo_masked[side][phase]  = 0;
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          for (int unsigned bit_index = 0; bit_index < FifoFlipBits; bit_index++) begin
+            fifo_upset(1'(side), copy, bit_index, phase);
+          end
+        end
+        $display("fifo flips, %s stream, %-10s: %0d flagged, %0d masked", side ? "encoder" : "decoder",
+                 FifoPhaseNames[phase], fifo_flagged[side][phase], fifo_masked[side][phase]);
+      end
+    end
+  endtask
+
   // an upset in the corrected read word fails the decoder stream
   mnc_sched_data_t flip_data;
 
@@ -849,6 +1096,7 @@ module tb;
              dec_first, dec_cycles);
     if (dec_cycles != alone_cycles) fail("the encoder pass slowed the decoder stream");
 
+    fifo_upsets();
     upset_stream(1'b0);
     upset_stream(1'b1);
     upset_idle();
