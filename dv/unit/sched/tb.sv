@@ -435,12 +435,18 @@ module tb;
   // stream is open, or while the list is built and the fifo is empty, must change nothing. A
   // flip as the first pair enters the empty fifo, or while the fifo is full behind a held
   // edge, must end the stream with an err edge and an uncorrectable FaultTmr event, and a held
-  // edge must stay until it is taken. The edges before the err edge must all be right.
+  // edge must stay until it is taken. A flip of the empty fifo while the first reads are in
+  // flight may do either, because a flipped count can withhold the copy's read request. The
+  // edges before the err edge must all be right.
   localparam int unsigned FifoFlipBits = 12;
-  localparam int unsigned FifoPhases = 4;
+  localparam int unsigned FifoPhases = 5;
   localparam string FifoPhaseNames[FifoPhases] = '{"no stream", "list build", "first pair",
-                                                   "edge held"};
-  localparam bit FifoPhaseFlags[FifoPhases] = '{1'b0, 1'b0, 1'b1, 1'b1};
+                                                   "edge held", "reads out"};
+  localparam int unsigned ExpectMasked = 0;
+  localparam int unsigned ExpectFlagged = 1;
+  localparam int unsigned ExpectEither = 2;
+  localparam int unsigned FifoPhaseExpect[FifoPhases] = '{ExpectMasked, ExpectMasked,
+      ExpectFlagged, ExpectFlagged, ExpectEither};
 
   logic [63:0] flip_bits;
   int unsigned fifo_flagged[2][FifoPhases];
@@ -523,7 +529,8 @@ module tb;
     case (phase)
       1: return state == 1;
       2: return state == 3 && count == 0 && push;
-      default: return valid && count > 2;
+      3: return valid && count > 2;
+      default: return state == 3 && count == 0 && !push;
     endcase
   endfunction
 
@@ -656,7 +663,8 @@ module tb;
       fifo_masked[enc_side][phase]++;
       if (err_seen.size() != 0) fail($sformatf("%s: %0d error events", what, err_seen.size()));
     end
-    if (flagged != FifoPhaseFlags[phase]) begin
+    if (FifoPhaseExpect[phase] != ExpectEither &&
+        flagged != (FifoPhaseExpect[phase] == ExpectFlagged)) begin
       fail($sformatf("%s: the stream was %s", what, flagged ? "flagged" : "not flagged"));
     end
     err_seen.delete();
