@@ -420,6 +420,30 @@ again. An upset in any flop of a stream, the sequencer state, the position
 and address counters, the read tags, the shift stages and the FIFO
 included, is therefore reported before its edge is used.
 
+The prefetch FIFO of each copy checks its count against its pointers. On a
+mismatch it takes and gives no pair in that cycle and empties itself at the
+next edge. Its error output is not compared, because the loss of a pair
+always shows in the compared outputs. A FIFO that held a pair drops the
+copy's ``edge_valid`` in the cycle of the error, and a pair refused in that
+cycle is missing from the copy from the next cycle on. A FIFO that was empty
+loses nothing, and the copy goes on in step with the other. One flipped bit
+of the count or of a pointer in one copy therefore has this result:
+
+=============================================== ==========================================
+state of the stream at the flip                 result
+=============================================== ==========================================
+no stream open, or the list being built         none, no event
+stream running, FIFO empty, no pair entering    none, or a disagreement in the same cycle
+                                                if the flipped count withholds the copy's
+                                                read request, ``err`` edge, uncorrectable
+                                                ``FaultTmr`` event
+pair entering the empty FIFO                    disagreement in the next cycle, ``err``
+                                                edge, uncorrectable ``FaultTmr`` event
+FIFO holding a pair                             disagreement in the same cycle, a held
+                                                edge kept until taken, then the ``err``
+                                                edge, uncorrectable ``FaultTmr`` event
+=============================================== ==========================================
+
 The comparison is built twice, each in its own kept module, and either
 result counts. The pair's own state (the open flag, the job and the
 disagreement flag) is triplicated.
@@ -480,6 +504,13 @@ the load reads the image twice and the RAM ends equal to its contents
 before the load. It then upsets a data bit of a header beat and of a body
 beat in the loader's input register, and checks the number of image
 requests (three and four), the RAM contents and the corrected event.
+Every bit of the prefetch FIFO's count and pointers is flipped in either
+copy of both streams, with no stream open, during the list build, while
+the first reads are in flight, as the first pair enters the FIFO and while
+the decoder or the encoder holds an edge. The testbench checks every edge
+against the image, the held edge and the events, and requires the results
+of the table above. While the first reads are in flight, only a flip of
+count bit 3 (a count of 8) withheld the read request in that run.
 
 Error counts
 ^^^^^^^^^^^^
@@ -495,9 +526,10 @@ Timing
 
 A synthesis of the unit alone at the slow corner
 (``make synth SYNTH_TOP=mnc_sched SYNTH_KEEP=``) meets 15.625 ns with
-1.48 ns of slack. The worst path runs from the schedule RAM through the
+1.64 ns of slack. The worst path runs from the schedule RAM through the
 SECDED decoder into the parity bit of the corrected word
-(``read_parity_q2``). The unit has 35,430 cells in that run. The loader's
+(``read_parity_q2``). The unit has 35,474 cells and 6,078 flops in that
+run. The loader's
 input register keeps the DMA's output queues and SECDED decoder off the
 paths into the loader control, which a whole-build synthesis
 (``make synth``) had missed by 2.53 ns before the register was added. The
