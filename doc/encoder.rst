@@ -362,6 +362,30 @@ the count is reached and waits for the response, so a copy that stalls or
 runs on cannot hold the block. Beats that went out before the disagreement
 was seen are rewritten by the retry.
 
+The packer's beat buffer (a two-entry ``mnc_fifo``) checks its count
+against its pointers. On a mismatch it takes and gives no beat in that
+cycle and empties itself at the next edge. Its error output is not used,
+because the loss of a beat always shows in the compared outputs. One
+flipped bit of the count or of a pointer in one copy has this result:
+
+========================================== ===========================================
+state at the flip                          result
+========================================== ===========================================
+unit idle, buffer empty                    none, no event
+block running, buffer empty, no beat       none, no event
+formed
+block running, buffer empty, a beat        the copy's packer holds the beat a cycle
+formed                                     longer, disagreement on the valid beat in
+                                           the next cycle, ``StageRetry`` with
+                                           ``FaultSelfCheck``
+block running, buffer holding a beat       disagreement on the valid beat in the same
+                                           cycle, ``StageRetry`` with ``FaultSelfCheck``
+========================================== ===========================================
+
+When the driving copy's buffer is hit, the write data valid is low in the
+cycle of the error and zero beats follow, as after any disagreement. The
+DMA takes a beat only in a cycle in which it is valid.
+
 Each pair is cleared by its own start (the fill whenever it is not
 filling, the divider, reader and packer at the start of every division or
 block), so a copy that an upset left running between blocks is in step
@@ -499,6 +523,15 @@ test                               content
                                    every class but the voted state and the idle reader must be
                                    flagged at least once, the fill classes only as lost, and the
                                    bytes are compared with py3gpp's as before
+``ratmatch@upset_fifo``            the jobs three times over, with one flip of a count or pointer bit
+                                   of one packer's beat buffer while the unit is idle before each
+                                   fresh block and one in the block's run, with a beat in the buffer,
+                                   with the buffer empty, or with the buffer empty as a beat is
+                                   formed, stepping through every bit of either copy; a flip with a
+                                   beat in the buffer or as a beat is formed must flag the block,
+                                   which is written again, the idle and empty cases must change
+                                   nothing and report no event, and the bytes are compared with
+                                   py3gpp's as before
 ``enc_chain@1``, ``enc_chain@2``   the 16 jobs of the rate-matcher cases through both units, from
                                    the information columns to the written bytes, with stalls on every
                                    stream, ``enc_chain@2`` from a random start state of the rate
