@@ -433,7 +433,7 @@ module tb;
 
   // Count and pointer flips in one copy's prefetch fifo, of either stream. A flip while no
   // stream is open, or while the list is built and the fifo is empty, must change nothing. A
-  // flip as the first pair enters the empty fifo, or while the fifo is full behind a held
+  // flip as the first pair enters the empty fifo, or while the fifo holds pairs behind a held
   // edge, must end the stream with an err edge and an uncorrectable FaultTmr event, and a held
   // edge must stay until it is taken. A flip of the empty fifo while the first reads are in
   // flight may do either, because a flipped count can withhold the copy's read request. The
@@ -441,7 +441,7 @@ module tb;
   localparam int unsigned FifoFlipBits = 12;
   localparam int unsigned FifoPhases = 5;
   localparam string FifoPhaseNames[FifoPhases] = '{"no stream", "list build", "first pair",
-                                                   "edge held", "reads out"};
+                                                   "edge held", "reads in flight"};
   localparam int unsigned ExpectMasked = 0;
   localparam int unsigned ExpectFlagged = 1;
   localparam int unsigned ExpectEither = 2;
@@ -680,7 +680,7 @@ module tb;
             fifo_upset(1'(side), copy, bit_index, phase);
           end
         end
-        $display("fifo flips, %s stream, %-10s: %0d flagged, %0d masked", side ? "encoder" : "decoder",
+        $display("fifo flips, %s stream, %-15s: %0d flagged, %0d masked", side ? "encoder" : "decoder",
                  FifoPhaseNames[phase], fifo_flagged[side][phase], fifo_masked[side][phase]);
       end
     end
