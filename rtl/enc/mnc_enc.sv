@@ -122,6 +122,7 @@ module mnc_enc
   logic                out_finish_valid;
   logic                out_finish_ready;
   logic                out_lost;
+  logic                out_fifo_error;
   logic                out_rd_en;
   logic [ColWidth-1:0] out_rd_col;
   logic                out_buf_q;
@@ -355,6 +356,7 @@ module mnc_enc
     .finish_valid_o    (out_finish_valid),
     .finish_ready_i    (out_finish_ready),
     .finish_lost_o     (out_lost),
+    .fifo_error_o      (out_fifo_error),
     .rd_en_o           (out_rd_en),
     .rd_col_o          (out_rd_col),
     .rd_data_i         (rd_data[out_buf_q]),
@@ -461,18 +463,26 @@ module mnc_enc
   end
 
   // error events, merged into one a cycle
+  // An output fifo error counts as a corrected control upset beside the table's mismatches,
+  // because the block is sent again whole from its buffer or the fifo held nothing.
+  logic               control_upset;
+  logic [NumBufs-1:0] buf_event;
+
+  assign control_upset = entry_mismatch != '0 || out_fifo_error;
+  assign buf_event     = rd_corrected | rd_uncorrectable | entry_mismatch;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
     end else begin
       err_o               <= '0;
-      err_o.valid         <= rd_corrected != '0 || rd_uncorrectable != '0 || entry_mismatch != '0;
-      err_o.corrected     <= rd_corrected != '0 || entry_mismatch != '0;
+      err_o.valid         <= rd_corrected != '0 || rd_uncorrectable != '0 || control_upset;
+      err_o.corrected     <= rd_corrected != '0 || control_upset;
       err_o.uncorrectable <= rd_uncorrectable != '0;
       err_o.kind          <= rd_uncorrectable != '0 ? FaultEccUncorr :
-          entry_mismatch != '0 && rd_corrected == '0 ? FaultTmr : FaultNone;
-      err_o.job           <= (rd_corrected[0] || rd_uncorrectable[0] || entry_mismatch[0]) ?
-          entry[0].job : entry[1].job;
+          control_upset && rd_corrected == '0 ? FaultTmr : FaultNone;
+      err_o.job           <= buf_event[0] ? entry[0].job :
+          buf_event[1] ? entry[1].job : entry[out_buf_q].job;
     end
   end
 

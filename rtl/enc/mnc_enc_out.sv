@@ -17,6 +17,7 @@ module mnc_enc_out
   output logic                finish_valid_o,
   input  logic                finish_ready_i,
   output logic                finish_lost_o,
+  output logic                fifo_error_o,
 
   // codeword buffer, read data one cycle after the read
   output logic                rd_en_o,
@@ -60,6 +61,8 @@ module mnc_enc_out
   beat_t                 fifo_in;
   beat_t                 fifo_out;
   logic                  fifo_out_valid;
+  logic                  fifo_error;
+  logic                  restart;
 
   // a read is issued only when the fifo has room for it and for the one in flight
   assign issue    = state_q == OutRead &&
@@ -87,7 +90,8 @@ module mnc_enc_out
     .out_valid_o(fifo_out_valid),
     .out_ready_i(cw_ready_i),
     .out_data_o (fifo_out),
-    .count_o    (fifo_count)
+    .count_o    (fifo_count),
+    .error_o    (fifo_error)
   );
 
   assign cw_valid_o = fifo_out_valid;
@@ -97,6 +101,11 @@ module mnc_enc_out
   logic last_sent;
 
   assign last_sent = cw_valid_o && cw_ready_i && cw_col_o.last;
+
+  // The fifo empties itself on an error, and the read in flight is dropped with it. A block
+  // being sent then starts again at column 2, which the rate matcher takes as a replacement.
+  // Outside a block the fifo was empty, so nothing is lost.
+  assign restart = fifo_error && (state_q == OutRead || state_q == OutDrain);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,7 +118,7 @@ module mnc_enc_out
       pending_q        <= 1'b0;
       pending_header_q <= '0;
     end else begin
-      pending_q <= issue;
+      pending_q <= issue && !fifo_error;
       if (issue) begin
         pending_header_q.job  <= job_q;
         pending_header_q.cb   <= cb_q;
@@ -153,18 +162,31 @@ module mnc_enc_out
           state_q <= OutIdle;
         end
       endcase
+
+      // the rate matcher drops its mark of an uncorrectable column on a restart, so the flag
+      // starts again as well
+      if (restart) begin
+        state_q <= OutRead;
+        col_q   <= ColWidth'(2);
+        lost_q  <= 1'b0;
+      end
     end
   end
 
   assign idle_o         = state_q == OutIdle;
   assign finish_valid_o = state_q == OutFinish;
   assign finish_lost_o  = lost_q;
+  assign fifo_error_o   = fifo_error;
 
 `ifndef SYNTHESIS
   a_fifo_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_q |-> fifo_in_ready);
+    pending_q |-> fifo_in_ready || fifo_error);
+  // a column withdrawn by a fifo error is followed by column 2 of the same block
   a_cw_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cw_valid_o && !cw_ready_i |=> cw_valid_o && $stable(cw_col_o) && $stable(cw_bits_o));
+    cw_valid_o && !cw_ready_i |=> fifo_error ||
+      cw_valid_o && $stable(cw_col_o) && $stable(cw_bits_o));
+  a_restart: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    restart |=> state_q == OutRead && col_q == ColWidth'(2) && !pending_q && !cw_valid_o);
   a_start_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> state_q == OutIdle);
   a_finish_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
