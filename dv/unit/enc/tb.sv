@@ -99,6 +99,7 @@ module tb;
   int unsigned  resend_case;
   int unsigned  upset_cases;
   bit           upsets;
+  bit           fifo_upsets;
   bit           perf;
   bit           selfcheck;
 
@@ -155,7 +156,8 @@ module tb;
     if (!$value$plusargs("resend=%d", resend_case)) begin
       resend_case = MaxCases;
     end
-    upsets = $test$plusargs("upsets");
+    upsets      = $test$plusargs("upsets");
+    fifo_upsets = $test$plusargs("fifo_upsets");
     perf      = $test$plusargs("perf");
     selfcheck = $test$plusargs("selfcheck");
   end
@@ -424,6 +426,8 @@ module tb;
   bit          sched_err_seen = 1'b0;
   int unsigned selfcheck_done = 0;
   bit          resend_seen = 1'b0;
+  bit          expect_restart = 1'b0;
+  int unsigned fifo_restarts = 0;
 
   always @(posedge clk) begin
     cw_ready   <= perf || $urandom_range(0, 3) != 0;
@@ -449,6 +453,17 @@ module tb;
       errors++;
     end
     if (rst_n && cw_valid && cw_ready) begin
+      if (expect_restart) begin
+        expect_restart = 1'b0;
+        if (cw_col.col != ColWidth'(2)) begin
+          $error("case %0d: column %0d after an output fifo error, expected column 2", cw_case,
+                 cw_col.col);
+          errors++;
+        end else if (cw_next != 2) begin
+          fifo_restarts++;
+          cw_next = 2;
+        end
+      end
       if (cw_col.cb != CbWidth'(cw_case) || cw_col.col != ColWidth'(cw_next) ||
           cw_col.job != 1'(cw_case % 2)) begin
         $error("case %0d: column header cb %0d col %0d, expected col %0d", cw_case, cw_col.cb,
@@ -515,6 +530,102 @@ module tb;
     end
   end
 
+  // Single flips of the output fifo's count and pointers (places 0 to 2, 3 to 5 and 6 to 8),
+  // each place in turn while a block is read, while it drains and while the stage is idle or
+  // holds its finish record. A flip within a block must restart its delivery at column 2.
+  localparam int unsigned FifoPlaces = 9;
+  localparam int unsigned PhaseRead = 0;
+  localparam int unsigned PhaseDrain = 1;
+  localparam int unsigned PhaseIdle = 2;
+
+  int unsigned fifo_flips = 0;
+  int unsigned fifo_errors = 0;
+  int unsigned fifo_hits[3][FifoPlaces];
+  int unsigned finish_flips = 0;
+
+  function automatic int unsigned out_state();
+    return int'(u_dut.u_out.state_q);
+  endfunction
+
+  task flip_fifo(int unsigned phase, int unsigned place);
+    logic [2:0] value;
+    case (place / 3)
+      0: begin
+        value = u_dut.u_out.u_fifo.count_q;
+        value[place%3] = ~value[place%3];
+        force u_dut.u_out.u_fifo.count_q = value;
+        release u_dut.u_out.u_fifo.count_q;
+      end
+      1: begin
+        value = u_dut.u_out.u_fifo.wr_ptr_q;
+        value[place%3] = ~value[place%3];
+        force u_dut.u_out.u_fifo.wr_ptr_q = value;
+        release u_dut.u_out.u_fifo.wr_ptr_q;
+      end
+      default: begin
+        value = u_dut.u_out.u_fifo.rd_ptr_q;
+        value[place%3] = ~value[place%3];
+        force u_dut.u_out.u_fifo.rd_ptr_q = value;
+        release u_dut.u_out.u_fifo.rd_ptr_q;
+      end
+    endcase
+    fifo_hits[phase][place]++;
+    fifo_flips++;
+    if (phase != PhaseIdle) begin
+      expect_restart = 1'b1;
+    end
+  endtask
+
+  initial begin
+    int unsigned place[3];
+    int unsigned skip;
+    place = '{0, 0, 0};
+    if ($bits(u_dut.u_out.u_fifo.count_q) != 3 || $bits(u_dut.u_out.u_fifo.wr_ptr_q) != 3 ||
+        $bits(u_dut.u_out.u_fifo.rd_ptr_q) != 3) begin
+      $fatal(1, "output fifo registers are not three bits wide");
+    end
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    while (fifo_upsets) begin
+      // reading, after a few columns have left
+      skip = $urandom_range(0, 12);
+      do begin
+        @(negedge clk);
+      end while (!(out_state() == 1 && cw_next >= 2 + skip));
+      flip_fifo(PhaseRead, place[PhaseRead]);
+      place[PhaseRead] = (place[PhaseRead] + 1) % FifoPlaces;
+
+      // draining, a drain that ends before the flip is tried again in the next one
+      do begin
+        @(negedge clk);
+      end while (out_state() != 2);
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+      if (out_state() == 2) begin
+        flip_fifo(PhaseDrain, place[PhaseDrain]);
+        place[PhaseDrain] = (place[PhaseDrain] + 1) % FifoPlaces;
+      end
+
+      // idle or waiting on the finish record, the fifo then empty
+      do begin
+        @(negedge clk);
+      end while (!(out_state() inside {0, 3}));
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      if (out_state() inside {0, 3}) begin
+        if (out_state() == 3) begin
+          finish_flips++;
+        end
+        flip_fifo(PhaseIdle, place[PhaseIdle]);
+        place[PhaseIdle] = (place[PhaseIdle] + 1) % FifoPlaces;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.u_fifo.error_o) begin
+      fifo_errors++;
+    end
+  end
+
   initial begin
     wait (rst_n === 1'b0);
     wait (rst_n === 1'b1);
@@ -541,6 +652,28 @@ module tb;
       $error("upset run: %0d flips, %0d corrected reads, %0d table flips, %0d voting events",
              flips, corrected, tmr_flips, tmr_events);
       errors++;
+    end
+    if (fifo_upsets) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        for (int i = 0; i < FifoPlaces; i++) begin
+          if (fifo_hits[phase][i] == 0) begin
+            $error("output fifo place %0d was never flipped in phase %0d", i, phase);
+            errors++;
+          end
+        end
+      end
+      if (fifo_errors != fifo_flips || fifo_restarts == 0 || finish_flips == 0 ||
+          finish_flips == fifo_hits[PhaseIdle].sum()) begin
+        $error("output fifo: %0d flips, %0d errors, %0d restarts, %0d flips at the finish record",
+               fifo_flips, fifo_errors, fifo_restarts, finish_flips);
+        errors++;
+      end
+      if (!upsets && tmr_events != fifo_flips) begin
+        $error("output fifo: %0d flips gave %0d corrected events", fifo_flips, tmr_events);
+        errors++;
+      end
+      $display("output fifo: %0d flips (%0d at the finish record), %0d restarts seen",
+               fifo_flips, finish_flips, fifo_restarts);
     end
     $display("%0d cases, %0d columns checked, %0d retries, %0d flips, %0d corrected, %0d table flips, %0d cycles",
              num_cases, checked_cols, retried, flips, corrected, tmr_flips, cycle);
