@@ -392,14 +392,93 @@ module tb;
     all_done = 1'b1;
   end
 
+  // output fifo upsets
+  bit          fifo_upsets;
+  int unsigned fifo_flips = 0;
+  int unsigned fifo_events = 0;
+  int unsigned fifo_phase_flips[3];
+
   always @(posedge clk) begin
     enc_done_ready <= rst_n && (perf || $urandom_range(0, 1) != 0);
     rm_done_ready  <= rst_n && (perf || $urandom_range(0, 1) != 0);
     req_ready      <= rst_n && (perf || $urandom_range(0, 3) != 0);
     data_ready     <= rst_n && (perf || $urandom_range(0, 4) != 0);
-    if (rst_n && (enc_err.valid || rm_err.valid)) begin
+    if (rst_n && fifo_upsets && enc_err.valid && enc_err.corrected && !enc_err.uncorrectable &&
+        enc_err.kind == FaultTmr) begin
+      fifo_events++;
+    end else if (rst_n && (enc_err.valid || rm_err.valid)) begin
       $error("memory or voting event without an upset");
       errors++;
+    end
+  end
+
+  // One flip of the encoder's output fifo count or pointers a block, in turn while the block
+  // is read, while it drains and while the stage is idle. The rate matcher must take the
+  // restarted delivery as a replacement of the block.
+  task flip_fifo(int unsigned place);
+    logic [2:0] value;
+    case (place / 3)
+      0: begin
+        value = u_enc.u_out.u_fifo.count_q;
+        value[place%3] = ~value[place%3];
+        force u_enc.u_out.u_fifo.count_q = value;
+        release u_enc.u_out.u_fifo.count_q;
+      end
+      1: begin
+        value = u_enc.u_out.u_fifo.wr_ptr_q;
+        value[place%3] = ~value[place%3];
+        force u_enc.u_out.u_fifo.wr_ptr_q = value;
+        release u_enc.u_out.u_fifo.wr_ptr_q;
+      end
+      default: begin
+        value = u_enc.u_out.u_fifo.rd_ptr_q;
+        value[place%3] = ~value[place%3];
+        force u_enc.u_out.u_fifo.rd_ptr_q = value;
+        release u_enc.u_out.u_fifo.rd_ptr_q;
+      end
+    endcase
+    fifo_flips++;
+  endtask
+
+  function automatic int unsigned out_state();
+    return int'(u_enc.u_out.state_q);
+  endfunction
+
+  initial begin
+    int unsigned phase;
+    fifo_upsets = $test$plusargs("fifo_upsets");
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    while (fifo_upsets) begin
+      do begin
+        @(negedge clk);
+      end while (out_state() != 1);
+      phase = fifo_flips % 3;
+      case (phase)
+        0: begin
+          repeat ($urandom_range(2, 30)) @(negedge clk);
+        end
+        1: begin
+          do begin
+            @(negedge clk);
+          end while (out_state() != 2);
+          repeat ($urandom_range(0, 2)) @(negedge clk);
+        end
+        default: begin
+          do begin
+            @(negedge clk);
+          end while (!(out_state() inside {0, 3}));
+          repeat ($urandom_range(0, 3)) @(negedge clk);
+        end
+      endcase
+      if (phase == 0 ? out_state() == 1 : phase == 1 ? out_state() == 2 :
+          out_state() inside {0, 3}) begin
+        fifo_phase_flips[phase]++;
+        flip_fifo((fifo_flips / 3) % 9);
+      end
+      do begin
+        @(negedge clk);
+      end while (!(out_state() inside {0, 3}));
     end
   end
 
@@ -488,6 +567,16 @@ module tb;
     if (enc_idle_job != 2'b11 || rm_idle_job != 2'b11) begin
       $error("units not idle at the end");
       errors++;
+    end
+    if (fifo_upsets) begin
+      if (fifo_phase_flips[0] == 0 || fifo_phase_flips[1] == 0 || fifo_phase_flips[2] == 0 ||
+          fifo_events != fifo_flips) begin
+        $error("output fifo: %0d, %0d and %0d flips reading, draining and idle, %0d events",
+               fifo_phase_flips[0], fifo_phase_flips[1], fifo_phase_flips[2], fifo_events);
+        errors++;
+      end
+      $display("output fifo: %0d flips, %0d reading, %0d draining", fifo_flips,
+               fifo_phase_flips[0], fifo_phase_flips[1]);
     end
     $display("%0d jobs, %0d blocks, %0d bytes checked, %0d cycles", num_jobs, blocks,
              checked_bytes, cycle);
