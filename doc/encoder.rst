@@ -143,6 +143,23 @@ with ``err`` set in its header, so the rate matcher drops the block. The
 done record follows the last column. While one block is sent the engine
 may already encode the next.
 
+The FIFO compares its count with the distance of its pointers in every
+cycle. An upset of the count or of a pointer breaks that equality, and the
+FIFO then takes and delivers nothing for one cycle, raises ``error_o`` and
+empties itself, so every column it held is lost. If a block is being read
+or drained at that moment, the engine drops the read in flight and starts
+the block again at column 2, reading every column once more from the
+buffer. ``cw_valid_o`` can therefore fall without a handshake. The rate
+matcher takes a delivery that starts again at column 2 as a replacement of
+the block and drops its mark of an uncorrectable column, and the engine
+clears its own lost flag in the same way. If the engine is idle or holds
+its finish record, the FIFO was empty and its flush is enough. In either
+case ``err_o`` carries one corrected event of kind ``FaultTmr`` for the job
+of the buffer last handed to the engine, because no data are lost and the
+done record is the same as without the upset. A restart costs at most one
+more delivery of the block. The FIFO's data entries are not part of this
+check.
+
 After its last column the buffer is kept in the sent state, because the
 rate matcher can lose a block while it fills it. The next command decides:
 
