@@ -157,8 +157,8 @@ its finish record, the FIFO was empty and its flush is enough. In either
 case ``err_o`` carries one corrected event of kind ``FaultTmr`` for the job
 of the buffer last handed to the engine, because no data are lost and the
 done record is the same as without the upset. A restart costs at most one
-more delivery of the block. The FIFO's data entries are not part of this
-check.
+more delivery of the block. The FIFO's entries themselves are not
+checked, so an upset in a held column reaches the rate matcher unflagged.
 
 After its last column the buffer is kept in the sent state, because the
 rate matcher can lose a block while it fills it. The next command decides:
