@@ -42,6 +42,7 @@ module mnc_dec_readout
   logic [HdCountWidth-1:0] hd_count;
   logic [2:0]              in_flight;
   logic                    hd_in_ready;
+  logic                    hd_lost;
   hd_t                     hd_in;
   hd_t                     hd_out;
 
@@ -86,15 +87,18 @@ module mnc_dec_readout
     .out_valid_o(hd_valid_o),
     .out_ready_i(hd_ready_i),
     .out_data_o (hd_out),
-    .count_o    (hd_count)
+    .count_o    (hd_count),
+    .error_o    (hd_lost)
   );
 
   assign hd_ctl_o  = hd_out.ctl;
   assign hd_bits_o = hd_out.bits;
 
   // Every column leaves in order and carries a parity bit, and the column
-  // counter has its own, so an upset in the counter, the FIFO data or the
-  // FIFO pointers is found before the done record is sent.
+  // counter has its own, so an upset in the counter or the FIFO data is found
+  // before the done record is sent. A FIFO error drops the columns it held, so
+  // it fails the read-out at once. Outside the read-out the FIFO holds nothing
+  // that is still needed, and the error is ignored.
   logic [ColWidth-1:0] taken_q;
   logic                taken_par_q;
   logic                take;
@@ -114,16 +118,16 @@ module mnc_dec_readout
     end
   end
 
-  assign check_err_o = active_i && (^{col_q, col_par_q} || ^{taken_q, taken_par_q}
+  assign check_err_o = active_i && (^{col_q, col_par_q} || ^{taken_q, taken_par_q} || hd_lost
                     || take && (^hd_out || hd_out.ctl.col != taken_q)
                     || all_issued && in_flight == '0 && hd_count == '0 && taken_q != info_cols);
 
 `ifndef SYNTHESIS
   a_hd_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_i |-> hd_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col_valid_i |-> hd_in_ready || hd_lost);
   a_hd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    hd_valid_o && !hd_ready_i |=> $stable(hd_ctl_o) && hd_valid_o);
+    hd_valid_o && !hd_ready_i |=> $stable(hd_ctl_o) && hd_valid_o || hd_lost);
 `endif
 
 endmodule
