@@ -96,7 +96,8 @@ module mnc_crc
     logic                     ecc_uncorr;
     logic                     check_mismatch;
     logic                     emit_retry;
-    logic                     tb_crc_mismatch;
+    logic                     self_check;
+    logic                     fifo_lost;
     logic                     cb_crc_ok;
   } block_t;
 
@@ -188,6 +189,11 @@ module mnc_crc
   logic                 fifo_in_ready;
   logic [WordWidth-1:0] fifo_out;
   logic [1:0]           fifo_count;
+  logic                 fifo_error;
+  logic                 fifo_lost;
+  logic                 dropping;
+  logic                 pad_beat;
+  logic                 fifo_valid;
   logic [KWidth-1:0]    words_sent_q;
   logic [KWidth-1:0]    words_sent_d;
 
@@ -377,8 +383,14 @@ module mnc_crc
   );
 
   // packed words to the dma
-  assign word_ready    = fifo_in_ready;
-  assign fifo_in_valid = word_valid && block_q.state == StEmit;
+  // A FIFO error loses the words the FIFO held. The rest of the pass is then
+  // taken from the extractor and dropped, and zero beats fill the request, so
+  // the DMA still gets every beat it was promised and the pass is repeated.
+  assign dropping      = block_q.state == StEmit && block_q.fifo_lost;
+  assign fifo_lost     = dropping || block_q.state == StEmit && fifo_error;
+  assign pad_beat      = fifo_lost && words_sent_q != block_q.words;
+  assign word_ready    = fifo_in_ready || dropping;
+  assign fifo_in_valid = word_valid && block_q.state == StEmit && !dropping;
 
   // Last is formed at the FIFO output from the voted count of beats sent, so no
   // unchecked flop decides where the burst ends.
@@ -412,15 +424,18 @@ module mnc_crc
     .in_valid_i (fifo_in_valid),
     .in_ready_o (fifo_in_ready),
     .in_data_i  (word),
-    .out_valid_o(out_data_valid_o),
+    .out_valid_o(fifo_valid),
     .out_ready_i(out_data_ready_i),
     .out_data_o (fifo_out),
-    .count_o    (fifo_count)
+    .count_o    (fifo_count),
+    .error_o    (fifo_error)
   );
+
+  assign out_data_valid_o = fifo_valid || pad_beat;
 
   always_comb begin
     out_data_o      = '0;
-    out_data_o.data = fifo_out;
+    out_data_o.data = pad_beat ? '0 : fifo_out;
     out_data_o.last = words_sent_q == block_q.words - 1'b1;
   end
 
@@ -446,7 +461,7 @@ module mnc_crc
   end
 
   assign emit_end      = block_q.state == StEmit && !extract_busy && fifo_count == '0 &&
-                         !request_q.valid;
+                         !request_q.valid && !pad_beat;
   assign emit_mismatch = out_parity_q ^ extract_parity ^ (^extract_residue_out);
 
   // crc engines, shared by the check pass and the output stream
@@ -547,6 +562,7 @@ module mnc_crc
     if (block_q.state == StCheck || block_q.state == StEmit) begin
       block_d.ecc_uncorr = block_q.ecc_uncorr || |extract_uncorrectable;
     end
+    block_d.fifo_lost = fifo_lost;
 
     unique case (block_q.state)
       StIdle: begin
@@ -567,7 +583,7 @@ module mnc_crc
           block_d.ecc_uncorr      = 1'b0;
           block_d.check_mismatch  = 1'b0;
           block_d.emit_retry      = 1'b0;
-          block_d.tb_crc_mismatch = 1'b0;
+          block_d.self_check      = 1'b0;
           block_d.cb_crc_ok       = 1'b0;
         end
       end
@@ -610,10 +626,10 @@ module mnc_crc
         if (emit_end) begin
           if (block_aborting) begin
             block_d.state = StIdle;
-          end else if ((emit_mismatch || tb_crc_mismatch) && !block_q.ecc_uncorr) begin
-            block_d.state           = StDone;
-            block_d.emit_retry      = 1'b1;
-            block_d.tb_crc_mismatch = !emit_mismatch;
+          end else if ((emit_mismatch || tb_crc_mismatch || fifo_lost) && !block_q.ecc_uncorr) begin
+            block_d.state      = StDone;
+            block_d.emit_retry = 1'b1;
+            block_d.self_check = !emit_mismatch || fifo_lost;
           end else begin
             block_d.state = StDrain;
           end
@@ -640,7 +656,7 @@ module mnc_crc
         block_d.state           = block_aborting ? StIdle : StEmit;
         block_d.words           = emit_words;
         block_d.emit_retry      = 1'b0;
-        block_d.tb_crc_mismatch = 1'b0;
+        block_d.self_check      = 1'b0;
       end
 
       default: block_d.state = StIdle;
@@ -771,7 +787,7 @@ module mnc_crc
       unload_done_o.kind   = FaultSelfCheck;
     end else if (block_q.emit_retry) begin
       unload_done_o.status = StageRetry;
-      unload_done_o.kind   = block_q.tb_crc_mismatch ? FaultSelfCheck : FaultParity;
+      unload_done_o.kind   = block_q.self_check ? FaultSelfCheck : FaultParity;
     end else if (jobs_q[block_q.job].wr_err) begin
       unload_done_o.status = StageFatal;
       unload_done_o.kind   = FaultSlvErr;
