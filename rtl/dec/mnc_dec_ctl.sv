@@ -446,8 +446,9 @@ module mnc_dec_ctl
   );
 
   // read-out of the information columns
+  // A read-out that ends in a fault empties its FIFO, so no column of it is
+  // sent after the done record.
   logic ro_check_err;
-
 
   mnc_dec_readout #(
     .ZMax   (ZMax),
@@ -456,7 +457,7 @@ module mnc_dec_ctl
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .active_i   (state_q == StReadout),
-    .flush_i    (abort_now),
+    .flush_i    (abort_now || state_q == StReadout && flush),
     .bg_i       (cmd_q.bg),
     .hd_buf_i   (cmd_q.hd_buf),
     .in_flight_i({s4_q.valid && s4_q.readout, s3_q.valid && s3_q.readout,

@@ -1314,6 +1314,108 @@ module tb;
                     zero_codeword(ModelBg2, 52, 0, 2600, 0, 0, 2, 8, 4)));
     drain();
   endtask
+  // read-out FIFO count and pointers
+  typedef enum int {
+    FifoCount,
+    FifoWrite,
+    FifoRead
+  } fifo_reg_e;
+
+  typedef enum int {
+    FifoIdle,
+    FifoDecode,
+    FifoReadout
+  } fifo_phase_e;
+
+  function automatic int unsigned fifo_bits(fifo_reg_e target);
+    case (target)
+      FifoCount: return $bits(u_dut.u_ctl.u_readout.u_hd_fifo.count_q);
+      FifoWrite: return $bits(u_dut.u_ctl.u_readout.u_hd_fifo.wr_ptr_q);
+      default: return $bits(u_dut.u_ctl.u_readout.u_hd_fifo.rd_ptr_q);
+    endcase
+  endfunction
+
+  task automatic flip_fifo(fifo_reg_e target, int unsigned bit_index);
+    case (target)
+      FifoCount: `MNC_TB_FLIP(u_dut.u_ctl.u_readout.u_hd_fifo.count_q, bit_index)
+      FifoWrite: `MNC_TB_FLIP(u_dut.u_ctl.u_readout.u_hd_fifo.wr_ptr_q, bit_index)
+      default: `MNC_TB_FLIP(u_dut.u_ctl.u_readout.u_hd_fifo.rd_ptr_q, bit_index)
+    endcase
+  endtask
+
+  // Every bit of the FIFO's count and pointers is flipped while the decoder is idle, while it
+  // decodes with the FIFO empty, and in the read-out while the FIFO holds columns. The FIFO must
+  // raise its error in the cycle of the flip. Only the read-out case may end in a retry, and the
+  // idle and decode cases must leave the model's results for their own block or the next one.
+  task automatic run_fifo_upsets();
+    dec_item     item;
+    fifo_reg_e   target;
+    fifo_phase_e phase;
+    string       label;
+    int unsigned waited;
+    int unsigned runs;
+    drain();
+    runs = 0;
+    for (int t = 0; t < 3; t++) begin
+      target = fifo_reg_e'(t);
+      for (int unsigned b = 0; b < fifo_bits(target); b++) begin
+        for (int p = 0; p < 3; p++) begin
+          phase = fifo_phase_e'(p);
+          label = $sformatf("FIFO %s bit %0d, %s", target.name(), b, phase.name());
+          tmr_events = 0;
+          fault_events = 0;
+          fault_window = 1'b1;
+          $assertoff(0, u_dut);
+          item = make_item(label, ModelBg1, 64, 4, 1'b0, random_slot(ModelBg1, 64, ColsBg1));
+          item.upset = phase == FifoReadout;
+          if (phase != FifoIdle) issue(item);
+          waited = 0;
+          @(negedge clk);
+          while (waited < 4000 && !(phase == FifoIdle
+              || phase == FifoDecode && u_dut.u_ctl.state_q == mnc_dec_pkg::StRun && waited > 100
+              || phase == FifoReadout && u_dut.u_ctl.u_readout.active_i
+                 && u_dut.u_ctl.u_readout.u_hd_fifo.count_q != '0)) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited == 4000) begin
+            $error("%s: the phase was not reached within 4000 cycles", label);
+            errors++;
+          end
+          flip_fifo(target, b);
+          #1;
+          if (u_dut.u_ctl.u_readout.u_hd_fifo.error_o !== 1'b1) begin
+            $error("%s: no FIFO error in the cycle of the flip", label);
+            errors++;
+          end
+          @(negedge clk);
+          if (u_dut.u_ctl.u_readout.u_hd_fifo.error_o !== 1'b0) begin
+            $error("%s: the FIFO error lasted beyond the cycle of the flip", label);
+            errors++;
+          end
+          if (phase == FifoIdle) begin
+            repeat (3) @(negedge clk);
+            $asserton(0, u_dut);
+            issue(item);
+          end
+          drain();
+          repeat (5) @(posedge clk);
+          fault_window = 1'b0;
+          $asserton(0, u_dut);
+          if (tmr_events != 0 || fault_events != 0) begin
+            $error("%s: %0d corrected and %0d memory error events, expected none", label,
+                   tmr_events, fault_events);
+            errors++;
+          end
+          runs++;
+        end
+      end
+    end
+    issue(make_item("first block after the FIFO upsets", ModelBg2, 52, 8, 1'b1,
+                    zero_codeword(ModelBg2, 52, 0, 2600, 0, 0, 2, 8, 4)));
+    drain();
+    $display("read-out FIFO: %0d flips", runs);
+  endtask
 `undef MNC_TB_FLIP
 
   // every column active, no early termination, for the iteration time
@@ -1382,6 +1484,7 @@ module tb;
     if ($test$plusargs("upsets")) begin
       set_ctrl(random_ctrl());
       run_upsets();
+      run_fifo_upsets();
       if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
       $display("PASS dec");
       $finish;
@@ -1511,13 +1614,14 @@ module tb;
     done_valid && !done_ready |=> done_valid && $stable(
       done
   ));
+  // a FIFO error, and a flush when the decode ends in a fault, take back the column on offer
   a_hd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hd_valid && !hd_ready |=> hd_valid && $stable(
+    hd_valid && !hd_ready && !u_dut.u_ctl.u_readout.flush_i |=> hd_valid && $stable(
       hd_ctl
   ) && $stable(
       hd_bits
-  ));
+  ) || u_dut.u_ctl.u_readout.hd_lost);
   a_sched_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_cmd_valid && !sched_cmd_ready |=> sched_cmd_valid && $stable(
