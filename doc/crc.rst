@@ -226,6 +226,20 @@ The FIFO holds data only. ``last`` is formed at its output by comparing
 the voted count of beats accepted in the pass (``u_words_tmr``) with the
 pass's word count, so no unchecked flop decides where a burst ends.
 
+The FIFO (``u_out_fifo``, an instance of ``mnc_fifo``) compares its count
+with the distance of its pointers in every cycle. On a mismatch it raises
+its error output for one cycle, empties itself and loses the words it
+held. In the emit pass the unit then marks the pass as lost in the block
+register. From the next cycle the words of the extractor are taken and
+dropped, and the request is completed with filler beats until the beat
+count reaches the pass's word count, so the DMA still receives every beat
+of the request and ``last`` stays on the final one. The fillers are zero,
+except one taken in the cycle of the error itself, which carries the
+word at the FIFO's read pointer. The pass then ends as on a parity
+mismatch, with kind ``FaultSelfCheck``, and is repeated from the stream
+checkpoint (see Upset protection). Outside the emit pass the FIFO is
+empty, so the error costs nothing and is ignored.
+
 The TB CRC runs over every word accepted by the DMA, with CRC24A, or
 CRC16 when ``num_cb = 1`` and ``crc16`` is set. Because it follows the
 words as they leave the unit, an upset between the buffer and the DMA
@@ -243,8 +257,8 @@ stream checkpoint, the per-job counters and the pending write request.
 register        contents
 =============== ========================================================================
 block           state, ``job``, ``cb``, flags, ``zc``, ``kprime``, output word address,
-                word count, uncorrectable, check-mismatch and emit-retry flags,
-                ``cb_crc_ok``
+                word count, uncorrectable, check-mismatch, emit-retry, self-check and
+                lost-pass flags, ``cb_crc_ok``
 stream          next word address, residue (128 bits) and its length, TB CRC register,
                 TB CRC at the start of the emit pass
 jobs            per job: outstanding requests, write-error flag, abort flag
@@ -279,6 +293,10 @@ emit parity mismatch                  none          ``StageRetry``,    unload-do
                                                     ``FaultParity``    second one for the block
 TB CRC copies disagree after the emit none          ``StageRetry``,    unload-done, followed by a
 pass                                                ``FaultSelfCheck`` second one for the block
+output FIFO error in the emit pass    none          ``StageRetry``,    unload-done, followed by a
+                                                    ``FaultSelfCheck`` second one for the block
+output FIFO error outside the emit    none          none
+pass
 uncorrectable error in the emit pass  uncorrectable ``StageFatal``,    unload-done of the block
                                                     ``FaultEccUncorr``
 write response with ``err``           none          ``StageFatal``,    every later unload-done of
@@ -328,6 +346,9 @@ TB CRC engines and register checking copy of the    ``StageRetry`` unload-done, 
 column and accumulator      emit parity             check pass: block check fails; emit pass:
                                                     ``StageRetry`` unload-done, pass repeated
 output FIFO data            emit parity             ``StageRetry`` unload-done, pass repeated
+output FIFO count and       count compared with the in the emit pass ``StageRetry``
+pointers                    pointers' distance      unload-done and pass repeated, otherwise
+                                                    masked
 parity registers            none                    false mismatch, pass repeated
 ``err_o`` event register    two copies              one uncorrectable ``FaultParity`` event
                                                     instead of the event, logged
@@ -412,17 +433,21 @@ cycle at large ``Zc``.
 
 Synthesis of the unit alone at the slow corner (``make synth
 SYNTH_TOP=mnc_crc SYNTH_KEEP=``) met the 15.625 ns clock with a worst
-slack of 1.05 ns, in 27,038 cells with 3,129 registers. The worst path
+slack of 0.91 ns, in 27,987 cells with 3,134 registers. The worst path
 runs from the buffer RAM through the SECDED correction into the parity of
-a column (``u_extract.lanes_parity_q``), which the TB CRC check does not
-touch. Before that check was added the same path had 1.35 ns of slack.
-The checking copy's TB CRC path has more than 6 ns.
+a column (``u_extract.lanes_parity_q``). The same target gave 1.01 ns,
+27,834 cells and 3,131 registers before the output FIFO's error was
+connected, with the worst path from the extractor's voted control into
+the FIFO's data. The filler beats of a lost pass are zeroed by the registered
+flag alone. Zeroing them also in the cycle of the error put the beat
+count compare in front of the CRC engines and left 0.10 ns
+(``u_block_tmr`` to ``u_check_shadow``).
 
 Verification
 ------------
 
-The unit's behaviour at the ports is left to the top-level tests. The
-testbench ``dv/unit/crc`` (``crc@upset``) runs the hard-decision buffer
+Most of the unit's behaviour at the ports is left to the top-level tests.
+The testbench ``dv/unit/crc`` (``crc@upset``) runs the hard-decision buffer
 and the event register on their own. It writes 400 runs of random columns
 into random buffers, with a flip of one data bit or of one parity flop in
 one column of about two thirds of the runs, placed after the column was
@@ -435,6 +460,31 @@ uncorrectable ``FaultParity`` event. On a copy of the buffer without the
 poisoning of the check bits the test failed (278 errors). The top-level
 class runs ``upset_class_crc_input`` and ``upset_class_err_events`` place
 upsets in the input register and the event registers during a job.
+
+The second testbench of ``dv/unit/crc`` (``tb_out.sv``, test ``crc@fifo``)
+runs the whole unit against a model of the written transport block. It
+makes jobs of one to three blocks with ``Zc`` of 24, 64, 104, 208 or 384
+and random ``K'``, with a valid CRC24A over the transport block and a
+valid CRC24B on every block of a segmented job, and writes each block into
+the hard-decision buffer with random bits in the lanes that the block does
+not use. Its write client takes requests and beats at random and answers
+each request after a random delay. Every verdict must be ``StageOk`` with
+``cb_crc_ok`` set, and the last unload-done record must carry ``job_last``
+and ``tb_crc_ok``. After each job the memory must hold exactly the bytes of
+the transport block and no other byte, ``last`` must mark the final beat
+of every request, and ``err_o`` must never be valid. Six clean jobs come
+first. Then every bit of the output FIFO's count and of both pointers (two
+bits each) is flipped in one block of a job in four phases: the unit idle
+before the command, the check pass, the emit pass with at least one word
+in the FIFO (with the write client ready in 30 % of the cycles), and the
+emit pass with the FIFO empty while the extractor still has words to give
+(at ``Zc = 24``). The FIFO's error output must rise in the cycle of the
+flip. The first two phases must end without a repeated pass, and the two
+emit phases with exactly one ``StageRetry`` record of kind
+``FaultSelfCheck``. A clean job of three blocks of 8,448 bits follows. On
+a copy of the unit as it was before the FIFO error was connected, the
+test failed at the first emit-phase flip, where the pass ended with fewer
+beats than its request (assertion ``a_last_beat``).
 
 The retry paths were run once
 each on a copy of the top-level testbench, with the ``multi_cb`` test and

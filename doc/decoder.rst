@@ -487,6 +487,17 @@ lanes at or above ``Zc`` of each half. Columns wait in a six-entry FIFO,
 and a column issues only when its FIFO entry is reserved, so ``hd_ready``
 low never stalls the pipeline. The done record follows the last column.
 
+The FIFO (``u_readout.u_hd_fifo``, an instance of ``mnc_fifo``) compares its
+count with the distance of its pointers in every cycle. On a mismatch it
+raises its error output for one cycle and empties itself, and the columns
+it held are lost. During the read-out the error counts as a failed check,
+so the decode ends with ``StageRetry`` and kind ``FaultSelfCheck``, and job
+control decodes the block again. Outside the read-out the FIFO holds no
+column that is still needed, so the error is ignored and the decoder goes
+on as before. When a read-out ends in a fault, the FIFO is emptied in the
+same cycle as the read pipeline, so no column of the failed read-out
+leaves the decoder after its done record.
+
 Dual-block mode
 ---------------
 
@@ -603,6 +614,16 @@ register and control rank, a row parity bit, a settled bit and the largest
 message, in a cycle in which the decoder uses the register, and requires the
 model's output with one retry more than the model's record.
 
+``dec@upsets`` then flips every bit of the read-out FIFO's count and of
+both its pointers (three, four and four bits) three times each: while the
+decoder is idle, more than 100 cycles into a decode while the FIFO is
+empty, and in the read-out while the FIFO holds at least one column. The
+FIFO's error output must rise in the cycle of the flip and fall in the
+next. A flip in the read-out must end the decode with ``StageRetry``. The
+other two must leave the model's result for the decode in progress, or
+for the decode issued after an idle flip. No error event may be reported
+in any of them.
+
 ============================== ============================== ================ ============================
 state                          protection                     effect           case in ``dec@upsets``
 ============================== ============================== ================ ============================
@@ -664,10 +685,13 @@ largest message of each half   one parity bit per half,       block retried    `
 residue write enables          one parity bit, checked where  block retried    ``UpsetResidueHalves``
                                the residue is read
 read-out column counter,       one parity bit on the counter  block retried    ``UpsetReadoutColumn``
-output FIFO data and pointers  and on each entry, columns
+output FIFO data               and on each entry, columns
                                checked in order and counted,
                                counter checked to be zero
                                while the stream runs
+read-out FIFO count and        count compared with the        block retried in ``FIFO``, every bit,
+pointers                       pointers' distance in every    the read-out,    three phases
+                               cycle (``mnc_fifo``)           otherwise masked
 block state, command, cycle    triplicated (``u_control``)    masked, one      ``UpsetBlockState``
 counter, alpha, done record                                   ``FaultTmr``
                                                               event
@@ -688,8 +712,9 @@ check does not depend on it.
 Faults and abort
 ----------------
 
-A fault stops the stream, drops everything in flight, skips the read-out
-and sends a done record with status ``StageRetry``. Job control then
+A fault stops the stream, drops everything in flight, including the
+columns in the read-out FIFO, skips the rest of the read-out and sends a
+done record with status ``StageRetry``. Job control then
 decodes the block again from its slot.
 
 ============================================ ==================

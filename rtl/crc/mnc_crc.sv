@@ -384,8 +384,11 @@ module mnc_crc
 
   // packed words to the dma
   // A FIFO error loses the words the FIFO held. The rest of the pass is then
-  // taken from the extractor and dropped, and zero beats fill the request, so
-  // the DMA still gets every beat it was promised and the pass is repeated.
+  // taken from the extractor and dropped, and filler beats complete the request,
+  // so the DMA still gets every beat it was promised, and the pass is repeated.
+  // The fillers are zero from the cycle after the error. Their data is selected
+  // by the registered flag alone, because the beat count compare in front of the
+  // CRC engines left under 0.1 ns of slack.
   assign dropping      = block_q.state == StEmit && block_q.fifo_lost;
   assign fifo_lost     = dropping || block_q.state == StEmit && fifo_error;
   assign pad_beat      = fifo_lost && words_sent_q != block_q.words;
@@ -435,7 +438,7 @@ module mnc_crc
 
   always_comb begin
     out_data_o      = '0;
-    out_data_o.data = pad_beat ? '0 : fifo_out;
+    out_data_o.data = dropping ? '0 : fifo_out;
     out_data_o.last = words_sent_q == block_q.words - 1'b1;
   end
 
