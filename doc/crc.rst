@@ -486,6 +486,12 @@ a copy of the unit as it was before the FIFO error was connected, the
 test failed at the first emit-phase flip, where the pass ended with fewer
 beats than its request (assertion ``a_last_beat``).
 
+The top-level run ``upset_crc_fifo`` draws 10 upsets in the FIFO's count
+and pointers at random cycles of random jobs. All 10 ended correct without
+a repeated pass, because none of them met an emit pass. The generated flop
+list it draws from was made before the pointers had a wrap bit, so it
+draws bit 0 of each pointer but not the wrap bit.
+
 The retry paths were run once
 each on a copy of the top-level testbench, with the ``multi_cb`` test and
 an upset forced on block 1 (an accumulator bit in the emit pass, a bit of

@@ -624,6 +624,12 @@ other two must leave the model's result for the decode in progress, or
 for the decode issued after an idle flip. No error event may be reported
 in any of them.
 
+The top-level run ``upset_hd_fifo`` draws 10 upsets in the FIFO's count
+and pointers at random cycles of random jobs. All 10 ended correct without
+a retry, because every one of them met the FIFO empty. The generated flop
+list it draws from was made before the pointers had a wrap bit, so it
+draws the three index bits of each pointer but not the wrap bit.
+
 ============================== ============================== ================ ============================
 state                          protection                     effect           case in ``dec@upsets``
 ============================== ============================== ================ ============================

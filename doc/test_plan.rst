@@ -213,6 +213,10 @@ upset_sched_word       ``seu`` with 10 upsets in the held schedule read word and
 upset_wb_fifo          ``seu`` with 10 upsets in the pointers and count of the          pass
                        write-back piece queue of rate recovery: at least 99 % correct
                        or retried
+upset_hd_fifo          ``seu`` with 10 upsets in the pointers and count of the          pass
+                       decoder's read-out FIFO: at least 99 % correct or retried
+upset_crc_fifo         ``seu`` with 10 upsets in the pointers and count of the output   pass
+                       stage's output FIFO: at least 99 % correct or retried
 upset_ratrec_tmr       ``seu`` with 20 upsets in the triplicated rate recovery state    pass
                        (load control, the two dividers, queue pointers): at least 99 %
                        correct or retried
