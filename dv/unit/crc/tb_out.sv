@@ -7,6 +7,10 @@ module tb;
   localparam logic [23:0] PolyCrc24A = 24'h864cfb;
   localparam logic [23:0] PolyCrc24B = 24'h800063;
 
+  // output FIFO of two entries, a pointer has a wrap bit and an index bit
+  localparam int unsigned FifoCountWidth = 2;
+  localparam int unsigned FifoPtrWidth = 2;
+
   // block states of the unit
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StCheck = 3'd1;
@@ -251,19 +255,19 @@ module tb;
       FifoCount: begin
         flip_value = 64'(u_dut.u_out_fifo.count_q);
         flip_value[bit_index] = ~flip_value[bit_index];
-        force u_dut.u_out_fifo.count_q = flip_value[$bits(u_dut.u_out_fifo.count_q)-1:0];
+        force u_dut.u_out_fifo.count_q = flip_value[FifoCountWidth-1:0];
         release u_dut.u_out_fifo.count_q;
       end
       FifoWrite: begin
         flip_value = 64'(u_dut.u_out_fifo.wr_ptr_q);
         flip_value[bit_index] = ~flip_value[bit_index];
-        force u_dut.u_out_fifo.wr_ptr_q = flip_value[$bits(u_dut.u_out_fifo.wr_ptr_q)-1:0];
+        force u_dut.u_out_fifo.wr_ptr_q = flip_value[FifoPtrWidth-1:0];
         release u_dut.u_out_fifo.wr_ptr_q;
       end
       default: begin
         flip_value = 64'(u_dut.u_out_fifo.rd_ptr_q);
         flip_value[bit_index] = ~flip_value[bit_index];
-        force u_dut.u_out_fifo.rd_ptr_q = flip_value[$bits(u_dut.u_out_fifo.rd_ptr_q)-1:0];
+        force u_dut.u_out_fifo.rd_ptr_q = flip_value[FifoPtrWidth-1:0];
         release u_dut.u_out_fifo.rd_ptr_q;
       end
     endcase
@@ -275,11 +279,7 @@ module tb;
   endtask
 
   function automatic int unsigned fifo_bits(fifo_reg_e target);
-    case (target)
-      FifoCount: return $bits(u_dut.u_out_fifo.count_q);
-      FifoWrite: return $bits(u_dut.u_out_fifo.wr_ptr_q);
-      default: return $bits(u_dut.u_out_fifo.rd_ptr_q);
-    endcase
+    return (target == FifoCount) ? FifoCountWidth : FifoPtrWidth;
   endfunction
 
   function automatic bit phase_reached(phase_e phase);
@@ -447,6 +447,11 @@ module tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
+    if ($bits(u_dut.u_out_fifo.count_q) != FifoCountWidth
+        || $bits(u_dut.u_out_fifo.wr_ptr_q) != FifoPtrWidth
+        || $bits(u_dut.u_out_fifo.rd_ptr_q) != FifoPtrWidth) begin
+      $fatal(1, "output FIFO widths differ from the testbench's");
+    end
 
     // clean jobs
     for (int unsigned n = 0; n < 6; n++) begin
