@@ -1013,6 +1013,8 @@ task automatic run_test(input string name);
     "upset_regs_tmr":    test_upset_regs_tmr();
     "upset_wout_harq":   test_upset_wout_harq();
     "upset_judge_retried": test_upset_judge_retried();
+    "upset_fifo":        test_upset_fifo();
+    "upset_enc_fifo_idle": test_upset_enc_fifo_idle();
     default:             run_codec_test(name);
   endcase
 endtask
