@@ -76,6 +76,10 @@ value:
 ``codec_seu``            ``codec_upset_flops_encode``
 ``codec_enc_retry``,     the tests of the same name, which flip a named
 ``codec_tbin_retry``     register of the encode path
+``upset_fifo``,          ``upset_fifo_*``, ``codec_upset_fifo_*``,
+``upset_enc_fifo_idle``  ``upset_enc_fifo_idle`` and
+                         ``upset_enc_fifo_active``, which flip the count
+                         and pointers of the shared FIFO instances
 ======================== ==============================================
 
 The lines that only these tests reach (recovery from a flop upset outside

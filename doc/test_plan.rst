@@ -474,6 +474,23 @@ reset_decode           four BG1 Zc 64 jobs (C = 2, random LLRs) under latency 10
                        pushed at once: its record, sequence number and output equal the
                        model's. ``reset_decode_random`` runs it from a random start
                        state
+upset_fifo_readout     single flips in the count and pointers of the decoder's read-out pass
+                       FIFO (``u_dec.u_ctl.u_readout.u_hd_fifo``, ``+fifo=readout``).
+                       Count bit 1 is flipped in the idle block, and a BG1 Zc 24 job
+                       (C = 2) follows. Four more jobs each take one flip while the
+                       FIFO holds entries: count bits 1 and 0, bit 0 of the write
+                       pointer and the read pointer's wrap bit, spread over the first
+                       half of the cycles in which the upset-free run held entries. The
+                       FIFO must raise ``error_o`` after each flip. Every job must end
+                       correct, or flagged and retried with a correct clean job after
+                       it (recovered rule). WDOG_LIMIT is 2,048 cycles
+upset_fifo_crc_out     the same for the output FIFO of the CRC unit                     fail
+                       (``u_crc.u_out_fifo``, ``+fifo=crc_out``) under the detected
+                       rule, so at least one flip in a job must also be flagged or
+                       retried
+upset_fifo_sched       the same for the FIFOs of both copies of the decoder's schedule  pass
+                       stream (``u_sched.u_stream.g_copy[0]`` and ``[1]``,
+                       ``+fifo=sched``), detected rule
 ====================== ================================================================ ======
 
 The throughput and iteration figures are printed and never fail a run.
@@ -635,7 +652,46 @@ codec_stream_decode         decode-only build: the expected streams of the eight
                             model
 decode_parity_only          decode-only build: the stream of ``bg2_z40_qm1`` (BG2, rv1,      pass
                             extension parity bits only) must not end OK
+upset_enc_fifo_idle         bit 1 of the count of the encoder's output FIFO                  pass
+                            (``u_enc.u_out.u_fifo``) flipped in a decode job while the
+                            encoder is idle, then two encode jobs of ``bg2_z104_ncb_rv3``
+                            and one of ``bg1_z64_smoke``. The FIFO must raise ``error_o``,
+                            and every job must end correct, or flagged and retried with a
+                            correct clean job of its case after it
+upset_enc_fifo_active       ``upset_fifo`` (see ``upset_fifo_readout``) on the encoder's     fail
+                            output FIFO (``+fifo=enc_out``) with encode jobs of
+                            ``bg2_z104_ncb_rv3``, recovered rule
+codec_upset_fifo_readout    ``upset_fifo_readout`` in the codec build                        pass
+codec_upset_fifo_crc_out    ``upset_fifo_crc_out`` in the codec build                        fail
+codec_upset_fifo_sched      ``upset_fifo_sched`` in the codec build                          pass
+codec_upset_fifo_enc_sched  ``upset_fifo`` on both copies of the encoder's schedule stream   pass
+                            (``u_sched.g_enc.u_enc_stream``, ``+fifo=enc_sched``) with
+                            encode jobs of ``bg2_z104_ncb_rv3``, detected rule
+codec_upset_fifo_ratmatch   the same on the packer FIFO of both copies of the rate matcher's pass
+                            stream (``u_ratmatch.u_stream.g_copy[0]`` and ``[1]``,
+                            ``+fifo=ratmatch``)
 =========================== ================================================================ ======
+
+The FIFO tests ran on the RTL of commit 76f9af7, in which the shared FIFO
+checks its count against its pointers and no unit takes its ``error_o``
+yet (``make test ONLY=_fifo_``, seed 1). Every flip raised ``error_o``.
+Every flip in an idle block was followed by a correct job, because the
+FIFO held nothing and empties itself, and this includes
+``upset_enc_fifo_idle``, the place of the codec campaign's miss on
+e72fb36. Every flip in a job of the decoder's read-out FIFO, the schedule
+streams of both kinds and the rate matcher's packers (12 in the
+decode-only build, 28 in the codec build) ended correct with RETRIES 1,
+and those of the streams and packers also with UNCORRECTABLE 1. Each of
+the four flips in the CRC unit's output FIFO ended FAULT after three
+retries, with TB_CRC_OK 0, all 76 output bytes wrong and three
+CRC/WATCHDOG log entries, and the clean job after it was wrong too until
+the block was reset, a lasting fault. In the encoder's output FIFO the
+flips of count bits 1 and 0 and of the write pointer ended OK with 354,
+305 and 100 of the 375 output bytes wrong and nothing counted, and the
+flip of the read pointer's wrap bit ended correct without a flag. The
+failing tests were run once more with the simulator's error limit raised,
+so that every flip of them ran. The ten tests took 20 s to 108 s each (23
+s to 121 s of CPU) on a loaded machine.
 
 ``make test ONLY=codec_mixed`` measured 349.91 cycles per iteration for
 BG1 Zc 384 alone and 349.16 with encode jobs. The spans contain the load,
@@ -1162,6 +1218,14 @@ because the schedule load accepts a BG2 layer row and a BG2 edge column
 that only the BG1 ranges allow (known issues list). Tests that failed on
 earlier RTL and pass now are described with their classes and campaigns
 above.
+
+``upset_fifo_crc_out``, ``codec_upset_fifo_crc_out`` and
+``upset_enc_fifo_active`` are marked ``known`` as well, because the CRC
+unit and the encoder do not yet take the ``error_o`` of their output FIFO
+as the loss of its entries. A flip of the count or a pointer of the CRC
+unit's output FIFO in a job leaves a lasting fault, and one of the
+encoder's output FIFO delivers an encode job as OK with wrong data (see
+Codec build).
 
 The following are known limits of the testbench:
 

@@ -180,6 +180,7 @@ task automatic fifo_decode_run(input int unsigned site, input bit with_flip, inp
   judge_job(job, got, lost, rec, bound, last_counts, ending, flagged, detail);
   if (with_flip && !hit) sb.fail($sformatf("%s: the job ended before the flip", fifo_paths[site]));
 
+  if (ending != EndCorrect) print_fault_log(n);
   if (ending != EndCorrect && ending != EndHang) begin
     bit clean;
     clear_fault(got, lost, rec);
@@ -196,7 +197,19 @@ task automatic fifo_decode_run(input int unsigned site, input bit with_flip, inp
   sb.posted.delete();
 endtask
 
-// one line per run, and a case for the miss
+// the fault log entries of a job that did not end correct
+task automatic print_fault_log(input int unsigned n);
+  logic [31:0] count;
+  logic [31:0] entry;
+  host.apb_read(RegLogCount, count);
+  for (int unsigned i = 0; i < count[15:0] && i < Cfg.FaultLogDepth; i++) begin
+    host.apb_read(RegLogEntry + 12'(4 * i), entry);
+    $display("upset_fifo %0d: log %0d kind %0d unit %0d cb %0d tag %h", n, i, entry[3:0],
+             entry[7:4], entry[15:8], entry[31:16]);
+  end
+endtask
+
+// one line per run, and a failure for a miss
 function automatic void report_fifo_run(input int unsigned site, input string what,
                                         input string kind, input upset_end_e ending,
                                         input bit flagged, input string detail,
@@ -260,6 +273,7 @@ task automatic fifo_encode_run(input int unsigned site, input bit with_flip,
   judge_encode_upset(desc, item, got, lost, rec, bound, last_counts, ending, flagged, detail);
   if (with_flip && !hit) sb.fail($sformatf("%s: the job ended before the flip", fifo_paths[site]));
 
+  if (ending != EndCorrect) print_fault_log(n);
   if (ending != EndCorrect && ending != EndHang) begin
     bit clean;
     clear_fault(got, lost, rec);
