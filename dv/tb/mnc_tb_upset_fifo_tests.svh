@@ -91,15 +91,13 @@ typedef struct {
 // entry, so that the flip empties a FIFO with data in it. A negative bit is counted from the
 // top, so -1 is a pointer's wrap bit.
 task automatic fifo_flip_when(input int unsigned site, input fifo_flip_t flip, ref bit stop,
-                              output bit hit, output int unsigned held_count,
-                              output string what);
+                              output bit hit, output string what);
   int unsigned seen;
   int unsigned count;
   int unsigned ptr_width;
   int unsigned bit_index;
   int unsigned errors;
   hit = 1'b0;
-  held_count = 0;
   what = "";
   seen = 0;
   while (!hit && !stop) begin
@@ -111,7 +109,6 @@ task automatic fifo_flip_when(input int unsigned site, input fifo_flip_t flip, r
       if (seen < flip.occurrence) continue;
     end
     bit_index = flip.bit_index >= 0 ? flip.bit_index : int'(ptr_width) + flip.bit_index;
-    held_count = count;
     errors = fifo_error_cycles[site];
     flip_flop_now({fifo_paths[site], ".", flip.field}, bit_index);
     what = $sformatf("%s.%s bit %0d at cycle %0d with %0d entries held", fifo_paths[site],
@@ -145,7 +142,6 @@ task automatic fifo_decode_run(input int unsigned site, input bit with_flip, inp
   // static, because the injecting thread below shares them
   static bit       stop;
   static bit       stopped;
-  int unsigned     held_count;
   longint unsigned bound;
   string           detail;
   string           what;
@@ -162,7 +158,7 @@ task automatic fifo_decode_run(input int unsigned site, input bit with_flip, inp
   if (with_flip) begin
     fork
       begin
-        fifo_flip_when(site, flip, stop, hit, held_count, what);
+        fifo_flip_when(site, flip, stop, hit, what);
         stopped = 1'b1;
       end
     join_none
@@ -242,7 +238,6 @@ task automatic fifo_encode_run(input int unsigned site, input bit with_flip,
   bit              hit;
   static bit       stop;
   static bit       stopped;
-  int unsigned     held_count;
   longint unsigned bound;
   longint unsigned push_cycle;
   string           detail;
@@ -261,7 +256,7 @@ task automatic fifo_encode_run(input int unsigned site, input bit with_flip,
   if (with_flip) begin
     fork
       begin
-        fifo_flip_when(site, flip, stop, hit, held_count, what);
+        fifo_flip_when(site, flip, stop, hit, what);
         stopped = 1'b1;
       end
     join_none
@@ -395,7 +390,6 @@ task automatic test_upset_fifo();
     int unsigned ptr_width;
     bit          hit;
     bit          never;
-    int unsigned held_count;
     string       what;
 
     // idle, then a job through the instance
@@ -404,7 +398,7 @@ task automatic test_upset_fifo();
       sb.fail($sformatf("%s holds %0d entries in an idle block", fifo_paths[sites[s]], count));
     end
     never = 1'b0;
-    fifo_flip_when(sites[s], idle, never, hit, held_count, what);
+    fifo_flip_when(sites[s], idle, never, hit, what);
     $display("upset_fifo: idle flip %s", what);
     fifo_run(sites[s], encode, 1'b0, idle, {"after the idle flip of ", fifo_paths[sites[s]]},
              item, n++, wdog, last_counts, ending, flagged);
@@ -455,7 +449,7 @@ task automatic test_upset_enc_fifo_idle();
                   flagged);
   if (ending != EndCorrect) $fatal(1, "the encode job without a flip ended %s", end_text(ending));
 
-  // the flip half way through a decode job, with the encoder idle
+  // the flip 1,500 cycles into a decode job, with the encoder idle
   $assertoff(0, u_dut);
   begin
     mnc_desc_t       desc;
