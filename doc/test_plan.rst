@@ -690,8 +690,8 @@ flips of count bits 1 and 0 and of the write pointer ended OK with 354,
 305 and 100 of the 375 output bytes wrong and nothing counted, and the
 flip of the read pointer's wrap bit ended correct without a flag. The
 failing tests were run once more with the simulator's error limit raised,
-so that every flip of them ran. The ten tests took 20 s to 108 s each (23
-s to 121 s of CPU) on a loaded machine.
+so that every flip of them ran. The ten tests took 6 s to 76 s each (10 s
+to 116 s of CPU), the failing ones stopping at their first miss.
 
 ``make test ONLY=codec_mixed`` measured 349.91 cycles per iteration for
 BG1 Zc 384 alone and 349.16 with encode jobs. The spans contain the load,
