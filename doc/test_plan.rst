@@ -1223,14 +1223,6 @@ that only the BG1 ranges allow (known issues list). Tests that failed on
 earlier RTL and pass now are described with their classes and campaigns
 above.
 
-``upset_fifo_crc_out``, ``codec_upset_fifo_crc_out`` and
-``upset_enc_fifo_active`` are marked ``known`` as well, because the CRC
-unit and the encoder do not yet take the ``error_o`` of their output FIFO
-as the loss of its entries. A flip of the count or a pointer of the CRC
-unit's output FIFO in a job leaves a lasting fault, and one of the
-encoder's output FIFO delivers an encode job as OK with wrong data (see
-Codec build).
-
 The following are known limits of the testbench:
 
 * Random-LLR jobs are only useful where the selected positions reach the

@@ -127,6 +127,7 @@ module tb;
   fifo_word_t fifo_out_data;
   logic [2:0] fifo_count;
   logic       fifo_error;
+  logic       flipping = 1'b0;
   fifo_word_t expected[$];
 
   mnc_fifo #(
@@ -148,6 +149,10 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && fifo_error) begin
+      if (!flipping) begin
+        $error("fifo: error without a flip");
+        errors++;
+      end
       expected.delete();
     end else if (rst_n && fifo_out_valid && fifo_out_ready) begin
       if (expected.size() == 0 || expected[0] != fifo_out_data) begin
@@ -226,6 +231,7 @@ module tb;
     // one flipped bit of the count or of a pointer, at every fill level: the fifo
     // takes and gives nothing in that cycle, reports it and is empty after the edge
     $assertoff(0, u_fifo);
+    flipping = 1'b1;
     for (int place = 0; place < 11; place++) begin
       for (int level = 0; level <= 5; level++) begin
         logic [2:0] count_value;
@@ -273,6 +279,7 @@ module tb;
         end
       end
     end
+    flipping = 1'b0;
     $asserton(0, u_fifo);
 
     // and works on after it
