@@ -52,6 +52,7 @@ module mnc_enc
   localparam int unsigned NumSegs = (ZMax % 128 == 0) ? ZMax / 128 : 1;
   localparam int unsigned SegWidth = ZMax / NumSegs;
   localparam int unsigned SegCheck = secded_check_width(SegWidth);
+  localparam int unsigned SegHamming = SegCheck - 1;
   localparam int unsigned WordWidth = ZMax + NumSegs * SegCheck;
 
   typedef enum logic [2:0] {
@@ -123,10 +124,13 @@ module mnc_enc
   logic                out_finish_ready;
   logic                out_lost;
   logic                out_fifo_error;
+  logic                out_parity_error;
+  logic                out_control_mismatch;
   logic                out_rd_en;
   logic [ColWidth-1:0] out_rd_col;
   logic                out_buf_q;
   col_bits_t           [NumBufs-1:0] rd_data;
+  logic [NumBufs-1:0][NumSegs-1:0]   rd_parity;
   logic                [NumBufs-1:0] rd_corrected;
   logic                [NumBufs-1:0] rd_uncorrectable;
 
@@ -343,8 +347,9 @@ module mnc_enc
   end
 
   mnc_enc_out #(
-    .Cfg  (Cfg),
-    .col_t(col_t)
+    .Cfg    (Cfg),
+    .col_t  (col_t),
+    .NumSegs(NumSegs)
   ) u_out (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -357,9 +362,12 @@ module mnc_enc
     .finish_ready_i    (out_finish_ready),
     .finish_lost_o     (out_lost),
     .fifo_error_o      (out_fifo_error),
+    .parity_error_o    (out_parity_error),
+    .control_mismatch_o(out_control_mismatch),
     .rd_en_o           (out_rd_en),
     .rd_col_o          (out_rd_col),
     .rd_data_i         (rd_data[out_buf_q]),
+    .rd_parity_i       (rd_parity[out_buf_q]),
     .rd_uncorrectable_i(rd_uncorrectable[out_buf_q]),
     .cw_valid_o        (cw_valid_o),
     .cw_ready_i        (cw_ready_i),
@@ -389,6 +397,12 @@ module mnc_enc
 
   // codeword buffers
   logic [NumBufs-1:0] rd_en_q;
+
+  // a single flipped data bit has its position as syndrome, never zero or a power of two
+  function automatic logic data_position(logic [SegHamming-1:0] syndrome);
+    return syndrome != '0 && (syndrome & (syndrome - 1'b1)) != '0 &&
+        32'(syndrome) <= SegWidth + SegHamming;
+  endfunction
 
   for (genvar b = 0; b < NumBufs; b++) begin : g_buf
     logic                 wr_en;
@@ -439,15 +453,43 @@ module mnc_enc
     );
 
     for (genvar s = 0; s < NumSegs; s++) begin : g_rd_ecc
+      logic [SegCheck-1:0]   check;
+      // only the hamming bits of the recomputed check go into the syndrome
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [SegCheck-1:0]   recheck;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [SegHamming-1:0] syndrome;
+
+      assign check = rd_word[ZMax+s*SegCheck+:SegCheck];
+
       mnc_secded_dec #(
         .DataWidth(SegWidth)
       ) u_ecc (
         .data_i         (rd_word[s*SegWidth+:SegWidth]),
-        .check_i        (rd_word[ZMax+s*SegCheck+:SegCheck]),
+        .check_i        (check),
         .data_o         (rd_data[b][s*SegWidth+:SegWidth]),
         .corrected_o    (seg_corrected[s]),
         .uncorrectable_o(seg_uncorrectable[s])
       );
+
+      mnc_secded_enc #(
+        .DataWidth(SegWidth)
+      ) u_recheck (
+        .data_i (rd_word[s*SegWidth+:SegWidth]),
+        .check_o(recheck)
+      );
+
+      // The parity of the corrected segment is the parity of the stored check bits, inverted
+      // when the decoder saw an odd error that it did not fix in the data. It is formed from
+      // the syndrome beside the correction, because a tree over the corrected bits would
+      // lengthen the buffer read into the output fifo by about 2 ns.
+      assign syndrome           = recheck[SegHamming-1:0] ^ check[SegHamming-1:0];
+      assign rd_parity[b][s] = (^check) ^ (seg_corrected[s] && !data_position(syndrome));
+
+`ifndef SYNTHESIS
+      a_read_parity: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_en_q[b] |-> rd_parity[b][s] == ^rd_data[b][s*SegWidth+:SegWidth]);
+`endif
     end
 
     assign rd_corrected[b]     = rd_en_q[b] && seg_corrected != '0;
@@ -463,12 +505,13 @@ module mnc_enc
   end
 
   // error events, merged into one a cycle
-  // An output fifo error counts as a corrected control upset beside the table's mismatches,
-  // because the block is sent again whole from its buffer or the fifo held nothing.
+  // An output fifo error or a beat that fails its parity counts as corrected beside the
+  // voting mismatches, because the block is sent again whole from its buffer or the fifo held
+  // nothing.
   logic               control_upset;
   logic [NumBufs-1:0] buf_event;
 
-  assign control_upset = entry_mismatch != '0 || out_fifo_error;
+  assign control_upset = entry_mismatch != '0 || out_fifo_error || out_control_mismatch;
   assign buf_event     = rd_corrected | rd_uncorrectable | entry_mismatch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,10 +519,12 @@ module mnc_enc
       err_o <= '0;
     end else begin
       err_o               <= '0;
-      err_o.valid         <= rd_corrected != '0 || rd_uncorrectable != '0 || control_upset;
-      err_o.corrected     <= rd_corrected != '0 || control_upset;
+      err_o.valid         <= rd_corrected != '0 || rd_uncorrectable != '0 || control_upset ||
+          out_parity_error;
+      err_o.corrected     <= rd_corrected != '0 || control_upset || out_parity_error;
       err_o.uncorrectable <= rd_uncorrectable != '0;
       err_o.kind          <= rd_uncorrectable != '0 ? FaultEccUncorr :
+          out_parity_error ? FaultParity :
           control_upset && rd_corrected == '0 ? FaultTmr : FaultNone;
       err_o.job           <= buf_event[0] ? entry[0].job :
           buf_event[1] ? entry[1].job : entry[out_buf_q].job;

@@ -3,6 +3,7 @@ module mnc_enc_out
 #(
   parameter mnc_cfg_t Cfg = MncCfgCodec,
   parameter type col_t = mnc_col_t,
+  parameter int unsigned NumSegs = 1,
   localparam int unsigned ZMax = Cfg.ZMax
 ) (
   input  logic                clk_i,
@@ -17,12 +18,17 @@ module mnc_enc_out
   output logic                finish_valid_o,
   input  logic                finish_ready_i,
   output logic                finish_lost_o,
+
+  // upset events
   output logic                fifo_error_o,
+  output logic                parity_error_o,
+  output logic                control_mismatch_o,
 
   // codeword buffer, read data one cycle after the read
   output logic                rd_en_o,
   output logic [ColWidth-1:0] rd_col_o,
   input  logic [ZMax-1:0]     rd_data_i,
+  input  logic [NumSegs-1:0]  rd_parity_i,
   input  logic                rd_uncorrectable_i,
 
   // codeword columns to the rate matcher
@@ -34,10 +40,13 @@ module mnc_enc_out
 
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned CountWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned SegWidth = ZMax / NumSegs;
 
   typedef struct packed {
-    col_t            header;
-    logic [ZMax-1:0] bits;
+    logic               header_parity;
+    logic [NumSegs-1:0] bits_parity;
+    col_t               header;
+    logic [ZMax-1:0]    bits;
   } beat_t;
 
   typedef enum logic [1:0] {
@@ -47,14 +56,20 @@ module mnc_enc_out
     OutFinish
   } out_state_e;
 
-  out_state_e            state_q;
-  logic                  job_q;
-  logic [CbWidth-1:0]    cb_q;
-  logic [ColWidth-1:0]   col_q;
-  logic [ColWidth-1:0]   last_col_q;
-  logic                  lost_q;
-  logic                  pending_q;
-  col_t                  pending_header_q;
+  typedef struct packed {
+    out_state_e          state;
+    logic                job;
+    logic [CbWidth-1:0]  cb;
+    logic [ColWidth-1:0] col;
+    logic [ColWidth-1:0] last_col;
+    logic                lost;
+    logic                pending;
+    col_t                pending_header;
+  } control_t;
+
+  control_t              control;
+  control_t              control_next;
+  logic                  control_mismatch;
   logic [CountWidth-1:0] fifo_count;
   logic                  fifo_in_ready;
   logic                  issue;
@@ -62,19 +77,40 @@ module mnc_enc_out
   beat_t                 fifo_out;
   logic                  fifo_out_valid;
   logic                  fifo_error;
+  logic                  header_bad;
+  logic [NumSegs-1:0]    bits_bad;
+  logic                  beat_bad;
   logic                  restart;
+  logic                  last_sent;
+
+  // control registers, voted
+  mnc_tmr_reg #(
+    .T(control_t)
+  ) u_control (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (control_next),
+    .q_o       (control),
+    .mismatch_o(control_mismatch)
+  );
 
   // a read is issued only when the fifo has room for it and for the one in flight
-  assign issue    = state_q == OutRead &&
-      (32'(fifo_count) + 32'(pending_q)) < FifoDepth;
+  assign issue    = control.state == OutRead &&
+      (32'(fifo_count) + 32'(control.pending)) < FifoDepth;
   assign rd_en_o  = issue;
-  assign rd_col_o = col_q;
+  assign rd_col_o = control.col;
 
-  // an uncorrectable column is still sent, marked, so the rate matcher drops the block
+  // An uncorrectable column is still sent, marked, so the rate matcher drops the block. The
+  // flag arrives late from the buffer's decoder, so it joins the header parity last.
   always_comb begin
-    fifo_in.header     = pending_header_q;
-    fifo_in.header.err = rd_uncorrectable_i;
-    fifo_in.bits       = rd_data_i;
+    fifo_in.header        = control.pending_header;
+    fifo_in.header.err    = 1'b0;
+    fifo_in.header_parity = ^fifo_in.header;
+    fifo_in.header.err    = rd_uncorrectable_i;
+    fifo_in.header_parity = fifo_in.header_parity ^ rd_uncorrectable_i;
+    fifo_in.bits          = rd_data_i;
+    fifo_in.bits_parity   = rd_parity_i;
   end
 
   mnc_fifo #(
@@ -83,8 +119,8 @@ module mnc_enc_out
   ) u_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (pending_q),
+    .flush_i    (beat_bad),
+    .in_valid_i (control.pending),
     .in_ready_o (fifo_in_ready),
     .in_data_i  (fifo_in),
     .out_valid_o(fifo_out_valid),
@@ -94,101 +130,104 @@ module mnc_enc_out
     .error_o    (fifo_error)
   );
 
-  assign cw_valid_o = fifo_out_valid;
+  // leaving beat check
+  always_comb begin
+    header_bad = ^{fifo_out.header_parity, fifo_out.header};
+    for (int unsigned s = 0; s < NumSegs; s++) begin
+      bits_bad[s] = ^{fifo_out.bits_parity[s], fifo_out.bits[s*SegWidth+:SegWidth]};
+    end
+  end
+
+  // A beat that fails its parity is withheld, so the rate matcher never sees a wrong header
+  // or wrong bits. The fifo is flushed at the edge and the block restarts as on a fifo error.
+  assign beat_bad   = fifo_out_valid && (header_bad || bits_bad != '0);
+  assign cw_valid_o = fifo_out_valid && !header_bad && bits_bad == '0;
   assign cw_col_o   = fifo_out.header;
   assign cw_bits_o  = fifo_out.bits;
-
-  logic last_sent;
 
   assign last_sent = cw_valid_o && cw_ready_i && cw_col_o.last;
 
   // The fifo empties itself on an error, and the read in flight is dropped with it. A block
   // being sent then starts again at column 2, which the rate matcher takes as a replacement.
   // Outside a block the fifo was empty, so nothing is lost.
-  assign restart = fifo_error && (state_q == OutRead || state_q == OutDrain);
+  assign restart = (fifo_error || beat_bad) &&
+      (control.state == OutRead || control.state == OutDrain);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q          <= OutIdle;
-      job_q            <= 1'b0;
-      cb_q             <= '0;
-      col_q            <= '0;
-      last_col_q       <= '0;
-      lost_q           <= 1'b0;
-      pending_q        <= 1'b0;
-      pending_header_q <= '0;
-    end else begin
-      pending_q <= issue && !fifo_error;
-      if (issue) begin
-        pending_header_q.job  <= job_q;
-        pending_header_q.cb   <= cb_q;
-        pending_header_q.col  <= col_q;
-        pending_header_q.last <= col_q == last_col_q;
-      end
-      if (pending_q && rd_uncorrectable_i) begin
-        lost_q <= 1'b1;
-      end
+  always_comb begin
+    control_next         = control;
+    control_next.pending = issue && !fifo_error && !beat_bad;
+    if (issue) begin
+      control_next.pending_header.job  = control.job;
+      control_next.pending_header.cb   = control.cb;
+      control_next.pending_header.col  = control.col;
+      control_next.pending_header.last = control.col == control.last_col;
+    end
+    if (control.pending && rd_uncorrectable_i) begin
+      control_next.lost = 1'b1;
+    end
 
-      case (state_q)
-        OutIdle: begin
-          if (start_i) begin
-            state_q    <= OutRead;
-            job_q      <= start_job_i;
-            cb_q       <= start_cb_i;
-            col_q      <= ColWidth'(2);
-            last_col_q <= start_bg_i ? ColWidth'(ColsBg2 - 1) : ColWidth'(ColsBg1 - 1);
-            lost_q     <= 1'b0;
-          end
+    case (control.state)
+      OutIdle: begin
+        if (start_i) begin
+          control_next.state    = OutRead;
+          control_next.job      = start_job_i;
+          control_next.cb       = start_cb_i;
+          control_next.col      = ColWidth'(2);
+          control_next.last_col = start_bg_i ? ColWidth'(ColsBg2 - 1) : ColWidth'(ColsBg1 - 1);
+          control_next.lost     = 1'b0;
         end
-        OutRead: begin
-          if (issue) begin
-            col_q <= col_q + ColWidth'(1);
-            if (col_q == last_col_q) begin
-              state_q <= OutDrain;
-            end
-          end
-        end
-        OutDrain: begin
-          if (last_sent) begin
-            state_q <= OutFinish;
-          end
-        end
-        OutFinish: begin
-          if (finish_ready_i) begin
-            state_q <= OutIdle;
-          end
-        end
-        default: begin
-          state_q <= OutIdle;
-        end
-      endcase
-
-      // the rate matcher drops its mark of an uncorrectable column on a restart, so the flag
-      // starts again as well
-      if (restart) begin
-        state_q <= OutRead;
-        col_q   <= ColWidth'(2);
-        lost_q  <= 1'b0;
       end
+      OutRead: begin
+        if (issue) begin
+          control_next.col = control.col + ColWidth'(1);
+          if (control.col == control.last_col) begin
+            control_next.state = OutDrain;
+          end
+        end
+      end
+      OutDrain: begin
+        if (last_sent) begin
+          control_next.state = OutFinish;
+        end
+      end
+      OutFinish: begin
+        if (finish_ready_i) begin
+          control_next.state = OutIdle;
+        end
+      end
+      default: begin
+        control_next.state = OutIdle;
+      end
+    endcase
+
+    // the rate matcher drops its mark of an uncorrectable column on a restart, so the flag
+    // starts again as well
+    if (restart) begin
+      control_next.state = OutRead;
+      control_next.col   = ColWidth'(2);
+      control_next.lost  = 1'b0;
     end
   end
 
-  assign idle_o         = state_q == OutIdle;
-  assign finish_valid_o = state_q == OutFinish;
-  assign finish_lost_o  = lost_q;
-  assign fifo_error_o   = fifo_error;
+  assign idle_o             = control.state == OutIdle;
+  assign finish_valid_o     = control.state == OutFinish;
+  assign finish_lost_o      = control.lost;
+  assign fifo_error_o       = fifo_error;
+  assign parity_error_o     = beat_bad;
+  assign control_mismatch_o = control_mismatch;
 
 `ifndef SYNTHESIS
   a_fifo_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_q |-> fifo_in_ready || fifo_error);
-  // a column withdrawn by a fifo error is followed by column 2 of the same block
+    control.pending |-> fifo_in_ready || fifo_error);
+  // a column withdrawn by a fifo error or a failed check is followed by column 2 of the block
   a_cw_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cw_valid_o && !cw_ready_i |=> fifo_error ||
+    cw_valid_o && !cw_ready_i |=> fifo_error || beat_bad ||
       cw_valid_o && $stable(cw_col_o) && $stable(cw_bits_o));
   a_restart: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    restart |=> state_q == OutRead && col_q == ColWidth'(2) && !pending_q && !cw_valid_o);
+    restart |=> control.state == OutRead && control.col == ColWidth'(2) && !control.pending &&
+      !cw_valid_o);
   a_start_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> state_q == OutIdle);
+    start_i |-> control.state == OutIdle);
   a_finish_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     finish_valid_o && !finish_ready_i |=> finish_valid_o && $stable(finish_lost_o));
 `endif
