@@ -394,18 +394,25 @@ module tb;
 
   // output fifo upsets
   bit          fifo_upsets;
+  bit          out_upsets;
   int unsigned fifo_flips = 0;
   int unsigned fifo_events = 0;
   int unsigned fifo_phase_flips[3];
+  int unsigned entry_flips = 0;
+  int unsigned control_flips = 0;
+  int unsigned parity_events = 0;
 
   always @(posedge clk) begin
     enc_done_ready <= rst_n && (perf || $urandom_range(0, 1) != 0);
     rm_done_ready  <= rst_n && (perf || $urandom_range(0, 1) != 0);
     req_ready      <= rst_n && (perf || $urandom_range(0, 3) != 0);
     data_ready     <= rst_n && (perf || $urandom_range(0, 4) != 0);
-    if (rst_n && fifo_upsets && enc_err.valid && enc_err.corrected && !enc_err.uncorrectable &&
-        enc_err.kind == FaultTmr) begin
+    if (rst_n && (fifo_upsets || out_upsets) && enc_err.valid && enc_err.corrected &&
+        !enc_err.uncorrectable && enc_err.kind == FaultTmr) begin
       fifo_events++;
+    end else if (rst_n && out_upsets && enc_err.valid && enc_err.corrected &&
+        !enc_err.uncorrectable && enc_err.kind == FaultParity) begin
+      parity_events++;
     end else if (rst_n && (enc_err.valid || rm_err.valid)) begin
       $error("memory or voting event without an upset");
       errors++;
@@ -440,16 +447,93 @@ module tb;
     fifo_flips++;
   endtask
 
+  // With out_upsets, a flip while reading or draining goes into a bit of an entry that holds a
+  // beat (header, header parity, data or parity of a segment), which must restart the block,
+  // and a flip while idle goes into one copy of the output stage's voted control registers.
+  localparam int unsigned HeaderBits = $bits(mnc_col_t);
+  localparam int unsigned OutSegs = (ZMax % 128 == 0) ? ZMax / 128 : 1;
+  localparam int unsigned BeatBits = ZMax + HeaderBits + OutSegs + 1;
+
+  typedef logic [BeatBits-1:0] beat_bits_t;
+
+  function automatic int unsigned entry_bit(int unsigned place);
+    case (place % 4)
+      0: return ZMax + $urandom_range(0, HeaderBits - 1);
+      1: return BeatBits - 1;
+      2: return $urandom_range(0, ZMax - 1);
+      default: return ZMax + HeaderBits + $urandom_range(0, OutSegs - 1);
+    endcase
+  endfunction
+
+  task flip_entry();
+    beat_bits_t  value;
+    int unsigned count;
+    int unsigned entry;
+    int unsigned bit_index;
+    count = int'(u_enc.u_out.u_fifo.count_q);
+    if (count == 0) begin
+      return;
+    end
+    entry     = (int'(u_enc.u_out.u_fifo.rd_ptr_q.index) + $urandom_range(0, count - 1)) % 4;
+    bit_index = entry_bit(entry_flips);
+    case (entry)
+      0: begin
+        value = u_enc.u_out.u_fifo.storage_q[0];
+        value[bit_index] = ~value[bit_index];
+        force u_enc.u_out.u_fifo.storage_q[0] = value;
+        release u_enc.u_out.u_fifo.storage_q[0];
+      end
+      1: begin
+        value = u_enc.u_out.u_fifo.storage_q[1];
+        value[bit_index] = ~value[bit_index];
+        force u_enc.u_out.u_fifo.storage_q[1] = value;
+        release u_enc.u_out.u_fifo.storage_q[1];
+      end
+      2: begin
+        value = u_enc.u_out.u_fifo.storage_q[2];
+        value[bit_index] = ~value[bit_index];
+        force u_enc.u_out.u_fifo.storage_q[2] = value;
+        release u_enc.u_out.u_fifo.storage_q[2];
+      end
+      default: begin
+        value = u_enc.u_out.u_fifo.storage_q[3];
+        value[bit_index] = ~value[bit_index];
+        force u_enc.u_out.u_fifo.storage_q[3] = value;
+        release u_enc.u_out.u_fifo.storage_q[3];
+      end
+    endcase
+    entry_flips++;
+  endtask
+
+  task flip_control();
+    logic [63:0] value;
+    int unsigned bit_index;
+    bit_index = control_flips % $bits(u_enc.u_out.control);
+    value = 64'(u_enc.u_out.u_control.u_copy1.value_q);
+    value[bit_index] = ~value[bit_index];
+    force u_enc.u_out.u_control.u_copy1.value_q = value;
+    release u_enc.u_out.u_control.u_copy1.value_q;
+    control_flips++;
+  endtask
+
   function automatic int unsigned out_state();
-    return int'(u_enc.u_out.state_q);
+    return int'(u_enc.u_out.control.state);
   endfunction
 
   initial begin
     int unsigned phase;
     fifo_upsets = $test$plusargs("fifo_upsets");
+    out_upsets  = $test$plusargs("out_upsets");
+    if ($bits(u_enc.u_out.u_fifo.storage_q[0]) != BeatBits || $bits(u_enc.u_out.control) > 64) begin
+      $fatal(1, "output stage layout differs from the testbench's");
+    end
     wait (rst_n === 1'b0);
+    // a flipped entry at the head breaks the fifo's own stability rule on purpose
+    if (out_upsets) begin
+      $assertoff(0, u_enc.u_out.u_fifo.a_out_stable);
+    end
     wait (rst_n === 1'b1);
-    while (fifo_upsets) begin
+    while (fifo_upsets || out_upsets) begin
       do begin
         @(negedge clk);
       end while (out_state() != 1);
@@ -474,7 +558,15 @@ module tb;
       if (phase == 0 ? out_state() == 1 : phase == 1 ? out_state() == 2 :
           out_state() inside {0, 3}) begin
         fifo_phase_flips[phase]++;
-        flip_fifo((fifo_flips / 3) % 9);
+        if (!out_upsets) begin
+          flip_fifo((fifo_flips / 3) % 9);
+        end else if (phase == 2) begin
+          flip_control();
+          fifo_flips++;
+        end else begin
+          flip_entry();
+          fifo_flips++;
+        end
       end
       do begin
         @(negedge clk);
@@ -577,6 +669,15 @@ module tb;
       end
       $display("output fifo: %0d flips, %0d reading, %0d draining", fifo_flips,
                fifo_phase_flips[0], fifo_phase_flips[1]);
+    end
+    if (out_upsets) begin
+      if (entry_flips == 0 || control_flips == 0 || parity_events != entry_flips ||
+          fifo_events != control_flips) begin
+        $error("output stage: %0d entry flips, %0d parity events, %0d control flips, %0d voting events",
+               entry_flips, parity_events, control_flips, fifo_events);
+        errors++;
+      end
+      $display("output stage: %0d entry flips, %0d control flips", entry_flips, control_flips);
     end
     $display("%0d jobs, %0d blocks, %0d bytes checked, %0d cycles", num_jobs, blocks,
              checked_bytes, cycle);

@@ -100,6 +100,7 @@ module tb;
   int unsigned  upset_cases;
   bit           upsets;
   bit           fifo_upsets;
+  bit           out_upsets;
   bit           perf;
   bit           selfcheck;
 
@@ -158,6 +159,7 @@ module tb;
     end
     upsets      = $test$plusargs("upsets");
     fifo_upsets = $test$plusargs("fifo_upsets");
+    out_upsets  = $test$plusargs("out_upsets");
     perf      = $test$plusargs("perf");
     selfcheck = $test$plusargs("selfcheck");
   end
@@ -286,7 +288,11 @@ module tb;
     info_bits  <= 'x;
   end
 
-  // single upsets in the loaded buffers, which the buffer code must correct
+  // single upsets in the loaded buffers, check bits included, which the buffer code must
+  // correct
+  localparam int unsigned BufSegs = (ZMax % 128 == 0) ? ZMax / 128 : 1;
+  localparam int unsigned BufWordBits = ZMax + BufSegs * secded_check_width(ZMax / BufSegs);
+
   int unsigned flips = 0;
 
   always @(posedge clk) begin
@@ -297,9 +303,9 @@ module tb;
       word   = $urandom_range(0, NumColsMax - 1);
       if (u_dut.entry[buffer].state != 0) begin
         if (buffer == 0) begin
-          u_dut.g_buf[0].u_ram.flip_bit(word, $urandom_range(0, ZMax - 1));
+          u_dut.g_buf[0].u_ram.flip_bit(word, $urandom_range(0, BufWordBits - 1));
         end else begin
-          u_dut.g_buf[1].u_ram.flip_bit(word, $urandom_range(0, ZMax - 1));
+          u_dut.g_buf[1].u_ram.flip_bit(word, $urandom_range(0, BufWordBits - 1));
         end
         flips++;
         // let the read correct it before the next flip can land in the same word
@@ -452,11 +458,14 @@ module tb;
       $error("a column of case %0d left although its check cannot pass", cw_case);
       errors++;
     end
+    if (rst_n && u_dut.u_out.restart) begin
+      expect_restart = 1'b1;
+    end
     if (rst_n && cw_valid && cw_ready) begin
       if (expect_restart) begin
         expect_restart = 1'b0;
         if (cw_col.col != ColWidth'(2)) begin
-          $error("case %0d: column %0d after an output fifo error, expected column 2", cw_case,
+          $error("case %0d: column %0d after a restart, expected column 2", cw_case,
                  cw_col.col);
           errors++;
         end else if (cw_next != 2) begin
@@ -544,7 +553,7 @@ module tb;
   int unsigned finish_flips = 0;
 
   function automatic int unsigned out_state();
-    return int'(u_dut.u_out.state_q);
+    return int'(u_dut.u_out.control.state);
   endfunction
 
   task flip_fifo(int unsigned phase, int unsigned place);
@@ -626,6 +635,215 @@ module tb;
     end
   end
 
+  // Single flips in the output stage. Every bit of the voted control registers is flipped in
+  // one copy, in turn while a block is read, while it drains and while the stage is idle or
+  // holds its finish record. Fifo entry bits (header, header parity, data of each segment and
+  // segment parity) are flipped in entries that hold a beat, which must restart the block at
+  // column 2 with one parity event, and in free ones, which must change nothing.
+  localparam int unsigned HeaderBits = $bits(mnc_col_t);
+  localparam int unsigned OutSegs = BufSegs;
+  localparam int unsigned SegBits = ZMax / OutSegs;
+  localparam int unsigned BeatBits = ZMax + HeaderBits + OutSegs + 1;
+  localparam int unsigned StorePlaces = HeaderBits + 1 + 2 * OutSegs;
+  localparam int unsigned MaxControlBits = 64;
+
+  typedef logic [BeatBits-1:0] beat_bits_t;
+
+  int unsigned control_bits;
+  int unsigned control_flips = 0;
+  int unsigned control_hits[3][MaxControlBits];
+  int unsigned store_flips[2];
+  int unsigned store_hits[2][StorePlaces];
+  int unsigned entry_held_hits[4];
+  int unsigned held_drain_flips = 0;
+  int unsigned parity_events = 0;
+  int unsigned bad_beats = 0;
+
+  task flip_control(int unsigned phase, int unsigned place);
+    logic [MaxControlBits-1:0] value;
+    case (control_flips % 3)
+      0: begin
+        value = MaxControlBits'(u_dut.u_out.u_control.u_copy0.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_out.u_control.u_copy0.value_q = value;
+        release u_dut.u_out.u_control.u_copy0.value_q;
+      end
+      1: begin
+        value = MaxControlBits'(u_dut.u_out.u_control.u_copy1.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_out.u_control.u_copy1.value_q = value;
+        release u_dut.u_out.u_control.u_copy1.value_q;
+      end
+      default: begin
+        value = MaxControlBits'(u_dut.u_out.u_control.u_copy2.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_out.u_control.u_copy2.value_q = value;
+        release u_dut.u_out.u_control.u_copy2.value_q;
+      end
+    endcase
+    control_hits[phase][place]++;
+    control_flips++;
+  endtask
+
+  // bit of a beat for a storage place, a data place drawing its bit inside the segment
+  function automatic int unsigned store_bit(int unsigned place);
+    if (place < HeaderBits) begin
+      return ZMax + place;
+    end else if (place == HeaderBits) begin
+      return BeatBits - 1;
+    end else if (place < HeaderBits + 1 + OutSegs) begin
+      return (place - HeaderBits - 1) * SegBits + $urandom_range(0, SegBits - 1);
+    end
+    return ZMax + HeaderBits + (place - HeaderBits - 1 - OutSegs);
+  endfunction
+
+  task flip_entry(int unsigned entry, int unsigned bit_index);
+    beat_bits_t value;
+    case (entry)
+      0: begin
+        value = u_dut.u_out.u_fifo.storage_q[0];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[0] = value;
+        release u_dut.u_out.u_fifo.storage_q[0];
+      end
+      1: begin
+        value = u_dut.u_out.u_fifo.storage_q[1];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[1] = value;
+        release u_dut.u_out.u_fifo.storage_q[1];
+      end
+      2: begin
+        value = u_dut.u_out.u_fifo.storage_q[2];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[2] = value;
+        release u_dut.u_out.u_fifo.storage_q[2];
+      end
+      default: begin
+        value = u_dut.u_out.u_fifo.storage_q[3];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[3] = value;
+        release u_dut.u_out.u_fifo.storage_q[3];
+      end
+    endcase
+  endtask
+
+  // one entry flip, into a held entry when asked and one is held, else into a free one
+  int unsigned store_place[2] = '{0, 0};
+
+  task flip_store(bit want_held);
+    int unsigned count;
+    int unsigned first;
+    int unsigned entry;
+    int unsigned held;
+    count = int'(u_dut.u_out.u_fifo.count_q);
+    first = int'(u_dut.u_out.u_fifo.rd_ptr_q.index);
+    held  = want_held && count > 0;
+    if (!held && count >= 4) begin
+      return;
+    end
+    if (held) begin
+      entry = (first + $urandom_range(0, count - 1)) % 4;
+      entry_held_hits[entry]++;
+      if (out_state() == 2) begin
+        held_drain_flips++;
+      end
+    end else begin
+      entry = (first + count + $urandom_range(0, 3 - count)) % 4;
+    end
+    flip_entry(entry, store_bit(store_place[held]));
+    store_hits[held][store_place[held]]++;
+    store_flips[held]++;
+    store_place[held] = (store_place[held] + 1) % StorePlaces;
+  endtask
+
+  initial begin
+    int unsigned place[3];
+    int unsigned skip;
+    bit          drain_held;
+    place      = '{0, 0, 0};
+    drain_held = 1'b1;
+    store_flips = '{0, 0};
+    control_bits = $bits(u_dut.u_out.control);
+    if ($bits(u_dut.g_buf[0].u_ram.rd_data_o) != BufWordBits) begin
+      $fatal(1, "codeword buffer words are %0d bits, expected %0d",
+             $bits(u_dut.g_buf[0].u_ram.rd_data_o), BufWordBits);
+    end
+    if ($bits(u_dut.u_out.u_fifo.storage_q[0]) != BeatBits || control_bits > MaxControlBits) begin
+      $fatal(1, "output stage layout: %0d beat bits, expected %0d, %0d control bits",
+             $bits(u_dut.u_out.u_fifo.storage_q[0]), BeatBits, control_bits);
+    end
+    wait (rst_n === 1'b0);
+    // a flipped entry at the head breaks the fifo's own stability rule on purpose
+    if (out_upsets) begin
+      $assertoff(0, u_dut.u_out.u_fifo.a_out_stable);
+    end
+    wait (rst_n === 1'b1);
+    while (out_upsets) begin
+      // reading, control bits on consecutive cycles, then a free and a held entry
+      skip = $urandom_range(0, 12);
+      do begin
+        @(negedge clk);
+      end while (!(out_state() == 1 && cw_next >= 2 + skip));
+      for (int i = 0; i < 6 && out_state() == 1; i++) begin
+        flip_control(PhaseRead, place[PhaseRead]);
+        place[PhaseRead] = (place[PhaseRead] + 1) % control_bits;
+        @(negedge clk);
+      end
+      if (out_state() == 1) begin
+        flip_store(1'b0);
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
+      if (out_state() == 1) begin
+        flip_store(1'b1);
+      end
+
+      // draining, held and free entries in turn
+      do begin
+        @(negedge clk);
+      end while (out_state() != 2);
+      for (int i = 0; i < 3 && out_state() == 2; i++) begin
+        flip_control(PhaseDrain, place[PhaseDrain]);
+        place[PhaseDrain] = (place[PhaseDrain] + 1) % control_bits;
+        @(negedge clk);
+      end
+      if (out_state() == 2) begin
+        flip_store(drain_held);
+        drain_held = !drain_held;
+      end
+
+      // idle or waiting on the finish record, every entry free
+      do begin
+        @(negedge clk);
+      end while (!(out_state() inside {0, 3}));
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      for (int i = 0; i < 4 && out_state() inside {0, 3}; i++) begin
+        flip_control(PhaseIdle, place[PhaseIdle]);
+        place[PhaseIdle] = (place[PhaseIdle] + 1) % control_bits;
+        @(negedge clk);
+      end
+      if (out_state() inside {0, 3}) begin
+        flip_store(1'b1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.parity_error_o) begin
+      bad_beats++;
+    end
+    if (rst_n && err.valid && err.kind == FaultParity) begin
+      parity_events++;
+      if (!err.corrected || err.uncorrectable) begin
+        $error("parity event not reported as corrected");
+        errors++;
+      end
+    end
+    if (out_upsets && rst_n && err.valid && !(err.kind inside {FaultTmr, FaultParity})) begin
+      $error("event of kind %0d in an output stage upset run", err.kind);
+      errors++;
+    end
+  end
+
   initial begin
     wait (rst_n === 1'b0);
     wait (rst_n === 1'b1);
@@ -674,6 +892,42 @@ module tb;
       end
       $display("output fifo: %0d flips (%0d at the finish record), %0d restarts seen",
                fifo_flips, finish_flips, fifo_restarts);
+    end
+    if (out_upsets) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        for (int i = 0; i < control_bits; i++) begin
+          if (control_hits[phase][i] == 0) begin
+            $error("control bit %0d was never flipped in phase %0d", i, phase);
+            errors++;
+          end
+        end
+      end
+      for (int held = 0; held < 2; held++) begin
+        for (int i = 0; i < StorePlaces; i++) begin
+          if (store_hits[held][i] == 0) begin
+            $error("entry place %0d was never flipped %s", i, held ? "held" : "free");
+            errors++;
+          end
+        end
+      end
+      for (int i = 0; i < 4; i++) begin
+        if (entry_held_hits[i] == 0) begin
+          $error("entry %0d was never flipped while it held a beat", i);
+          errors++;
+        end
+      end
+      if (bad_beats != store_flips[1] || parity_events != store_flips[1] ||
+          held_drain_flips == 0 || fifo_restarts == 0) begin
+        $error("output entries: %0d held flips (%0d draining), %0d failed beats, %0d parity events, %0d restarts",
+               store_flips[1], held_drain_flips, bad_beats, parity_events, fifo_restarts);
+        errors++;
+      end
+      if (!upsets && !fifo_upsets && tmr_events != control_flips) begin
+        $error("output control: %0d flips gave %0d voting events", control_flips, tmr_events);
+        errors++;
+      end
+      $display("output stage: %0d control flips, %0d held and %0d free entry flips (%0d held draining), %0d restarts seen",
+               control_flips, store_flips[1], store_flips[0], held_drain_flips, fifo_restarts);
     end
     $display("%0d cases, %0d columns checked, %0d retries, %0d flips, %0d corrected, %0d table flips, %0d cycles",
              num_cases, checked_cols, retried, flips, corrected, tmr_flips, cycle);
