@@ -32,7 +32,8 @@ port                  dir   type                    description
 ``edge_*``            in    ``edge_t``              the edges of that pass
 ``abort_job_i``       in    ``[1:0]``               drop the work of job ``j``
 ``idle_job_o``        out   ``[1:0]``               nothing of job ``j`` is left in the unit
-``err_o``             out   ``mnc_err_t``           buffer and voting events, one a cycle
+``err_o``             out   ``mnc_err_t``           buffer, voting and output check events, one
+                                                    a cycle
 ===================== ===== ======================= =============================================
 
 The type parameters ``cmd_t``, ``done_t``, ``col_t``, ``sched_cmd_t`` and
@@ -143,22 +144,43 @@ with ``err`` set in its header, so the rate matcher drops the block. The
 done record follows the last column. While one block is sent the engine
 may already encode the next.
 
-The FIFO compares its count with the distance of its pointers in every
-cycle. An upset of the count or of a pointer breaks that equality, and the
-FIFO then takes and delivers nothing for one cycle, raises ``error_o`` and
-empties itself, so every column it held is lost. If a block is being read
-or drained at that moment, the engine drops the read in flight and starts
-the block again at column 2, reading every column once more from the
-buffer. ``cw_valid_o`` can therefore fall without a handshake. The rate
-matcher takes a delivery that starts again at column 2 as a replacement of
-the block and drops its mark of an uncorrectable column, and the engine
-clears its own lost flag in the same way. If the engine is idle or holds
-its finish record, the FIFO was empty and its flush is enough. In either
-case ``err_o`` carries one corrected event of kind ``FaultTmr`` for the job
-of the buffer last handed to the engine, because no data are lost and the
-done record is the same as without the upset. A restart costs at most one
-more delivery of the block. The FIFO's entries themselves are not
-checked, so an upset in a held column reaches the rate matcher unflagged.
+The engine's control registers (state, job, block and column numbers,
+last column, lost flag, and the flag and header of the read in flight)
+are held in one voted register (``mnc_tmr_reg``). An upset there is
+outvoted and reported as a corrected ``FaultTmr`` event.
+
+Every FIFO beat carries a parity bit for each 128-bit segment of its
+column and one over its header, ``err`` included. Both are formed as the
+read enters the FIFO and checked as the beat leaves it. The segment parity
+is not taken over the corrected bits, because that tree would lengthen the
+buffer read into the FIFO by about 2 ns. It is the parity of the segment's
+stored check bits, which equals that of the data as written. It is
+inverted when the decoder saw an odd error but fixed no data bit (a
+syndrome of zero, a power of two or above the segment's last position),
+because the error then lay in the check bits. A simulation assertion
+(``a_read_parity``) compares it with the parity of the corrected bits on
+every read. A beat that fails either check is withheld (``cw_valid_o``
+low), so the rate matcher never takes a wrong header or wrong bits, and
+the FIFO is emptied through ``flush_i`` at the next edge. An upset in a
+free entry is overwritten by the next write and has no effect.
+
+The FIFO also compares its count with the distance of its pointers in
+every cycle. An upset of the count or of a pointer breaks that equality,
+and the FIFO then takes and delivers nothing for one cycle, raises
+``error_o`` and empties itself, so every column it held is lost.
+
+After a FIFO error or a failed beat while a block is read or drained, the
+engine drops the read in flight and starts the block again at column 2,
+reading every column once more from the buffer. ``cw_valid_o`` can
+therefore fall without a handshake. The rate matcher takes a delivery that
+starts again at column 2 as a replacement of the block and drops its mark
+of an uncorrectable column, and the engine clears its own lost flag in the
+same way. If the engine is idle or holds its finish record, the FIFO was
+empty and its flush is enough. No data are lost and the done record is the
+same as without the upset, so ``err_o`` carries one corrected event for
+the job of the buffer last handed to the engine, of kind ``FaultTmr`` for
+a FIFO error and ``FaultParity`` for a failed beat. A restart costs at
+most one more delivery of the block.
 
 After its last column the buffer is kept in the sent state, because the
 rate matcher can lose a block while it fills it. The next command decides:
@@ -390,9 +412,10 @@ Memory errors and voting
 
 Both units report corrected and uncorrectable buffer reads and voting
 mismatches on ``err_o``. The encoder merges the events of one cycle into
-one record (``corrected`` for corrected reads and mismatches,
-``uncorrectable`` for uncorrectable reads, ``kind`` ``FaultEccUncorr`` or
-``FaultTmr``), so two events of one cycle count once. The rate matcher
+one record (``corrected`` for corrected reads, mismatches, output FIFO
+errors and failed output beats, ``uncorrectable`` for uncorrectable reads,
+``kind`` ``FaultEccUncorr``, ``FaultParity`` or ``FaultTmr`` in that order
+of precedence), so two events of one cycle count once. The rate matcher
 also reports a pair that starts to disagree as an uncorrectable event of
 kind ``FaultSelfCheck``, once as the disagreement starts, and counts the
 further events of a cycle in ``more_corrected`` and ``more_uncorrectable``.
@@ -406,6 +429,11 @@ site                             effect of one upset
 ================================ =================================================
 codeword buffer word             corrected on the next read
 encoder buffer table             outvoted, ``FaultTmr`` event
+encoder output stage control     outvoted, ``FaultTmr`` event
+encoder output FIFO count and    block sent again from column 2, ``FaultTmr``
+pointers                         event
+encoder output FIFO entry        block sent again from column 2 when the entry
+                                 holds a beat, ``FaultParity`` event
 encoder accumulators and solve   wrong parity, caught by the check pass
 packed buffer word               corrected on the next read
 rate matcher voted state         outvoted, ``FaultTmr`` event
@@ -463,7 +491,7 @@ double the rate matcher's flops and cells.
 ================ ========= ========= ================
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
-``mnc_enc``      70,120    9,497     3.44
+``mnc_enc``      71,223    9,610     2.82
 ``mnc_ratmatch`` 83,385    9,173     2.86
 ================ ========= ========= ================
 
@@ -477,6 +505,15 @@ run before them gave 0.87 ns in 83,377 cells with 9,110 flops, on the
 request address sum, and 1.54 ns on the fill's take. Those two paths now
 have 7.13 ns and 8.44 ns, and the worst path runs through the
 stream reader's position update.
+
+The encoder's row is a run with the voted output stage and the parity of
+its FIFO beats. The run before them gave 3.18 ns in 70,402 cells with
+9,499 flops. Both worst paths run from a codeword buffer macro through the
+SECDED decoder into the output FIFO, now ending in the beat's header
+parity, which the uncorrectable flag enters last. A run with the segment
+parity taken over the corrected bits gave 1.23 ns on that path. The check
+of a leaving beat lies between the FIFO and ``cw_valid_o``, whose slack
+against the 6 ns output delay went from 7.06 ns to 4.82 ns.
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,
@@ -494,8 +531,21 @@ test                               content
                                    random stalls on every stream, ``enc@2`` from a random start state
 ``enc@retry_upset``                the same with a schedule error in one block (retry from the held
                                    information), a second command for one delivered block (its kept
-                                   codeword sent again), single upsets in both codeword buffers and in
-                                   single copies of the voted buffer table
+                                   codeword sent again), single upsets in both codeword buffers, check
+                                   bits included, and in single copies of the voted buffer table
+``enc@fifo_upset``                 the blocks of ``enc@1`` with every bit of the output FIFO's count
+                                   and pointers flipped in turn while a block is read, while it drains
+                                   and while the engine is idle or holds its finish record, each flip
+                                   within a block restarting the delivery at column 2 with one
+                                   corrected event
+``enc@out_upset``                  the blocks of ``enc@1`` with every bit of the output stage's voted
+                                   control register flipped in one copy in each of those three phases,
+                                   and FIFO entry bits (every header bit, the header parity, data bits
+                                   and the parity of each segment) flipped in entries that hold a beat
+                                   and in free ones; a flip of a held entry must restart the block at
+                                   column 2 with one ``FaultParity`` event, every other flip must leave
+                                   the delivery unchanged, and every control flip must give one
+                                   ``FaultTmr`` event
 ``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
                                    rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
                                    delivery that is filled again, a delivery cut short and started
@@ -520,6 +570,13 @@ test                               content
                                    the information columns to the written bytes, with stalls on every
                                    stream, ``enc_chain@2`` from a random start state of the rate
                                    matcher
+``enc_chain@fifo_upset``           the jobs of ``enc_chain@1`` with one flip of the output FIFO's
+                                   count or pointers a block, in turn while reading, draining and idle,
+                                   the restarted deliveries taken by the rate matcher and the bytes
+                                   compared as before
+``enc_chain@out_upset``            the same with a flip of a FIFO entry that holds a beat while
+                                   reading or draining and of one copy of the output stage's control
+                                   register while idle
 ``enc@perf``                       the encode figures, with no stalls
 ``ratmatch@abort``                 the jobs of ``ratmatch@1`` with block 1 of one job aborted in its
                                    fill and block 1 of another in its write, after which each job
