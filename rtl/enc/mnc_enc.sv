@@ -123,8 +123,10 @@ module mnc_enc
   logic                out_finish_valid;
   logic                out_finish_ready;
   logic                out_lost;
+  mnc_fault_e          out_kind;
   logic                out_fifo_error;
-  logic                out_parity_error;
+  logic                out_header_error;
+  logic                out_bits_error;
   logic                out_control_mismatch;
   logic                out_rd_en;
   logic [ColWidth-1:0] out_rd_col;
@@ -237,7 +239,7 @@ module mnc_enc
         done_q.job    <= entry[out_buf_q].job;
         done_q.cb     <= entry[out_buf_q].cb;
         done_q.status <= out_lost ? StageRetry : StageOk;
-        done_q.kind   <= out_lost ? FaultEccUncorr : FaultNone;
+        done_q.kind   <= out_kind;
       end else if (core_to_done) begin
         done_valid_q  <= 1'b1;
         done_q        <= '0;
@@ -361,8 +363,10 @@ module mnc_enc
     .finish_valid_o    (out_finish_valid),
     .finish_ready_i    (out_finish_ready),
     .finish_lost_o     (out_lost),
+    .finish_kind_o     (out_kind),
     .fifo_error_o      (out_fifo_error),
-    .parity_error_o    (out_parity_error),
+    .header_error_o    (out_header_error),
+    .bits_error_o      (out_bits_error),
     .control_mismatch_o(out_control_mismatch),
     .rd_en_o           (out_rd_en),
     .rd_col_o          (out_rd_col),
@@ -505,13 +509,15 @@ module mnc_enc
   end
 
   // error events, merged into one a cycle
-  // An output fifo error or a beat that fails its parity counts as corrected beside the
-  // voting mismatches, because the block is sent again whole from its buffer or the fifo held
-  // nothing.
+  // An output fifo error or a withheld beat counts as corrected beside the voting mismatches,
+  // because the block is sent again whole from its buffer or the fifo held nothing. A beat
+  // sent marked for its bits counts as uncorrectable, because the block is encoded again.
   logic               control_upset;
+  logic               lost_event;
   logic [NumBufs-1:0] buf_event;
 
   assign control_upset = entry_mismatch != '0 || out_fifo_error || out_control_mismatch;
+  assign lost_event    = rd_uncorrectable != '0 || out_bits_error;
   assign buf_event     = rd_corrected | rd_uncorrectable | entry_mismatch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -519,12 +525,11 @@ module mnc_enc
       err_o <= '0;
     end else begin
       err_o               <= '0;
-      err_o.valid         <= rd_corrected != '0 || rd_uncorrectable != '0 || control_upset ||
-          out_parity_error;
-      err_o.corrected     <= rd_corrected != '0 || control_upset || out_parity_error;
-      err_o.uncorrectable <= rd_uncorrectable != '0;
+      err_o.valid         <= rd_corrected != '0 || lost_event || control_upset || out_header_error;
+      err_o.corrected     <= rd_corrected != '0 || control_upset || out_header_error;
+      err_o.uncorrectable <= lost_event;
       err_o.kind          <= rd_uncorrectable != '0 ? FaultEccUncorr :
-          out_parity_error ? FaultParity :
+          out_bits_error || out_header_error ? FaultParity :
           control_upset && rd_corrected == '0 ? FaultTmr : FaultNone;
       err_o.job           <= buf_event[0] ? entry[0].job :
           buf_event[1] ? entry[1].job : entry[out_buf_q].job;

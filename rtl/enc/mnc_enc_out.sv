@@ -18,10 +18,12 @@ module mnc_enc_out
   output logic                finish_valid_o,
   input  logic                finish_ready_i,
   output logic                finish_lost_o,
+  output mnc_fault_e          finish_kind_o,
 
   // upset events
   output logic                fifo_error_o,
-  output logic                parity_error_o,
+  output logic                header_error_o,
+  output logic                bits_error_o,
   output logic                control_mismatch_o,
 
   // codeword buffer, read data one cycle after the read
@@ -63,6 +65,7 @@ module mnc_enc_out
     logic [ColWidth-1:0] col;
     logic [ColWidth-1:0] last_col;
     logic                lost;
+    logic                parity_lost;
     logic                pending;
     col_t                pending_header;
   } control_t;
@@ -80,6 +83,7 @@ module mnc_enc_out
   logic                  header_bad;
   logic [NumSegs-1:0]    bits_bad;
   logic                  beat_bad;
+  logic                  bits_sent_bad;
   logic                  restart;
   logic                  last_sent;
 
@@ -138,12 +142,21 @@ module mnc_enc_out
     end
   end
 
-  // A beat that fails its parity is withheld, so the rate matcher never sees a wrong header
-  // or wrong bits. The fifo is flushed at the edge and the block restarts as on a fifo error.
-  assign beat_bad   = fifo_out_valid && (header_bad || bits_bad != '0);
-  assign cw_valid_o = fifo_out_valid && !header_bad && bits_bad == '0;
-  assign cw_col_o   = fifo_out.header;
-  assign cw_bits_o  = fifo_out.bits;
+  // A beat whose header fails its parity is withheld, so the rate matcher never sees a wrong
+  // job, block, column or last flag. The fifo is flushed at the edge and the block restarts as
+  // on a fifo error. A beat whose bits fail their parity is sent marked, like an
+  // uncorrectable read, because the wide check in front of cw_valid_o cost the rate matcher's
+  // fill its timing in the codec build.
+  assign beat_bad      = fifo_out_valid && header_bad;
+  assign cw_valid_o    = fifo_out_valid && !header_bad;
+  assign bits_sent_bad = cw_valid_o && cw_ready_i && bits_bad != '0;
+
+  always_comb begin
+    cw_col_o     = fifo_out.header;
+    cw_col_o.err = fifo_out.header.err || bits_bad != '0;
+  end
+
+  assign cw_bits_o = fifo_out.bits;
 
   assign last_sent = cw_valid_o && cw_ready_i && cw_col_o.last;
 
@@ -165,6 +178,9 @@ module mnc_enc_out
     if (control.pending && rd_uncorrectable_i) begin
       control_next.lost = 1'b1;
     end
+    if (bits_sent_bad) begin
+      control_next.parity_lost = 1'b1;
+    end
 
     case (control.state)
       OutIdle: begin
@@ -174,7 +190,8 @@ module mnc_enc_out
           control_next.cb       = start_cb_i;
           control_next.col      = ColWidth'(2);
           control_next.last_col = start_bg_i ? ColWidth'(ColsBg2 - 1) : ColWidth'(ColsBg1 - 1);
-          control_next.lost     = 1'b0;
+          control_next.lost        = 1'b0;
+          control_next.parity_lost = 1'b0;
         end
       end
       OutRead: begin
@@ -200,36 +217,42 @@ module mnc_enc_out
       end
     endcase
 
-    // the rate matcher drops its mark of an uncorrectable column on a restart, so the flag
-    // starts again as well
+    // the rate matcher drops its mark of a marked column on a restart, so the flags start
+    // again as well
     if (restart) begin
-      control_next.state = OutRead;
-      control_next.col   = ColWidth'(2);
-      control_next.lost  = 1'b0;
+      control_next.state       = OutRead;
+      control_next.col         = ColWidth'(2);
+      control_next.lost        = 1'b0;
+      control_next.parity_lost = 1'b0;
     end
   end
 
   assign idle_o             = control.state == OutIdle;
   assign finish_valid_o     = control.state == OutFinish;
-  assign finish_lost_o      = control.lost;
+  assign finish_lost_o      = control.lost || control.parity_lost;
+  assign finish_kind_o      = control.lost ? FaultEccUncorr :
+      control.parity_lost ? FaultParity : FaultNone;
   assign fifo_error_o       = fifo_error;
-  assign parity_error_o     = beat_bad;
+  assign header_error_o     = beat_bad;
+  assign bits_error_o       = bits_sent_bad;
   assign control_mismatch_o = control_mismatch;
 
 `ifndef SYNTHESIS
   a_fifo_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
     control.pending |-> fifo_in_ready || fifo_error);
-  // a column withdrawn by a fifo error or a failed check is followed by column 2 of the block
+  // A column withdrawn by a fifo error or a failed header is followed by column 2 of the
+  // block. A column whose bits fail their parity while it waits is marked instead.
   a_cw_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cw_valid_o && !cw_ready_i |=> fifo_error || beat_bad ||
-      cw_valid_o && $stable(cw_col_o) && $stable(cw_bits_o));
+      cw_valid_o && (cw_col_o.err || $stable(cw_col_o) && $stable(cw_bits_o)));
   a_restart: assert property (@(posedge clk_i) disable iff (!rst_ni)
     restart |=> control.state == OutRead && control.col == ColWidth'(2) && !control.pending &&
       !cw_valid_o);
   a_start_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> control.state == OutIdle);
   a_finish_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    finish_valid_o && !finish_ready_i |=> finish_valid_o && $stable(finish_lost_o));
+    finish_valid_o && !finish_ready_i |=> finish_valid_o && $stable(finish_lost_o) &&
+      $stable(finish_kind_o));
 `endif
 
 endmodule
