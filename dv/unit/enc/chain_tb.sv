@@ -140,6 +140,7 @@ module tb;
   int unsigned  section_base[2];
   int unsigned  num_layers[2];
   bit           perf;
+  bit           out_upsets;
 
   function automatic int unsigned field(int unsigned index, int unsigned name);
     return fields[index*RmFields+name];
@@ -320,6 +321,7 @@ module tb;
 
   // encode commands, each waiting for its done record
   longint unsigned enc_start[int unsigned];
+  int unsigned     enc_retries = 0;
 
   initial begin
     enc_cmd_valid = 1'b0;
@@ -342,6 +344,13 @@ module tb;
           @(negedge clk);
         end while (!(enc_done_valid && enc_done_ready));
         @(posedge clk);
+        // a block marked by an output parity failure is asked for again, as job control does
+        if (out_upsets && enc_done.status == StageRetry && enc_done.kind == FaultParity &&
+            enc_done.cb == CbWidth'(k)) begin
+          enc_retries++;
+          k--;
+          continue;
+        end
         if (enc_done.status != StageOk || enc_done.cb != CbWidth'(k)) begin
           $error("job %0d block %0d: encoder status %0d kind %0d", i, k, enc_done.status,
                  enc_done.kind);
@@ -394,7 +403,6 @@ module tb;
 
   // output fifo upsets
   bit          fifo_upsets;
-  bit          out_upsets;
   int unsigned fifo_flips = 0;
   int unsigned fifo_events = 0;
   int unsigned fifo_phase_flips[3];
@@ -410,8 +418,7 @@ module tb;
     if (rst_n && (fifo_upsets || out_upsets) && enc_err.valid && enc_err.corrected &&
         !enc_err.uncorrectable && enc_err.kind == FaultTmr) begin
       fifo_events++;
-    end else if (rst_n && out_upsets && enc_err.valid && enc_err.corrected &&
-        !enc_err.uncorrectable && enc_err.kind == FaultParity) begin
+    end else if (rst_n && out_upsets && enc_err.valid && enc_err.kind == FaultParity) begin
       parity_events++;
     end else if (rst_n && (enc_err.valid || rm_err.valid)) begin
       $error("memory or voting event without an upset");
@@ -448,8 +455,9 @@ module tb;
   endtask
 
   // With out_upsets, a flip while reading or draining goes into a bit of an entry that holds a
-  // beat (header, header parity, data or parity of a segment), which must restart the block,
-  // and a flip while idle goes into one copy of the output stage's voted control registers.
+  // beat (header, header parity, data or parity of a segment), which must restart the block
+  // or have it encoded and filled again, and a flip while idle goes into one copy of the
+  // output stage's voted control registers.
   localparam int unsigned HeaderBits = $bits(mnc_col_t);
   localparam int unsigned OutSegs = (ZMax % 128 == 0) ? ZMax / 128 : 1;
   localparam int unsigned BeatBits = ZMax + HeaderBits + OutSegs + 1;
@@ -672,12 +680,13 @@ module tb;
     end
     if (out_upsets) begin
       if (entry_flips == 0 || control_flips == 0 || parity_events != entry_flips ||
-          fifo_events != control_flips) begin
-        $error("output stage: %0d entry flips, %0d parity events, %0d control flips, %0d voting events",
-               entry_flips, parity_events, control_flips, fifo_events);
+          fifo_events != control_flips || enc_retries == 0) begin
+        $error("output stage: %0d entry flips, %0d parity events, %0d control flips, %0d voting events, %0d retries",
+               entry_flips, parity_events, control_flips, fifo_events, enc_retries);
         errors++;
       end
-      $display("output stage: %0d entry flips, %0d control flips", entry_flips, control_flips);
+      $display("output stage: %0d entry flips, %0d control flips, %0d blocks encoded again",
+               entry_flips, control_flips, enc_retries);
     end
     $display("%0d jobs, %0d blocks, %0d bytes checked, %0d cycles", num_jobs, blocks,
              checked_bytes, cycle);

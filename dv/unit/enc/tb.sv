@@ -366,7 +366,8 @@ module tb;
     wait (rst_n === 1'b1);
     @(posedge clk);
     for (int i = 0; i < num_cases; i++) begin
-      for (int attempt = 0; attempt < 2; attempt++) begin
+      // a block marked by an output parity failure is encoded again, possibly more than once
+      for (int attempt = 0; attempt < (out_upsets ? 6 : 2); attempt++) begin
         repeat (perf ? 0 : gap) @(posedge clk);
         cmd_valid  <= 1'b1;
         cmd        <= '0;
@@ -434,6 +435,8 @@ module tb;
   bit          resend_seen = 1'b0;
   bit          expect_restart = 1'b0;
   int unsigned fifo_restarts = 0;
+  bit          marked = 1'b0;
+  int unsigned marked_retries = 0;
 
   always @(posedge clk) begin
     cw_ready   <= perf || $urandom_range(0, 3) != 0;
@@ -446,7 +449,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
-      if (err.uncorrectable) begin
+      if (err.uncorrectable && !(out_upsets && err.kind == FaultParity)) begin
         $error("uncorrectable buffer read from single upsets");
         errors++;
       end
@@ -460,8 +463,17 @@ module tb;
     end
     if (rst_n && u_dut.u_out.restart) begin
       expect_restart = 1'b1;
+      marked         = 1'b0;
     end
     if (rst_n && cw_valid && cw_ready) begin
+      // a column marked for its bits is not compared, and the block must be asked for again
+      if (cw_col.err) begin
+        marked = 1'b1;
+        if (!out_upsets) begin
+          $error("case %0d: column %0d marked without an output upset", cw_case, cw_col.col);
+          errors++;
+        end
+      end
       if (expect_restart) begin
         expect_restart = 1'b0;
         if (cw_col.col != ColWidth'(2)) begin
@@ -478,7 +490,7 @@ module tb;
         $error("case %0d: column header cb %0d col %0d, expected col %0d", cw_case, cw_col.cb,
                cw_col.col, cw_next);
         errors++;
-      end else if (cw_bits !== exp_cw[cw_case][cw_next-2]) begin
+      end else if (!cw_col.err && cw_bits !== exp_cw[cw_case][cw_next-2]) begin
         $error("case %0d (bg%0d zc %0d): column %0d differs\n seen     %h\n expected %h",
                cw_case, bg_of(cw_case) + 1, field(cw_case, 1), cw_next, cw_bits,
                exp_cw[cw_case][cw_next-2]);
@@ -519,6 +531,18 @@ module tb;
         end
         if (cw_next != 2) begin
           $error("case %0d: columns left before the check", cw_case);
+          errors++;
+        end
+      end else if (marked) begin
+        marked = 1'b0;
+        marked_retries++;
+        if (done.status != StageRetry || done.kind != FaultParity) begin
+          $error("case %0d: marked delivery gave status %0d kind %0d", cw_case, done.status,
+                 done.kind);
+          errors++;
+        end
+        if (cw_next != 2) begin
+          $error("case %0d: done before the last column", cw_case);
           errors++;
         end
       end else begin
@@ -638,8 +662,10 @@ module tb;
   // Single flips in the output stage. Every bit of the voted control registers is flipped in
   // one copy, in turn while a block is read, while it drains and while the stage is idle or
   // holds its finish record. Fifo entry bits (header, header parity, data of each segment and
-  // segment parity) are flipped in entries that hold a beat, which must restart the block at
-  // column 2 with one parity event, and in free ones, which must change nothing.
+  // segment parity) are flipped in entries that hold a beat and in free ones. A held header
+  // flip must restart the block at column 2 with a corrected parity event, a held data flip
+  // must mark its column with an uncorrectable parity event, so the block is asked for again,
+  // and a free flip must change nothing. A held flip waits until the previous one has shown.
   localparam int unsigned HeaderBits = $bits(mnc_col_t);
   localparam int unsigned OutSegs = BufSegs;
   localparam int unsigned SegBits = ZMax / OutSegs;
@@ -656,8 +682,12 @@ module tb;
   int unsigned store_hits[2][StorePlaces];
   int unsigned entry_held_hits[4];
   int unsigned held_drain_flips = 0;
-  int unsigned parity_events = 0;
-  int unsigned bad_beats = 0;
+  int unsigned held_header_flips = 0;
+  int unsigned held_bits_flips = 0;
+  int unsigned header_errors = 0;
+  int unsigned bits_errors = 0;
+  int unsigned control_mismatches = 0;
+  bit          held_pending = 1'b0;
 
   task flip_control(int unsigned phase, int unsigned place);
     logic [MaxControlBits-1:0] value;
@@ -737,13 +767,19 @@ module tb;
     int unsigned held;
     count = int'(u_dut.u_out.u_fifo.count_q);
     first = int'(u_dut.u_out.u_fifo.rd_ptr_q.index);
-    held  = want_held && count > 0;
+    held  = want_held && count > 0 && !held_pending;
     if (!held && count >= 4) begin
       return;
     end
     if (held) begin
       entry = (first + $urandom_range(0, count - 1)) % 4;
       entry_held_hits[entry]++;
+      held_pending = 1'b1;
+      if (store_place[1] <= HeaderBits) begin
+        held_header_flips++;
+      end else begin
+        held_bits_flips++;
+      end
       if (out_state() == 2) begin
         held_drain_flips++;
       end
@@ -827,16 +863,37 @@ module tb;
     end
   end
 
+  // each output stage event must leave err_o at the next edge with its own flags
+  logic [2:0] out_events_q = '0;
+
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_out.parity_error_o) begin
-      bad_beats++;
+    if (rst_n && out_events_q[0] && !(err.valid && err.corrected && err.kind == FaultParity)) begin
+      $error("withheld beat without a corrected parity event");
+      errors++;
     end
-    if (rst_n && err.valid && err.kind == FaultParity) begin
-      parity_events++;
-      if (!err.corrected || err.uncorrectable) begin
-        $error("parity event not reported as corrected");
-        errors++;
-      end
+    if (rst_n && out_events_q[1] && !(err.valid && err.uncorrectable && err.kind == FaultParity)) begin
+      $error("marked beat without an uncorrectable parity event");
+      errors++;
+    end
+    if (rst_n && out_events_q[2] && !(err.valid && err.corrected)) begin
+      $error("control mismatch without a corrected event");
+      errors++;
+    end
+    out_events_q <= '0;
+    if (rst_n) begin
+      out_events_q <= {u_dut.u_out.control_mismatch_o, u_dut.u_out.bits_error_o,
+                       u_dut.u_out.header_error_o};
+    end
+    if (rst_n && u_dut.u_out.header_error_o) begin
+      header_errors++;
+      held_pending = 1'b0;
+    end
+    if (rst_n && u_dut.u_out.bits_error_o) begin
+      bits_errors++;
+      held_pending = 1'b0;
+    end
+    if (rst_n && u_dut.u_out.control_mismatch_o) begin
+      control_mismatches++;
     end
     if (out_upsets && rst_n && err.valid && !(err.kind inside {FaultTmr, FaultParity})) begin
       $error("event of kind %0d in an output stage upset run", err.kind);
@@ -916,18 +973,22 @@ module tb;
           errors++;
         end
       end
-      if (bad_beats != store_flips[1] || parity_events != store_flips[1] ||
-          held_drain_flips == 0 || fifo_restarts == 0) begin
-        $error("output entries: %0d held flips (%0d draining), %0d failed beats, %0d parity events, %0d restarts",
-               store_flips[1], held_drain_flips, bad_beats, parity_events, fifo_restarts);
+      if (header_errors != held_header_flips || bits_errors != held_bits_flips ||
+          held_drain_flips == 0 || fifo_restarts == 0 || marked_retries == 0 ||
+          marked_retries > bits_errors || retried != marked_retries) begin
+        $error("output entries: %0d held header flips gave %0d withheld beats and %0d restarts, %0d held data flips gave %0d marked beats and %0d retries of %0d, %0d held draining",
+               held_header_flips, header_errors, fifo_restarts, held_bits_flips, bits_errors,
+               marked_retries, retried, held_drain_flips);
         errors++;
       end
-      if (!upsets && !fifo_upsets && tmr_events != control_flips) begin
-        $error("output control: %0d flips gave %0d voting events", control_flips, tmr_events);
+      if (control_mismatches != control_flips) begin
+        $error("output control: %0d flips gave %0d mismatches", control_flips,
+               control_mismatches);
         errors++;
       end
-      $display("output stage: %0d control flips, %0d held and %0d free entry flips (%0d held draining), %0d restarts seen",
-               control_flips, store_flips[1], store_flips[0], held_drain_flips, fifo_restarts);
+      $display("output stage: %0d control flips, %0d held and %0d free entry flips (%0d held draining), %0d restarts, %0d retries",
+               control_flips, store_flips[1], store_flips[0], held_drain_flips, fifo_restarts,
+               marked_retries);
     end
     $display("%0d cases, %0d columns checked, %0d retries, %0d flips, %0d corrected, %0d table flips, %0d cycles",
              num_cases, checked_cols, retried, flips, corrected, tmr_flips, cycle);
