@@ -124,6 +124,8 @@ status         kind                  cause
 ``StageRetry`` ``FaultSchedErr``     an edge with ``err`` ended a pass
 ``StageRetry`` ``FaultEccUncorr``    uncorrectable read of a parity column, or of any
                                      column while it was sent
+``StageRetry`` ``FaultParity``       a column sent with bits that failed their parity in
+                                     the output FIFO
 ``StageFatal`` ``FaultEccUncorr``    uncorrectable read of an information column
 ============== ===================== =====================================================
 
@@ -159,28 +161,51 @@ inverted when the decoder saw an odd error but fixed no data bit (a
 syndrome of zero, a power of two or above the segment's last position),
 because the error then lay in the check bits. A simulation assertion
 (``a_read_parity``) compares it with the parity of the corrected bits on
-every read. A beat that fails either check is withheld (``cw_valid_o``
-low), so the rate matcher never takes a wrong header or wrong bits, and
-the FIFO is emptied through ``flush_i`` at the next edge. An upset in a
-free entry is overwritten by the next write and has no effect.
+every read. An upset in a free entry is overwritten by the next write and
+has no effect.
+
+A beat whose header fails its parity is withheld (``cw_valid_o`` low), so
+the rate matcher never takes a wrong job, block, column or ``last``, and
+the FIFO is emptied through ``flush_i`` at the next edge. A beat whose
+bits fail the parity of a segment is sent with ``err`` set, as after an
+uncorrectable read. The rate matcher drops the block, the engine sets its
+lost flag, and the done record reads ``StageRetry`` with ``FaultParity``,
+so the block is encoded again from its information columns. The mark can
+rise while the column waits for ``cw_ready_i``. The bits are not checked
+in front of ``cw_valid_o``, because that tree gave the rate matcher's fill
+-0.27 ns in the codec build (``make synth-codec``).
 
 The FIFO also compares its count with the distance of its pointers in
 every cycle. An upset of the count or of a pointer breaks that equality,
 and the FIFO then takes and delivers nothing for one cycle, raises
 ``error_o`` and empties itself, so every column it held is lost.
 
-After a FIFO error or a failed beat while a block is read or drained, the
+After a FIFO error or a withheld beat while a block is read or drained, the
 engine drops the read in flight and starts the block again at column 2,
 reading every column once more from the buffer. ``cw_valid_o`` can
 therefore fall without a handshake. The rate matcher takes a delivery that
 starts again at column 2 as a replacement of the block and drops its mark
-of an uncorrectable column, and the engine clears its own lost flag in the
-same way. If the engine is idle or holds its finish record, the FIFO was
-empty and its flush is enough. No data are lost and the done record is the
-same as without the upset, so ``err_o`` carries one corrected event for
-the job of the buffer last handed to the engine, of kind ``FaultTmr`` for
-a FIFO error and ``FaultParity`` for a failed beat. A restart costs at
-most one more delivery of the block.
+of a marked column, and the engine clears its own lost flags in the same
+way. If the engine is idle or holds its finish record, the FIFO was
+empty and its flush is enough. A restart costs at most one more delivery
+of the block.
+
+The output stage reports on ``err_o``, for the job of the buffer last
+handed to the engine:
+
+========================= ================================= ===============
+cause                     event                             done record
+========================= ================================= ===============
+voting mismatch           corrected, ``FaultTmr``           unchanged
+FIFO error                corrected, ``FaultTmr``           unchanged
+header parity failure     corrected, ``FaultParity``        unchanged
+bits parity failure       uncorrectable, ``FaultParity``    ``StageRetry``,
+                                                            ``FaultParity``
+========================= ================================= ===============
+
+The event of a marked beat is raised when the rate matcher takes it. A
+lost flag from an uncorrectable read takes precedence, and the done record
+then gives ``FaultEccUncorr``.
 
 After its last column the buffer is kept in the sent state, because the
 rate matcher can lose a block while it fills it. The next command decides:
@@ -413,9 +438,10 @@ Memory errors and voting
 Both units report corrected and uncorrectable buffer reads and voting
 mismatches on ``err_o``. The encoder merges the events of one cycle into
 one record (``corrected`` for corrected reads, mismatches, output FIFO
-errors and failed output beats, ``uncorrectable`` for uncorrectable reads,
-``kind`` ``FaultEccUncorr``, ``FaultParity`` or ``FaultTmr`` in that order
-of precedence), so two events of one cycle count once. The rate matcher
+errors and withheld output beats, ``uncorrectable`` for uncorrectable
+reads and marked output beats, ``kind`` ``FaultEccUncorr``,
+``FaultParity`` or ``FaultTmr`` in that order of precedence), so two
+events of one cycle count once. The rate matcher
 also reports a pair that starts to disagree as an uncorrectable event of
 kind ``FaultSelfCheck``, once as the disagreement starts, and counts the
 further events of a cycle in ``more_corrected`` and ``more_uncorrectable``.
@@ -432,8 +458,10 @@ encoder buffer table             outvoted, ``FaultTmr`` event
 encoder output stage control     outvoted, ``FaultTmr`` event
 encoder output FIFO count and    block sent again from column 2, ``FaultTmr``
 pointers                         event
-encoder output FIFO entry        block sent again from column 2 when the entry
-                                 holds a beat, ``FaultParity`` event
+encoder output FIFO entry        when the entry holds a beat, block sent again
+                                 from column 2 for a header bit, or encoded again
+                                 after ``StageRetry`` for a data bit, with a
+                                 ``FaultParity`` event
 encoder accumulators and solve   wrong parity, caught by the check pass
 packed buffer word               corrected on the next read
 rate matcher voted state         outvoted, ``FaultTmr`` event
@@ -491,7 +519,7 @@ double the rate matcher's flops and cells.
 ================ ========= ========= ================
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
-``mnc_enc``      71,223    9,610     2.82
+``mnc_enc``      71,462    9,615     3.14
 ``mnc_ratmatch`` 83,385    9,173     2.86
 ================ ========= ========= ================
 
@@ -508,12 +536,14 @@ stream reader's position update.
 
 The encoder's row is a run with the voted output stage and the parity of
 its FIFO beats. The run before them gave 3.18 ns in 70,402 cells with
-9,499 flops. Both worst paths run from a codeword buffer macro through the
-SECDED decoder into the output FIFO, now ending in the beat's header
-parity, which the uncorrectable flag enters last. A run with the segment
-parity taken over the corrected bits gave 1.23 ns on that path. The check
-of a leaving beat lies between the FIFO and ``cw_valid_o``, whose slack
-against the 6 ns output delay went from 7.06 ns to 4.82 ns.
+9,499 flops. In both the worst path runs from a codeword buffer macro
+through the SECDED decoder into the data of the output FIFO. A run that
+differed only in the check of a leaving beat gave 2.82 ns, on the header
+parity that the uncorrectable flag enters last, and a run with the segment
+parity taken over the corrected bits gave 1.23 ns. The header check lies
+between the FIFO and ``cw_valid_o``, whose slack against the 6 ns output
+delay went from 7.06 ns to 5.78 ns. With the bits checked there as well it
+was 4.82 ns.
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,
@@ -542,10 +572,12 @@ test                               content
                                    control register flipped in one copy in each of those three phases,
                                    and FIFO entry bits (every header bit, the header parity, data bits
                                    and the parity of each segment) flipped in entries that hold a beat
-                                   and in free ones; a flip of a held entry must restart the block at
-                                   column 2 with one ``FaultParity`` event, every other flip must leave
-                                   the delivery unchanged, and every control flip must give one
-                                   ``FaultTmr`` event
+                                   and in free ones; a held header flip must restart the block at
+                                   column 2 with a corrected ``FaultParity`` event, a held data flip
+                                   must mark its column with an uncorrectable ``FaultParity`` event and
+                                   end the delivery with ``StageRetry`` and ``FaultParity``, after
+                                   which the block is encoded again, a free flip must change nothing,
+                                   and every control flip must give a corrected event
 ``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
                                    rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
                                    delivery that is filled again, a delivery cut short and started
@@ -576,7 +608,8 @@ test                               content
                                    compared as before
 ``enc_chain@out_upset``            the same with a flip of a FIFO entry that holds a beat while
                                    reading or draining and of one copy of the output stage's control
-                                   register while idle
+                                   register while idle, a block with a marked column being encoded and
+                                   filled again after the encoder's ``StageRetry``
 ``enc@perf``                       the encode figures, with no stalls
 ``ratmatch@abort``                 the jobs of ``ratmatch@1`` with block 1 of one job aborted in its
                                    fill and block 1 of another in its write, after which each job
