@@ -487,7 +487,7 @@ module mnc_enc
       // when the decoder saw an odd error that it did not fix in the data. It is formed from
       // the syndrome beside the correction, because a tree over the corrected bits would
       // lengthen the buffer read into the output fifo by about 2 ns.
-      assign syndrome           = recheck[SegHamming-1:0] ^ check[SegHamming-1:0];
+      assign syndrome        = recheck[SegHamming-1:0] ^ check[SegHamming-1:0];
       assign rd_parity[b][s] = (^check) ^ (seg_corrected[s] && !data_position(syndrome));
 
 `ifndef SYNTHESIS
