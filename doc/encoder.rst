@@ -147,7 +147,8 @@ done record follows the last column. While one block is sent the engine
 may already encode the next.
 
 The engine's control registers (state, job, block and column numbers,
-last column, lost flag, and the flag and header of the read in flight)
+last column, both lost flags, and the flag and header of the read in
+flight)
 are held in one voted register (``mnc_tmr_reg``). An upset there is
 outvoted and reported as a corrected ``FaultTmr`` event.
 
@@ -544,6 +545,15 @@ parity taken over the corrected bits gave 1.23 ns. The header check lies
 between the FIFO and ``cw_valid_o``, whose slack against the 6 ns output
 delay went from 7.06 ns to 5.78 ns. With the bits checked there as well it
 was 4.82 ns.
+
+In the codec build (``make synth-codec``) the path from the output FIFO's
+read pointer into the rate matcher's fill had 1.93 ns before these checks,
+-0.27 ns with the bits also checked in front of ``cw_valid_o``, and
+1.55 ns with the header check alone. In that last run the encoder gave
+1.47 ns and the rate matcher 1.43 ns, both without failing endpoints and
+on paths that the checks do not touch (the schedule unit's edge stream into
+the encoding engine, and the stream reader's position), against 2.30 ns
+and 1.01 ns in the run before the checks.
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,
