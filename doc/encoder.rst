@@ -32,7 +32,8 @@ port                  dir   type                    description
 ``edge_*``            in    ``edge_t``              the edges of that pass
 ``abort_job_i``       in    ``[1:0]``               drop the work of job ``j``
 ``idle_job_o``        out   ``[1:0]``               nothing of job ``j`` is left in the unit
-``err_o``             out   ``mnc_err_t``           buffer and voting events, one a cycle
+``err_o``             out   ``mnc_err_t``           buffer, voting and output check events, one
+                                                    a cycle
 ===================== ===== ======================= =============================================
 
 The type parameters ``cmd_t``, ``done_t``, ``col_t``, ``sched_cmd_t`` and
@@ -123,6 +124,8 @@ status         kind                  cause
 ``StageRetry`` ``FaultSchedErr``     an edge with ``err`` ended a pass
 ``StageRetry`` ``FaultEccUncorr``    uncorrectable read of a parity column, or of any
                                      column while it was sent
+``StageRetry`` ``FaultParity``       a column sent with bits that failed their parity in
+                                     the output FIFO
 ``StageFatal`` ``FaultEccUncorr``    uncorrectable read of an information column
 ============== ===================== =====================================================
 
@@ -143,22 +146,67 @@ with ``err`` set in its header, so the rate matcher drops the block. The
 done record follows the last column. While one block is sent the engine
 may already encode the next.
 
-The FIFO compares its count with the distance of its pointers in every
-cycle. An upset of the count or of a pointer breaks that equality, and the
-FIFO then takes and delivers nothing for one cycle, raises ``error_o`` and
-empties itself, so every column it held is lost. If a block is being read
-or drained at that moment, the engine drops the read in flight and starts
-the block again at column 2, reading every column once more from the
-buffer. ``cw_valid_o`` can therefore fall without a handshake. The rate
-matcher takes a delivery that starts again at column 2 as a replacement of
-the block and drops its mark of an uncorrectable column, and the engine
-clears its own lost flag in the same way. If the engine is idle or holds
-its finish record, the FIFO was empty and its flush is enough. In either
-case ``err_o`` carries one corrected event of kind ``FaultTmr`` for the job
-of the buffer last handed to the engine, because no data are lost and the
-done record is the same as without the upset. A restart costs at most one
-more delivery of the block. The FIFO's entries themselves are not
-checked, so an upset in a held column reaches the rate matcher unflagged.
+The engine's control registers (state, job, block and column numbers,
+last column, both lost flags, and the flag and header of the read in
+flight)
+are held in one voted register (``mnc_tmr_reg``). An upset there is
+outvoted and reported as a corrected ``FaultTmr`` event.
+
+Every FIFO beat carries a parity bit for each 128-bit segment of its
+column and one over its header, ``err`` included. Both are formed as the
+read enters the FIFO and checked as the beat leaves it. The segment parity
+is not taken over the corrected bits, because that tree would lengthen the
+buffer read into the FIFO by about 2 ns. It is the parity of the segment's
+stored check bits, which equals that of the data as written. It is
+inverted when the decoder saw an odd error but fixed no data bit (a
+syndrome of zero, a power of two or above the segment's last position),
+because the error then lay in the check bits. A simulation assertion
+(``a_read_parity``) compares it with the parity of the corrected bits on
+every read. An upset in a free entry is overwritten by the next write and
+has no effect.
+
+A beat whose header fails its parity is withheld (``cw_valid_o`` low), so
+the rate matcher never takes a wrong job, block, column or ``last``, and
+the FIFO is emptied through ``flush_i`` at the next edge. A beat whose
+bits fail the parity of a segment is sent with ``err`` set, as after an
+uncorrectable read. The rate matcher drops the block, the engine sets its
+lost flag, and the done record reads ``StageRetry`` with ``FaultParity``,
+so the block is encoded again from its information columns. The mark can
+rise while the column waits for ``cw_ready_i``. The bits are not checked
+in front of ``cw_valid_o``, because that tree gave the rate matcher's fill
+-0.27 ns in the codec build (``make synth-codec``).
+
+The FIFO also compares its count with the distance of its pointers in
+every cycle. An upset of the count or of a pointer breaks that equality,
+and the FIFO then takes and delivers nothing for one cycle, raises
+``error_o`` and empties itself, so every column it held is lost.
+
+After a FIFO error or a withheld beat while a block is read or drained, the
+engine drops the read in flight and starts the block again at column 2,
+reading every column once more from the buffer. ``cw_valid_o`` can
+therefore fall without a handshake. The rate matcher takes a delivery that
+starts again at column 2 as a replacement of the block and drops its mark
+of a marked column, and the engine clears its own lost flags in the same
+way. If the engine is idle or holds its finish record, the FIFO was
+empty and its flush is enough. A restart costs at most one more delivery
+of the block.
+
+The output stage reports on ``err_o``, for the job of the buffer last
+handed to the engine:
+
+========================= ================================= ===============
+cause                     event                             done record
+========================= ================================= ===============
+voting mismatch           corrected, ``FaultTmr``           unchanged
+FIFO error                corrected, ``FaultTmr``           unchanged
+header parity failure     corrected, ``FaultParity``        unchanged
+bits parity failure       uncorrectable, ``FaultParity``    ``StageRetry``,
+                                                            ``FaultParity``
+========================= ================================= ===============
+
+The event of a marked beat is raised when the rate matcher takes it. A
+lost flag from an uncorrectable read takes precedence, and the done record
+then gives ``FaultEccUncorr``.
 
 After its last column the buffer is kept in the sent state, because the
 rate matcher can lose a block while it fills it. The next command decides:
@@ -414,9 +462,11 @@ Memory errors and voting
 
 Both units report corrected and uncorrectable buffer reads and voting
 mismatches on ``err_o``. The encoder merges the events of one cycle into
-one record (``corrected`` for corrected reads and mismatches,
-``uncorrectable`` for uncorrectable reads, ``kind`` ``FaultEccUncorr`` or
-``FaultTmr``), so two events of one cycle count once. The rate matcher
+one record (``corrected`` for corrected reads, mismatches, output FIFO
+errors and withheld output beats, ``uncorrectable`` for uncorrectable
+reads and marked output beats, ``kind`` ``FaultEccUncorr``,
+``FaultParity`` or ``FaultTmr`` in that order of precedence), so two
+events of one cycle count once. The rate matcher
 also reports a pair that starts to disagree as an uncorrectable event of
 kind ``FaultSelfCheck``, once as the disagreement starts, and counts the
 further events of a cycle in ``more_corrected`` and ``more_uncorrectable``.
@@ -430,6 +480,13 @@ site                             effect of one upset
 ================================ =================================================
 codeword buffer word             corrected on the next read
 encoder buffer table             outvoted, ``FaultTmr`` event
+encoder output stage control     outvoted, ``FaultTmr`` event
+encoder output FIFO count and    block sent again from column 2, ``FaultTmr``
+pointers                         event
+encoder output FIFO entry        when the entry holds a beat, block sent again
+                                 from column 2 for a header bit, or encoded again
+                                 after ``StageRetry`` for a data bit, with a
+                                 ``FaultParity`` event
 encoder accumulators and solve   wrong parity, caught by the check pass
 packed buffer word               corrected on the next read
 rate matcher voted state         outvoted, ``FaultTmr`` event
@@ -487,7 +544,7 @@ double the rate matcher's flops and cells.
 ================ ========= ========= ================
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
-``mnc_enc``      70,120    9,497     3.44
+``mnc_enc``      71,462    9,615     3.14
 ``mnc_ratmatch`` 83,385    9,173     2.86
 ================ ========= ========= ================
 
@@ -501,6 +558,26 @@ run before them gave 0.87 ns in 83,377 cells with 9,110 flops, on the
 request address sum, and 1.54 ns on the fill's take. Those two paths now
 have 7.13 ns and 8.44 ns, and the worst path runs through the
 stream reader's position update.
+
+The encoder's row is a run with the voted output stage and the parity of
+its FIFO beats. The run before them gave 3.18 ns in 70,402 cells with
+9,499 flops. In both the worst path runs from a codeword buffer macro
+through the SECDED decoder into the data of the output FIFO. A run that
+differed only in the check of a leaving beat gave 2.82 ns, on the header
+parity that the uncorrectable flag enters last, and a run with the segment
+parity taken over the corrected bits gave 1.23 ns. The header check lies
+between the FIFO and ``cw_valid_o``, whose slack against the 6 ns output
+delay went from 7.06 ns to 5.78 ns. With the bits checked there as well it
+was 4.82 ns.
+
+In the codec build (``make synth-codec``) the path from the output FIFO's
+read pointer into the rate matcher's fill had 1.93 ns before these checks,
+-0.27 ns with the bits also checked in front of ``cw_valid_o``, and
+1.55 ns with the header check alone. In that last run the encoder gave
+1.47 ns and the rate matcher 1.43 ns, both without failing endpoints and
+on paths that the checks do not touch (the schedule unit's edge stream into
+the encoding engine, and the stream reader's position), against 2.30 ns
+and 1.01 ns in the run before the checks.
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,
@@ -518,8 +595,23 @@ test                               content
                                    random stalls on every stream, ``enc@2`` from a random start state
 ``enc@retry_upset``                the same with a schedule error in one block (retry from the held
                                    information), a second command for one delivered block (its kept
-                                   codeword sent again), single upsets in both codeword buffers and in
-                                   single copies of the voted buffer table
+                                   codeword sent again), single upsets in both codeword buffers, check
+                                   bits included, and in single copies of the voted buffer table
+``enc@fifo_upset``                 the blocks of ``enc@1`` with every bit of the output FIFO's count
+                                   and pointers flipped in turn while a block is read, while it drains
+                                   and while the engine is idle or holds its finish record, each flip
+                                   within a block restarting the delivery at column 2 with one
+                                   corrected event
+``enc@out_upset``                  the blocks of ``enc@1`` with every bit of the output stage's voted
+                                   control register flipped in one copy in each of those three phases,
+                                   and FIFO entry bits (every header bit, the header parity, data bits
+                                   and the parity of each segment) flipped in entries that hold a beat
+                                   and in free ones; a held header flip must restart the block at
+                                   column 2 with a corrected ``FaultParity`` event, a held data flip
+                                   must mark its column with an uncorrectable ``FaultParity`` event and
+                                   end the delivery with ``StageRetry`` and ``FaultParity``, after
+                                   which the block is encoded again, a free flip must change nothing,
+                                   and every control flip must give a corrected event
 ``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
                                    rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
                                    delivery that is filled again, a delivery cut short and started
@@ -553,6 +645,14 @@ test                               content
                                    the information columns to the written bytes, with stalls on every
                                    stream, ``enc_chain@2`` from a random start state of the rate
                                    matcher
+``enc_chain@fifo_upset``           the jobs of ``enc_chain@1`` with one flip of the output FIFO's
+                                   count or pointers a block, in turn while reading, draining and idle,
+                                   the restarted deliveries taken by the rate matcher and the bytes
+                                   compared as before
+``enc_chain@out_upset``            the same with a flip of a FIFO entry that holds a beat while
+                                   reading or draining and of one copy of the output stage's control
+                                   register while idle, a block with a marked column being encoded and
+                                   filled again after the encoder's ``StageRetry``
 ``enc@perf``                       the encode figures, with no stalls
 ``ratmatch@abort``                 the jobs of ``ratmatch@1`` with block 1 of one job aborted in its
                                    fill and block 1 of another in its write, after which each job

@@ -100,6 +100,7 @@ module tb;
   int unsigned  upset_cases;
   bit           upsets;
   bit           fifo_upsets;
+  bit           out_upsets;
   bit           perf;
   bit           selfcheck;
 
@@ -158,6 +159,7 @@ module tb;
     end
     upsets      = $test$plusargs("upsets");
     fifo_upsets = $test$plusargs("fifo_upsets");
+    out_upsets  = $test$plusargs("out_upsets");
     perf      = $test$plusargs("perf");
     selfcheck = $test$plusargs("selfcheck");
   end
@@ -286,7 +288,11 @@ module tb;
     info_bits  <= 'x;
   end
 
-  // single upsets in the loaded buffers, which the buffer code must correct
+  // single upsets in the loaded buffers, check bits included, which the buffer code must
+  // correct
+  localparam int unsigned BufSegs = (ZMax % 128 == 0) ? ZMax / 128 : 1;
+  localparam int unsigned BufWordBits = ZMax + BufSegs * secded_check_width(ZMax / BufSegs);
+
   int unsigned flips = 0;
 
   always @(posedge clk) begin
@@ -297,9 +303,9 @@ module tb;
       word   = $urandom_range(0, NumColsMax - 1);
       if (u_dut.entry[buffer].state != 0) begin
         if (buffer == 0) begin
-          u_dut.g_buf[0].u_ram.flip_bit(word, $urandom_range(0, ZMax - 1));
+          u_dut.g_buf[0].u_ram.flip_bit(word, $urandom_range(0, BufWordBits - 1));
         end else begin
-          u_dut.g_buf[1].u_ram.flip_bit(word, $urandom_range(0, ZMax - 1));
+          u_dut.g_buf[1].u_ram.flip_bit(word, $urandom_range(0, BufWordBits - 1));
         end
         flips++;
         // let the read correct it before the next flip can land in the same word
@@ -360,7 +366,8 @@ module tb;
     wait (rst_n === 1'b1);
     @(posedge clk);
     for (int i = 0; i < num_cases; i++) begin
-      for (int attempt = 0; attempt < 2; attempt++) begin
+      // a block marked by an output parity failure is encoded again, possibly more than once
+      for (int attempt = 0; attempt < (out_upsets ? 6 : 2); attempt++) begin
         repeat (perf ? 0 : gap) @(posedge clk);
         cmd_valid  <= 1'b1;
         cmd        <= '0;
@@ -428,6 +435,8 @@ module tb;
   bit          resend_seen = 1'b0;
   bit          expect_restart = 1'b0;
   int unsigned fifo_restarts = 0;
+  bit          marked = 1'b0;
+  int unsigned marked_retries = 0;
 
   always @(posedge clk) begin
     cw_ready   <= perf || $urandom_range(0, 3) != 0;
@@ -440,7 +449,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
-      if (err.uncorrectable) begin
+      if (err.uncorrectable && !(out_upsets && err.kind == FaultParity)) begin
         $error("uncorrectable buffer read from single upsets");
         errors++;
       end
@@ -452,11 +461,23 @@ module tb;
       $error("a column of case %0d left although its check cannot pass", cw_case);
       errors++;
     end
+    if (rst_n && u_dut.u_out.restart) begin
+      expect_restart = 1'b1;
+      marked         = 1'b0;
+    end
     if (rst_n && cw_valid && cw_ready) begin
+      // a column marked for its bits is not compared, and the block must be asked for again
+      if (cw_col.err) begin
+        marked = 1'b1;
+        if (!out_upsets) begin
+          $error("case %0d: column %0d marked without an output upset", cw_case, cw_col.col);
+          errors++;
+        end
+      end
       if (expect_restart) begin
         expect_restart = 1'b0;
         if (cw_col.col != ColWidth'(2)) begin
-          $error("case %0d: column %0d after an output fifo error, expected column 2", cw_case,
+          $error("case %0d: column %0d after a restart, expected column 2", cw_case,
                  cw_col.col);
           errors++;
         end else if (cw_next != 2) begin
@@ -469,7 +490,7 @@ module tb;
         $error("case %0d: column header cb %0d col %0d, expected col %0d", cw_case, cw_col.cb,
                cw_col.col, cw_next);
         errors++;
-      end else if (cw_bits !== exp_cw[cw_case][cw_next-2]) begin
+      end else if (!cw_col.err && cw_bits !== exp_cw[cw_case][cw_next-2]) begin
         $error("case %0d (bg%0d zc %0d): column %0d differs\n seen     %h\n expected %h",
                cw_case, bg_of(cw_case) + 1, field(cw_case, 1), cw_next, cw_bits,
                exp_cw[cw_case][cw_next-2]);
@@ -512,6 +533,18 @@ module tb;
           $error("case %0d: columns left before the check", cw_case);
           errors++;
         end
+      end else if (marked) begin
+        marked = 1'b0;
+        marked_retries++;
+        if (done.status != StageRetry || done.kind != FaultParity) begin
+          $error("case %0d: marked delivery gave status %0d kind %0d", cw_case, done.status,
+                 done.kind);
+          errors++;
+        end
+        if (cw_next != 2) begin
+          $error("case %0d: done before the last column", cw_case);
+          errors++;
+        end
       end else begin
         if (done.status != StageOk) begin
           $error("case %0d: status %0d kind %0d", cw_case, done.status, done.kind);
@@ -544,7 +577,7 @@ module tb;
   int unsigned finish_flips = 0;
 
   function automatic int unsigned out_state();
-    return int'(u_dut.u_out.state_q);
+    return int'(u_dut.u_out.control.state);
   endfunction
 
   task flip_fifo(int unsigned phase, int unsigned place);
@@ -626,6 +659,248 @@ module tb;
     end
   end
 
+  // Single flips in the output stage. Every bit of the voted control registers is flipped in
+  // one copy, in turn while a block is read, while it drains and while the stage is idle or
+  // holds its finish record. Fifo entry bits (header, header parity, data of each segment and
+  // segment parity) are flipped in entries that hold a beat and in free ones. A held header
+  // flip must restart the block at column 2 with a corrected parity event, a held data flip
+  // must mark its column with an uncorrectable parity event, so the block is asked for again,
+  // and a free flip must change nothing. A held flip waits until the previous one has shown.
+  localparam int unsigned HeaderBits = $bits(mnc_col_t);
+  localparam int unsigned OutSegs = BufSegs;
+  localparam int unsigned SegBits = ZMax / OutSegs;
+  localparam int unsigned BeatBits = ZMax + HeaderBits + OutSegs + 1;
+  localparam int unsigned StorePlaces = HeaderBits + 1 + 2 * OutSegs;
+  localparam int unsigned MaxControlBits = 64;
+
+  typedef logic [BeatBits-1:0] beat_bits_t;
+
+  int unsigned control_bits;
+  int unsigned control_flips = 0;
+  int unsigned control_hits[3][MaxControlBits];
+  int unsigned store_flips[2];
+  int unsigned store_hits[2][StorePlaces];
+  int unsigned entry_held_hits[4];
+  int unsigned held_drain_flips = 0;
+  int unsigned held_header_flips = 0;
+  int unsigned held_bits_flips = 0;
+  int unsigned header_errors = 0;
+  int unsigned bits_errors = 0;
+  int unsigned control_mismatches = 0;
+  bit          held_pending = 1'b0;
+
+  task flip_control(int unsigned phase, int unsigned place);
+    logic [MaxControlBits-1:0] value;
+    case (control_flips % 3)
+      0: begin
+        value = MaxControlBits'(u_dut.u_out.u_control.u_copy0.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_out.u_control.u_copy0.value_q = value;
+        release u_dut.u_out.u_control.u_copy0.value_q;
+      end
+      1: begin
+        value = MaxControlBits'(u_dut.u_out.u_control.u_copy1.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_out.u_control.u_copy1.value_q = value;
+        release u_dut.u_out.u_control.u_copy1.value_q;
+      end
+      default: begin
+        value = MaxControlBits'(u_dut.u_out.u_control.u_copy2.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_out.u_control.u_copy2.value_q = value;
+        release u_dut.u_out.u_control.u_copy2.value_q;
+      end
+    endcase
+    control_hits[phase][place]++;
+    control_flips++;
+  endtask
+
+  // bit of a beat for a storage place, a data place drawing its bit inside the segment
+  function automatic int unsigned store_bit(int unsigned place);
+    if (place < HeaderBits) begin
+      return ZMax + place;
+    end else if (place == HeaderBits) begin
+      return BeatBits - 1;
+    end else if (place < HeaderBits + 1 + OutSegs) begin
+      return (place - HeaderBits - 1) * SegBits + $urandom_range(0, SegBits - 1);
+    end
+    return ZMax + HeaderBits + (place - HeaderBits - 1 - OutSegs);
+  endfunction
+
+  task flip_entry(int unsigned entry, int unsigned bit_index);
+    beat_bits_t value;
+    case (entry)
+      0: begin
+        value = u_dut.u_out.u_fifo.storage_q[0];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[0] = value;
+        release u_dut.u_out.u_fifo.storage_q[0];
+      end
+      1: begin
+        value = u_dut.u_out.u_fifo.storage_q[1];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[1] = value;
+        release u_dut.u_out.u_fifo.storage_q[1];
+      end
+      2: begin
+        value = u_dut.u_out.u_fifo.storage_q[2];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[2] = value;
+        release u_dut.u_out.u_fifo.storage_q[2];
+      end
+      default: begin
+        value = u_dut.u_out.u_fifo.storage_q[3];
+        value[bit_index] = ~value[bit_index];
+        force u_dut.u_out.u_fifo.storage_q[3] = value;
+        release u_dut.u_out.u_fifo.storage_q[3];
+      end
+    endcase
+  endtask
+
+  // one entry flip, into a held entry when asked and one is held, else into a free one
+  int unsigned store_place[2] = '{0, 0};
+
+  task flip_store(bit want_held);
+    int unsigned count;
+    int unsigned first;
+    int unsigned entry;
+    int unsigned held;
+    count = int'(u_dut.u_out.u_fifo.count_q);
+    first = int'(u_dut.u_out.u_fifo.rd_ptr_q.index);
+    held  = want_held && count > 0 && !held_pending;
+    if (!held && count >= 4) begin
+      return;
+    end
+    if (held) begin
+      entry = (first + $urandom_range(0, count - 1)) % 4;
+      entry_held_hits[entry]++;
+      held_pending = 1'b1;
+      if (store_place[1] <= HeaderBits) begin
+        held_header_flips++;
+      end else begin
+        held_bits_flips++;
+      end
+      if (out_state() == 2) begin
+        held_drain_flips++;
+      end
+    end else begin
+      entry = (first + count + $urandom_range(0, 3 - count)) % 4;
+    end
+    flip_entry(entry, store_bit(store_place[held]));
+    store_hits[held][store_place[held]]++;
+    store_flips[held]++;
+    store_place[held] = (store_place[held] + 1) % StorePlaces;
+  endtask
+
+  initial begin
+    int unsigned place[3];
+    int unsigned skip;
+    bit          drain_held;
+    place      = '{0, 0, 0};
+    drain_held = 1'b1;
+    store_flips = '{0, 0};
+    control_bits = $bits(u_dut.u_out.control);
+    if ($bits(u_dut.g_buf[0].u_ram.rd_data_o) != BufWordBits) begin
+      $fatal(1, "codeword buffer words are %0d bits, expected %0d",
+             $bits(u_dut.g_buf[0].u_ram.rd_data_o), BufWordBits);
+    end
+    if ($bits(u_dut.u_out.u_fifo.storage_q[0]) != BeatBits || control_bits > MaxControlBits) begin
+      $fatal(1, "output stage layout: %0d beat bits, expected %0d, %0d control bits",
+             $bits(u_dut.u_out.u_fifo.storage_q[0]), BeatBits, control_bits);
+    end
+    wait (rst_n === 1'b0);
+    // a flipped entry at the head breaks the fifo's own stability rule on purpose
+    if (out_upsets) begin
+      $assertoff(0, u_dut.u_out.u_fifo.a_out_stable);
+    end
+    wait (rst_n === 1'b1);
+    while (out_upsets) begin
+      // reading, control bits on consecutive cycles, then a free and a held entry
+      skip = $urandom_range(0, 12);
+      do begin
+        @(negedge clk);
+      end while (!(out_state() == 1 && cw_next >= 2 + skip));
+      for (int i = 0; i < 6 && out_state() == 1; i++) begin
+        flip_control(PhaseRead, place[PhaseRead]);
+        place[PhaseRead] = (place[PhaseRead] + 1) % control_bits;
+        @(negedge clk);
+      end
+      if (out_state() == 1) begin
+        flip_store(1'b0);
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
+      if (out_state() == 1) begin
+        flip_store(1'b1);
+      end
+
+      // draining, held and free entries in turn
+      do begin
+        @(negedge clk);
+      end while (out_state() != 2);
+      for (int i = 0; i < 3 && out_state() == 2; i++) begin
+        flip_control(PhaseDrain, place[PhaseDrain]);
+        place[PhaseDrain] = (place[PhaseDrain] + 1) % control_bits;
+        @(negedge clk);
+      end
+      if (out_state() == 2) begin
+        flip_store(drain_held);
+        drain_held = !drain_held;
+      end
+
+      // idle or waiting on the finish record, every entry free
+      do begin
+        @(negedge clk);
+      end while (!(out_state() inside {0, 3}));
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      for (int i = 0; i < 4 && out_state() inside {0, 3}; i++) begin
+        flip_control(PhaseIdle, place[PhaseIdle]);
+        place[PhaseIdle] = (place[PhaseIdle] + 1) % control_bits;
+        @(negedge clk);
+      end
+      if (out_state() inside {0, 3}) begin
+        flip_store(1'b1);
+      end
+    end
+  end
+
+  // each output stage event must leave err_o at the next edge with its own flags
+  logic [2:0] out_events_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && out_events_q[0] && !(err.valid && err.corrected && err.kind == FaultParity)) begin
+      $error("withheld beat without a corrected parity event");
+      errors++;
+    end
+    if (rst_n && out_events_q[1] && !(err.valid && err.uncorrectable && err.kind == FaultParity)) begin
+      $error("marked beat without an uncorrectable parity event");
+      errors++;
+    end
+    if (rst_n && out_events_q[2] && !(err.valid && err.corrected)) begin
+      $error("control mismatch without a corrected event");
+      errors++;
+    end
+    out_events_q <= '0;
+    if (rst_n) begin
+      out_events_q <= {u_dut.u_out.control_mismatch_o, u_dut.u_out.bits_error_o,
+                       u_dut.u_out.header_error_o};
+    end
+    if (rst_n && u_dut.u_out.header_error_o) begin
+      header_errors++;
+      held_pending = 1'b0;
+    end
+    if (rst_n && u_dut.u_out.bits_error_o) begin
+      bits_errors++;
+      held_pending = 1'b0;
+    end
+    if (rst_n && u_dut.u_out.control_mismatch_o) begin
+      control_mismatches++;
+    end
+    if (out_upsets && rst_n && err.valid && !(err.kind inside {FaultTmr, FaultParity})) begin
+      $error("event of kind %0d in an output stage upset run", err.kind);
+      errors++;
+    end
+  end
+
   initial begin
     wait (rst_n === 1'b0);
     wait (rst_n === 1'b1);
@@ -674,6 +949,46 @@ module tb;
       end
       $display("output fifo: %0d flips (%0d at the finish record), %0d restarts seen",
                fifo_flips, finish_flips, fifo_restarts);
+    end
+    if (out_upsets) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        for (int i = 0; i < control_bits; i++) begin
+          if (control_hits[phase][i] == 0) begin
+            $error("control bit %0d was never flipped in phase %0d", i, phase);
+            errors++;
+          end
+        end
+      end
+      for (int held = 0; held < 2; held++) begin
+        for (int i = 0; i < StorePlaces; i++) begin
+          if (store_hits[held][i] == 0) begin
+            $error("entry place %0d was never flipped %s", i, held ? "held" : "free");
+            errors++;
+          end
+        end
+      end
+      for (int i = 0; i < 4; i++) begin
+        if (entry_held_hits[i] == 0) begin
+          $error("entry %0d was never flipped while it held a beat", i);
+          errors++;
+        end
+      end
+      if (header_errors != held_header_flips || bits_errors != held_bits_flips ||
+          held_drain_flips == 0 || fifo_restarts == 0 || marked_retries == 0 ||
+          marked_retries > bits_errors || retried != marked_retries) begin
+        $error("output entries: %0d held header flips gave %0d withheld beats and %0d restarts, %0d held data flips gave %0d marked beats and %0d retries of %0d, %0d held draining",
+               held_header_flips, header_errors, fifo_restarts, held_bits_flips, bits_errors,
+               marked_retries, retried, held_drain_flips);
+        errors++;
+      end
+      if (control_mismatches != control_flips) begin
+        $error("output control: %0d flips gave %0d mismatches", control_flips,
+               control_mismatches);
+        errors++;
+      end
+      $display("output stage: %0d control flips, %0d held and %0d free entry flips (%0d held draining), %0d restarts, %0d retries",
+               control_flips, store_flips[1], store_flips[0], held_drain_flips, fifo_restarts,
+               marked_retries);
     end
     $display("%0d cases, %0d columns checked, %0d retries, %0d flips, %0d corrected, %0d table flips, %0d cycles",
              num_cases, checked_cols, retried, flips, corrected, tmr_flips, cycle);
