@@ -508,7 +508,9 @@ machine, on the RTL before job control held encode input during a decode
 load, a change of a few gates) and the merged netlist failed on
 ``u_ports.u_state.u_copy0`` (on the RTL of this release). The
 ``mnc_fault`` rows of the table are from the RTL before the port
-register.
+register. On job control's RTL of this release, ``mnc_fault`` passed its
+kept check in 1,561 seconds (two eqy jobs) and its merged check failed on
+``u_log.u_state.u_copy0`` after 38 minutes, each run alone.
 
 On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
 ``u_log`` and ``u_stats`` with the partition of the outputs, because they

@@ -43,8 +43,11 @@ Features not built
   timing changes that followed (unload choice from the voted slots, region
   stride in the job context, watchdog trip test, retry counts of the stage
   reports), ``mnc_fault_wdog`` and ``mnc_fault_dispatch`` passed both
-  checks again, and ``mnc_fault`` passed its merged check. The kept check of ``mnc_fault`` was not run on that RTL,
-  because it takes more than an hour. ``make
+  checks again, and ``mnc_fault`` passed its merged check. On that RTL, which is job
+  control's RTL in this release, the kept check of ``mnc_fault`` then
+  passed in 28 minutes (two eqy jobs) and its merged check failed on
+  ``u_log.u_state.u_copy0`` as it must (38 minutes), each run alone beside
+  other work. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,

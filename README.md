@@ -154,7 +154,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | no figure on this release: the coverage build stops every test at time zero (see doc/known_issues.rst); the previous release gave 94.1 % lines and 91.0 % branches | `make coverage-ci` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers pass both checks and `mnc_fault` passes its merged check, while its kept check is not proved (not finished after 72 minutes on the RTL before the timing changes, not run since) | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
