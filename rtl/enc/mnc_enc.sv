@@ -91,19 +91,51 @@ module mnc_enc
     );
   end
 
-  logic [1:0] abort_q;
-  logic       awake_q;
+  // control registers, voted
+  typedef struct packed {
+    logic               done_valid;
+    done_t              done;
+    logic               core_buf;
+    logic               out_buf;
+    logic               core_bg;
+    logic [NumBufs-1:0] rd_en;
+    logic [1:0]         abort_job;
+    logic               awake;
+  } control_t;
 
-  // inputs are refused in reset and in the first cycle after it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_q <= '0;
-      awake_q <= 1'b0;
-    end else begin
-      abort_q <= abort_job_i;
-      awake_q <= 1'b1;
-    end
-  end
+  control_t control;
+  control_t control_next;
+  logic     control_mismatch;
+
+  mnc_tmr_reg #(
+    .T(control_t)
+  ) u_control (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (control_next),
+    .q_o       (control),
+    .mismatch_o(control_mismatch)
+  );
+
+  logic [1:0]         abort_q;
+  logic               awake_q;
+  logic               done_valid_q;
+  done_t              done_q;
+  logic               core_buf_q;
+  logic               out_buf_q;
+  logic               core_bg_q;
+  logic [NumBufs-1:0] rd_en_q;
+  logic [NumBufs-1:0] buf_rd_en;
+
+  assign abort_q      = control.abort_job;
+  assign awake_q      = control.awake;
+  assign done_valid_q = control.done_valid;
+  assign done_q       = control.done;
+  assign core_buf_q   = control.core_buf;
+  assign out_buf_q    = control.out_buf;
+  assign core_bg_q    = control.core_bg;
+  assign rd_en_q      = control.rd_en;
 
   // engines
   logic                core_start;
@@ -117,7 +149,6 @@ module mnc_enc
   logic                core_wr_en;
   logic [ColWidth-1:0] core_wr_col;
   col_bits_t           core_wr_data;
-  logic                core_buf_q;
   logic                out_start;
   logic                out_idle;
   logic                out_finish_valid;
@@ -130,7 +161,6 @@ module mnc_enc
   logic                out_control_mismatch;
   logic                out_rd_en;
   logic [ColWidth-1:0] out_rd_col;
-  logic                out_buf_q;
   col_bits_t           [NumBufs-1:0] rd_data;
   logic [NumBufs-1:0][NumSegs-1:0]   rd_parity;
   logic                [NumBufs-1:0] rd_corrected;
@@ -204,8 +234,6 @@ module mnc_enc
   assign resend_start = cmd_fire && !cmd_drop && cmd_match == '0;
 
   // done record, the finished delivery ahead of a failed encode
-  logic  done_valid_q;
-  done_t done_q;
   logic  core_drop;
   logic  out_drop;
   logic  out_to_done;
@@ -223,39 +251,39 @@ module mnc_enc
   assign core_result_ready = core_result_valid && (core_drop || core_to_out || core_to_done);
   assign out_start         = core_to_out || resend_start;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
-      core_buf_q   <= 1'b0;
-      out_buf_q    <= 1'b0;
-    end else begin
-      if (done_valid_o && done_ready_i) begin
-        done_valid_q <= 1'b0;
-      end
-      if (out_to_done) begin
-        done_valid_q  <= 1'b1;
-        done_q        <= '0;
-        done_q.job    <= entry[out_buf_q].job;
-        done_q.cb     <= entry[out_buf_q].cb;
-        done_q.status <= out_lost ? StageRetry : StageOk;
-        done_q.kind   <= out_kind;
-      end else if (core_to_done) begin
-        done_valid_q  <= 1'b1;
-        done_q        <= '0;
-        done_q.job    <= entry[core_buf_q].job;
-        done_q.cb     <= entry[core_buf_q].cb;
-        done_q.status <= core_status;
-        done_q.kind   <= core_kind;
-      end
-      if (core_start) begin
-        core_buf_q <= cmd_buf;
-      end
-      if (resend_start) begin
-        out_buf_q <= sent_buf;
-      end else if (out_start) begin
-        out_buf_q <= core_buf_q;
-      end
+  // control updates
+  always_comb begin
+    control_next           = control;
+    control_next.abort_job = abort_job_i;
+    // inputs are refused in reset and in the first cycle after it
+    control_next.awake     = 1'b1;
+    control_next.rd_en     = buf_rd_en;
+    if (done_valid_o && done_ready_i) begin
+      control_next.done_valid = 1'b0;
+    end
+    if (out_to_done) begin
+      control_next.done_valid  = 1'b1;
+      control_next.done        = '0;
+      control_next.done.job    = entry[out_buf_q].job;
+      control_next.done.cb     = entry[out_buf_q].cb;
+      control_next.done.status = out_lost ? StageRetry : StageOk;
+      control_next.done.kind   = out_kind;
+    end else if (core_to_done) begin
+      control_next.done_valid  = 1'b1;
+      control_next.done        = '0;
+      control_next.done.job    = entry[core_buf_q].job;
+      control_next.done.cb     = entry[core_buf_q].cb;
+      control_next.done.status = core_status;
+      control_next.done.kind   = core_kind;
+    end
+    if (core_start) begin
+      control_next.core_buf = cmd_buf;
+      control_next.core_bg  = cmd_i.bg;
+    end
+    if (resend_start) begin
+      control_next.out_buf = sent_buf;
+    end else if (out_start) begin
+      control_next.out_buf = core_buf_q;
     end
   end
 
@@ -338,16 +366,6 @@ module mnc_enc
     .wr_data_o         (core_wr_data)
   );
 
-  logic core_bg_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_bg_q <= 1'b0;
-    end else if (core_start) begin
-      core_bg_q <= cmd_i.bg;
-    end
-  end
-
   mnc_enc_out #(
     .Cfg    (Cfg),
     .col_t  (col_t),
@@ -400,8 +418,6 @@ module mnc_enc
   end
 
   // codeword buffers
-  logic [NumBufs-1:0] rd_en_q;
-
   // a single flipped data bit has its position as syndrome, never zero or a power of two
   function automatic logic data_position(logic [SegHamming-1:0] syndrome);
     return syndrome != '0 && (syndrome & (syndrome - 1'b1)) != '0 &&
@@ -498,14 +514,7 @@ module mnc_enc
 
     assign rd_corrected[b]     = rd_en_q[b] && seg_corrected != '0;
     assign rd_uncorrectable[b] = rd_en_q[b] && seg_uncorrectable != '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_en_q[b] <= 1'b0;
-      end else begin
-        rd_en_q[b] <= rd_en;
-      end
-    end
+    assign buf_rd_en[b]        = rd_en;
   end
 
   // error events, merged into one a cycle
@@ -516,7 +525,8 @@ module mnc_enc
   logic               lost_event;
   logic [NumBufs-1:0] buf_event;
 
-  assign control_upset = entry_mismatch != '0 || out_fifo_error || out_control_mismatch;
+  assign control_upset = entry_mismatch != '0 || control_mismatch || out_fifo_error ||
+      out_control_mismatch;
   assign lost_event    = rd_uncorrectable != '0 || out_bits_error;
   assign buf_event     = rd_corrected | rd_uncorrectable | entry_mismatch;
 
