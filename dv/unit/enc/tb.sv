@@ -101,6 +101,7 @@ module tb;
   bit           upsets;
   bit           fifo_upsets;
   bit           out_upsets;
+  bit           reg_upsets;
   bit           perf;
   bit           selfcheck;
 
@@ -160,6 +161,7 @@ module tb;
     upsets      = $test$plusargs("upsets");
     fifo_upsets = $test$plusargs("fifo_upsets");
     out_upsets  = $test$plusargs("out_upsets");
+    reg_upsets  = $test$plusargs("reg_upsets");
     perf      = $test$plusargs("perf");
     selfcheck = $test$plusargs("selfcheck");
   end
@@ -863,6 +865,94 @@ module tb;
     end
   end
 
+  // Single flips of the voted control registers, each bit in turn in one copy while a block
+  // is read, while it drains, while the output stage is idle and while a done record waits.
+  // Every flip must be masked and give exactly one corrected voting event.
+  localparam int unsigned PhaseDone = 3;
+  localparam int unsigned MaxRegBits = 128;
+
+  int unsigned reg_bits;
+  int unsigned reg_flips = 0;
+  int unsigned reg_mismatches = 0;
+  int unsigned reg_hits[4][MaxRegBits];
+
+  function automatic int unsigned reg_phase();
+    if (done_valid) begin
+      return PhaseDone;
+    end
+    case (out_state())
+      1: return PhaseRead;
+      2: return PhaseDrain;
+      default: return PhaseIdle;
+    endcase
+  endfunction
+
+  task flip_reg(int unsigned phase, int unsigned place);
+    logic [MaxRegBits-1:0] value;
+    case (reg_flips % 3)
+      0: begin
+        value = MaxRegBits'(u_dut.u_control.u_copy0.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_control.u_copy0.value_q = value;
+        release u_dut.u_control.u_copy0.value_q;
+      end
+      1: begin
+        value = MaxRegBits'(u_dut.u_control.u_copy1.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_control.u_copy1.value_q = value;
+        release u_dut.u_control.u_copy1.value_q;
+      end
+      default: begin
+        value = MaxRegBits'(u_dut.u_control.u_copy2.value_q);
+        value[place] = ~value[place];
+        force u_dut.u_control.u_copy2.value_q = value;
+        release u_dut.u_control.u_copy2.value_q;
+      end
+    endcase
+    reg_hits[phase][place]++;
+    reg_flips++;
+  endtask
+
+  initial begin
+    int unsigned place[4];
+    int unsigned phase;
+    place    = '{0, 0, 0, 0};
+    reg_bits = $bits(u_dut.control);
+    if (reg_bits > MaxRegBits) begin
+      $fatal(1, "%0d control register bits, at most %0d flipped", reg_bits, MaxRegBits);
+    end
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    while (reg_upsets && cw_case < num_cases) begin
+      // a done record waits only a cycle or two, so it takes a flip on every cycle
+      @(negedge clk);
+      phase = reg_phase();
+      if (phase == PhaseDone || $urandom_range(0, 2) == 0) begin
+        flip_reg(phase, place[phase]);
+        place[phase] = (place[phase] + 1) % reg_bits;
+      end
+    end
+  end
+
+  logic reg_mismatch_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (reg_upsets && rst_n) begin
+      if (u_dut.control_mismatch) begin
+        reg_mismatches++;
+      end
+      if (reg_mismatch_q && !(err.valid && err.corrected && err.kind == FaultTmr)) begin
+        $error("control register mismatch without a corrected voting event");
+        errors++;
+      end
+      if (err.valid && !(err.corrected && err.kind == FaultTmr)) begin
+        $error("event of kind %0d in a control register upset run", err.kind);
+        errors++;
+      end
+    end
+    reg_mismatch_q <= rst_n && u_dut.control_mismatch;
+  end
+
   // each output stage event must leave err_o at the next edge with its own flags
   logic [2:0] out_events_q = '0;
 
@@ -989,6 +1079,22 @@ module tb;
       $display("output stage: %0d control flips, %0d held and %0d free entry flips (%0d held draining), %0d restarts, %0d retries",
                control_flips, store_flips[1], store_flips[0], held_drain_flips, fifo_restarts,
                marked_retries);
+    end
+    if (reg_upsets) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        for (int i = 0; i < reg_bits; i++) begin
+          if (reg_hits[phase][i] == 0) begin
+            $error("control register bit %0d was never flipped in phase %0d", i, phase);
+            errors++;
+          end
+        end
+      end
+      if (reg_mismatches != reg_flips || tmr_events != reg_flips) begin
+        $error("control registers: %0d flips gave %0d mismatches and %0d voting events",
+               reg_flips, reg_mismatches, tmr_events);
+        errors++;
+      end
+      $display("control registers: %0d flips over %0d bits", reg_flips, reg_bits);
     end
     $display("%0d cases, %0d columns checked, %0d retries, %0d flips, %0d corrected, %0d table flips, %0d cycles",
              num_cases, checked_cols, retried, flips, corrected, tmr_flips, cycle);
