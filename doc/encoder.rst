@@ -74,6 +74,13 @@ buffer holds its ``job`` and ``cb`` and the engine is idle, so a command may
 arrive before its block has been loaded. One buffer can load while the
 other is encoded or sent.
 
+The unit's other control registers are held in a second voted register:
+the waiting done record and its valid flag, the buffers handed to the
+encoding and sending engines, the base graph of the block being encoded,
+the read enable of each buffer, the registered ``abort_job_i`` and the
+flag that ends the first cycle after reset. An upset there is outvoted and
+reported as a corrected ``FaultTmr`` event.
+
 Encoding
 ~~~~~~~~
 
@@ -480,6 +487,7 @@ site                             effect of one upset
 ================================ =================================================
 codeword buffer word             corrected on the next read
 encoder buffer table             outvoted, ``FaultTmr`` event
+encoder control registers        outvoted, ``FaultTmr`` event
 encoder output stage control     outvoted, ``FaultTmr`` event
 encoder output FIFO count and    block sent again from column 2, ``FaultTmr``
 pointers                         event
@@ -544,7 +552,7 @@ double the rate matcher's flops and cells.
 ================ ========= ========= ================
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
-``mnc_enc``      71,462    9,615     3.14
+``mnc_enc``      71,786    9,670     3.14
 ``mnc_ratmatch`` 83,385    9,173     2.86
 ================ ========= ========= ================
 
@@ -559,9 +567,11 @@ request address sum, and 1.54 ns on the fill's take. Those two paths now
 have 7.13 ns and 8.44 ns, and the worst path runs through the
 stream reader's position update.
 
-The encoder's row is a run with the voted output stage and the parity of
-its FIFO beats. The run before them gave 3.18 ns in 70,402 cells with
-9,499 flops. In both the worst path runs from a codeword buffer macro
+The encoder's row is a run with the voted output stage, the parity of its
+FIFO beats and the voted control registers of the unit. The run without
+the last gave 3.14 ns in 71,462 cells with 9,615 flops, and the run before
+the output stage changes gave 3.18 ns in 70,402 cells with 9,499 flops. In
+all three the worst path runs from a codeword buffer macro
 through the SECDED decoder into the data of the output FIFO. A run that
 differed only in the check of a leaving beat gave 2.82 ns, on the header
 parity that the uncorrectable flag enters last, and a run with the segment
@@ -612,6 +622,11 @@ test                               content
                                    end the delivery with ``StageRetry`` and ``FaultParity``, after
                                    which the block is encoded again, a free flip must change nothing,
                                    and every control flip must give a corrected event
+``enc@reg_upset``                  the blocks of ``enc@1`` with every bit of the unit's voted control
+                                   register flipped in one copy while a block is read, while it
+                                   drains, while the output stage is idle and while a done record
+                                   waits; every flip must leave the columns and done records
+                                   unchanged and give exactly one corrected ``FaultTmr`` event
 ``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
                                    rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
                                    delivery that is filled again, a delivery cut short and started
