@@ -38,6 +38,8 @@ State classes
 unit              state class                              protection          effect of one upset               test
 ================= ======================================== =================== ================================= ==========================================
 every unit        RAM words                                SECDED              corrected, or flagged and retried ``seu``, ``upset_reach``, unit tests
+every unit        FIFO count and pointers (``mnc_fifo``)   count against       FIFO emptied, its entries         ``common_blocks``, ``upset_fifo_KEY``,
+                                                           pointer distance    counted lost (see below)          ``upset_enc_fifo_idle``
 ``mnc_top``       reset synchronizer                       three chains,       masked                            ``upset_rst_sync``
                                                            voted release
 ``mnc_regs``      configuration registers                  voting              masked, counted                   ``upset_cfg``, ``upset_class_regs_cfg``
@@ -92,7 +94,13 @@ every unit        RAM words                                SECDED              c
 ``mnc_crc``       encode input stage (CRC attach)          voting, two CRC     block read again                  ``crcattach@upset``, ``codec_upset``,
                                                            copies, parity                                        ``codec_tbin_retry``
 ``mnc_enc``       codeword buffers, buffer table           SECDED, voting      corrected or masked               ``enc@retry_upset``, ``codec_upset``
+``mnc_enc``       buffer selects, done record, read        voting              masked, counted                   ``enc@reg_upset``
+                  enables, abort and wake-up registers
 ``mnc_enc``       accumulators and parity solve            H·c check           block encoded again               ``make enc-selfcheck``, ``codec_enc_retry``
+``mnc_enc``       output stage control                     voting              masked, counted                   ``enc@out_upset``, ``enc_chain@out_upset``
+``mnc_enc``       output FIFO entries                      parity per segment  header: block sent again from     ``enc@out_upset``, ``enc_chain@out_upset``
+                                                           and over the header column 2; bits: column marked,
+                                                                               block encoded again
 ``mnc_ratmatch``  parameters, stream state, sequencing     voting              masked, counted                   ``ratmatch@upset_state``
 ``mnc_ratmatch``  fill, divider, stream reader, packer     two copies          block written again, or filled    ``ratmatch@upset_state``,
                                                                                again from the encoder for the    ``codec_rm_refill``
@@ -107,15 +115,31 @@ CRC stages
 Unprotected state
 -----------------
 
-Every state class of the table above has a check. The count and pointers
-of the encoder's output FIFO (``u_enc.u_out.u_fifo``, an instance of the
-shared ``mnc_fifo``) are not in the table and have no check. A flip there
-while the encoder is idle leaves its output stage wrong until a reset, and
-encode jobs then end FAULT after their retries (see the campaign below).
-The other instances of ``mnc_fifo`` were not examined for this case. The
-known issues list gives the weaknesses of the checks themselves, for
-example the voted control inputs that both copies of the rate-recovery
-split share.
+Every state class of the table above has a check. The shared FIFO
+(``mnc_fifo``) keeps a wrap bit in each pointer, so its count must equal
+the distance of the pointers. One flipped bit of the count or of a pointer
+breaks this, and the FIFO then takes and gives nothing in that cycle,
+raises ``error_o`` and empties itself. Each user treats this as the loss
+of the entries it held:
+
+================================ ===================================================
+FIFO                             reaction to ``error_o``
+================================ ===================================================
+encoder output                   the block's delivery starts again at column 2
+decoder read-out                 in the read-out the decode ends with a retry,
+                                 elsewhere the FIFO held nothing
+CRC output stage                 the emit pass is completed with filler beats and
+                                 repeated
+schedule streams, rate matcher   none needed, because the copy compare sees the lost
+packers                          or late entry and the block is retried
+================================ ===================================================
+
+An error of an empty FIFO loses nothing and is masked. The entries of
+these FIFOs are covered by the checks of their unit: entry parity in the
+read-out and the encoder output, emit parity in the CRC output stage and
+the copy compare in the schedule streams and packers. The known issues
+list gives the weaknesses of the checks themselves, for example the voted
+control inputs that both copies of the rate-recovery split share.
 
 Upset campaign
 --------------

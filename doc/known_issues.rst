@@ -325,17 +325,22 @@ Weaknesses
   ``upset_class_crc_input_limit0``). The lasting-fault end has been seen
   only with a follow-up job that the memory model makes fail with a write
   DECERR, not with damage left in the block.
-* The count and pointers of the encoder's output FIFO
-  (``u_enc.u_out.u_fifo``, an instance of the shared ``mnc_fifo``) have
-  no check. In ``make seu-codec SEU_CODEC_RUNS=4`` on e72fb36 a flip of
-  bit 1 of its count at cycle 524,371 of seed 1, during a decode job that
-  ended correct, left the output stage wrong. The next encode job
-  (``bg2_z104_ncb_rv3``) ended FAULT after three retries with 375 output
-  bytes wrong, and the clean follow-up job was wrong too, a lasting fault
-  until a reset. It is the campaign's one miss (1,999 of 2,000). A check
-  of the count against the pointers, with a flush and a retry of the
-  block, has not been built, and the other instances of ``mnc_fifo`` were
-  not examined for this case.
+* The shared FIFO (``mnc_fifo``) checks its count against the distance of
+  its pointers and empties itself on a mismatch, and every user takes its
+  ``error_o`` as the loss of its entries (fault tolerance chapter). In the
+  encoder's output FIFO the reaction withdraws ``cw_valid_o`` without a
+  handshake, which the column stream otherwise never does. In the CRC
+  output stage the beat taken in the cycle of the error carries the stale
+  word at the read pointer, and the repeated emit pass overwrites it. The
+  encoder's output FIFO carries a parity per 128-bit segment and over the
+  header of each beat. The segment parity is derived from the buffer
+  word's check bits and syndrome, not from the corrected bits, and only a
+  simulation assertion (``a_read_parity``) compares the two. The tests
+  that flip FIFO entries switch off the FIFO's ``a_out_stable`` assertion,
+  because a flipped entry at the head breaks it. The miss of ``make
+  seu-codec SEU_CODEC_RUNS=4`` on e72fb36 (a flip of bit 1 of the encoder's
+  output FIFO count while the encoder was idle, which left a lasting
+  fault) is now a directed test (``upset_enc_fifo_idle``).
 * On c9dd64e the campaigns missed four upsets: flips of the checking copy
   of the rate matcher's fill that ended encode jobs with FAULT and no
   retry (two in ``make seu-codec``, one in ``make seu-codec-flops``) and a

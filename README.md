@@ -88,8 +88,9 @@ manager.
   state and reset synchronizer, parity on moving registers, lane-sum checks
   of the decoder's shifters, duplicated transforming stages and error event
   registers, each with a retry from retained input (see
-  `doc/fault_tolerance.rst`). The count and pointers of the encoder's
-  output FIFO are not yet checked.
+  `doc/fault_tolerance.rst`). The shared FIFO checks its count against
+  its pointers and empties itself on a mismatch, which each user takes as
+  the loss of its entries.
 
 Timing closure at 64 MHz and the completed layout are not done yet. Every
 open point is listed in `doc/known_issues.rst`.
