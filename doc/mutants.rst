@@ -30,7 +30,11 @@ after the rate recovery, job control and output stage were rewritten (rows
 48 to 59) and after the DMA control state was triplicated (rows 60 to 65,
 drawn with seed 60 in place of rows 14, 20, 21, 23, 27 and 30). Row 64
 left the table when the grant stage of the DMA delivery was rewritten,
-because its line is gone, and no replacement has been drawn for it yet. Row 51 (a
+because its line is gone, and no replacement has been drawn for it yet.
+Rows 66 and 67 were written by hand, not drawn, for the count check of
+the shared FIFO (a wrap bit that never turns, and a mismatch that does not
+empty the FIFO), because ``rtl/common`` is in no unit of the draw. They run
+as the unit ``common`` against ``common_blocks``. Row 51 (a
 widened pointer register) was proved equivalent with eqy, its widened nets
 left unmatched (``make mutants-equiv-51``). Row 16 (a wider slice on a
 port that keeps the same low bits) was proved equivalent the same way before

@@ -488,7 +488,7 @@ upset_fifo_readout     single flips in the count and pointers of the decoder's r
                        FIFO must raise ``error_o`` after each flip. Every job must end
                        correct, or flagged and retried with a correct clean job after
                        it (recovered rule). WDOG_LIMIT is 2,048 cycles
-upset_fifo_crc_out     the same for the output FIFO of the CRC unit                     fail
+upset_fifo_crc_out     the same for the output FIFO of the CRC unit                     pass
                        (``u_crc.u_out_fifo``, ``+fifo=crc_out``) under the detected
                        rule, so at least one flip in a job must also be flagged or
                        retried
@@ -662,11 +662,11 @@ upset_enc_fifo_idle         bit 1 of the count of the encoder's output FIFO     
                             and one of ``bg1_z64_smoke``. The FIFO must raise ``error_o``,
                             and every job must end correct, or flagged and retried with a
                             correct clean job of its case after it
-upset_enc_fifo_active       ``upset_fifo`` (see ``upset_fifo_readout``) on the encoder's     fail
+upset_enc_fifo_active       ``upset_fifo`` (see ``upset_fifo_readout``) on the encoder's     pass
                             output FIFO (``+fifo=enc_out``) with encode jobs of
                             ``bg2_z104_ncb_rv3``, recovered rule
 codec_upset_fifo_readout    ``upset_fifo_readout`` in the codec build                        pass
-codec_upset_fifo_crc_out    ``upset_fifo_crc_out`` in the codec build                        fail
+codec_upset_fifo_crc_out    ``upset_fifo_crc_out`` in the codec build                        pass
 codec_upset_fifo_sched      ``upset_fifo_sched`` in the codec build                          pass
 codec_upset_fifo_enc_sched  ``upset_fifo`` on both copies of the encoder's schedule stream   pass
                             (``u_sched.g_enc.u_enc_stream``, ``+fifo=enc_sched``) with
@@ -676,26 +676,24 @@ codec_upset_fifo_ratmatch   the same on the packer FIFO of both copies of the ra
                             ``+fifo=ratmatch``)
 =========================== ================================================================ ======
 
-The FIFO tests ran on the RTL of commit 76f9af7, in which the shared FIFO
-checks its count against its pointers and no unit takes its ``error_o``
-yet (``make test ONLY=_fifo_``, seed 1). Every flip raised ``error_o``.
-Every flip in an idle block was followed by a correct job, because the
-FIFO held nothing and empties itself, and this includes
-``upset_enc_fifo_idle``, the place of the codec campaign's miss on
-e72fb36. Every flip in a job of the decoder's read-out FIFO, the schedule
-streams of both kinds and the rate matcher's packers (12 in the
-decode-only build, 28 in the codec build) ended correct with RETRIES 1,
-and those of the streams and packers also with UNCORRECTABLE 1. Each of
-the four flips in the CRC unit's output FIFO ended FAULT after three
-retries, with TB_CRC_OK 0, all 76 output bytes wrong and three
-CRC/WATCHDOG log entries, and the clean job after it was wrong too until
-the block was reset, a lasting fault. In the encoder's output FIFO the
-flips of count bits 1 and 0 and of the write pointer ended OK with 354,
-305 and 100 of the 375 output bytes wrong and nothing counted, and the
-flip of the read pointer's wrap bit ended correct without a flag. The
-failing tests were run once more with the simulator's error limit raised,
-so that every flip of them ran. The ten tests took 6 s to 76 s each (10 s
-to 116 s of CPU), the failing ones stopping at their first miss.
+The FIFO tests were written against the RTL in which the shared FIFO
+first checked its count against its pointers and no unit took its
+``error_o``. There the flips in the CRC unit's output FIFO during a job
+left a lasting fault (FAULT after three retries, and the clean job after
+it wrong until a reset), and those in the encoder's output FIFO ended
+encode jobs OK with 100 to 354 of 375 output bytes wrong. On the RTL of
+this release, in which every user takes the error as the loss of its
+entries (``make test`` on the integration branch, seed 1, half size),
+every FIFO test passes. Every flip raised ``error_o``, and every flip in an
+idle block was followed by a correct job, ``upset_enc_fifo_idle``
+included, the place of the codec campaign's miss on e72fb36. The four
+flips in a job of each FIFO ended correct and counted: in the CRC unit's
+output FIFO with RETRIES 1 (the emit pass repeated), in the decoder's
+read-out FIFO with RETRIES 1 (the decode retried), in the encoder's
+output FIFO with RETRIES 0 and CORRECTED 1 (the delivery restarted at
+column 2), and in the schedule streams and packers with RETRIES 1 and
+UNCORRECTABLE 1. The tests took 12 s to 101 s each (18 s to 147 s of
+CPU) on a loaded machine.
 
 ``make test ONLY=codec_mixed`` measured 349.91 cycles per iteration for
 BG1 Zc 384 alone and 349.16 with encode jobs. The spans contain the load,
@@ -949,6 +947,14 @@ copies. Every live upset showed an X at the presented W beat in its probe,
 and its flip ended with the model's output, CORRECTED 1 and three AW
 bursts against two in the upset-free run. The run took 326 s (206 s of
 CPU) on a loaded machine.
+
+``upset_class_ratrec_wb`` runs 16 draws, all of them in CI (``whole``).
+With the testbench of this release its first eight draws of seed 1 met
+only places that ended correct without a count (three entries of the
+pieces FIFO, three copies of the voted control and two bits of the
+current word ``cur_q``), so the detected rule failed, as it did at half
+size. Of
+the 16 draws one was counted and the other 15 ended correct.
 
 ``upset_class_ratrec_wb`` and ``upset_class_sched_held`` failed on an
 earlier RTL (a write-back funnel byte with no check, and a corrected
