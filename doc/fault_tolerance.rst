@@ -178,7 +178,8 @@ retry where two upsets meet in one word whose data cannot be read again
 emit pass, or a queue word corrected on its first read whose answer
 register is then upset).
 
-The campaigns below ran under this rule on the RTL of commit e72fb36.
+The campaigns below ran under this rule on the RTL of commit e72fb36,
+but for the row of a15d552.
 Counted upsets are correct ones that left a retry, a corrected error, a
 log entry or a TMR mismatch. The last row is ``make seu`` with flop upsets
 only and the full 2,000 draws (``make seu SEU_UPSETS=2000 SEU_RUNS=4
@@ -190,6 +191,7 @@ campaign                                              upsets correct counted ret
 ``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   444     0       0      0
 ``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    300     100     0       0      0
 ``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  1,999   242     0       1      0
+the same on a15d552                                   2,000  2,000   245     0       0      0
 ``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    300     56      0       0      0
 flop upsets only, 2,000 draws, seeds 1 to 4           2,000  2,000   629     0       0      0
 ===================================================== ====== ======= ======= ======= ====== ====
@@ -218,11 +220,23 @@ retries with 375 output bytes wrong, and whose clean follow-up job was
 wrong too. The upset before it, at cycle 524,371 during a decode job, was
 a flip of bit 1 of the count of the encoder's output FIFO
 (``u_enc.u_out.u_fifo.count_q``), which that job did not use and which
-ended correct. The shared FIFO (``mnc_fifo``) has no check of its own, and
-in the encoder's output stage nothing else checks its count or pointers,
-so the flip leaves the stage wrong until a reset. This is the unprotected
-state that the known issues list. ``make seu-codec-flops`` gave 300 of 300,
+ended correct. On that RTL the shared FIFO (``mnc_fifo``) had no check of
+its own, and in the encoder's output stage nothing else checked its count
+or pointers, so the flip left the stage wrong until a reset. The FIFO now
+checks its count (see above), and ``upset_enc_fifo_idle`` repeats this
+flip. ``make seu-codec-flops`` gave 300 of 300,
 148 of them in encode jobs.
+
+On a15d552, whose RTL is that of this release (the FIFO count check
+with every user's reaction and the voted encoder registers),
+``make seu-codec SEU_CODEC_RUNS=4`` gave 2,000 of 2,000 (100.00 %). 1,001
+of its upsets met encode jobs and 212 landed in flops, and 14 more met an
+unknown bit and were drawn again. By unit the decoder took 1,107 upsets,
+rate recovery 518, the schedule unit 104, the encoder 77, the DMA 60, the
+rate matcher 45, the output stage 31, the register unit 26, the CRC attach
+stage 16 and job control 16. The four runs took 3,734,687 cycles and 114
+minutes beside test and CI runs. The other campaigns of the table were
+not run again on this RTL.
 
 On commit c9dd64e the campaigns missed four upsets under this rule: two
 flips of the checking copy of the rate matcher's fill in ``make

@@ -175,11 +175,11 @@ Other checks not met
   most of them in the codec build. Its time beside the other CI steps has
   not been measured.
 * ``make ci`` does not meet its aim of half an hour on the two cores of
-  the CI machine. ``.ci/run`` on a fresh clone of commit e72fb36 with an
-  empty HOME and a bare PATH, on 8 cores beside synthesis and upset
-  campaigns at low priority, took 35 minutes and ended 286 passed, 0
-  failed. Its 246 tests took 200 CPU minutes (1,659 s of wall time at 8
-  jobs), so two cores need well over an hour for the tests alone. The
+  the CI machine. ``.ci/run`` on a fresh clone of commit 086650c with an
+  empty HOME and a bare PATH, on 8 cores beside an upset campaign at low
+  priority, took 32 minutes and ended 307 passed, 0 failed. Its 265 tests
+  took 222 CPU minutes (1,770 s of wall time at 8 jobs), so two cores
+  need well over an hour for the tests alone. The
   campaigns run at half size there, and lint, elab, formal and the mutants
   run beside the tests. The largest shares are the codec tests, the
   rate-recovery live class runs and the upset tests of this release.

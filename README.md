@@ -146,7 +146,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.16 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 444 of the correct ones counted; 300 of 300 with flops only, and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`); on e72fb36 | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
-| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 1,999 of 2,000 (99.95 %), 999 in encode jobs, one miss (a lasting fault after a flip of the encoder's output FIFO count, which has no check), 242 of the correct ones counted; 300 of 300 with flops only; on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (the RTL of this release); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.28 dB (fit 0.29 dB), present convergence rule, 66 and 106 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.35 dB (fit 0.35 dB), present convergence rule, 86 and 73 block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
