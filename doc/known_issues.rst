@@ -84,7 +84,12 @@ Missed targets
   endpoints (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``, the same for
   ``mnc_dec``), so most of the whole-build loss of job control comes from
   its place in the build. The decoder gave -2.41 ns in a whole build of
-  its own branch and -4.10 ns here on the same decoder RTL. Rate
+  its own branch and -4.10 ns here on the same decoder RTL. With the
+  read-out FIFO's error taken into the read-out check, the decoder alone
+  gave -1.75 ns (690 failing endpoints) before and -3.05 ns (476 failing,
+  total -170 ns) after the change, worst from the block state into the
+  iteration scaling register, a path the change does not touch. The
+  read-out FIFO's own endpoints keep at least 2.04 ns. Rate
   recovery alone fails only at its decoder read ports, by 0.95 ns against
   their 6 ns output delay, and meets the clock in the build.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
