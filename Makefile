@@ -7,6 +7,8 @@ TESTS      ?= dv/tests.list
 ONLY       ?=
 TEST_TIMES ?= dv/tests.times
 UPSETS_DIVIDE ?= 1
+# set to run the CI share of the list (no noci tests, ci:N upsets)
+CI_SHARE   ?=
 JOBS       ?= $(shell nproc)
 PYTHON     ?= python3
 
@@ -66,7 +68,7 @@ vectors:
 
 test: vectors
 	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" \
-	  --times $(TEST_TIMES) --upsets-divide $(UPSETS_DIVIDE)
+	  --times $(TEST_TIMES) --upsets-divide $(UPSETS_DIVIDE) $(if $(CI_SHARE),--ci)
 
 # the upset campaigns alone, with every upset that the list gives them
 campaigns: vectors
@@ -95,7 +97,7 @@ ci:
 	  done ) & side=$$!; \
 	for step in test mutants; do \
 	  start=$$(date +%s); \
-	  if [ $$step = mutants ]; then setting="SIM_CACHE="; else setting="UPSETS_DIVIDE=$(CI_UPSETS_DIVIDE)"; fi; \
+	  if [ $$step = mutants ]; then setting="SIM_CACHE="; else setting="UPSETS_DIVIDE=$(CI_UPSETS_DIVIDE) CI_SHARE=1"; fi; \
 	  $(MAKE) --no-print-directory $$step $$setting 2>&1 | tee $(BUILD)/ci/$$step.log; \
 	  tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -n 1); \
 	  if [ -z "$$tally" ]; then \

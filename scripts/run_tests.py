@@ -5,7 +5,8 @@ Tests start longest first, by the CPU seconds in the duration table, so that
 no long test starts last. Tests missing from the table start first.
 --upsets-divide K runs every upset campaign (a test with +upsets=N) with N/K
 upsets, rounded up, except the tests marked whole, and --campaigns selects
-those tests alone.
+those tests alone. --ci runs the CI share of the list: tests marked noci are
+left out, and a test marked ci:N runs N upsets there.
 """
 
 import argparse
@@ -32,10 +33,15 @@ def parse_list(path):
             rest = fields[4:]
             known = "known" in rest
             whole = "whole" in rest
+            noci = "noci" in rest
             random_start = next((word.split(":", 1)[1] for word in rest if word.startswith("random:")), "")
-            args = [word for word in rest if word not in ("known", "whole") and not word.startswith("random:")]
-            tests.append(dict(name=name, filelist=filelist, top=top, seed=seed,
-                              args=args, known=known, whole=whole, random=random_start))
+            ci_upsets = next((word.split(":", 1)[1] for word in rest if word.startswith("ci:")), "")
+            if ci_upsets and not ci_upsets.isdigit():
+                sys.exit(f"{path}:{number}: ci:N takes a number of upsets")
+            args = [word for word in rest if word not in ("known", "whole", "noci")
+                    and not word.startswith(("random:", "ci:"))]
+            tests.append(dict(name=name, filelist=filelist, top=top, seed=seed, args=args, known=known,
+                              whole=whole, noci=noci, ci_upsets=ci_upsets, random=random_start))
     return tests
 
 
@@ -62,6 +68,10 @@ def write_times(path, times):
         handle.write("# and the entries not yet measured that way are wall times of a full run at 8 jobs\n")
         for name in sorted(times, key=lambda name: (-times[name], name)):
             handle.write(f"{name:40s} {times[name]:8.1f}\n")
+
+
+def set_upsets(args, count):
+    return [f"+upsets={count}" if word.startswith("+upsets=") else word for word in args]
 
 
 def divide_upsets(args, divide):
@@ -126,6 +136,7 @@ def main():
     parser.add_argument("--merge", default="", help="enter the times of a run into the table, and run nothing")
     parser.add_argument("--upsets-divide", type=int, default=1, help="campaigns run 1/K of their upsets")
     parser.add_argument("--campaigns", action="store_true", help="only the tests with +upsets=N")
+    parser.add_argument("--ci", action="store_true", help="the CI share: no noci tests, ci:N upsets")
     arguments = parser.parse_args()
 
     if arguments.merge:
@@ -154,8 +165,14 @@ def main():
         tests = [test for test in tests if any(word.startswith("+upsets=") for word in test["args"])]
     if arguments.upsets_divide < 1:
         sys.exit("--upsets-divide must be 1 or more")
+    if arguments.ci:
+        tests = [test for test in tests if not test["noci"]]
     for test in tests:
-        if not test["whole"]:
+        if arguments.ci and test["ci_upsets"]:
+            if not any(word.startswith("+upsets=") for word in test["args"]):
+                sys.exit(f"{test['name']}: ci:N is given but the test has no +upsets=N")
+            test["args"] = set_upsets(test["args"], test["ci_upsets"])
+        elif not test["whole"]:
             test["args"] = divide_upsets(test["args"], arguments.upsets_divide)
     if not tests:
         sys.exit("no test selected")
