@@ -134,6 +134,7 @@ endtask
 // model's cycle model
 class dec_paths_expect;
   string       label;
+  bit          bg;
   int unsigned limit;
   int unsigned iterations;
   int unsigned fresh   [$];
@@ -146,6 +147,8 @@ endclass
 dec_paths_expect dec_paths_queue[$];
 int unsigned     dec_paths_seen;
 int unsigned     dec_paths_sample[6];
+int unsigned     dec_paths_worst[2];
+int unsigned     dec_paths_counted[2];
 
 function automatic void check_dec_paths(input int unsigned sample[6]);
   dec_paths_expect expect_item;
@@ -164,9 +167,15 @@ function automatic void check_dec_paths(input int unsigned sample[6]);
   text = $sformatf("%0d cycles, reads %0d fresh, %0d forwarded, %0d residue, %0d stalled",
                    sample[5], sample[1], sample[2], sample[3], sample[4]);
   $display("decoder paths %s iteration %0d: %s%s", expect_item.label, sample[0], text,
-           (expect_item.limit != 0 && t > 0) ?
-           $sformatf(", limit %0d %s", expect_item.limit,
-                     sample[5] <= expect_item.limit ? "met" : "missed") : "");
+           (expect_item.limit != 0) ?
+           $sformatf(", target %0d %s", expect_item.limit,
+                     sample[5] <= expect_item.limit ? "met" : "MISSED") : "");
+  if (expect_item.limit != 0) begin
+    if (dec_paths_counted[expect_item.bg] == 0 || sample[5] > dec_paths_worst[expect_item.bg]) begin
+      dec_paths_worst[expect_item.bg] = sample[5];
+    end
+    dec_paths_counted[expect_item.bg]++;
+  end
   if (sample[1] != expect_item.fresh[t] || sample[2] != expect_item.forward[t] ||
       sample[3] != expect_item.residue[t] || sample[4] != expect_item.stalled[t] ||
       longint'(sample[5]) != expect_item.cycles[t]) begin
@@ -196,8 +205,11 @@ task automatic test_dec_paths();
   mnc_desc_t       desc;
   mnc_tb_job       job;
   dec_paths_expect expect_item;
+  bit              met;
   bring_up(1'b0);
   dec_paths_seen = 0;
+  dec_paths_worst = '{default: 0};
+  dec_paths_counted = '{default: 0};
   iterations = 4;
   for (int bg = 0; bg < 2; bg++) begin
     foreach (sizes[i]) begin
@@ -209,7 +221,8 @@ task automatic test_dec_paths();
       host.push_job(desc, 0, 1'b1, job);
       expect_item = new();
       expect_item.label = $sformatf("BG%0d Zc %0d", bg + 1, sizes[i]);
-      expect_item.limit = (sizes[i] != 384) ? 0 : (bg == 0) ? 395 : 246;
+      expect_item.bg = bg[0];
+      expect_item.limit = (sizes[i] != 384) ? 0 : iteration_budget(bg[0]);
       expect_item.iterations = iterations;
       expect_item.fresh = job.model.dec.seq.num_fresh;
       expect_item.forward = job.model.dec.seq.num_forward;
@@ -224,10 +237,20 @@ task automatic test_dec_paths();
       host.drain(2_000_000);
     end
   end
+
+  // worst iteration of the decoder's counts at Zc 384, both base graphs printed first
+  met = 1'b1;
+  for (int bg = 0; bg < 2; bg++) begin
+    met &= judge_figure($sformatf("cycles per iteration BG%0d Zc 384, worst of %0d decoder counts",
+                                  bg + 1, dec_paths_counted[bg]), dec_paths_counted[bg] != 0,
+                        real'(dec_paths_worst[bg]), real'(iteration_budget(bg[0])), 1'b1,
+                        "cycles");
+  end
   if (dec_paths_seen != 4 * iterations) begin
     sb.fail($sformatf("decoder counts seen for %0d iterations, expected %0d", dec_paths_seen,
                       4 * iterations));
   end
+  if (!met) sb.fail("cycles per iteration at Zc 384 missed or not measured");
   finish_test();
 endtask
 

@@ -309,7 +309,9 @@ task automatic test_throughput_steady();
   int unsigned only_mode;
   mnc_desc_t   desc;
   mnc_tb_job   jobs[Jobs];
+  bit          met;
   only_mode = 3;
+  met = 1'b1;
   void'($value$plusargs("throughput_mode=%d", only_mode));
   bring_up(1'b1);
   u_mem.set_fixed_latency(100);
@@ -317,6 +319,7 @@ task automatic test_throughput_steady();
   for (int unsigned mode = 0; mode < 3; mode++) begin
     longint unsigned span;
     real             rate;
+    bit              measured;
     if (only_mode < 3 && mode != only_mode) continue;
     host.set_ctrl(1'b0, 1'b1);
     for (int unsigned j = 0; j < Jobs; j++) begin
@@ -335,16 +338,30 @@ task automatic test_throughput_steady();
     host.set_ctrl(1'b1, 1'b1);
     host.drain(8_000_000);
     watch_posts = 1'b0;
-    if (post_cycles.size() != Jobs) begin
-      sb.fail($sformatf("%0d ring writes for %0d records", post_cycles.size(), Jobs));
-      continue;
+    measured = post_cycles.size() == Jobs;
+    if (!measured) begin
+      $display("throughput steady state, %s: %0d ring writes for %0d records", modes[mode],
+               post_cycles.size(), Jobs);
     end
-    span = post_cycles[First+Blocks] - post_cycles[First];
-    rate = real'(Blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(span) / 1.0e6;
-    $display("throughput steady state, %s: %0d blocks, %0.1f cycles per block, %0.1f Mb/s at 64 MHz%s",
-             modes[mode], Blocks, real'(span) / real'(Blocks), rate,
-             mode == 0 ? " (target 160)" : "");
+    foreach (jobs[j]) begin
+      if (measured && (jobs[j].seen == 0 || !ran_iterations(jobs[j], 8))) measured = 1'b0;
+    end
+    span = measured ? post_cycles[First+Blocks] - post_cycles[First] : 0;
+    rate = measured ? real'(Blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(span) / 1.0e6 : 0.0;
+    if (measured) begin
+      $display("throughput steady state, %s: %0d blocks, %0.1f cycles per block, %0.1f Mb/s at 64 MHz",
+               modes[mode], Blocks, real'(span) / real'(Blocks), rate);
+    end
+
+    // only the plain jobs have a target, and a run without a figure fails in every mode
+    if (mode == 0) begin
+      met &= judge_figure("throughput steady state, plain", measured, rate, TargetMbps, 1'b0,
+                          "Mb/s");
+    end else if (!measured) begin
+      met = 1'b0;
+    end
   end
+  if (!met) sb.fail("steady-state throughput missed its target or was not measured");
   finish_test();
 endtask
 

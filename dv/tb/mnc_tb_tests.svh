@@ -716,14 +716,45 @@ task automatic test_dual();
   finish_test();
 endtask
 
+// targets: decoded information rate, and cycles per iteration at Zc 384 of 1.25 cycles an edge
+localparam real TargetMbps = 160.0;
+
+function automatic int unsigned iteration_budget(input bit bg);
+  return (bg == ModelBg1) ? 395 : 246;
+endfunction
+
+// prints a figure beside its target with the verdict, and returns whether the target is met
+function automatic bit judge_figure(input string figure, input bit measured, input real value,
+                                    input real target, input bit at_most, input string unit);
+  string bound;
+  bit    met;
+  bound = $sformatf("%s %0.1f %s", at_most ? "at most" : "at least", target, unit);
+  met = measured && (at_most ? value <= target : value >= target);
+  if (!measured) $display("%s: not measured, target %s, MISSED", figure, bound);
+  else $display("%s: %0.1f %s, target %s, %s", figure, value, unit, bound, met ? "met" : "MISSED");
+  return met;
+endfunction
+
+// a rate figure counts only if every block ran its 8 iterations
+function automatic bit ran_iterations(input mnc_tb_job job, input int unsigned iterations);
+  if (int'(job.record.total_iter) == int'(job.desc.num_cb) * int'(iterations)) return 1'b1;
+  $display("tag %h: %0d iterations in %0d blocks, expected %0d each", job.desc.tag,
+           job.record.total_iter, job.desc.num_cb, iterations);
+  return 1'b0;
+endfunction
+
 // BG1, Zc 384, 46 layers, 8 iterations, no early termination, latency 100, overlap on
 task automatic test_throughput();
   mnc_desc_t desc;
   int unsigned blocks;
   longint unsigned start;
   longint unsigned first_done;
+  longint unsigned second_span;
+  bit measured;
+  bit met;
   real seconds;
   real rate;
+  real second_rate;
   bring_up(1'b1);
   u_mem.set_fixed_latency(100);
   u_mem.set_backpressure(100, 100);
@@ -735,19 +766,26 @@ task automatic test_throughput();
   desc.tag = 16'h1302;
   run_job(desc, 1, 0);
   host.drain(4_000_000);
-  first_done = sb.posted.size() == 2 ? sb.posted[0].record_cycle : cycle;
+
+  measured = sb.posted.size() == 2;
+  if (measured) measured = ran_iterations(sb.posted[0], 8) && ran_iterations(sb.posted[1], 8);
+  first_done = measured ? sb.posted[0].record_cycle : cycle;
   seconds = real'(cycle - start) / real'(ClockHz);
-  rate = real'(2 * blocks * (22 * 384 - 24)) / seconds;
-  $display(
-      "throughput: %0d blocks in %0d cycles, %0.1f cycles per block, %0.1f Mb/s at 64 MHz (target 160)",
-      2 * blocks, cycle - start, real'(cycle - start) / real'(2 * blocks), rate / 1.0e6);
-  if (sb.posted.size() == 2) begin
-    $display(
-        "throughput: second job %0d cycles after the first, %0.1f cycles per block, %0.1f Mb/s",
-        sb.posted[1].record_cycle - first_done,
-        real'(sb.posted[1].record_cycle - first_done) / real'(blocks),
-        real'(blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(sb.posted[1].record_cycle - first_done) / 1.0e6);
+  rate = real'(2 * blocks * (22 * 384 - 24)) / seconds / 1.0e6;
+  $display("throughput: %0d blocks in %0d cycles, %0.1f cycles per block, %0.1f Mb/s at 64 MHz",
+           2 * blocks, cycle - start, real'(cycle - start) / real'(2 * blocks), rate);
+  second_span = measured ? sb.posted[1].record_cycle - first_done : 0;
+  second_rate = measured ? real'(blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(second_span) / 1.0e6 : 0.0;
+  if (measured) begin
+    $display("throughput: second job %0d cycles after the first, %0.1f cycles per block, %0.1f Mb/s",
+             second_span, real'(second_span) / real'(blocks), second_rate);
   end
+
+  // both figures are printed before a failure, because the simulator stops at the first
+  met = judge_figure("throughput from the first push", measured, rate, TargetMbps, 1'b0, "Mb/s");
+  met &= judge_figure("throughput of the second job after the first record", measured,
+                      second_rate, TargetMbps, 1'b0, "Mb/s");
+  if (!met) sb.fail("throughput target of 160 Mb/s missed or not measured");
   finish_test();
 endtask
 
@@ -756,12 +794,17 @@ task automatic test_iteration_cycles();
   mnc_desc_t desc;
   longint unsigned span[2];
   int unsigned iterations[2] = '{4, 12};
+  bit met;
   bring_up(1'b0);
   u_mem.set_backpressure(100, 100);
   u_mem.set_fixed_latency(20);
+  met = 1'b1;
   for (int bg = 0; bg < 2; bg++) begin
+    bit measured;
+    measured = 1'b1;
     for (int unsigned run = 0; run < 2; run++) begin
       longint unsigned start;
+      mnc_tb_job       job;
       desc = make_desc(
           bg[0],
           384,
@@ -782,15 +825,17 @@ task automatic test_iteration_cycles();
       desc = job_at(desc, 2 * bg + run);
       stage_input(desc, 1);
       start = cycle;
-      host.push(desc);
+      host.push_job(desc, 0, 1'b1, job);
       host.drain(2_000_000);
       span[run] = cycle - start;
+      if (job.seen == 0 || !ran_iterations(job, iterations[run])) measured = 1'b0;
     end
-    $display(
-        "iteration cycles: BG%0d Zc 384, %0.1f cycles per iteration (budget %0d), polled to 32 cycles",
-        bg + 1, real'(span[1] - span[0]) / real'(iterations[1] - iterations[0]),
-        bg == 0 ? 395 : 246);
+    met &= judge_figure(
+        $sformatf("iteration cycles: BG%0d Zc 384, polled to 32 cycles", bg + 1), measured,
+        real'(span[1] - span[0]) / real'(iterations[1] - iterations[0]),
+        real'(iteration_budget(bg[0])), 1'b1, "cycles");
   end
+  if (!met) sb.fail("cycles per iteration at Zc 384 missed or not measured");
   finish_test();
 endtask
 
