@@ -144,6 +144,8 @@ module tb;
   bit                          edge_layer_row;
   real                         iter_cycles    [2];
   bit                          iter_measured  [2];
+  longint                      iter_worst     [2];
+  int unsigned                 iter_counted   [2];
 
   // read paths of the decodes compared, per mode (full, dual)
   typedef enum int {
@@ -1061,6 +1063,14 @@ module tb;
     end
     if (item.report) $display("decoder paths %s iteration %0d: %s", item.label, sample[0], text);
     paths_compared++;
+
+    // the sequencer's own count is the figure of the paths run at Zc 384
+    if (item.report && item.zc == 384 && !item.dual) begin
+      if (iter_counted[item.bg] == 0 || longint'(sample[5]) > iter_worst[item.bg]) begin
+        iter_worst[item.bg] = longint'(sample[5]);
+      end
+      iter_counted[item.bg]++;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -1076,6 +1086,32 @@ module tb;
     $display("sequencer counts compared for %0d iterations", paths_compared);
     if (paths_compared == 0) begin
       $error("no sequencer counts seen");
+      errors++;
+    end
+  endfunction
+
+  // cycles per iteration at Zc 384 against 1.25 cycles an edge; every figure is printed before
+  // the first error, because the simulator stops at it
+  function automatic void judge_iterations(string source, bit measured[2], real figure[2]);
+    real   target;
+    string verdict;
+    bit    missed;
+    missed = 1'b0;
+    for (int bg = 0; bg < 2; bg++) begin
+      target = (bg == 0) ? TargetBg1 : TargetBg2;
+      if (!measured[bg]) begin
+        $display("cycles per iteration BG%0d Zc 384: not measured, target %0.0f, MISSED", bg + 1,
+                 target);
+        missed = 1'b1;
+      end else begin
+        verdict = (figure[bg] <= target) ? "met" : "MISSED";
+        $display("cycles per iteration BG%0d Zc 384: %0.1f (%s), target %0.0f, %s", bg + 1,
+                 figure[bg], source, target, verdict);
+        if (figure[bg] > target) missed = 1'b1;
+      end
+    end
+    if (missed) begin
+      $error("cycles per iteration at Zc 384 missed or not measured");
       errors++;
     end
   endfunction
@@ -1442,8 +1478,8 @@ module tb;
     string       image;
     int unsigned quick;
     int unsigned zcs     [$];
-    real         target;
-    string       verdict;
+    bit          measured[2];
+    real         figure  [2];
 
     errors             = 0;
     blocks_checked     = 0;
@@ -1454,6 +1490,8 @@ module tb;
     next_cb            = 0;
     slot_busy          = '{default: 1'b0};
     iter_measured      = '{default: 1'b0};
+    iter_worst         = '{default: 0};
+    iter_counted       = '{default: 0};
     path_seen          = '{default: '{default: 0}};
     paths_compared     = 0;
     fault_window       = 1'b0;
@@ -1493,6 +1531,11 @@ module tb;
     if ($test$plusargs("paths")) begin
       run_paths();
       check_done_paths();
+      foreach (iter_counted[bg]) begin
+        measured[bg] = iter_counted[bg] != 0;
+        figure[bg]   = real'(iter_worst[bg]);
+      end
+      judge_iterations("worst iteration of the sequencer counts", measured, figure);
       if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
       $display("PASS dec");
       $finish;
@@ -1563,16 +1606,7 @@ module tb;
     run_measure(ModelBg2);
     drain();
 
-    for (int bg = 0; bg < 2; bg++) begin
-      if (!iter_measured[bg]) begin
-        $display("cycles per iteration BG%0d Zc 384: not measured", bg + 1);
-      end else begin
-        target  = (bg == 0) ? TargetBg1 : TargetBg2;
-        verdict = (iter_cycles[bg] <= target) ? "met" : "missed";
-        $display("cycles per iteration BG%0d Zc 384: %0.1f, target %0.0f, %s", bg + 1,
-                 iter_cycles[bg], target, verdict);
-      end
-    end
+    judge_iterations("edge stream between iteration ends", iter_measured, iter_cycles);
     check_paths();
     check_done_paths();
     if (readouts.size() != 0) begin
