@@ -180,6 +180,20 @@ module tb;
     $error("%s at cycle %0d", message, cycle);
   endfunction
 
+  // read rate against one beat a cycle, printed before any failure
+  function automatic bit judge_read_rate(string label, real rate);
+    bit met;
+    met = rate >= 1.0;
+    if (rate <= 0.0) begin
+      $display("read rate %s at latency 100: not measured, target 1.000 beats a cycle, MISSED",
+               label);
+    end else begin
+      $display("read rate %s at latency 100: %0.3f beats a cycle, target 1.000, %s", label, rate,
+               met ? "met" : "MISSED");
+    end
+    return met;
+  endfunction
+
   function automatic bit in_aborted(longint unsigned addr);
     foreach (aborted_lo[i]) begin
       if (addr + 255 >= aborted_lo[i] && addr <= aborted_hi[i]) return 1'b1;
@@ -1224,7 +1238,10 @@ module tb;
     real wr_rate;
     real mixed_rd_rate;
     real mixed_wr_rate;
+    bit  rate_target;
 
+    // the rate tests judge the read rate against its target, the plain runs only guard it
+    rate_target   = $test$plusargs("rate_target");
     rd_req_valid  = '0;
     rd_req        = '0;
     rd_data_ready = '0;
@@ -1338,17 +1355,23 @@ module tb;
              mixed_wr_rate);
     // The target is one beat a cycle. Bursts that the memory returns out of order
     // hold their slots until the earlier ones are delivered, so the figure stays
-    // just below it. Only a drop below 0.95 fails the test.
+    // just below it. A plain run fails only below 0.95, and the rate runs judge the target.
     if (rd_rate < 1.0) $warning("read rate %0.3f is below the target of one beat a cycle", rd_rate);
     if (rd_rate < 0.95) fail($sformatf("read rate %0.3f, far below one beat a cycle", rd_rate));
     if (wr_rate < 0.5) fail($sformatf("write rate %0.3f below 0.5 beats a cycle", wr_rate));
+    if (rate_target) begin
+      bit met;
+      met = judge_read_rate("alone", rd_rate);
+      met &= judge_read_rate("beside writes", mixed_rd_rate);
+      if (!met) fail("read rate target of one beat a cycle missed or not measured");
+    end
 
     repeat (200) @(negedge clk);
     if (idle_job != 2'b11) fail($sformatf("idle flags %b at the end", idle_job));
     if (!u_mem.idle()) fail("memory model still busy at the end");
     if (u_mem.protocol_errors != 0) fail("memory model saw protocol errors");
     if (errors != 0) $fatal(1, "dma test failed with %0d errors", errors);
-    $display("PASS dma");
+    $display("PASS %s", rate_target ? "dma_rate" : "dma");
     $finish;
   end
 

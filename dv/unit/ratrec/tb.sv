@@ -1100,6 +1100,14 @@ module tb;
     int unsigned last_index;
     int unsigned corrected_before;
     int unsigned uncorrectable_before;
+    bit          rate_target;
+    int unsigned rate_judged;
+    int unsigned rate_missed;
+
+    // the rate tests judge 16 LLRs a cycle at Zc 16 and above, the plain runs only print it
+    rate_target = $test$plusargs("rate_target");
+    rate_judged = 0;
+    rate_missed = 0;
 
     load_cmd_valid = 1'b0;
     load_cmd       = '0;
@@ -1349,11 +1357,26 @@ module tb;
         if (field(index, FZc) >= 16 && cycles > longint'(beats)) begin
           note = ", below one beat a cycle";
         end
+        if (rate_target) begin
+          if (field(index, FZc) < 16) begin
+            note = ", no target below Zc 16";
+          end else begin
+            note = (cycles <= longint'(beats)) ? ", target 16.00, met" : ", target 16.00, MISSED";
+            rate_judged++;
+            if (cycles > longint'(beats)) rate_missed++;
+          end
+        end
         $display(
           "rate: case %0d Zc %0d Qm %0d E %0d: %0d beats in %0d cycles, %0.2f LLRs a cycle%s",
           index, field(index, FZc), field(index, FQm), field(index, FE), beats, cycles, rate, note);
         $display("load: case %0d, %0d cycles from command to done", index, done_cycle - cmd_cycle);
       end
+    end
+
+    if (rate_target && (rate_judged == 0 || rate_missed != 0)) begin
+      errors++;
+      $error("16 LLRs a cycle missed in %0d of %0d cases at Zc 16 and above", rate_missed,
+             rate_judged);
     end
 
     // write-back rate, no decoder reads and no backpressure, on the last group loaded
@@ -1391,9 +1414,9 @@ module tb;
     $display("%0d column reads checked, %0d differ", reads_checked, read_errors);
     $display("%0d write-backs checked, %0d bytes compared", wb_checked, wb_bytes_checked);
     if (errors == 0) begin
-      $display("PASS ratrec");
+      $display("PASS %s", rate_target ? "ratrec_rate" : "ratrec");
     end else begin
-      $display("FAIL ratrec: %0d errors", errors);
+      $display("FAIL %s: %0d errors", rate_target ? "ratrec_rate" : "ratrec", errors);
     end
     $finish;
   end
