@@ -114,23 +114,35 @@ Missed targets
   whose cause was not found.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
   alone and 0.988 to 0.996 together with writes (target one beat a cycle,
-  ``make test ONLY=dma``, seeds 1 to 10). A burst that returns early waits
-  in its slot until the earlier bursts of its stream have been delivered.
+  seeds 1 to 10 of the DMA unit testbench). ``make test ONLY=dma_rate@1``
+  judges it on seed 1 (0.996 alone, 0.988 with writes) and fails. A burst
+  that returns early waits in its slot until the earlier bursts of its
+  stream have been delivered.
   Over the same seeds the mean read rate together with writes is 0.991,
   against 0.993 before the buffer read data got its own register stage,
   while a memory model that returns the oldest due burst first gives
   1.000 with both designs.
 * DMA write rate at 100 cycles of latency is 0.53 beats a cycle
   (``make test ONLY=dma``). Four outstanding bursts of 16 beats cannot
-  cover the latency. The interface fixes four writes.
+  cover the latency. The interface fixes four writes. No test of the list
+  judges this figure against the target, and ``dma@1`` to ``dma@3`` fail
+  only below 0.5 beats a cycle.
 * Rate recovery misses 16 LLRs a cycle by 1.1 % at Zc 36 and Qm 1 (185
-  beats in 187 cycles, ``make test ONLY=ratrec``). Below Zc 16 the rate is
-  about Zc LLRs a cycle.
+  beats in 187 cycles, ``make test ONLY=ratrec_rate@1``, which fails on
+  it). The other 18 cases at Zc 16 and above take one beat a cycle. Below
+  Zc 16 the rate is about Zc LLRs a cycle, which the specification allows.
 
 Failing tests
 -------------
 
-No test of the list is marked as a known failure.
+* ``dma_rate@1`` fails because the DMA read rate at 100 cycles of latency is
+  0.996 beats a cycle alone and 0.988 together with writes, against one
+  beat a cycle. It runs the DMA unit testbench of ``dma@1`` with
+  ``+rate_target``.
+* ``ratrec_rate@1`` fails because rate recovery takes 187 cycles for 185
+  beats (15.83 LLRs a cycle) at Zc 36 and Qm 1, against 16 LLRs a cycle at
+  Zc 16 and above. It runs the rate recovery unit testbench of
+  ``ratrec@1`` with ``+rate_target``.
 
 Other checks not met
 --------------------

@@ -1124,36 +1124,58 @@ upsets.
 Measured figures
 ----------------
 
-================================================ ================== ==========
-figure                                           measured           target
-================================================ ================== ==========
-BG1 Zc 384, two jobs of 4 blocks, first push to  3,392 cycles a     160 Mb/s
-last record                                      block, 159.0 Mb/s
-the same, second record after the first          3,122 cycles a     160 Mb/s
-                                                 block, 172.7 Mb/s
-cycles per iteration, BG1 Zc 384                 382.5 to 386.8     395
-cycles per iteration, BG2 Zc 384                 238.0 to 242.2     246
-single upsets ending correct, or flagged and     2,000 of 2,000,    99 %
-retried, ``make seu SEU_RUNS=4 SEU_JOBS=4``      100.00 %
+========================================================= =================== ==============
+figure                                                    measured            target
+========================================================= =================== ==============
+BG1 Zc 384, two jobs of 4 blocks, first push to last      2,878.8 cycles a    160 Mb/s
+record, ``throughput``                                    block, 187.3 Mb/s
+the same, second record after the first, ``throughput``   2,602.5 cycles a    160 Mb/s
+                                                          block, 207.2 Mb/s
+BG1 Zc 384, ten one-block jobs, second to tenth record,   2,604.0 cycles a    160 Mb/s
+``throughput_steady``                                     block, 207.0 Mb/s
+the same with HARQ store, ``throughput_store``            3,144.2 cycles a    none
+                                                          block, 171.5 Mb/s
+cycles per iteration, BG1 Zc 384, job spans,              350.0               395
+``iteration_cycles``
+cycles per iteration, BG2 Zc 384, job spans,              223.1               246
+``iteration_cycles``
+cycles per iteration, BG1 Zc 384, worst decoder count,    350                 395
+``dec_paths`` and ``dec@paths``
+cycles per iteration, BG2 Zc 384, worst decoder count,    222                 246
+``dec_paths`` and ``dec@paths``
+DMA read rate at latency 100, ``dma_rate@1``              0.996 alone, 0.988  1 beat a cycle
+                                                          with writes
+rate recovery input at Zc 16 and above,                   15.83 LLRs a cycle  16 LLRs a cycle
+``ratrec_rate@1``                                         at Zc 36 and Qm 1,
+                                                          16.00 in 18 cases
+single upsets ending correct, or flagged and retried,     2,000 of 2,000,     99 %
+``make seu SEU_RUNS=4 SEU_JOBS=4`` (seeds 1 to 4, 500     100.00 %
+each)
+the same, ``seu`` as listed (100 upsets, seed 1)          100 of 100,         99 %
+                                                          100.00 %
+single flop upsets ending correct, or flagged and         300 of 300,         99 %
+retried, ``make seu-flops SEU_RUNS=2`` (seeds 1 and 2,    100.00 %
+150 each)
+single upsets of the codec build ending correct, or       1,999 of 2,000,     99 %
+flagged and retried, ``make seu-codec SEU_CODEC_RUNS=4``  99.95 %
 (seeds 1 to 4, 500 each)
-the same, ``seu`` as listed (100 upsets, seed    100 of 100,        99 %
-1)                                               100.00 %
-single flop upsets ending correct, or flagged    300 of 300,        99 %
-and retried, ``make seu-flops SEU_RUNS=2``       100.00 %
-(seeds 1 and 2, 150 each)
-single upsets of the codec build ending          1,999 of 2,000,    99 %
-correct, or flagged and retried,                 99.95 %
-``make seu-codec SEU_CODEC_RUNS=4`` (seeds 1
-to 4, 500 each)
-single flop upsets of the codec build ending     300 of 300,        99 %
-correct, or flagged and retried,                 100.00 %
-``make seu-codec-flops SEU_CODEC_RUNS=2``
-(seeds 1 and 2, 150 each)
-BG1 Zc 384, ten one-block jobs, second to tenth  3,119 cycles a     160 Mb/s
-record, ``throughput_steady``                    block, 172.9 Mb/s
-the same with HARQ store, ``throughput_store``   3,099 cycles a     none
-                                                 block, 174.0 Mb/s
-================================================ ================== ==========
+single flop upsets of the codec build ending correct, or  300 of 300,         99 %
+flagged and retried,                                      100.00 %
+``make seu-codec-flops SEU_CODEC_RUNS=2`` (seeds 1 and 2,
+150 each)
+========================================================= =================== ==============
+
+``throughput``, ``throughput_steady``, ``iteration_cycles``,
+``dec_paths``, ``dec@paths``, ``dma_rate@1`` and ``ratrec_rate@1`` print
+each figure beside its target with the verdict ``met`` or ``MISSED``, and
+fail when a target is missed or no figure was taken, for example when a
+job posted no record. ``dec@1`` and ``dec@2`` judge the cycles per
+iteration of their own Zc 384 decodes in the same way. A rate counts only
+when every block of the measured jobs ran its 8 iterations.
+``dma_rate@1`` and ``ratrec_rate@1`` miss their targets and are marked
+``known`` in ``dv/tests.list``. The throughput, iteration, DMA and rate
+recovery figures above were measured in the simulator on the RTL of
+commit 66d1098.
 
 The upset campaigns ran on the RTL of commit e72fb36. Their breakdown, the
 codec campaigns and the earlier results are given in the fault-tolerance
@@ -1167,10 +1189,14 @@ rate recovery: one flip of the write pointer of the write-back FIFO
 the run write a wrong region with status OK. That case is listed under
 known issues.
 
-Cycles per iteration are the difference of two jobs with 4 and 12
-iterations, early termination off, divided by 8, with the ring polled every
-32 cycles, so the figure is within about 8 cycles. The two values of each
-range come from the two simulators, whose random LLRs differ.
+``iteration_cycles`` takes cycles per iteration as the difference of two
+jobs with 4 and 12 iterations, early termination off, divided by 8. The
+ring is polled every 32 cycles, so that figure is within about 8 cycles.
+``dec_paths`` and ``dec@paths`` take the decoder's own count of each of
+four iterations at Zc 384 and judge the largest. The DMA figure counts
+read beats at the client over a 256 KB stream, and the rate recovery
+figure counts the cycles from the fourth to the last input beat of a
+block, each with no gaps and no backpressure.
 
 Cover points
 ------------

@@ -139,8 +139,8 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration, BG1, Zc 384 | at most 395 | 350 (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled) | `make test ONLY=dec@paths` |
-| cycles per iteration, BG2, Zc 384 | at most 246 | 222 (181 fresh, 11 forwarded, 5 residue, 0 stalled) | `make test ONLY=dec@paths` |
+| cycles per iteration, BG1, Zc 384 | at most 395 | 350 at worst (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled); 350.0 from job spans | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
+| cycles per iteration, BG2, Zc 384 | at most 246 | 222 at worst (181 fresh, 11 forwarded, 5 residue, 0 stalled); 223.1 from job spans | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
 | decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.3 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
 | the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
@@ -152,7 +152,8 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
-| DMA read rate at latency 100 | 1 beat a cycle | 0.996 to 0.998 alone, 0.988 to 0.994 beside writes (seeds 1 to 3) | `make test ONLY=dma` |
+| DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
+| rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 18 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | no figure on this release: the coverage build stops every test at time zero (see doc/known_issues.rst); the previous release gave 94.1 % lines and 91.0 % branches | `make coverage-ci` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes) | `make formal-tmr-kept`, `make formal-tmr-merged` |
