@@ -497,7 +497,8 @@ upset_fifo_sched       the same for the FIFOs of both copies of the decoder's sc
                        ``+fifo=sched``), detected rule
 ====================== ================================================================ ======
 
-The throughput and iteration figures are printed and never fail a run.
+The throughput and iteration tests fail when a figure misses its target
+or was not taken (see Measured figures).
 
 Codec build
 -----------
