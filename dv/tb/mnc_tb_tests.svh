@@ -775,7 +775,10 @@ task automatic test_throughput();
   $display("throughput: %0d blocks in %0d cycles, %0.1f cycles per block, %0.1f Mb/s at 64 MHz",
            2 * blocks, cycle - start, real'(cycle - start) / real'(2 * blocks), rate);
   second_span = measured ? sb.posted[1].record_cycle - first_done : 0;
-  second_rate = measured ? real'(blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(second_span) / 1.0e6 : 0.0;
+  second_rate = 0.0;
+  if (measured) begin
+    second_rate = real'(blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(second_span) / 1.0e6;
+  end
   if (measured) begin
     $display("throughput: second job %0d cycles after the first, %0.1f cycles per block, %0.1f Mb/s",
              second_span, real'(second_span) / real'(blocks), second_rate);
@@ -785,7 +788,7 @@ task automatic test_throughput();
   met = judge_figure("throughput from the first push", measured, rate, TargetMbps, 1'b0, "Mb/s");
   met &= judge_figure("throughput of the second job after the first record", measured,
                       second_rate, TargetMbps, 1'b0, "Mb/s");
-  if (!met) sb.fail("throughput target of 160 Mb/s missed or not measured");
+  if (!met) sb.fail("throughput target missed or not measured");
   finish_test();
 endtask
 
