@@ -6,7 +6,8 @@ no long test starts last. Tests missing from the table start first.
 --upsets-divide K runs every upset campaign (a test with +upsets=N) with N/K
 upsets, rounded up, except the tests marked whole, and --campaigns selects
 those tests alone. --ci runs the CI share of the list: tests marked noci are
-left out, and a test marked ci:N runs N upsets there.
+left out, and a test marked ci:N runs N upsets there. With --mutants, the CI
+share must hold the test that catches each mutant of that table.
 """
 
 import argparse
@@ -43,6 +44,20 @@ def parse_list(path):
             tests.append(dict(name=name, filelist=filelist, top=top, seed=seed, args=args, known=known,
                               whole=whole, noci=noci, ci_upsets=ci_upsets, random=random_start))
     return tests
+
+
+def mutant_tests(path):
+    names = set()
+    with open(path) as handle:
+        header = handle.readline().rstrip("\n").split("\t")
+        if "test" not in header:
+            sys.exit(f"{path}: no test column")
+        column = header.index("test")
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) > column and fields[column]:
+                names.add(fields[column])
+    return names
 
 
 def read_times(path):
@@ -137,6 +152,7 @@ def main():
     parser.add_argument("--upsets-divide", type=int, default=1, help="campaigns run 1/K of their upsets")
     parser.add_argument("--campaigns", action="store_true", help="only the tests with +upsets=N")
     parser.add_argument("--ci", action="store_true", help="the CI share: no noci tests, ci:N upsets")
+    parser.add_argument("--mutants", default="", help="mutant table whose catching tests the CI share must hold")
     arguments = parser.parse_args()
 
     if arguments.merge:
@@ -166,7 +182,13 @@ def main():
     if arguments.upsets_divide < 1:
         sys.exit("--upsets-divide must be 1 or more")
     if arguments.ci:
+        listed = len(tests)
+        if arguments.mutants and not arguments.only and not arguments.campaigns:
+            missing = mutant_tests(arguments.mutants) - {test["name"] for test in tests if not test["noci"]}
+            if missing:
+                sys.exit(f"the CI share lacks the catching tests of {arguments.mutants}: {' '.join(sorted(missing))}")
         tests = [test for test in tests if not test["noci"]]
+        print(f"CI share: {len(tests)} of {listed} tests, the rest marked noci")
     for test in tests:
         if arguments.ci and test["ci_upsets"]:
             if not any(word.startswith("+upsets=") for word in test["args"]):
