@@ -68,7 +68,7 @@ vectors:
 
 test: vectors
 	$(PYTHON) scripts/run_tests.py --list $(TESTS) --logdir $(BUILD)/test --jobs $(JOBS) --only "$(ONLY)" \
-	  --times $(TEST_TIMES) --upsets-divide $(UPSETS_DIVIDE) $(if $(CI_SHARE),--ci)
+	  --times $(TEST_TIMES) --upsets-divide $(UPSETS_DIVIDE) $(if $(CI_SHARE),--ci --mutants dv/mutants.tsv)
 
 # the upset campaigns alone, with every upset that the list gives them
 campaigns: vectors
@@ -83,39 +83,49 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS) \
 	  --elab "slang -q -f $(FILELIST) --top $(TOP)" --elab "$(ELAB_CMD) -f $(FILELIST)"
 
-# lint, elab and formal run on one core beside the tests, and a step without its verdict fails.
-# CI runs each upset campaign with half of its upsets, make campaigns runs them whole.
+# coverage and the tests share the cores, with lint, elab and formal one after another beside them.
+# The mutants start once these have ended, because each of their runs has a wall-clock limit.
+# A step without its verdict fails, and the noci and ci:N flags of the test list set the CI share.
 CI_SIDE ?= lint elab formal
 CI_UPSETS_DIVIDE ?= 2
+CI_COVERAGE ?= coverage-ci
+CI_COV_JOBS ?= $(JOBS)
 
+# the test inputs are written once here, because the tests and the coverage step would both write them
 ci:
 	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*.status; passed=0; failed=0; \
+	if ! $(MAKE) --no-print-directory vectors; then echo "FAIL vectors"; echo "0 passed, 1 failed"; exit 1; fi; \
 	( for step in $(CI_SIDE); do \
 	    start=$$(date +%s); \
 	    $(MAKE) --no-print-directory $$step > $(BUILD)/ci/$$step.log 2>&1; code=$$?; \
 	    echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.status; \
 	  done ) & side=$$!; \
-	for step in test mutants; do \
-	  start=$$(date +%s); \
-	  if [ $$step = mutants ]; then setting="SIM_CACHE="; else setting="UPSETS_DIVIDE=$(CI_UPSETS_DIVIDE) CI_SHARE=1"; fi; \
-	  $(MAKE) --no-print-directory $$step $$setting 2>&1 | tee $(BUILD)/ci/$$step.log; \
-	  tally=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -n 1); \
-	  if [ -z "$$tally" ]; then \
-	    failed=$$((failed + 1)); echo "FAIL $$step, no tally"; \
+	( start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -o vectors $(CI_COVERAGE) COV_CI_JOBS=$(CI_COV_JOBS) > $(BUILD)/ci/coverage.log 2>&1; code=$$?; \
+	  echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD)/ci/coverage.status ) & coverage=$$!; \
+	tally() { \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$1.log | tail -n 1); \
+	  if [ -z "$$line" ]; then \
+	    failed=$$((failed + 1)); echo "FAIL $$1, no tally"; \
 	  else \
-	    passed=$$((passed + $${tally%% passed*})); rest=$${tally#*, }; failed=$$((failed + $${rest%% failed*})); \
+	    passed=$$((passed + $${line%% passed*})); rest=$${line#*, }; failed=$$((failed + $${rest%% failed*})); \
 	  fi; \
-	  echo "$$step took $$(( $$(date +%s) - start )) s"; \
-	done; \
-	wait $$side; \
-	for step in $(CI_SIDE); do \
+	}; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -o vectors test UPSETS_DIVIDE=$(CI_UPSETS_DIVIDE) CI_SHARE=1 2>&1 | tee $(BUILD)/ci/test.log; \
+	tally test; echo "test took $$(( $$(date +%s) - start )) s"; \
+	wait $$coverage; wait $$side; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory mutants SIM_CACHE= 2>&1 | tee $(BUILD)/ci/mutants.log; \
+	tally mutants; echo "mutants took $$(( $$(date +%s) - start )) s"; \
+	for step in coverage $(CI_SIDE); do \
 	  status=$$(cat $(BUILD)/ci/$$step.status 2>/dev/null); \
 	  if [ "$${status%% *}" = 0 ]; then \
 	    passed=$$((passed + 1)); echo "pass $$step, $${status#* } s"; \
 	  else \
 	    failed=$$((failed + 1)); echo "FAIL $$step, see $(BUILD)/ci/$$step.log"; tail -n 30 $(BUILD)/ci/$$step.log; \
 	  fi; \
-	  if [ $$step = formal ]; then tail -n 15 $(BUILD)/ci/formal.log; fi; \
+	  if [ "$${status%% *}" = 0 ] && { [ $$step = formal ] || [ $$step = coverage ]; }; then tail -n 20 $(BUILD)/ci/$$step.log; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
