@@ -226,7 +226,9 @@ def main():
 
     write_times(os.path.join(arguments.logdir, "times.txt"), measured)
     print(f"{len(tests)} tests in {time.time() - start:.0f} s, {total_cpu:.0f} s CPU, {arguments.jobs} jobs")
-    if arguments.upsets_divide > 1:
+    if arguments.ci:
+        print(f"upset campaigns ran their ci:N upsets, the others 1/{arguments.upsets_divide} of their listed upsets")
+    elif arguments.upsets_divide > 1:
         print(f"upset campaigns ran 1/{arguments.upsets_divide} of their listed upsets")
     if known:
         print(f"{known} failing test(s) are listed known issues and do not count below")
