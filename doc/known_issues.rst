@@ -174,33 +174,36 @@ Other checks not met
   schedule RAM tests out. The coverage chapter gives the details. Its
   build alone took 17 minutes of wall time and 25 CPU minutes at two jobs
   on a loaded machine.
-* ``make coverage-ci`` is not part of ``make ci``. It passed with 94.1 % of
-  lines and 91.0 % of branches, a margin of 1.0 % on the branches, and
-  took 923 s and about 23 CPU minutes at three jobs on a loaded machine,
-  most of them in the codec build. Its time beside the other CI steps has
-  not been measured.
-* ``make ci`` does not meet its aim of half an hour on the two cores of
-  the CI machine. ``.ci/run`` on a fresh clone of commit 086650c with an
-  empty HOME and a bare PATH, on 8 cores beside an upset campaign at low
-  priority, took 32 minutes and ended 307 passed, 0 failed. Its 265 tests
-  took 222 CPU minutes (1,770 s of wall time at 8 jobs), so two cores
-  need well over an hour for the tests alone. The
-  campaigns run at half size there, and lint, elab, formal and the mutants
-  run beside the tests. The largest shares are the codec tests, the
-  rate-recovery live class runs and the upset tests of this release.
+* ``make ci`` runs ``make coverage-ci`` beside the tests, but no run of
+  ``make ci`` with the coverage step has been timed. ``make coverage-ci``
+  alone passed on the previous release with 94.1 % of lines and 91.0 % of
+  branches and took 923 s and about 23 CPU minutes at three jobs on a
+  loaded machine, most of them in the codec build.
+* ``make ci`` before the CI share of the test list could not meet its aim
+  on the two cores of the CI machine. ``.ci/run`` on a fresh clone of commit
+  8054e55 on 8 idle cores took 10 min 50 s, and its 265 tests took 4,420
+  CPU seconds at 8 jobs, without the coverage step. The CI share (test plan,
+  CI share) runs 226 of the 265 tests, with fewer draws. In ``make test
+  CI_SHARE=1 UPSETS_DIVIDE=2 JOBS=2`` held to two cores that other runs
+  shared, they passed in 2,031 CPU seconds and 2,974 s of wall time, so
+  the wall time does not show that of two free cores. In the 8-job run
+  above the same tests took 3,394 CPU seconds at half size, and the 179 of
+  them that run at the same size in both took 1,808 CPU seconds there and
+  1,347 here. ``make ci`` as a whole has not been timed on two cores.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
   priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
-  before it took the live rule). At half size in ``make ci`` it passed in 234 s.
-* In CI each upset campaign runs with half of its upsets, rounded up
-  (``seu`` 50 instead of 100, most campaigns 10 instead of 20, class runs 4
-  instead of 8), so there each campaign's 99 % rule rests on half the
-  draws. ``make test`` and ``make campaigns`` run them at full size.
-  ``upset_class_dma_wout`` now runs under the live rule, so each of its 4
-  live upsets in CI must be counted and sent again. At half size
-  (``make test UPSETS_DIVIDE=2``, seed 1) it passed with 4 live upsets
-  after 4 dead draws in 217 s.
+  before it took the live rule).
+* In CI the upset campaigns and class tests run fewer draws than in
+  ``make test`` (``seu`` 20 of 100, ``codec_upset`` 8 of 40, the flop
+  campaigns by unit and on named places 3 to 6, the class tests 4 of 8
+  and the live classes 2 of 8), so there each 99 % rule and each class
+  rule rests on those draws alone. ``make test`` and ``make campaigns`` run them at full
+  size. Twenty-one upset tests run only outside CI, because a CI test
+  draws from their class or runs their stimulus. That was decided from the
+  file lists, the class table and the test descriptions, not from coverage
+  data.
 
 Weaknesses
 ----------

@@ -98,16 +98,16 @@ open point is listed in `doc/known_issues.rst`.
 ## Use
 
 ```
-make ci            # lint, elab, formal, test and mutants, as CI runs them
+make ci            # lint, elab, formal, coverage, the CI share of the tests and mutants, as CI runs them
 make lint          # Verilator -Wall and slang on the three builds and the encode units
 make elab          # synthesis read of the three builds: no latch, loop, undriven or multiply driven net
-make test          # every test of dv/tests.list, ONLY=name selects some
+make test          # every test of dv/tests.list, ONLY=name selects some, CI_SHARE=1 the share of make ci
 make campaigns     # the upset campaigns of dv/tests.list alone, at full size
 make test-times    # enter the CPU times of the last test run into dv/tests.times
 make formal        # SymbiYosys proofs of the FIFO, TMR register and descriptor queues
 make formal-long   # the queue control proof without helper invariants and the deeper bounded proofs (outside CI)
 make coverage      # line and branch coverage of rtl/ in Verilator (outside CI)
-make coverage-ci   # the CI share of coverage: the codec build and dv/coverage_ci.list (not yet in make ci)
+make coverage-ci   # the CI share of coverage: the codec build and dv/coverage_ci.list
 make coverage-rank # tests of the last make coverage ranked by the coverage they add per CPU second
 make mutants       # the mutants of dv/mutants.tsv against their tests
 make mutants-equiv # equivalence proofs of the mutant rows that no test can kill (outside CI)
@@ -126,14 +126,19 @@ make crcattach-faults # planted faults in copies of the CRC attach stage (outsid
 ```
 
 `.ci/run` installs the Python packages of `dv/requirements.txt` and runs
-`make ci`. `make ci` runs lint, elab and formal beside the tests, then the
-mutants. It runs each upset campaign of the test list (each test with
-`+upsets=N`) with half of its upsets, rounded up, except the tests marked
-`whole` in the list; `make test` and `make campaigns` run them at full
-size. Tests start longest first by
-`dv/tests.times`, and the simulator keeps compiled testbenches in
-`build/sim_cache`. The commands of the simulator, synthesis, the router and the
-equivalence checker are kept in `tools/` (see `tools/README.rst`).
+`make ci`. `make ci` runs the coverage step (`make coverage-ci`) and the
+tests side by side on every core (`JOBS`, from `nproc`), lint, elab and
+formal one after another beside them, and the mutants last. It ends with
+the tally of every step and fails when any step fails. Its tests are the
+CI share of `dv/tests.list`: a test marked `noci` runs only outside CI, a
+campaign marked `ci:N` runs N upsets, and every other campaign runs half
+of its upsets, rounded up, unless it is marked `whole`. The CI share
+section of `doc/test_plan.rst` says which tests run in CI and at which
+size. `make test` and `make campaigns` run the whole list at full size.
+Tests start longest first by `dv/tests.times`, and the simulator keeps
+compiled testbenches in `build/sim_cache`. The commands of the simulator,
+synthesis, the router and the equivalence checker are kept in `tools/`
+(see `tools/README.rst`).
 
 ## Measured results
 
