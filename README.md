@@ -132,13 +132,17 @@ formal one after another beside them, and the mutants last. It ends with
 the tally of every step and fails when any step fails. Its tests are the
 CI share of `dv/tests.list`: a test marked `noci` runs only outside CI, a
 campaign marked `ci:N` runs N upsets, and every other campaign runs half
-of its upsets, rounded up, unless it is marked `whole`. The CI share
-section of `doc/test_plan.rst` says which tests run in CI and at which
-size. `make test` and `make campaigns` run the whole list at full size.
-Tests start longest first by `dv/tests.times`, and the simulator keeps
-compiled testbenches in `build/sim_cache`. The commands of the simulator,
-synthesis, the router and the equivalence checker are kept in `tools/`
-(see `tools/README.rst`).
+of its upsets, rounded up, unless it is marked `whole`. CI runs 226 of the
+265 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
+copies, the codec copies of five decode-only upset tests, `codec_random`,
+`upset_class_crc_input_limit0` and the campaigns whose places a CI class
+test also draws from run only outside it, and the campaigns run 2 to 20
+upsets there. The CI share section of `doc/test_plan.rst` gives each group
+and size. `make test` and `make campaigns` run the whole list at full
+size. Tests start longest first by `dv/tests.times`, and the simulator
+keeps compiled testbenches in `build/sim_cache`. The commands of the
+simulator, synthesis, the router and the equivalence checker are kept in
+`tools/` (see `tools/README.rst`).
 
 ## Measured results
 
