@@ -189,7 +189,9 @@ Other checks not met
   the wall time does not show that of two free cores. In the 8-job run
   above the same tests took 3,394 CPU seconds at half size, and the 179 of
   them that run at the same size in both took 1,808 CPU seconds there and
-  1,347 here. ``make ci`` as a whole has not been timed on two cores.
+  1,347 here. ``make mutants SIM_CACHE= JOBS=2`` on the same shared cores
+  passed its 39 rows in 305 CPU seconds and 713 s of wall time. ``make
+  ci`` as a whole has not been timed on two cores.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
