@@ -184,131 +184,201 @@ def stream_timing(stream, iterations, one_half=None, core_end=-1):
     return result
 
 
+# chapter arithmetic; the loss study varies these
+ARITHMETIC = dict(mag=31, soft=127, offset=1, shift=4, codes=None, classes=None)
+
+
 def decode(layers, ch, zc, alpha, thresh, max_iter, early_term, counts=None):
+    """One block, as decode_batch."""
+    iters, conv, fails, hard = decode_batch(layers, ch[:, :, None], zc, alpha, thresh, max_iter, early_term)
+    if counts is not None:
+        counts.extend(stream_timing(block_stream(layers, ch)[0], max_iter)[t][2] for t in range(iters[0]))
+    return int(iters[0]), bool(conv[0]), [int(f) for f in fails[0, :iters[0]]], hard[:, 0].astype(np.uint8)
+
+
+def block_stream(layers, ch):
+    """Active layers of a block and the columns of each, in processing order."""
+    active = [ext == NO_EXT_COL or bool(np.any(ch[ext] != 0)) for (_, _, ext, _) in layers]
+    order = [l for l in range(len(layers)) if active[l]]
+    return [[c for c, _ in layers[l][3]] for l in order], order
+
+
+def decode_batch(layers, ch, zc, alpha, thresh, max_iter, early_term, arith=None):
+    """Blocks (cols, zc, B) decoded side by side, each as the chapter decodes it alone.
+
+    Blocks are grouped by their active layers, since the read classes follow the stream.
+    Returns the iterations, converged flags, failed-check counts per iteration (B, max_iter)
+    and the information decisions (K, B).
+    """
+    blocks = ch.shape[2]
+    iters = np.zeros(blocks, dtype=np.int64)
+    conv = np.zeros(blocks, dtype=bool)
+    fails = np.zeros((blocks, max_iter), dtype=np.int64)
+    info = mv.INFO_COLS[1 if ch.shape[0] == 68 else 2]
+    hard = np.zeros((info * zc, blocks), dtype=bool)
+    groups = {}
+    for b in range(blocks):
+        groups.setdefault(tuple(block_stream(layers, ch[:, :, b])[1]), []).append(b)
+    for order, members in groups.items():
+        members = np.array(members)
+        result = decode_group(layers, list(order), ch[:, :, members], zc, alpha, thresh, max_iter, early_term,
+                              dict(ARITHMETIC, **(arith or {})))
+        iters[members], conv[members], fails[members], hard[:, members] = result
+    return iters, conv, fails, hard
+
+
+def decode_group(layers, stream, ch, zc, alpha, thresh, max_iter, early_term, arith):
     ils = mv.lift_set(zc)
-    cols = ch.shape[0]
+    cols, _, blocks = ch.shape
     info = mv.INFO_COLS[1 if cols == 68 else 2]
     core_cols = info + 4
-    values = np.zeros((cols, zc), dtype=np.int64)
-    written = np.zeros(cols, dtype=bool)
-    active = [ext == NO_EXT_COL or bool(np.any(ch[ext] != 0)) for (_, _, ext, _) in layers]
-    total = sum(active) * zc
-    stream = [l for l in range(len(layers)) if active[l]]
+    mag_limit, soft, offset, shift = arith["mag"], arith["soft"], arith["offset"], arith["shift"]
+    codes = arith["codes"]
+    if codes is None:
+        codes = [[(alpha >> (4 * (4 * d + b))) & 0xF for b in range(4)] for d in range(4)]
+    codes = np.array(codes)
+    classes = arith["classes"] or {}
+    total = len(stream) * zc
     core_end = -1
     for position, l in enumerate(stream):
         if layers[l][2] != NO_EXT_COL:
             break
         core_end = position
-    timing = stream_timing([[c for c, _ in layers[l][3]] for l in stream], max_iter,
-                           core_end=core_end)
+    timing = stream_timing([[c for c, _ in layers[l][3]] for l in stream], max_iter, core_end=core_end)
+    lanes = np.arange(zc)
+    tables = []
+    for l in stream:
+        row, deg_class, ext, edges = layers[l]
+        col = np.array([c for c, _ in edges])
+        pos = (lanes[None, :] + np.array([v[ils] % zc for _, v in edges])[:, None]) % zc
+        tables.append((classes.get(len(edges), deg_class), ext, col, pos))
 
-    # the value before the newest write and the residue of that write, per column
-    before_values = np.zeros((cols, zc), dtype=np.int64)
+    # shared by the live blocks, which have seen the same writes
+    values = ch.astype(np.int64)
+    written = np.zeros(cols, dtype=bool)
+    before_values = values.copy()
     before_written = np.zeros(cols, dtype=bool)
-    residue = np.zeros((cols, zc), dtype=np.int64)
+    residue = np.zeros_like(values)
     writer = np.full(cols, -1)
     step = 0
 
+    live = np.arange(blocks)
+    iters = np.zeros(blocks, dtype=np.int64)
+    conv = np.zeros(blocks, dtype=bool)
+    fails = np.zeros((blocks, max_iter), dtype=np.int64)
+    hard = np.zeros((info * zc, blocks), dtype=bool)
     records = {}
-    lanes = np.arange(zc)
-    bin_index = 3
-    fails = []
-    converged = False
-    stopped = False
-    ext_clean = False
+    bins = np.full(blocks, 3)
+    ext_clean = np.zeros(blocks, dtype=bool)
     for t in range(1, max_iter + 1):
-        failed = 0
-        core_failed = 0
-        core_flipped = False
-        ext_failed = False
-        ext_flipped = False
-        classes = timing[t - 1][0]
-        for position, l in enumerate(stream):
-            _, deg_class, ext, edges = layers[l]
-            d = len(edges)
-            col = np.array([c for c, _ in edges])
-            shift = np.array([v[ils] % zc for _, v in edges])
-            pos = (lanes[None, :] + shift[:, None]) % zc
-            read = np.zeros((d, zc), dtype=np.int64)
-            extra = np.zeros((d, zc), dtype=np.int64)
-            for e in range(d):
+        n = len(live)
+        failed = np.zeros(n, dtype=np.int64)
+        core_failed = np.zeros(n, dtype=np.int64)
+        core_flipped = np.zeros(n, dtype=bool)
+        ext_failed = np.zeros(n, dtype=bool)
+        ext_flipped = np.zeros(n, dtype=bool)
+        stop = np.zeros(n, dtype=bool)
+        classes_t = timing[t - 1][0]
+        for position, (deg_class, ext, col, pos) in enumerate(tables):
+            d = len(col)
+            current = np.where(written[col][:, None, None], values[col[:, None], pos], ch[col[:, None], pos])
+            read = current.copy()
+            extra = np.zeros_like(read)
+            for e in np.flatnonzero(np.array(classes_t[position]) == RESIDUE):
                 c = col[e]
-                if classes[position][e] == RESIDUE:
-                    if writer[c] != step - 1:
-                        raise RuntimeError(f"residue read of column {c} without a write by the layer before")
-                    source = before_values[c] if before_written[c] else ch[c]
-                    extra[e] = residue[c, pos[e]]
-                else:
-                    source = values[c] if written[c] else ch[c]
-                read[e] = source[pos[e]]
+                if writer[c] != step - 1:
+                    raise RuntimeError(f"residue read of column {c} without a write by the layer before")
+                read[e] = (before_values[c] if before_written[c] else ch[c])[pos[e]]
+                extra[e] = residue[c, pos[e]]
+            edge = np.arange(d)[:, None, None]
             if t == 1:
-                old = np.zeros((d, zc), dtype=np.int64)
+                old = np.zeros_like(read)
             else:
-                n1, n2, idx, g = records[l]
-                mag = np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :])
-                old = np.where(g, -mag, mag)
-            q = np.clip(read - old, -127, 127)
-            mags = np.minimum(np.abs(q), 31)
+                n1, n2, idx, g = records[position]
+                old = np.where(edge == idx[None], n2[None], n1[None])
+                old = np.where(g, -old, old)
+            q = np.clip(read - old, -soft, soft)
+            mags = np.minimum(np.abs(q), mag_limit)
             idx = np.argmin(mags, axis=0)
-            m1 = mags[idx, lanes]
+            m1 = np.take_along_axis(mags, idx[None], axis=0)[0]
             others = mags.copy()
-            others[idx, lanes] = 99
+            np.put_along_axis(others, idx[None], 1 << 20, axis=0)
             m2 = others.min(axis=0)
             signs = q < 0
-            s = np.logical_xor.reduce(signs, axis=0)
-            a = (alpha >> (4 * (4 * deg_class + bin_index))) & 0xF
-            n1 = np.maximum((m1 * a >> 4) - 1, 0)
-            n2 = np.maximum((m2 * a >> 4) - 1, 0)
-            g = np.logical_xor(s[None, :], signs)
-            new = np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :])
-            new = np.where(g, -new, new)
-            result = np.clip(q + new + extra, -127, 127)
-            replaced = np.array([(values[col[e]] if written[col[e]] else ch[col[e]])[pos[e]]
-                                 for e in range(d)])
+            a = codes[deg_class][bins[live]][None, :]
+            n1 = np.maximum((m1 * a >> shift) - offset, 0)
+            n2 = np.maximum((m2 * a >> shift) - offset, 0)
+            g = np.logical_xor(np.logical_xor.reduce(signs, axis=0)[None], signs)
+            magnitude = np.where(edge == idx[None], n2[None], n1[None])
+            new = np.where(g, -magnitude, magnitude)
+            result = np.clip(q + new + extra, -soft, soft)
 
             # a lane whose extension column got the layer's largest message takes its bit from the
             # core, and flips count on core columns only
-            top = max((31 * a >> 4) - 1, 0)
-            magnitude = np.abs(np.where(np.arange(d)[:, None] == idx[None, :], n2[None, :], n1[None, :]))
-            sure = np.any((col[:, None] >= core_cols) & (magnitude == top), axis=0)
+            top = np.maximum((mag_limit * a >> shift) - offset, 0)
+            sure = np.any((col[:, None, None] >= core_cols) & (magnitude == top[None]), axis=0)
             core_edges = col < core_cols
-            layer_flipped = bool(np.any((result[core_edges] < 0) != (replaced[core_edges] < 0)))
-            for e in range(d):
-                c = col[e]
-                before_values[c] = values[c]
-                before_written[c] = written[c]
-                values[c, pos[e]] = result[e]
-                residue[c, pos[e]] = new[e] - old[e]
-                writer[c] = step
+            layer_flipped = np.any((result[core_edges] < 0) != (current[core_edges] < 0), axis=(0, 1))
+            before_values[col] = values[col]
+            before_written[col] = written[col]
+            values[col[:, None], pos] = result
+            residue[col[:, None], pos] = new - old
+            writer[col] = step
             parity = np.logical_xor.reduce(result < 0, axis=0)
-            layer_failed = int(parity.sum())
+            layer_failed = parity.sum(axis=0)
             failed += layer_failed
             if ext == NO_EXT_COL:
                 core_failed += layer_failed
                 core_flipped |= layer_flipped
             else:
-                ext_failed |= bool(np.any(parity & ~sure))
+                ext_failed |= np.any(parity & ~sure, axis=0)
                 ext_flipped |= layer_flipped
             written[col] = True
-            records[l] = (n1, n2, idx, g)
+            records[position] = (n1, n2, idx, g)
             step += 1
             if position == core_end:
-                converged = core_failed == 0 and not core_flipped and ext_clean
-                if converged and (early_term or t == max_iter):
-                    stopped = True
+                stop = (core_failed == 0) & ~core_flipped & ext_clean[live]
+                conv[live] = stop
+                if not (early_term or t == max_iter):
+                    stop[:] = False
+                if stop.all():
                     break
-        fails.append(failed)
-        if counts is not None:
-            counts.append(timing[t - 1][2])
-        if stopped:
+                if stop.any():
+                    # stopped blocks leave the batch
+                    fails[live[stop], t - 1] = failed[stop]
+                    iters[live[stop]] = t
+                    hard[:, live[stop]] = info_bits(values, ch, written, info, stop)
+                    keep = ~stop
+                    live = live[keep]
+                    values, before_values, residue = values[:, :, keep], before_values[:, :, keep], residue[:, :, keep]
+                    ch = ch[:, :, keep]
+                    records = {k: tuple(v[..., keep] for v in r) for k, r in records.items()}
+                    failed, core_failed, core_flipped = failed[keep], core_failed[keep], core_flipped[keep]
+                    ext_failed, ext_flipped = ext_failed[keep], ext_flipped[keep]
+                    stop = stop[keep]
+        fails[live, t - 1] = failed
+        iters[live] = t
+        if not stop.all():
+            done = (core_failed == 0) & ~core_flipped & ~ext_failed & ~ext_flipped
+            conv[live] = done
+            ext_clean[live] = ~ext_failed & ~ext_flipped
+            stop = np.full(len(live), t == max_iter) | (done & bool(early_term))
+        hard[:, live[stop]] = info_bits(values, ch, written, info, stop)
+        keep = ~stop
+        live = live[keep]
+        if len(live) == 0:
             break
-        converged = core_failed == 0 and not core_flipped and not ext_failed and not ext_flipped
-        ext_clean = not ext_failed and not ext_flipped
-        if t == max_iter or (converged and early_term):
-            break
-        bin_index = sum(int(256 * failed >= ((thresh >> (8 * b)) & 0xFF) * total) for b in range(3))
-    hard = np.concatenate([(np.where(written[c], values[c], ch[c]) < 0) for c in range(info)])
-    return len(fails), converged, fails, hard.astype(np.uint8)
+        values, before_values, residue = values[:, :, keep], before_values[:, :, keep], residue[:, :, keep]
+        ch = ch[:, :, keep]
+        records = {k: tuple(v[..., keep] for v in r) for k, r in records.items()}
+        failed = failed[keep]
+        bins[live] = sum((256 * failed >= ((thresh >> (8 * b)) & 0xFF) * total).astype(int) for b in range(3))
+    return iters, conv, fails, hard
+
+
+def info_bits(values, ch, written, info, which):
+    bits = np.where(written[:info, None, None], values[:info], ch[:info])[:, :, which] < 0
+    return bits.reshape(info * values.shape[1], -1)
 
 
 def main():
