@@ -1,20 +1,19 @@
 #!/usr/bin/env python3
-"""Block error rate of the fixed-point decoder model against a floating-point
+"""Block error rate of the fixed-point decoder against a floating-point
 layered sum-product decoder, QPSK over AWGN.
 
-Both decoders take the layer order of the schedule image and the same
-maximum iteration count. One general layered decoder runs every setting,
-from sum-product in double precision to the fixed-point arithmetic, so that
-the quantization steps can be added one at a time (--ladder). The
-proposed setting is checked against the per-block implementation of
-gen_dec_ref.py on the first blocks of every point, with every residue read
-of that implementation taken as a fresh one. Codewords come from py3gpp's
-encoder and rate matcher.
+The fixed-point curve is the decoder's Python reference (gen_dec_ref.py),
+residue reads and all, decoding batches of blocks side by side. The
+floating-point decoder and the settings of --ladder and --probe run on a
+general layered decoder that decodes strictly in sequence. Both take the
+layer order of the schedule image and the same maximum iteration count.
+Codewords come from py3gpp's encoder and rate matcher.
 """
 
 import argparse
 import json
 import os
+import re
 import time
 from multiprocessing import Pool
 
@@ -50,11 +49,8 @@ OFFSET = dict(FLOOR, offset=1, alpha=PROPOSED_ALPHA, thresh=PROPOSED_THRESH)
 CORE_EARLY = dict(OFFSET, rule="core-early")
 PROPOSED = dict(OFFSET, rule="window")
 
-ARITHMETIC = {"chapter": CHAPTER, "core-early": CORE_EARLY, "proposed": PROPOSED}
-
-# arithmetic of gen_dec_ref.decode, the only setting it can check
-REF_ARITHMETIC = "proposed"
-STREAM_TIMING = ref.stream_timing
+# the decoder as built: gen_dec_ref.py, residue reads and all
+REFERENCE = dict(kind="reference")
 
 LADDER = [
     ("sum-product", "layered sum-product, floating point, zero-syndrome stop", SUM_PRODUCT),
@@ -75,32 +71,48 @@ LADDER = [
 
 
 
-def sequential_timing(stream, iterations, **kwargs):
-    timing = STREAM_TIMING(stream, iterations, **kwargs)
-    return [([[ref.FRESH if kind == ref.RESIDUE else kind for kind in layer] for layer in classes], stalls, counts)
-            for classes, stalls, counts in timing]
+def variant(spec):
+    """Arithmetic of a spec such as "mag=63,soft=255,offset=2,frac=1,code=14,deg4=13".
 
-
-def reference_decode(layers, slot, zc, alpha, thresh, max_iter, sequential):
-    """gen_dec_ref.decode of one block, early termination on.
-
-    With sequential set, every residue read is taken as a fresh one, which is the layered
-    decoding of this study. The stream timing is swapped for the call because decode takes
-    no option for it.
+    code sets every α code, degN gives rows of degree N a class of their own with that code,
+    shift is the α resolution in bits, scale and channel the LLR steps per unit and the
+    channel limit, frac the fractional bits added to the received values after rate recovery.
     """
-    if sequential:
-        ref.stream_timing = sequential_timing
-    try:
-        return ref.decode(layers, slot, zc, alpha, thresh, max_iter, True)
-    finally:
-        ref.stream_timing = STREAM_TIMING
+    out = dict(REFERENCE, arith={}, scale=None, channel=31, frac=0, spec=spec)
+    codes = [[None] * 4 for _ in range(4)]
+    degrees = {}
+    for item in (v for v in spec.split(",") if v):
+        key, value = item.split("=")
+        if key in ("mag", "soft", "offset", "shift"):
+            out["arith"][key] = int(value)
+        elif key == "scale":
+            out["scale"] = float(value)
+        elif key in ("channel", "frac"):
+            out[key] = int(value)
+        elif key == "code":
+            codes = [[int(value)] * 4 for _ in range(4)]
+        elif key.startswith("deg"):
+            degrees[int(key[3:])] = int(value)
+        else:
+            raise ValueError(f"unknown variant term {key}")
+    if degrees or codes[0][0] is not None:
+        out["codes"] = codes
+        out["degrees"] = degrees
+    return out
 
 
-def residue_reads(layers, ch):
-    """Residue reads in one iteration of the stream of a block."""
-    active = [ext == ref.NO_EXT_COL or bool(np.any(ch[ext] != 0)) for (_, _, ext, _) in layers]
-    stream = [[c for c, _ in layers[l][3]] for l in range(len(layers)) if active[l]]
-    return STREAM_TIMING(stream, 2)[1][2]["residue"]
+def variant_arith(setting, alpha):
+    """The reference's arithmetic options of a setting, α codes in a table of classes."""
+    arith = dict(setting.get("arith", {}))
+    if "codes" in setting:
+        base = [[(alpha >> (4 * (4 * d + b))) & 0xF for b in range(4)] for d in range(4)]
+        table = [[c if c is not None else base[d][b] for b, c in enumerate(row)] for d, row in enumerate(setting["codes"])]
+        classes = {}
+        for degree, code in sorted(setting["degrees"].items()):
+            classes[degree] = len(table)
+            table.append([code] * 4)
+        arith.update(codes=table, classes=classes)
+    return arith
 
 
 def layer_tables(layers, zc):
@@ -412,43 +424,35 @@ def run_batch(job):
     ch_float = recover_batch(llr, target, cols, zc, None, None)
     ch_scaled = recover_batch(llr * opts["scale"], target, cols, zc, None, None)
 
+    # the batched rate recovery against the chapter's, on the first block
+    block = dict(bg=bg, zc=zc, kprime=k_bits, filler=0, ncb=(cols - 2) * zc, qm=2, e=e, rv=0)
+    if not np.array_equal(ref.recover(block, quant[:, 0].astype(np.int8).view(np.uint8)), ch_fixed[:, :, 0]):
+        raise RuntimeError(f"{name}: batched rate recovery differs from gen_dec_ref.py")
+
     out = dict(curve=name, esn0=esn0, seed=seed, blocks=blocks, channel_limit=int(np.count_nonzero(np.abs(quant) > 31)),
-               checked=0, residue_same=0, residue_reads=0, results={})
+               results={})
     ref_bits = info.astype(bool)
     for label, setting in opts["settings"]:
-        if setting["kind"] == "spa":
-            ch = ch_float
+        counts = dict(message_limit=0, q_limit=0, p_limit=0)
+        if setting["kind"] == "reference":
+            ch = ch_fixed
+            if setting.get("scale") is not None:
+                scaled = np.clip(np.rint(llr * setting["scale"]), -127, 127).astype(np.int64)
+                ch = recover_batch(scaled, target, cols, zc, setting["channel"], 127)
+            ch = ch << setting.get("frac", 0)
+            iters, conv, _, hard = ref.decode_batch(layers, ch, zc, opts["ref_alpha"], opts["ref_thresh"],
+                                                    opts["max_iter"], True, variant_arith(setting, opts["ref_alpha"]))
         else:
-            ch = ch_fixed if setting["channel"] else ch_scaled
-        iters, conv, final, counts = decode(tables, ch, setting, opts["alpha"], opts["thresh"], opts["max_iter"])
-        hard = final[:mv.INFO_COLS[bg]].reshape(k_bits, blocks) < 0
+            if setting["kind"] == "spa":
+                ch = ch_float
+            else:
+                ch = ch_fixed if setting["channel"] else ch_scaled
+            iters, conv, final, counts = decode(tables, ch, setting, opts["alpha"], opts["thresh"], opts["max_iter"])
+            hard = final[:mv.INFO_COLS[bg]].reshape(k_bits, blocks) < 0
         err = np.any(hard != ref_bits, axis=0)
         out["results"][label] = dict(blocks=blocks, errors=int(err.sum()), iters=int(iters.sum()),
                                      converged=int(conv.sum()), wrong_converged=int((conv & err).sum()),
                                      right_unconverged=int((~conv & ~err).sum()), **counts)
-        if opts["check"] and setting == ARITHMETIC[REF_ARITHMETIC]:
-            # the batched decoder against the per-block implementation
-            for b in range(min(opts["check"], blocks)):
-                block = dict(bg=bg, zc=zc, kprime=k_bits, filler=0, ncb=(cols - 2) * zc, qm=2, e=e, rv=0)
-                slot = ref.recover(block, quant[:, b].astype(np.int8).view(np.uint8))
-                if not np.array_equal(slot, ch_fixed[:, :, b]):
-                    raise RuntimeError(f"{name}: batched rate recovery differs from gen_dec_ref.py")
-                alpha, thresh = setting.get("alpha", opts["alpha"]), setting.get("thresh", opts["thresh"])
-                mine = (final[:mv.INFO_COLS[bg], :, b].reshape(-1) < 0).astype(np.uint8)
-                it, cv, _, bits = reference_decode(layers, slot, zc, alpha, thresh, opts["max_iter"], True)
-                if iters[b] != it or bool(conv[b]) != bool(cv) or not np.array_equal(mine, bits):
-                    raise RuntimeError(f"{name}: batched decoder differs from gen_dec_ref.py without residue reads")
-                out["checked"] += 1
-
-                # with the residue reads of the decoder the values may differ, so only count agreement
-                it, cv, _, bits = reference_decode(layers, slot, zc, alpha, thresh, opts["max_iter"], False)
-                same = iters[b] == it and bool(conv[b]) == bool(cv) and np.array_equal(mine, bits)
-                out["residue_same"] += int(same)
-                out["residue_reads"] = residue_reads(layers, slot)
-                out.setdefault("residue_detail", []).append(
-                    dict(block=b, iters=[int(iters[b]), int(it)], converged=[bool(conv[b]), bool(cv)],
-                         bits=int(np.count_nonzero(mine != bits)),
-                         errors=[int(np.count_nonzero(mine != info[:, b])), int(np.count_nonzero(bits != info[:, b]))]))
     return out
 
 
@@ -458,7 +462,7 @@ def crossing(points, target=1e-2):
     for (x0, y0), (x1, y1) in zip(rows, rows[1:]):
         if y0 >= target > y1:
             if y1 == 0:
-                return None, None
+                return None, (x0, x1)
             return x0 + (np.log10(target) - np.log10(y0)) * (x1 - x0) / (np.log10(y1) - np.log10(y0)), (x0, x1)
     return None, None
 
@@ -547,80 +551,7 @@ def probe_summary(results, labels):
     return lines
 
 
-def tune(args, opts):
-    """Coordinate search of the α codes and thresholds on training blocks, fixed-point errors only."""
-    grids = {"bg1_z384_r13": args.bg1_esn0, "bg2_z52_r15": args.bg2_esn0}
-    jobs = []
-    for name, grid in grids.items():
-        for i, esn0 in enumerate(float(v) for v in grid.split(",") if v):
-            blocks = args.blocks * (args.tune_bg2_factor if CURVES[name]["bg"] == 2 else 1)
-            for b in range(0, blocks, args.batch):
-                jobs.append((name, esn0, args.seed * 1000003 + 7919 * i + b, min(args.batch, blocks - b)))
-    own = ARITHMETIC[args.fixed]
-    setting = {key: value for key, value in own.items() if key not in ("alpha", "thresh")}
-    with Pool(args.workers) as pool:
-        cache = pool.map(tune_prepare, [(job, opts) for job in jobs])
-
-        def score(alpha, thresh):
-            res = pool.map(tune_run, [(c, setting, alpha, thresh, opts["max_iter"]) for c in cache])
-            return sum(r[0] for r in res), sum(r[1] for r in res)
-
-        alpha = own.get("alpha", RESET_ALPHA) if args.alpha is None else args.alpha
-        thresh = own.get("thresh", RESET_THRESH) if args.thresh is None else args.thresh
-        best = score(alpha, thresh)
-        print(f"start alpha {alpha:#018x} thresh {thresh:#08x} errors {best[0]} iterations {best[1]}", flush=True)
-        for sweep in range(args.tune_sweeps):
-            for d in (int(v) for v in args.tune_classes.split(",")):
-                for b in range(4):
-                    shift = 4 * (4 * d + b)
-                    for step in (-1, 1):
-                        while True:
-                            code = ((alpha >> shift) & 0xF) + step
-                            if not 1 <= code <= 15:
-                                break
-                            trial = (alpha & ~(0xF << shift)) | (code << shift)
-                            s = score(trial, thresh)
-                            if s >= best:
-                                break
-                            alpha, best = trial, s
-                            print(f"class {d} bin {b} code {code}: errors {s[0]} iterations {s[1]}", flush=True)
-            for b in range(3):
-                shift = 8 * b
-                for step in (-8, 8, -2, 2):
-                    while True:
-                        value = ((thresh >> shift) & 0xFF) + step
-                        trial = (thresh & ~(0xFF << shift)) | (value << shift)
-                        levels = [(trial >> (8 * i)) & 0xFF for i in range(3)]
-                        if not 0 <= value <= 255 or levels != sorted(levels):
-                            break
-                        s = score(alpha, trial)
-                        if s >= best:
-                            break
-                        thresh, best = trial, s
-                        print(f"threshold {b} value {value}: errors {s[0]} iterations {s[1]}", flush=True)
-            print(f"sweep {sweep}: alpha {alpha:#018x} thresh {thresh:#08x} errors {best[0]} "
-                  f"iterations {best[1]}", flush=True)
-    return alpha, thresh
-
-
-def tune_prepare(item):
-    (name, esn0, seed, blocks), opts = item
-    curve = CURVES[name]
-    bg, zc, e = curve["bg"], curve["zc"], curve["e"]
-    info, _, quant = make_batch(name, esn0, seed, blocks, opts)
-    ch = recover_batch(quant, recover_map(bg, zc, e), mv.COLS[bg] + 2, zc, 31, 127)
-    tables = layer_tables(ref.read_schedule(opts["sched"])[bg - 1], zc)
-    return bg, tables, info, ch
-
-
-def tune_run(item):
-    (bg, tables, info, ch), setting, alpha, thresh, max_iter = item
-    iters, _, final, _ = decode(tables, ch, setting, alpha, thresh, max_iter)
-    hard = final[:mv.INFO_COLS[bg]].reshape(info.shape[0], -1) < 0
-    return int(np.any(hard != info.astype(bool), axis=0).sum()), int(iters.sum())
-
-
-def summarize(results, grids, labels, reference, lines, given=None):
+def summarize(results, grids, labels, reference, lines):
     curves = {}
     for name in grids:
         rows = [r for r in results if r["curve"] == name]
@@ -631,6 +562,7 @@ def summarize(results, grids, labels, reference, lines, given=None):
         offset = -10 * np.log10(2 * rate)
         lines.append(f"{name}: rate {rate:.4f}, Eb/N0 = Es/N0 + {offset:.3f} dB")
         summary = dict(rate=rate, ebn0_offset_db=offset, decoders={})
+        draws = {}
         for label in labels:
             points = {}
             for r in rows:
@@ -646,6 +578,9 @@ def summarize(results, grids, labels, reference, lines, given=None):
                 continue
             cross, bracket = crossing(points)
             summary["decoders"][label] = dict(points=points, esn0_db=cross, bracket=bracket, fit_esn0_db=fitted(points))
+            if cross is not None:
+                draws[label], interval, undecided = crossing_interval(points)
+                summary["decoders"][label].update(interval=list(interval), undecided=undecided)
         lines.append("  decoder        Es/N0 dB  blocks  errors  iterations  work  converged  right, not converged  "
                      "message limit  Q limit  P limit")
         for label, dec in summary["decoders"].items():
@@ -654,10 +589,6 @@ def summarize(results, grids, labels, reference, lines, given=None):
                              f"{p['iters'] / p['blocks']:10.2f}  {p.get('work', p['iters']) / p['blocks']:4.2f}  {p['converged']:9d}  {p['right_unconverged']:20d}  "
                              f"{p['message_limit']:13d}  {p['q_limit']:7d}  {p['p_limit']:7d}")
         base = summary["decoders"].get(reference)
-        if base is None and name in (given or {}):
-            cross, fit = given[name]
-            base = dict(esn0_db=cross, fit_esn0_db=fit)
-            lines.append(f"  {reference}: BLER 1e-2 at Es/N0 {cross:.3f} dB, fit {fit:.3f} dB, given by --float-db")
         for label, dec in summary["decoders"].items():
             def show(v):
                 return "not found" if v is None else f"{v:.3f} dB ({v + offset:.3f} dB Eb/N0)"
@@ -667,12 +598,19 @@ def summarize(results, grids, labels, reference, lines, given=None):
                 counts = [(p["blocks"], p["errors"]) for p in dec["points"] if p["esn0"] in (low, high)]
                 text += f", bracketing points {low} and {high} dB with " + " and ".join(
                     f"{e} errors in {b} blocks" for b, e in counts)
+            if "interval" in dec:
+                low, high = dec["interval"]
+                text += f", 95 % interval {low:.3f} to {high:.3f} dB"
             lines.append(text)
             if base is not None and label != reference:
                 gap = None if dec["esn0_db"] is None or base["esn0_db"] is None else dec["esn0_db"] - base["esn0_db"]
                 gap_fit = (None if dec["fit_esn0_db"] is None or base["fit_esn0_db"] is None
                            else dec["fit_esn0_db"] - base["fit_esn0_db"])
                 dec["gap_db"], dec["gap_fit_db"] = gap, gap_fit
+                if label in draws and reference in draws:
+                    # the two curves drawn independently, which widens the interval where they share blocks
+                    dec["gap_interval"] = list(np.nanpercentile(draws[label] - draws[reference], [2.5, 97.5]))
+                    lines.append(f"    gap 95 % interval {dec['gap_interval'][0]:.3f} to {dec['gap_interval'][1]:.3f} dB")
                 for kind, value in (("bracketing points", gap), ("fit", gap_fit)):
                     verdict = "not measured" if value is None else ("met" if value <= 0.3 else "missed")
                     lines.append(f"    gap to {reference} from {kind}: "
@@ -682,11 +620,128 @@ def summarize(results, grids, labels, reference, lines, given=None):
     return curves
 
 
+def plan_round(results, grids, labels, args):
+    """Decoders per point for the next round: at the points that bracket their crossing while these lack
+    errors, or at every point while there is no bracket."""
+    wanted = {}
+    for name, grid in grids.items():
+        for label in labels:
+            points = point_totals(results, name, label, grid)
+            _, bracket = crossing(points)
+            for p in points:
+                if p["blocks"] >= args.max_blocks:
+                    continue
+                if bracket is None or (p["esn0"] in bracket and p["errors"] < args.errors):
+                    wanted.setdefault((name, p["esn0"]), []).append(label)
+    return wanted
+
+
+def point_totals(results, name, label, grid):
+    points = {esn0: dict(esn0=esn0, blocks=0, errors=0) for esn0 in grid}
+    for r in results:
+        if r["curve"] == name and r["esn0"] in points and label in r["results"]:
+            points[r["esn0"]]["blocks"] += r["results"][label]["blocks"]
+            points[r["esn0"]]["errors"] += r["results"][label]["errors"]
+    return [points[k] for k in sorted(points)]
+
+
+def write_rtl_cases(args, opts, folder):
+    """A few blocks per curve as decode cases, with the reference's results, for the RTL check."""
+    os.makedirs(folder, exist_ok=True)
+    names = []
+    for index, (name, value) in enumerate(v.split("=") for v in args.rtl_esn0.split(",")):
+        curve = CURVES[name]
+        bg, zc, e = curve["bg"], curve["zc"], curve["e"]
+        layers = ref.read_schedule(opts["sched"])[bg - 1]
+        k_bits = mv.INFO_COLS[bg] * zc
+        info, _, quant = make_batch(name, float(value), args.seed * 1000003 + 977 * index, args.rtl_blocks, opts)
+        ch = recover_batch(quant, recover_map(bg, zc, e), mv.COLS[bg] + 2, zc, 31, 127)
+        iters, conv, fails, hard = ref.decode_batch(layers, ch, zc, opts["ref_alpha"], opts["ref_thresh"],
+                                                    opts["max_iter"], True)
+        crc = 16 if k_bits <= 3840 else 24
+        for b in range(args.rtl_blocks):
+            case = f"perf_bg{bg}_{index}_{b}"
+            names.append(case)
+            path = os.path.join(folder, case)
+            os.makedirs(path, exist_ok=True)
+            params = dict(bg=bg, zc=zc, kprime=k_bits, filler=0, num_cb=1, e0=e, e1=e, e1_first=1, rv=0, qm=2,
+                          ncb=(mv.COLS[bg]) * zc, k0=0, crc16=int(crc == 16), a=k_bits - crc,
+                          max_iter=opts["max_iter"], early_term=1, snr_db=float(value), llr_bytes=e,
+                          out_bytes=k_bits // 8, seed=args.seed, decodes=0)
+            with open(os.path.join(path, "params.txt"), "w") as handle:
+                handle.write(f"// {case}, generated by dv/gen/perf_study.py\n")
+                handle.writelines(f"{k} {v}\n" for k, v in params.items())
+            mv.write_hex(os.path.join(path, "llr.hex"), quant[:, b].astype(np.int8).view(np.uint8),
+                         f"{case}, generated by dv/gen/perf_study.py")
+            mv.write_hex(os.path.join(path, "info.hex"), mv.pack_bits(info[:, b]), f"{case}, generated by dv/gen/perf_study.py")
+            mv.write_hex(os.path.join(path, "hard.hex"), mv.pack_bits(hard[:, b].astype(np.uint8)),
+                         f"{case}, generated by dv/gen/perf_study.py")
+            f = fails[b, :iters[b]]
+            with open(os.path.join(path, "dec_ref.txt"), "w") as handle:
+                handle.write("// block iterations converged failed-checks-total failed-checks-last per-iteration, "
+                             "generated by dv/gen/perf_study.py\n")
+                handle.write(f"0 {iters[b]} {int(conv[b])} {f.sum()} {f[-1]} " + " ".join(str(v) for v in f) + "\n")
+            print(f"{case}: Es/N0 {value} dB, {iters[b]} iterations, converged {int(conv[b])}, "
+                  f"{int(np.count_nonzero(hard[:, b] != info[:, b]))} bit errors")
+    with open(os.path.join(folder, "decode_list.txt"), "w") as handle:
+        handle.write("// decode cases of the loss study, generated by dv/gen/perf_study.py\n")
+        handle.writelines(n + "\n" for n in names)
+
+
+def compare_rtl(folder, log):
+    """Iterations and converged flags that the decoder testbench saw against the reference's."""
+    expected = {}
+    with open(os.path.join(folder, "decode_list.txt")) as handle:
+        for case in (w.strip() for w in handle if w.strip() and not w.startswith("//")):
+            with open(os.path.join(folder, case, "dec_ref.txt")) as ref_file:
+                fields = [l.split() for l in ref_file if not l.startswith("//")][0]
+            expected[case] = (int(fields[1]), int(fields[2]))
+    seen = {}
+    pattern = re.compile(r" (perf_bg\d_\d+_\d+) cb 0: iterations (\d+)/\d+ converged (\d+)/\d+, \d+ cycles, (\d+) bit mismatches")
+    with open(log) as handle:
+        text = handle.read()
+    for match in pattern.finditer(text):
+        seen[match.group(1)] = (int(match.group(2)), int(match.group(3)), int(match.group(4)))
+    lines = []
+    bad = 0
+    for case, (iters, conv) in expected.items():
+        got = seen.get(case)
+        ok = got is not None and got[:2] == (iters, conv) and got[2] == 0
+        bad += not ok
+        lines.append(f"{case}: reference {iters} iterations converged {conv}, decoder "
+                     + ("not seen" if got is None else f"{got[0]} iterations converged {got[1]}, {got[2]} bits differ")
+                     + ("" if ok else ", MISMATCH"))
+    if "PASS dec" not in text:
+        bad += 1
+        lines.append("decoder testbench did not pass")
+    print("\n".join(lines))
+    if bad:
+        raise SystemExit(f"{bad} blocks differ between the decoder and the study's reference")
+    print(f"{len(expected)} blocks: the decoder and the study's reference agree in iterations, converged flag "
+          f"and hard decisions")
+
+
+def crossing_interval(points, draws=4000, seed=12345):
+    """95 % interval of the crossing: error counts of every point drawn binomially from their rates."""
+    rng = np.random.default_rng(seed)
+    blocks = np.array([p["blocks"] for p in points])
+    rate = np.array([p["errors"] / p["blocks"] for p in points])
+    values = []
+    for _ in range(draws):
+        errors = rng.binomial(blocks, rate)
+        cross, _ = crossing([dict(esn0=p["esn0"], blocks=int(n), errors=int(k)) for p, n, k in zip(points, blocks, errors)])
+        values.append(np.nan if cross is None else cross)
+    values = np.array(values)
+    return values, np.nanpercentile(values, [2.5, 97.5]), float(np.mean(np.isnan(values)))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--sched", default="dv/tests/cases/sched/sched_image.hex")
     parser.add_argument("--out", default="build/perf")
-    parser.add_argument("--blocks", type=int, default=1000, help="blocks per Es/N0 point")
+    parser.add_argument("--blocks", type=int, default=1000, help="blocks per Es/N0 point and round")
+    parser.add_argument("--errors", type=int, default=100, help="block errors wanted at the bracketing points")
+    parser.add_argument("--max-blocks", type=int, default=40000, help="most blocks per Es/N0 point")
     parser.add_argument("--batch", type=int, default=50)
     parser.add_argument("--workers", type=int, default=3)
     parser.add_argument("--scale", type=float, default=4.0, help="int8 steps per unit of LLR")
@@ -696,38 +751,40 @@ def main():
                         help="bin thresholds of every setting, instead of each setting's own")
     parser.add_argument("--rows", default="", help="ladder rows to run, all when empty")
     parser.add_argument("--max-iter", type=int, default=8)
-    parser.add_argument("--fixed", choices=sorted(ARITHMETIC), default="proposed",
-                        help="fixed-point arithmetic: the chapter's or the proposed change")
     parser.add_argument("--decoders", default="float,fixed", help="decoders to run: float, fixed or both")
+    parser.add_argument("--variants", default="",
+                        help="arithmetic variants of the fixed-point decoder, specs separated by ;")
     parser.add_argument("--ladder", action="store_true", help="run every step from sum-product to fixed point")
     parser.add_argument("--probe", action="store_true",
                         help="trace the stop rule per block for the --rows settings on the grids")
-    parser.add_argument("--tune", action="store_true", help="search the α codes and thresholds on these blocks")
-    parser.add_argument("--tune-sweeps", type=int, default=2)
-    parser.add_argument("--tune-classes", default="0,1,2,3", help="degree classes whose codes are searched")
-    parser.add_argument("--tune-bg2-factor", type=int, default=8, help="BG2 blocks per BG1 block in the search")
-    parser.add_argument("--check", type=int, default=2, help="blocks per point checked against gen_dec_ref.py")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--summary-only", action="store_true", help="summarize the batches already written")
     parser.add_argument("--merge", nargs="*", default=[], help="batch files of other runs to add to the summary")
-    parser.add_argument("--float-db", default="",
-                        help="floating-point crossing and fit per curve, as curve=crossing/fit,..., for a summary "
-                             "without floating-point batches")
-    parser.add_argument("--bg1-esn0", default="-0.9,-0.85,-0.8,-0.65,-0.6,-0.55,-0.5")
-    parser.add_argument("--bg2-esn0", default="-3.0,-2.9,-2.8,-2.7,-2.65,-2.6,-2.55,-2.5")
+    parser.add_argument("--rtl-cases", default="", help="write decode cases of --rtl-blocks blocks per curve here")
+    parser.add_argument("--rtl-blocks", type=int, default=3)
+    parser.add_argument("--rtl-esn0", default="bg1_z384_r13=-0.8,bg1_z384_r13=-0.56,bg2_z52_r15=-2.95,bg2_z52_r15=-2.6")
+    parser.add_argument("--rtl-log", default="", help="decoder testbench log of the --rtl-cases folder to compare")
+    parser.add_argument("--bg1-esn0", default="-0.88,-0.84,-0.8,-0.6,-0.56,-0.52,-0.48")
+    parser.add_argument("--bg2-esn0", default="-3.05,-2.95,-2.85,-2.7,-2.6,-2.5,-2.4")
     args = parser.parse_args()
-    opts = dict(sched=args.sched, scale=args.scale, max_iter=args.max_iter, check=args.check,
+    reset_alpha = ref.DEFAULT_ALPHA | ref.DEFAULT_ALPHA << 32
+    opts = dict(sched=args.sched, scale=args.scale, max_iter=args.max_iter,
                 alpha=RESET_ALPHA if args.alpha is None else args.alpha,
-                thresh=RESET_THRESH if args.thresh is None else args.thresh)
+                thresh=RESET_THRESH if args.thresh is None else args.thresh,
+                ref_alpha=reset_alpha if args.alpha is None else args.alpha,
+                ref_thresh=ref.DEFAULT_THRESH if args.thresh is None else args.thresh)
     for _, _, setting in LADDER:
         for key in ("alpha", "thresh"):
             if getattr(args, key) is not None:
                 setting.pop(key, None)
     grids = {"bg1_z384_r13": args.bg1_esn0, "bg2_z52_r15": args.bg2_esn0}
+    grids = {name: [float(v) for v in grid.split(",") if v] for name, grid in grids.items()}
 
-    if args.tune:
-        alpha, thresh = tune(args, opts)
-        print(f"tuned alpha {alpha:#018x} thresh {thresh:#08x}")
+    if args.rtl_log:
+        compare_rtl(args.rtl_cases, args.rtl_log)
+        return
+    if args.rtl_cases:
+        write_rtl_cases(args, opts, args.rtl_cases)
         return
 
     if args.probe:
@@ -735,7 +792,7 @@ def main():
         settings = [(label, setting) for label, _, setting in LADDER if label in rows]
         jobs = []
         for name, grid in grids.items():
-            for i, esn0 in enumerate(float(v) for v in grid.split(",") if v):
+            for i, esn0 in enumerate(grid):
                 for b in range(0, args.blocks, args.batch):
                     jobs.append((name, esn0, args.seed * 1000003 + 7919 * i + b, min(args.batch, args.blocks - b),
                                  dict(opts, settings=settings)))
@@ -756,36 +813,46 @@ def main():
         reference = "sum-product"
     else:
         wanted = args.decoders.split(",")
-        settings = [(label, setting) for label, setting in (("float", SUM_PRODUCT), ("fixed", ARITHMETIC[args.fixed]))
+        settings = [(label, setting) for label, setting in (("float", SUM_PRODUCT), ("fixed", REFERENCE))
                     if label in wanted]
+        settings += [(spec, variant(spec)) for spec in args.variants.split(";") if spec]
         reference = "float"
     labels = [label for label, _ in settings]
-    if args.check and not args.ladder and ARITHMETIC[args.fixed] != ARITHMETIC[REF_ARITHMETIC]:
-        print(f"note: gen_dec_ref.py holds the {REF_ARITHMETIC} arithmetic, so the {args.fixed} arithmetic "
-              f"is not compared with it")
 
+    # rounds of batches, each point with its own seeds, until the bracketing points hold their errors
     os.makedirs(args.out, exist_ok=True)
     batches = os.path.join(args.out, "batches.jsonl")
-    jobs = []
-    for name, grid in grids.items():
-        for esn0 in (float(v) for v in grid.split(",") if v):
-            done = 0
-            while done < args.blocks:
-                count = min(args.batch, args.blocks - done)
-                jobs.append((done, name, esn0, count, dict(opts, settings=settings,
-                                                           check=args.check if done == 0 else 0)))
-                done += count
-
-    # every point gets its batches in turn, so that a run cut short stays balanced
-    jobs.sort(key=lambda job: job[0])
-    jobs = [(name, esn0, args.seed * 1000003 + i, count, job_opts)
-            for i, (_, name, esn0, count, job_opts) in enumerate(jobs)]
     start = time.time()
+    jobs = 0
     if not args.summary_only:
+        results = []
+        index = {(name, esn0): 7919 * (100 * c + i) for c, (name, grid) in enumerate(grids.items())
+                 for i, esn0 in enumerate(grid)}
+        done = {key: 0 for key in index}
         with open(batches, "w") as handle, Pool(args.workers) as pool:
-            for r in pool.imap_unordered(run_batch, jobs):
-                handle.write(json.dumps(r) + "\n")
-                handle.flush()
+            while True:
+                if args.ladder or not results:
+                    points = {key: labels for key in index}
+                else:
+                    points = plan_round(results, grids, labels, args)
+                if not points or (args.ladder and results):
+                    break
+                round_jobs = []
+                for (name, esn0), needed in sorted(points.items()):
+                    chosen = [(label, setting) for label, setting in settings if label in needed]
+                    for b in range(0, args.blocks, args.batch):
+                        round_jobs.append((name, esn0, args.seed * 1000003 + index[(name, esn0)] + done[(name, esn0)],
+                                           min(args.batch, args.blocks - b), dict(opts, settings=chosen)))
+                        done[(name, esn0)] += 1
+                for r in pool.imap_unordered(run_batch, round_jobs):
+                    handle.write(json.dumps(r) + "\n")
+                    handle.flush()
+                    results.append(r)
+                jobs += len(round_jobs)
+                print(f"{time.time() - start:.0f} s, {jobs} batches: " + "; ".join(
+                    f"{name} {label} " + " ".join(f"{p['esn0']}:{p['errors']}/{p['blocks']}"
+                                                  for p in point_totals(results, name, label, grid))
+                    for name, grid in grids.items() for label in labels), flush=True)
     results = []
     for path in [batches] + args.merge:
         with open(path) as handle:
@@ -796,28 +863,11 @@ def main():
                 labels.append(label)
 
     lines = []
-    given = {}
-    for item in (v for v in args.float_db.split(",") if v):
-        name, values = item.split("=")
-        given[name] = tuple(float(v) for v in values.split("/"))
-    curves = summarize(results, grids, labels, reference, lines, given)
-    checked = sum(r["checked"] for r in results)
-    lines.append(f"blocks compared with gen_dec_ref.py without residue reads: {checked}" + (", all equal" if checked else ""))
-    for name in grids:
-        rows = [r for r in results if r["curve"] == name and r["checked"]]
-        if rows:
-            same = sum(r.get("residue_same", 0) for r in rows)
-            total = sum(r["checked"] for r in rows)
-            detail = [d for r in rows for d in r.get("residue_detail", [])]
-            iters = sum(d["iters"][0] != d["iters"][1] for d in detail)
-            conv = sum(d["converged"][0] != d["converged"][1] for d in detail)
-            bits = sum(d["bits"] > 0 for d in detail)
-            outcome = sum((d["errors"][0] > 0) != (d["errors"][1] > 0) for d in detail)
-            lines.append(f"{name}: with the residue reads of the decoder ({rows[0].get('residue_reads', 0)} an "
-                         f"iteration) {same} of {total} blocks equal; {iters} differ in iterations, {conv} in the "
-                         f"converged flag, {bits} in information bits, {outcome} in block error")
-    lines.append(f"{len(results)} batches summarized, {len(jobs)} planned in this run, {time.time() - start:.0f} s")
-    summary = {"settings": dict(vars(args), alpha=hex(opts["alpha"]), thresh=hex(opts["thresh"])), "curves": curves}
+    curves = summarize(results, grids, labels, reference, lines)
+    lines.append(f"{len(results)} batches summarized, {jobs} run now in {time.time() - start:.0f} s, "
+                 f"maximum iterations {args.max_iter} for every decoder")
+    summary = {"settings": dict(vars(args), alpha=hex(opts["ref_alpha"]), thresh=hex(opts["ref_thresh"])),
+               "curves": curves}
     with open(os.path.join(args.out, "perf.json"), "w") as handle:
         json.dump(summary, handle, indent=1)
     with open(os.path.join(args.out, "perf.txt"), "w") as handle:
