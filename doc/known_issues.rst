@@ -100,18 +100,18 @@ Missed targets
   unit, rate recovery, the DMA and the register unit meet the clock. The
   run before the timing changes of the encode stages gave -5.39 ns with
   8,346 failing endpoints.
-* Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.35 dB,
-  target 0.3 dB (``make perf``), measured with the present convergence
-  rule. Rounding down with a one-step offset and α code 14 and the
-  decision after the core layers brought it down from 0.82 dB. α
-  variants, LLR scales 3 and 5 and a partial search of the α table gave
-  no further gain. BG1 Zc 384 at rate 1/3 is 0.28 dB (0.29 dB from the
-  fit), within the target by less than the accuracy of the crossings. The
-  floating-point curves are those of the earlier runs, which smaller
-  check runs on other blocks matched. At -2.55 dB
-  the BG2 block error rate is 0.79 %, against 1.22 % in the earlier run
-  with the previous rule, a difference larger than the spread of the runs
-  whose cause was not found.
+* Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.36 dB
+  (95 % interval 0.33 to 0.39 dB, 0.35 dB from the fit), target 0.3 dB
+  (``make perf``). It was measured on the decoder's reference with its
+  residue reads, which ``make perf-rtl`` found equal to the RTL decoder on
+  12 blocks of the study. α classes by row degree for the extension rows,
+  other offsets, α in steps of 1/32 and a wider message magnitude or
+  ``P`` gave no gain on training blocks, so no register value was
+  changed. One fractional bit of the received values inside the decoder,
+  with 6-bit message magnitudes and an offset of 2, gave 0.33 dB on test
+  blocks (0.32 dB with a 9-bit ``P``), a datapath change that was not made.
+  BG1 Zc 384 at rate 1/3 is 0.29 dB (interval 0.28 to 0.30 dB), within
+  the target by less than the accuracy of the crossing.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
   alone and 0.988 to 0.996 together with writes (target one beat a cycle,
   ``make test ONLY=dma``, seeds 1 to 10). A burst that returns early waits
@@ -254,12 +254,10 @@ Weaknesses
   would make the hardware differ from the model. ``dec_paths`` saw no late
   edge in four jobs, but this was not checked during schedule RAM repair or
   scrubbing.
-* The loss study (``make perf``) decodes strictly in sequence and leaves out
-  residue reads, so its figures may differ a little from the decoder's. It
-  matched ``gen_dec_ref.py`` with residue reads taken as fresh reads on
-  every block compared (88), and the reference with its residue reads
-  agreed with it on 67 of them.
-  Its table of loss sources was run on BG2 only.
+* The loss study's table of loss sources and its convergence probes were
+  run with its sequential decoder, which takes no residue read, on an
+  earlier revision and other blocks, and the table of loss sources on BG2
+  only.
 * At the BG1 crossing the fixed-point decoder runs to 8 iterations in
   nearly every block, and between a third and a half of its correct blocks
   end without converging. On 300 blocks at -0.55 dB its arithmetic first
@@ -282,8 +280,9 @@ Weaknesses
 * A residue read can leave a block reported converged whose CRC fails. Job
   control then decodes it again, which costs a retry (seen in
   ``lift_sizes``).
-* The decoder's Python reference (``gen_dec_ref.py``) models single blocks.
-  Dual pairs are modelled by the SystemVerilog model only.
+* The decoder's Python reference (``gen_dec_ref.py``) models blocks decoded
+  alone, also when it decodes a batch of them side by side. Dual pairs are
+  modelled by the SystemVerilog model only.
 * The output stage's emit-pass parity catches an odd number of wrong bits
   only. An upset of a hard-decision input parity flop, or of the checking
   copy of the TB CRC in ``u_check_shadow`` during an emit pass, costs one

@@ -10,40 +10,32 @@ Study
 -----
 
 The study is ``dv/gen/perf_study.py``, run by ``make perf``
-(``mk/perf.mk``). It is not part of the regression. One layered decoder,
-vectorized over blocks, runs every setting in the table below with the
+(``mk/perf.mk``). It is not part of the regression. Both decoders take the
 layer order of the schedule image ``dv/tests/cases/sched/sched_image.hex``
-and the same maximum iteration count. A setting differs from the one above
-it in the table by the step named, unless the table says otherwise.
+and stop after at most 8 iterations.
 
-=================== ===========================================================
-setting             decoder
-=================== ===========================================================
-``sum-product``     exact check-node update in double precision, stop when the
-                    hard decisions of all columns satisfy every check
-``min-sum``         normalized min-sum in double precision, minima multiplied by
-                    ``a/16`` from the same α table, bins and thresholds as the
-                    fixed-point decoder, same stop as ``sum-product``
-``min-sum-core``    ``min-sum`` with the stop rule of the arithmetic chapter
-                    (core checks and no sign flip in the iteration)
-``channel``         ``min-sum`` on the received values of the fixed-point
-                    decoder: scaled, rounded, saturated to 6 bits
-``message``         minima limited to 31
-``p-limit``         ``Q`` and ``P`` saturated to 127
-``nearest``         ``(m * a + 8) >> 4``, rounding to nearest
-``chapter``         stop rule of the arithmetic chapter, which makes this
-                    the fixed-point decoder as the chapter stood
-``floor``           ``chapter`` with ``(m * a) >> 4``, rounding down
-``core-columns``    ``floor`` with flips counted on core columns only
-``offset``          ``floor`` with ``max(((m * a) >> 4) - 1, 0)`` and the
-                    proposed α table
-``offset-syndrome`` ``offset`` with the stop of ``sum-product``
-``core-early``      ``offset`` with the convergence decision after the core
-                    layers (see below)
-``proposed``        ``core-early`` with the extension checks and the second
-                    decision at the end of the iteration, the rule of the
-                    decoder arithmetic chapter
-=================== ===========================================================
+================== ===========================================================
+decoder            description
+================== ===========================================================
+floating point     layered sum-product in double precision on the exact bit
+                   LLRs, exact check-node update, stop when the hard
+                   decisions of all columns satisfy every check
+fixed point        the decoder's Python reference ``dv/gen/gen_dec_ref.py``
+                   as the model check compares it with the SystemVerilog
+                   model: the arithmetic chapter with its residue reads, its
+                   convergence decisions and the α table and thresholds of
+                   the registers' reset values
+================== ===========================================================
+
+The reference decodes a batch of blocks side by side. Blocks that share
+their active layers share one stream, and so one classification of every
+read as fresh, forwarded, residue or stalled. A block leaves the batch when
+it stops. Every block decoded alone gives the same result, which was
+checked on 210 blocks of both curves, with several α tables, iteration
+limits and early termination on and off, and with extension columns cleared
+so that the active layers differed. The per-block decode that writes
+``dec_ref.txt`` for the model check is the same code, and the committed
+decode cases gave unchanged results.
 
 Information bits are random. Codewords come from py3gpp's encoder (for BG2
 as sums of the codewords of the unit vectors, which its encoder gives once
@@ -53,20 +45,10 @@ permutation, taken from py3gpp's rate matcher and checked against it on
 the first block of every batch. QPSK symbols follow TS 38.211, section
 5.1.3, and are checked against py3gpp's modulator. The channel adds
 complex Gaussian noise at the given Es/N0, and the exact bit LLR of QPSK is
-used. The fixed-point settings get ``round(LLR * 4)`` clamped to int8,
-followed by the rate recovery of the rate recovery chapter, which saturates
-every received value to 6 bits. The settings in double precision before
-``channel`` get ``4 * LLR`` without rounding or saturation, so their
-magnitudes are in the same units.
-
-A block is in error when any information bit differs, so a block that
-converged with errors counts as an error, and a correct block that did not
-converge does not. Each curve is interpolated linearly in log10(BLER)
-between the two points that bracket 10^-2, and as a check a straight line
-is fitted to log10(BLER) over the points with BLER between 0 and 0.3. The
-gap is the difference of the two Es/N0 values. Eb/N0 is
-Es/N0 - 10 log10(2 R), with R = K / E, so the gap is the same on both
-scales.
+used. The fixed-point decoder gets ``round(LLR * 4)`` clamped to int8,
+followed by the rate recovery of the rate recovery chapter, which
+saturates every received value to 6 bits. The batched rate recovery is
+checked against the reference's on the first block of every batch.
 
 ========================= =================== ===================
 setting                   BG1 Zc = 384        BG2 Zc = 52
@@ -77,41 +59,237 @@ early termination         on                  on
 LLR scale                 4 steps per unit    4 steps per unit
 ========================= =================== ===================
 
-The study's decoder is strictly sequential layered decoding. The
-decoder's Python reference ``dv/gen/gen_dec_ref.py``, which the model
-check compares with the SystemVerilog model, also takes the residue reads
-of the decoder chapter. The ``proposed`` setting is compared with the
-reference on the first blocks of every point (two by default,
-``--check``), with every residue read of the reference taken as a fresh
-read for the comparison. The iteration count, the converged flag and the
-information bits must be equal, and the run stops with an error on any
-difference. The same blocks are then decoded by the reference with its
-residue reads, and the study counts the blocks that agree. Only the
-residue reads (13 of the 316 reads of a BG1 iteration, 5 of the 197 of
-BG2) may make the two differ. They change the check-node update of the
-layer that reads by residue, hide a saturation in the write of the layer
-before it, and saturate the write once over three terms, as the
-arithmetic chapter describes. Every fixed-point setting counts how often
-each limit changed a value: lanes in which the message limit changed a
-message (at most one edge at or below the limit), and values of ``Q`` and
-``P`` that were saturated. A setting that never changes a value shows
-zero there.
+A block is in error when any information bit differs, so a block that
+converged with errors counts as an error, and a correct block that did not
+converge does not. Each Es/N0 point has its own seeds. The first round
+decodes 1,000 blocks at every point of the grid with both decoders. Each
+later round adds 1,000 blocks, for each decoder, at the two points that
+bracket its BLER of 10^-2 while either holds fewer than 100 of its errors,
+or at every point while the curve has no bracket. A point stops at 40,000
+blocks. The crossing is interpolated linearly in log10(BLER) between the
+two bracketing points, and as a check a straight line is fitted to
+log10(BLER) over the points with BLER between 0 and 0.3. The gap is the
+difference of the two Es/N0 values. Eb/N0 is Es/N0 - 10 log10(2 R), with
+R = K / E, so the gap is the same on both scales.
 
-A check run of 12 blocks at each of -0.8 and -0.55 dB on BG1 and -3.3,
--2.8 and -2.5 dB on BG2 (``make perf`` with ``PERF_BLOCKS=12
-PERF_BATCH=12`` and ``PERF_ARGS="--decoders fixed --check 12 --seed 31
---bg1-esn0=-0.8,-0.55 --bg2-esn0=-3.3,-2.8,-2.5"``) found the study and
-the sequential reference equal on all 60 blocks. The run ends with the
-bracket error, because its points form no curve. With its residue reads
-the reference agreed with the study on 42 of the 60 blocks. It differed
-in the information bits of 13 blocks at -0.8 and -3.3 dB, in the iteration
-count of 4 BG2 blocks at -2.8 and -2.5 dB, and in the converged flag of
-one BG1 block at -0.55 dB. The number of block errors was the same at
-every point, but 4 BG1 blocks at -0.8 dB were in error with one decoder
-only, two each way.
+The 95 % interval of a crossing is found by a parametric bootstrap. The
+error count of every point is drawn 4,000 times from a binomial
+distribution with the point's block count and measured rate, the crossing
+is computed again from each draw, and the 2.5 % and 97.5 % quantiles are
+taken. The interval of the gap takes the differences of independent draws
+of the two curves. The two decoders share only the first 1,000 blocks of
+each point, so the draws are taken as independent.
+
+The decoder as built
+--------------------
+
+``make perf-rtl``, which ``make perf`` runs first, shows on a few blocks of
+the study that the study's fixed-point decoder and the RTL decode alike.
+It writes three blocks of each of four points as decode cases (one block a
+case, rv 0, full buffer, 8 iterations, early termination on) with the
+reference's iteration count, converged flag, failed checks and hard
+decisions. It then runs two tests of the regression on that folder with
+``+cases=``: the model check (``model_check@perf``), which compares the
+SystemVerilog model with the reference's results, and the decoder
+testbench (``dec@perf``), which decodes every case in the RTL decoder
+(``mnc_dec``: sequencer, datapath and shifter, fed with the edges of the
+schedule image) and compares the iterations, the converged flag and every
+hard decision with the model. A
+last step reads the testbench log and compares each block's iterations and
+converged flag with the reference's. Any difference, a missing block or a
+failed test stops the target. The cases are low-SNR stress cases
+(``decodes 0``), so a block in error is compared but not flagged.
+
+====== ======== ====== =========== ========== ========= ===========
+curve  Es/N0    blocks iterations  converged  blocks in equal in
+       dB                                     error     the RTL
+====== ======== ====== =========== ========== ========= ===========
+BG1    -0.80    3      8, 8, 8     0 of 3     3         yes
+BG1    -0.56    3      8, 8, 8     1 of 3     0         yes
+BG2    -2.95    3      8, 8, 8     1 of 3     1         yes
+BG2    -2.60    3      6, 8, 7     3 of 3     0         yes
+====== ======== ====== =========== ========== ========= ===========
+
+Every layer of these blocks is active, so every iteration takes the
+residue reads of the decoder cycle table below (13 for BG1, 5 for BG2).
+The two tests took 20 s with two simulations at once.
+
+Results
+-------
+
+The figures below are from one run of the study with the options of
+``make perf PERF_WORKERS=2`` (seed 1, grids -0.88 to -0.48 dB for BG1 and
+-3.05 to -2.4 dB for BG2). It decoded 2,480 batches of 50 blocks in
+3,003 s with two processes on a shared machine, so ``make perf`` takes
+about an hour with its default of three. The fixed-point figures are those of the
+decoder's reference with its residue reads and the reset values of the
+registers (α code 14 in every class and bin, thresholds 8, 32 and 96).
+The floating-point curves were measured again in the same run and on the
+same blocks at every point where both decoders ran. Both decoders stop
+after at most 8 iterations.
+
+=========================== =================== =================== =================== ===========
+curve                       floating point      fixed point         gap                 gap (fit)
+                            Es/N0 (Eb/N0) dB    Es/N0 (Eb/N0) dB    and 95 % interval
+=========================== =================== =================== =================== ===========
+BG1 Zc = 384, rate 1/3      -0.836 (0.924)      -0.547 (1.214)      0.290 dB            0.288 dB
+                            -0.844 to -0.831    -0.555 to -0.541    0.280 to 0.299
+BG2 Zc = 52, rate 1/5       -2.924 (1.056)      -2.563 (1.417)      0.361 dB            0.349 dB
+                            -2.950 to -2.907    -2.589 to -2.545    0.330 to 0.392
+=========================== =================== =================== =================== ===========
+
+The target of 0.3 dB is met on BG1, with the upper end of the interval at
+0.299 dB, and missed on BG2 by 0.06 dB. The second line of each row gives
+the 95 % intervals. The points that bracket each crossing are these:
+
+====== ========== ======== ======= ======== ========== ========== ==========
+curve  decoder    Es/N0    blocks  errors   mean       converged  right, not
+                  dB                        iterations            converged
+====== ========== ======== ======= ======== ========== ========== ==========
+BG1    float      -0.84    10000   109      7.42       9842       49
+BG1    float      -0.80    25000   102      7.26       24841      57
+BG1    fixed      -0.56    8000    108      7.99       4211       3681
+BG1    fixed      -0.52    19000   103      7.98       12796      6101
+BG2    float      -2.95    9000    110      5.81       8864       26
+BG2    float      -2.85    18000   103      5.58       17881      16
+BG2    fixed      -2.60    8000    104      6.81       7524       372
+BG2    fixed      -2.50    16000   103      6.60       15516      381
+====== ========== ======== ======= ======== ========== ========== ==========
+
+No block of either decoder converged with errors. Near its crossing the
+BG1 fixed-point decoder nearly always runs to the maximum iteration count,
+and a third to a half of its correct blocks end without converging (see
+below). Against the figures of the study's sequential decoder on other
+blocks (0.28 dB on BG1 and 0.35 dB on BG2, floating-point crossings of
+-0.83 and -2.92 dB), the fixed-point crossings moved by less than the
+intervals.
+
+Closing the BG2 gap
+-------------------
+
+Five changes of the arithmetic were tried on BG2. Each was searched on
+training blocks (seed 101, 6,000 blocks at each of -2.7 and -2.6 dB, all
+variants decoding the same blocks, ``make perf`` with ``PERF_ARGS="--seed
+101 --decoders fixed --bg1-esn0= --bg2-esn0=-2.7,-2.6 --blocks 6000
+--max-blocks 6000 --variants ..."`` and ``PERF_BATCH=100``). The best
+setting of each was then measured on other blocks (seed 301, grid -2.8 to
+-2.4 dB, rounds of 2,000 blocks with ``--blocks 2000``, ``PERF_BATCH=250``).
+Its gap is taken against the floating-point crossing of the results above
+(seed 1). The block errors of the training blocks were:
+
+========== ================================================= ====== ====== ======
+change     spec                                              -2.7   -2.6   total
+========== ================================================= ====== ====== ======
+reset      \-                                                175    68     243
+degree     ``deg3=13``                                       216    83     299
+degree     ``deg3=15``                                       182    74     256
+degree     ``deg4=13``                                       200    76     276
+degree     ``deg4=15``                                       185    77     262
+degree     ``deg5=13``                                       177    68     245
+degree     ``deg5=15``                                       185    79     264
+degree     ``deg6=13``                                       185    64     249
+degree     ``deg6=15``                                       185    70     255
+degree     ``deg3=15,deg4=15``                               197    76     273
+offset     ``offset=0,code=11``                              255    119    374
+offset     ``offset=0,code=12``                              261    122    383
+offset     ``offset=2,code=15``                              1404   773    2177
+resolution ``shift=5,code=27``                               220    91     311
+resolution ``shift=5,code=29``                               175    68     243
+resolution ``shift=5,code=30``                               171    79     250
+widths     ``mag=63``                                        174    68     242
+widths     ``soft=255``                                      175    68     243
+widths     ``mag=63,soft=255``                               174    68     242
+fraction   ``scale=8,channel=63``                            376    223    599
+fraction   ``scale=8,channel=63,mag=63,soft=255,offset=1``   305    161    466
+fraction   ``scale=8,channel=63,mag=63,soft=255,offset=2``   121    50     171
+fraction   ``scale=8,channel=63,mag=63,soft=255,offset=3``   193    74     267
+========== ================================================= ====== ====== ======
+
+The fractional bit was also tried on other training blocks of the same
+seed (``PERF_BATCH=200``, 6,000 blocks at -2.7 dB and 1,600 at -2.6 dB,
+where the run was stopped), against 179 and 17 errors of the reset
+arithmetic:
+
+======================================================== ====== ======
+spec                                                     -2.7   -2.6
+======================================================== ====== ======
+``frac=1,mag=63,soft=255,offset=2``                      129    12
+``frac=1,mag=63,soft=127,offset=2``                      130    12
+``frac=1,mag=63,soft=255,offset=1``                      354    63
+``frac=1,mag=63,soft=255,offset=3``                      193    21
+``frac=1,mag=63,soft=255,offset=2,code=13``              153    8
+``frac=1,mag=63,soft=255,offset=2,code=15``              214    20
+``frac=1,mag=63,soft=255,offset=3,code=15``              150    17
+``frac=1,mag=31,soft=255,offset=2``                      205    25
+``scale=8,channel=63,mag=63,soft=255,offset=2,code=13``  149    12
+``scale=8,channel=63,mag=63,soft=255,offset=2,code=15``  202    28
+======================================================== ====== ======
+
+The gaps on the test blocks were:
+
+========== ================================================= =============== ================= =====================
+change     spec                                              fixed point     gap and 95 %      errors at the
+                                                             Es/N0 dB        interval, dB      bracketing points
+========== ================================================= =============== ================= =====================
+reset      \-                                                -2.555          0.369             116 in 8000,
+                                                                             (0.344 to 0.397)  102 in 16000
+degree     ``deg5=13``                                       -2.553          0.371             114 in 8000,
+                                                                             (0.345 to 0.402)  108 in 16000
+offset     ``offset=0,code=11``                              -2.489          0.434             111 in 10000,
+                                                                             (0.409 to 0.464)  101 in 24000
+resolution ``shift=5,code=29``                               -2.557          0.366             111 in 8000,
+                                                                             (0.339 to 0.396)  103 in 16000
+widths     ``mag=63,soft=255``                               -2.555          0.369             117 in 8000,
+                                                                             (0.345 to 0.398)  101 in 16000
+fraction   ``frac=1,mag=63,soft=127,offset=2``               -2.598          0.326             102 in 10000,
+                                                                             (0.300 to 0.356)  107 in 24000
+fraction   ``frac=1,mag=63,soft=255,offset=2``               -2.604          0.319             100 in 4000,
+                                                                             (0.296 to 0.350)  115 in 12000
+fraction   ``scale=8,channel=63,mag=63,soft=255,offset=2``   -2.608          0.315             140 in 6000,
+                                                                             (0.291 to 0.347)  111 in 12000
+========== ================================================= =============== ================= =====================
+
+The names of the first column stand for the five changes: ``degree``
+gives BG2's extension rows of one degree (3 to 6) an α class of their own,
+``offset`` changes the offset term that follows the normalization,
+``resolution`` takes α in steps of 1/32, because the register already holds
+α in sixteenths (codes 0 to 15, meaning ``a/16``), ``widths`` widens the
+message magnitude to 6 bits or ``Q`` and ``P`` to 9 bits, and ``fraction``
+adds a fractional bit to the received values.
+
+Only the fractional bit gains. α classes by row degree, other offsets, α
+in thirty-seconds and wider messages or ``P`` alone leave the gap where it
+was, within the spread of the runs, or make it larger. The α classes
+would also need degree classes in the schedule image that BG1 does not
+share, because the α table has four classes for both base graphs, so no
+register value was changed. With one fractional bit the gap on the test
+blocks fell from 0.369 to 0.326 dB with ``P`` kept at 8 bits, and to 0.315
+to 0.319 dB with ``P`` at 9 bits, still above the target. Only the lower
+ends of their intervals reach 0.29 to 0.30 dB.
+
+The fractional bit is a datapath change and was not made in the RTL. With
+``frac=1,mag=63,soft=127,offset=2`` rate recovery keeps its 6-bit
+saturation and the decoder doubles every received value as it loads the
+channel slot (a filler value of 127 saturates at 127). The
+check-node record holds 6-bit magnitudes ``n1`` and ``n2`` instead of 5
+bits, the minimum search and the normalization work on 6 bits, the offset
+becomes 2, and the settled-lane test compares with
+``max(((63 * a) >> 4) - 2, 0)``. ``P`` and ``Q`` keep 8 bits. A residue
+``R`` then lies in [-114, 114] and needs 8 bits instead of 7. The record
+memory grows by two bits per lane and layer, and the added bit in the
+comparators and the normalization adds to the decoder's paths, whose
+timing is already short of 64 MHz (see the known issues). The 7-bit
+channel (``scale=8,channel=63``) gave the same gain but needs a wider
+channel saturation than the 6 bits of the specification.
 
 Sources of the loss
 -------------------
+
+The tables of this section and of the convergence sections below were
+measured on an earlier revision of the study, with its general decoder,
+which decodes strictly in sequence and takes no residue read. ``--ladder``
+and ``--probe`` still run that decoder, but the block seeds of a run have
+changed since, so a run now decodes other blocks.
 
 The table gives the Es/N0 at BLER 10^-2 of every setting on BG2, all
 settings decoding the same 600 blocks at each of eleven points from -3.0 to
@@ -140,7 +318,7 @@ after core layers
 The same table was not run on BG1, because its blocks cost about ten
 times as much; the BG1 probe below compares only ``chapter``, ``floor`` and
 the offset. The sum-product crossing of this run rests on 7 and 2 errors at
-the bracketing points. The larger run of the results below puts it at
+the bracketing points. A larger run of the same revision put it at
 -2.92 dB.
 
 The quantization itself costs little. The channel scale and 6-bit
@@ -180,8 +358,7 @@ and -0.5 dB) the ``chapter`` setting failed 99 and 89 blocks, ``floor``
 with code 12 failed 18 and 4, and the offset of one step with code 14
 failed 3 and 0 (code 15: 5 and 0). The proposed table is therefore code 14
 (0.875) in every class and bin, with the thresholds kept at 8, 32 and 96.
-Two coordinate searches of single codes per class and bin (``--tune``)
-were run on training seeds before the offset was found. They were stopped
+Two coordinate searches of single codes per class and bin were run on training seeds before the offset was found. They were stopped
 for time after the first classes, and their gains on the training blocks
 (97 to 73 errors on 200 BG1 and 1600 BG2 blocks, 126 to 117 on 3000 BG2
 blocks) were not measured on other seeds, so the table is not refined by
@@ -229,111 +406,8 @@ the end of the iteration. On 200 BG2 blocks at each of -2.6 and -2.5 dB
 --bg1-esn0= --bg2-esn0=-2.6,-2.5" PERF_BLOCKS=200 PERF_WORKERS=1``, seed 1)
 both settings gave the same errors (2 and 0), iterations (6.84 and 6.51)
 and converged blocks (187 and 197). The iterations processed rose from
-6.08 to 6.34 and from 5.71 to 5.93. The results below were measured with
-``proposed``.
-
-Results
--------
-
-The fixed-point figures below were measured with the ``proposed``
-arithmetic, α code 14 in every class and bin and thresholds 8, 32 and 96.
-The floating-point curves were run on separate blocks (``--decoders``), so
-that each run could be spent on the points that bracket its own crossing.
-They are those of the earlier runs, because the floating-point decoder has
-not changed since, and the summary takes their crossings and fits with
-``--float-db``.
-
-=========================== ============== ============== =========== ===========
-curve                       floating point fixed point    gap         gap (fit)
-                            Es/N0 (Eb/N0)  Es/N0 (Eb/N0)
-=========================== ============== ============== =========== ===========
-BG1 Zc = 384, rate 1/3      -0.83 (0.93)   -0.55 (1.21)   0.28 dB     0.29 dB
-BG2 Zc = 52, rate 1/5       -2.92 (1.06)   -2.57 (1.41)   0.35 dB     0.35 dB
-=========================== ============== ============== =========== ===========
-
-The target of 0.3 dB is met on BG1, by a margin smaller than the
-accuracy of the crossings, and missed on BG2 by 0.05 dB. The BG1 point at
--0.55 dB lies just below BLER 10^-2 (0.995 %), so its crossing rests on
-the points at -0.575 and -0.55 dB, while the fit over the three points
-from -0.575 to -0.535 dB gives -0.544 dB. With the ``core-early`` rule, on
-other blocks, the gaps were 0.29 and 0.38 dB, and before the offset and
-the rounding down they were 0.70 and 0.82 dB.
-
-The rule does not explain the shift of the BG2 crossing. On the same
-blocks both rules gave the same block errors and converged blocks: 23
-errors and 2882 converged of 3000 BG2 blocks at -2.55 dB, and 10 errors
-and 587 converged of 1000 BG1 blocks at -0.55 dB (``--probe --rows
-core-early,proposed`` with seeds 51 and 55). At -2.55 dB the earlier run
-had 73 errors in 6000 blocks (1.22 %), against 73 in 9200 (0.79 %) and
-23 in 3000 (0.77 %) now, which is more than the spread of the runs would
-give. Its cause was not found. The floating-point decoder was run again
-on other blocks as a check (``--decoders float``). Seed 53 gave 26 errors
-in 1500 blocks at -0.85 dB on BG1 (1.7 %, 1.6 % before) and 15 in 1500 at
--2.9 dB on BG2 (1.0 %, 0.9 % before). Seed 54 gave 52 and 29 errors in
-3000 BG2 blocks at -3.0 and -2.9 dB (1.7 % and 1.0 %, 1.8 % and 0.9 %
-before). The mean iterations were within 0.02 of the earlier runs. These
-blocks are not counted in the tables.
-
-====== ========== ======== ======= ======== =============== ==========
-curve  decoder    Es/N0    blocks  errors   mean iterations right, not
-                                            (processed)     converged
-====== ========== ======== ======= ======== =============== ==========
-BG1    float      -0.90    6000    260      7.66            107
-BG1    float      -0.85    6000    97       7.47            35
-BG1    float      -0.80    14450   59       7.27            52
-BG1    fixed      -0.575   3000    66       7.99 (7.77)     1505
-BG1    fixed      -0.55    10650   106      7.99 (7.70)     4385
-BG1    fixed      -0.535   12000   108      7.98 (7.66)     4298
-BG1    fixed      -0.525   225     0        7.99 (7.65)     75
-BG2    float      -3.00    6000    106      5.96            21
-BG2    float      -2.90    6000    53       5.69            13
-BG2    float      -2.80    6000    22       5.49            4
-BG2    fixed      -2.70    6000    164      7.04 (6.55)     467
-BG2    fixed      -2.65    6000    113      6.92 (6.43)     396
-BG2    fixed      -2.60    6300    86       6.80 (6.29)     284
-BG2    fixed      -2.55    9200    73       6.68 (6.15)     330
-BG2    fixed      -2.50    9200    49       6.58 (6.04)     249
-====== ========== ======== ======= ======== =============== ==========
-
-Every point that brackets BLER 10^-2 has at least 50 block errors of its
-decoder. No fixed-point block converged with errors. Near its crossing
-the BG1 fixed-point decoder nearly always runs to the maximum iteration
-count, and between a third and a half of its correct blocks end without
-converging (see below).
-
-The figures were produced by ``make perf`` runs with these ``PERF_ARGS``:
-
-================================================================= ============
-``PERF_ARGS``                                                     blocks
-================================================================= ============
-``--decoders float --seed 1 --bg1-esn0=-0.9,-0.85,-0.8``          6000 a
-``--bg2-esn0=-3.0,-2.9,-2.8``                                     point
-``--decoders float --seed 9 --bg1-esn0=-0.8 --bg2-esn0=``         8450
-``--decoders fixed --seed 21 --bg1-esn0=-0.55 --bg2-esn0=``       150
-``--decoders fixed --seed 41 --bg1-esn0=-0.55 --bg2-esn0=``       200, cut
-``--decoders fixed --seed 45 --bg1-esn0=-0.55 --bg2-esn0=``       4300
-``--decoders fixed --seed 42 --bg1-esn0=-0.525 --bg2-esn0=``      225, cut
-``--decoders fixed --seed 44 --bg1-esn0=-0.535 --bg2-esn0=``      12000
-``--decoders fixed --seed 49 --bg1-esn0=-0.575 --bg2-esn0=``      3000
-``--decoders fixed --seed 43 --bg1-esn0=``                        200 to 300,
-``--bg2-esn0=-2.6,-2.55,-2.5``                                    cut
-``--decoders fixed --seed 47 --bg1-esn0= --bg2-esn0=-2.55,-2.5``  9000 a point
-``--decoders fixed --seed 48 --bg1-esn0=``                        6000 a point
-``--bg2-esn0=-2.7,-2.65,-2.6``
-================================================================= ============
-
-The fixed-point runs were summarized together by ``make perf`` with
-``PERF_ARGS="--summary-only --decoders fixed
---bg1-esn0=-0.575,-0.55,-0.535,-0.525
---bg2-esn0=-2.7,-2.65,-2.6,-2.55,-2.5
---float-db bg1_z384_r13=-0.833/-0.835,bg2_z52_r15=-2.918/-2.924
---merge <batch files>"``. The floating-point values are the crossings and
-fits of the floating-point points in the table. Runs that were cut short
-are counted with the batches they had written. The run of seed 21
-compared no block with ``gen_dec_ref.py``. The other runs compared 28
-blocks with the reference read in sequence, and every one was equal. With
-its residue reads the reference agreed on 25 of
-them, and the other 3 differed in the converged flag only.
+6.08 to 6.34 and from 5.71 to 5.93. The ``proposed`` rule is the one of the
+arithmetic chapter.
 
 Convergence at the BG1 crossing
 -------------------------------
@@ -397,47 +471,56 @@ arithmetic were not changed.
 Running the study
 -----------------
 
-``make perf`` writes ``batches.jsonl`` (one line per batch), ``perf.txt``
-and ``perf.json`` to ``PERF_OUT`` (default ``build/perf``) and fails when a
-curve of a decoder in the run does not bracket BLER 10^-2. The variables are:
+``make perf`` first runs ``make perf-rtl`` (see above) and then the study.
+It writes ``batches.jsonl`` (one line per batch), ``perf.txt`` and
+``perf.json`` to ``PERF_OUT`` (default ``build/perf``) and fails when a
+curve of a decoder in the run does not bracket BLER 10^-2. The variables
+are:
 
-================ ========== ====================================================
-variable         default    meaning
-================ ========== ====================================================
-``PERF_BLOCKS``  1000       blocks per Es/N0 point
-``PERF_BATCH``   50         blocks per batch
-``PERF_WORKERS`` 3          parallel processes
-``PERF_OUT``     build/perf output folder
-``PERF_ARGS``               further options of ``perf_study.py``
-================ ========== ====================================================
+================= ============== ================================================
+variable          default        meaning
+================= ============== ================================================
+``PERF_BLOCKS``   1000           blocks per Es/N0 point and round
+``PERF_BATCH``    50             blocks per batch
+``PERF_WORKERS``  3              parallel processes, each under ``nice -n 10``
+``PERF_OUT``      build/perf     output folder
+``PERF_ARGS``                    further options of ``perf_study.py``
+``PERF_RTL``      build/perf/rtl folder of the decoder check
+``PERF_RTL_ARGS``                further options for the cases of the check
+================= ============== ================================================
 
 The options of ``perf_study.py`` are:
 
 ====================== =====================================================
 option                 meaning
 ====================== =====================================================
-``--fixed``            fixed-point arithmetic, ``chapter``, ``core-early`` or
-                       ``proposed``
-``--decoders``         ``float``, ``fixed`` or both (default), to spend a run
-                       on the points that bracket one curve
-``--ladder``           run the settings of the study table on the same blocks
-``--rows``             the settings of ``--ladder`` to run, all by default
-``--alpha``,           α codes and thresholds for every setting, instead of
-``--thresh``           each setting's own
+``--decoders``         ``float``, ``fixed`` or both (default)
+``--variants``         arithmetic variants of the fixed-point decoder, run on
+                       the same blocks, as specs separated by ``;`` (see
+                       below)
+``--errors``,          block errors wanted at each bracketing point (100)
+``--max-blocks``       and the most blocks of a point (40,000)
 ``--bg1-esn0``,        the Es/N0 grids, in dB
 ``--bg2-esn0``
-``--seed``             seed of the run, every batch has its own
+``--seed``             seed of the run, every point and batch has its own
 ``--summary-only``,    summarize the batches already written, adding other
 ``--merge``            runs' batch files
-``--tune``             coordinate search of the α codes and thresholds on the
-                       blocks of the grids, fixed-point errors only
-``--check``            blocks per point compared with ``gen_dec_ref.py``
-``--float-db``         floating-point crossing and fit per curve, as
-                       ``curve=crossing/fit``, for a summary without
-                       floating-point batches
-``--probe``            trace the stop rule of every block for the ``--rows``
-                       settings and write ``probe.txt``
+``--alpha``,           α codes and thresholds instead of the reset values
+``--thresh``
+``--rtl-cases``,       write the decode cases of the decoder check, and with
+``--rtl-log``          the testbench log compare it
+``--ladder``,          the sequential decoder of the sections on the
+``--probe``,           sources of the loss and on convergence
+``--rows``
 ====================== =====================================================
+
+A variant spec lists terms ``key=value``, separated by commas:
+``mag`` (message magnitude limit, 31), ``soft`` (limit of ``Q`` and ``P``,
+127), ``offset`` (1), ``shift`` (α resolution in bits, 4), ``code`` (every
+α code), ``degN`` (rows of degree ``N`` in a class of their own with this
+code), ``frac`` (fractional bits added to the received values after rate
+recovery), and ``scale`` and ``channel`` (LLR steps per unit and channel
+limit before rate recovery).
 
 Decoder cycles
 --------------
