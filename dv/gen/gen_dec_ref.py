@@ -188,11 +188,9 @@ def stream_timing(stream, iterations, one_half=None, core_end=-1):
 ARITHMETIC = dict(mag=31, soft=127, offset=1, shift=4, codes=None, classes=None)
 
 
-def decode(layers, ch, zc, alpha, thresh, max_iter, early_term, counts=None):
+def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
     """One block, as decode_batch."""
     iters, conv, fails, hard = decode_batch(layers, ch[:, :, None], zc, alpha, thresh, max_iter, early_term)
-    if counts is not None:
-        counts.extend(stream_timing(block_stream(layers, ch)[0], max_iter)[t][2] for t in range(iters[0]))
     return int(iters[0]), bool(conv[0]), [int(f) for f in fails[0, :iters[0]]], hard[:, 0].astype(np.uint8)
 
 
@@ -253,7 +251,7 @@ def decode_group(layers, stream, ch, zc, alpha, thresh, max_iter, early_term, ar
         pos = (lanes[None, :] + np.array([v[ils] % zc for _, v in edges])[:, None]) % zc
         tables.append((classes.get(len(edges), deg_class), ext, col, pos))
 
-    # shared by the live blocks, which have seen the same writes
+    # written flags and writers are shared, because the live blocks take the same stream
     values = ch.astype(np.int64)
     written = np.zeros(cols, dtype=bool)
     before_values = values.copy()

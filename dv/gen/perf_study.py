@@ -31,8 +31,8 @@ CURVES = {
 }
 
 # decoder settings, from sum-product to the fixed-point arithmetic
-RESET_ALPHA = 0xCCCCCCCCCCCCCCCC
-RESET_THRESH = 0x00602008
+LADDER_ALPHA = 0xCCCCCCCCCCCCCCCC
+LADDER_THRESH = 0x00602008
 PROPOSED_ALPHA = 0xEEEEEEEEEEEEEEEE
 PROPOSED_THRESH = 0x00602008
 
@@ -769,8 +769,8 @@ def main():
     args = parser.parse_args()
     reset_alpha = ref.DEFAULT_ALPHA | ref.DEFAULT_ALPHA << 32
     opts = dict(sched=args.sched, scale=args.scale, max_iter=args.max_iter,
-                alpha=RESET_ALPHA if args.alpha is None else args.alpha,
-                thresh=RESET_THRESH if args.thresh is None else args.thresh,
+                alpha=LADDER_ALPHA if args.alpha is None else args.alpha,
+                thresh=LADDER_THRESH if args.thresh is None else args.thresh,
                 ref_alpha=reset_alpha if args.alpha is None else args.alpha,
                 ref_thresh=ref.DEFAULT_THRESH if args.thresh is None else args.thresh)
     for _, _, setting in LADDER:
