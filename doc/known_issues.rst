@@ -107,9 +107,12 @@ Missed targets
   12 blocks of the study. α classes by row degree for the extension rows,
   other offsets, α in steps of 1/32 and a wider message magnitude or
   ``P`` gave no gain on training blocks, so no register value was
-  changed. One fractional bit of the received values inside the decoder,
-  with 6-bit message magnitudes and an offset of 2, gave 0.33 dB on test
-  blocks (0.32 dB with a 9-bit ``P``), a datapath change that was not made.
+  changed. Two fractional bits of the received values inside the decoder,
+  with 7-bit message magnitudes, 10-bit ``P`` and ``Q`` and an offset of
+  5, gave 0.300 dB on test blocks (0.3003 dB unrounded, interval 0.28 to
+  0.33 dB, so not below the target) and cut the BG1 block errors near its
+  crossing to about a third. That is a datapath change of the decoder and
+  was not made.
   BG1 Zc 384 at rate 1/3 is 0.29 dB (interval 0.28 to 0.30 dB), within
   the target by less than the accuracy of the crossing.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle

@@ -225,29 +225,66 @@ spec                                                     -2.7   -2.6
 ``scale=8,channel=63,mag=63,soft=255,offset=2,code=15``  202    28
 ======================================================== ====== ======
 
+Two fractional bits, and one with the other terms, were then tried on the
+blocks of the first table, against 175 and 68 errors of the reset
+arithmetic:
+
+======================================================== ====== ====== ======
+spec                                                     -2.7   -2.6   total
+======================================================== ====== ====== ======
+``frac=1,mag=63,soft=127,offset=2``                      129    53     182
+``frac=1,mag=63,soft=127,offset=2,deg3=15``              126    51     177
+``frac=1,mag=63,soft=127,offset=2,deg4=13``              144    51     195
+``frac=1,mag=63,soft=127,offset=2,shift=5,code=27``      128    49     177
+``frac=1,mag=63,soft=127,offset=2,shift=5,code=29``      155    86     241
+``frac=2,mag=127,soft=255,offset=3``                     223    102    325
+``frac=2,mag=127,soft=255,offset=4``                     131    52     183
+``frac=2,mag=127,soft=255,offset=5``                     114    45     159
+``frac=2,mag=127,soft=255,offset=6``                     154    53     207
+``frac=2,mag=127,soft=255,offset=7``                     273    121    394
+``frac=2,mag=127,soft=255,offset=5,code=13``             206    77     283
+``frac=2,mag=127,soft=255,offset=5,code=15``             176    107    283
+``frac=2,mag=127,soft=255,offset=6,code=15``             136    76     212
+``frac=2,mag=127,soft=511,offset=4``                     128    51     179
+``frac=2,mag=127,soft=127,offset=5``                     5762   5802   11564
+``frac=1,mag=63,soft=127,offset=2,shift=5,code=26``      155    49     204
+``frac=1,mag=63,soft=127,offset=3,shift=5,code=27``      314    153    467
+``frac=1,mag=63,soft=127,offset=3,shift=5,code=29``      167    66     233
+``frac=2,mag=127,soft=255,offset=4,shift=5,code=27``     122    44     166
+``frac=2,mag=127,soft=255,offset=5,shift=5,code=27``     151    55     206
+``frac=2,mag=127,soft=255,offset=5,shift=5,code=29``     123    52     175
+``frac=2,mag=127,soft=255,offset=6,shift=5,code=27``     246    103    349
+======================================================== ====== ====== ======
+
 The gaps on the test blocks were:
 
-========== ================================================= =============== ================= =====================
-change     spec                                              fixed point     gap and 95 %      errors at the
-                                                             Es/N0 dB        interval, dB      bracketing points
-========== ================================================= =============== ================= =====================
-reset      \-                                                -2.555          0.369             116 in 8000,
-                                                                             (0.344 to 0.397)  102 in 16000
-degree     ``deg5=13``                                       -2.553          0.371             114 in 8000,
-                                                                             (0.345 to 0.402)  108 in 16000
-offset     ``offset=0,code=11``                              -2.489          0.434             111 in 10000,
-                                                                             (0.409 to 0.464)  101 in 24000
-resolution ``shift=5,code=29``                               -2.557          0.366             111 in 8000,
-                                                                             (0.339 to 0.396)  103 in 16000
-widths     ``mag=63,soft=255``                               -2.555          0.369             117 in 8000,
-                                                                             (0.345 to 0.398)  101 in 16000
-fraction   ``frac=1,mag=63,soft=127,offset=2``               -2.598          0.326             102 in 10000,
-                                                                             (0.300 to 0.356)  107 in 24000
-fraction   ``frac=1,mag=63,soft=255,offset=2``               -2.604          0.319             100 in 4000,
-                                                                             (0.296 to 0.350)  115 in 12000
-fraction   ``scale=8,channel=63,mag=63,soft=255,offset=2``   -2.608          0.315             140 in 6000,
-                                                                             (0.291 to 0.347)  111 in 12000
-========== ================================================= =============== ================= =====================
+========== =================================================== =============== ================= =====================
+change     spec                                                fixed point     gap and 95 %      errors at the
+                                                               Es/N0 dB        interval, dB      bracketing points
+========== =================================================== =============== ================= =====================
+reset      \-                                                  -2.555          0.369             116 in 8000,
+                                                                               (0.344 to 0.397)  102 in 16000
+degree     ``deg5=13``                                         -2.553          0.371             114 in 8000,
+                                                                               (0.345 to 0.402)  108 in 16000
+offset     ``offset=0,code=11``                                -2.489          0.434             111 in 10000,
+                                                                               (0.409 to 0.464)  101 in 24000
+resolution ``shift=5,code=29``                                 -2.557          0.366             111 in 8000,
+                                                                               (0.339 to 0.396)  103 in 16000
+widths     ``mag=63,soft=255``                                 -2.555          0.369             117 in 8000,
+                                                                               (0.345 to 0.398)  101 in 16000
+fraction   ``frac=1,mag=63,soft=127,offset=2``                 -2.598          0.326             102 in 10000,
+                                                                               (0.300 to 0.356)  107 in 24000
+fraction   ``frac=1,mag=63,soft=255,offset=2``                 -2.604          0.319             100 in 4000,
+                                                                               (0.296 to 0.350)  115 in 12000
+fraction   ``scale=8,channel=63,mag=63,soft=255,offset=2``     -2.608          0.315             140 in 6000,
+                                                                               (0.291 to 0.347)  111 in 12000
+fraction   ``frac=1,mag=63,soft=127,offset=2,shift=5,code=27`` -2.616          0.307             126 in 6000,
+                                                                               (0.284 to 0.339)  121 in 14000
+fraction   ``frac=2,mag=127,soft=255,offset=5``                -2.623          0.300             106 in 6000,
+                                                                               (0.275 to 0.333)  118 in 14000
+fraction   ``frac=2,mag=127,soft=511,offset=5``                -2.623          0.300             115 in 6000,
+                                                                               (0.277 to 0.332)  115 in 14000
+========== =================================================== =============== ================= =====================
 
 The names of the first column stand for the five changes: ``degree``
 gives BG2's extension rows of one degree (3 to 6) an α class of their own,
@@ -257,30 +294,57 @@ gives BG2's extension rows of one degree (3 to 6) an α class of their own,
 message magnitude to 6 bits or ``Q`` and ``P`` to 9 bits, and ``fraction``
 adds a fractional bit to the received values.
 
-Only the fractional bit gains. α classes by row degree, other offsets, α
+Only the fractional bits gain. α classes by row degree, other offsets, α
 in thirty-seconds and wider messages or ``P`` alone leave the gap where it
 was, within the spread of the runs, or make it larger. The α classes
 would also need degree classes in the schedule image that BG1 does not
-share, because the α table has four classes for both base graphs, so no
-register value was changed. With one fractional bit the gap on the test
-blocks fell from 0.369 to 0.326 dB with ``P`` kept at 8 bits, and to 0.315
-to 0.319 dB with ``P`` at 9 bits, still above the target. Only the lower
-ends of their intervals reach 0.29 to 0.30 dB.
+share, because the α table has four classes for both base graphs. No
+register value gained, so none was changed. With one fractional bit the
+gap on the test blocks fell from 0.369 to 0.326 dB with ``P`` kept at 8
+bits, to 0.315 to 0.319 dB with ``P`` at 9 bits, and to 0.307 dB with α
+in steps of 1/32 as well. Two fractional bits gave 0.300 dB (0.3005 dB
+unrounded with a 9-bit ``P``, 0.3003 dB with a 10-bit ``P``, interval
+0.277 to 0.332 dB), at the target but not below it by the accuracy of the
+crossing.
 
-The fractional bit is a datapath change and was not made in the RTL. With
-``frac=1,mag=63,soft=127,offset=2`` rate recovery keeps its 6-bit
-saturation and the decoder doubles every received value as it loads the
-channel slot (a filler value of 127 saturates at 127). The
-check-node record holds 6-bit magnitudes ``n1`` and ``n2`` instead of 5
-bits, the minimum search and the normalization work on 6 bits, the offset
-becomes 2, and the settled-lane test compares with
-``max(((63 * a) >> 4) - 2, 0)``. ``P`` and ``Q`` keep 8 bits. A residue
-``R`` then lies in [-114, 114] and needs 8 bits instead of 7. The record
-memory grows by two bits per lane and layer, and the added bit in the
-comparators and the normalization adds to the decoder's paths, whose
-timing is already short of 64 MHz (see the known issues). The 7-bit
-channel (``scale=8,channel=63``) gave the same gain but needs a wider
-channel saturation than the 6 bits of the specification.
+A fractional bit that keeps the width of ``P`` halves its range in LLR
+units, which BG1 does not bear. The variants were run on BG1 on 3,000
+blocks at each of -0.56 and -0.52 dB (seed 301, ``--decoders fixed
+--bg2-esn0= --bg1-esn0=-0.56,-0.52 --blocks 3000 --max-blocks 3000``):
+
+================================================== ============ ============
+spec                                               errors at    errors at
+                                                   -0.56 dB     -0.52 dB
+================================================== ============ ============
+\-  (reset arithmetic)                             65           18
+``frac=1,mag=63,soft=127,offset=2``                49           56
+``frac=1,mag=63,soft=255,offset=2``                32           11
+``frac=2,mag=127,soft=255,offset=5``               29           32
+``frac=2,mag=127,soft=511,offset=5``               21           5
+================================================== ============ ============
+
+With ``P`` at 8 and 9 bits the error rate of one and two fractional bits
+stops falling between the two points, while with ``P`` and ``Q`` as wide as
+the LLR range needs, two fractional bits fail less than a third of the
+blocks that the reset arithmetic fails. No BG1 crossing was measured with
+them.
+
+The fractional bits are a datapath change and were not made in the RTL.
+For the best setting (``frac=2,mag=127,soft=511,offset=5``) rate recovery
+keeps its 6-bit saturation and the decoder multiplies every received
+value by 4 as it loads the channel slot. ``P`` and ``Q`` grow to 10 bits
+(``[-511, 511]``, the same range in LLR units as now), the check-node
+record holds 7-bit magnitudes ``n1`` and ``n2`` instead of 5 bits (4 bits
+more per lane and layer), the minimum search and the normalization work on
+7 bits, the offset becomes 5, and the settled-lane test compares with
+``max(((127 * a) >> 4) - 5, 0)``. A residue ``R`` then lies in
+``[-228, 228]`` and needs 9 bits instead of 7, and the sum of a write by
+residue lies in ``[-853, 853]`` before its saturation. The α codes and
+thresholds stay as they are. The wider words add to the decoder's memories
+(two bits per lane and column of ``P``) and to its paths, whose timing is
+already short of 64 MHz (see the known issues). The 7-bit channel
+(``scale=8,channel=63``) gave the same gain as one fractional bit but needs
+a wider channel saturation than the 6 bits of the specification.
 
 Sources of the loss
 -------------------

@@ -149,7 +149,7 @@ equivalence checker are kept in `tools/` (see `tools/README.rst`).
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 444 of the correct ones counted; 300 of 300 with flops only, and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`); on e72fb36 | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (the RTL of this release); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.290 dB (95 % interval 0.280 to 0.299 dB, fit 0.288 dB) on the decoder's reference with residue reads, floating point measured on the same run; 108 and 103 fixed-point, 109 and 102 floating-point block errors at the bracketing points; 12 blocks equal in the RTL (`make perf-rtl`) | `make perf` (runs in doc/performance.rst) |
-| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.361 dB (95 % interval 0.330 to 0.392 dB, fit 0.349 dB), missed; 104 and 103 fixed-point, 110 and 103 floating-point block errors at the bracketing points; a fractional bit in the datapath gave 0.326 dB on other blocks, not built | `make perf` (runs in doc/performance.rst) |
+| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.361 dB (95 % interval 0.330 to 0.392 dB, fit 0.349 dB), missed; 104 and 103 fixed-point, 110 and 103 floating-point block errors at the bracketing points; two fractional bits in the datapath gave 0.300 dB on other blocks, not built | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) | `make synth-codec` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
