@@ -30,10 +30,11 @@ fixed point        the decoder's Python reference ``dv/gen/gen_dec_ref.py``
 The reference decodes a batch of blocks side by side. Blocks that share
 their active layers share one stream, and so one classification of every
 read as fresh, forwarded, residue or stalled. A block leaves the batch when
-it stops. Every block decoded alone gives the same result, which was
-checked on 210 blocks of both curves, with several α tables, iteration
-limits and early termination on and off, and with extension columns cleared
-so that the active layers differed. The per-block decode that writes
+it stops. Every block decoded alone gives the same result. This was
+checked once against the earlier per-block code on 210 blocks of both
+curves, with several α tables, iteration limits and early termination on
+and off, and with extension columns cleared so that the active layers
+differed. The per-block decode that writes
 ``dec_ref.txt`` for the model check is the same code, and the committed
 decode cases gave unchanged results.
 
@@ -120,8 +121,8 @@ Results
 The figures below are from one run of the study with the options of
 ``make perf PERF_WORKERS=2`` (seed 1, grids -0.88 to -0.48 dB for BG1 and
 -3.05 to -2.4 dB for BG2). It decoded 2,480 batches of 50 blocks in
-3,003 s with two processes on a shared machine, so ``make perf`` takes
-about an hour with its default of three. The fixed-point figures are those of the
+3,003 s (50 minutes) with two processes on a shared machine. The decoder
+check of ``make perf-rtl`` that ``make perf`` runs first took 20 s. The fixed-point figures are those of the
 decoder's reference with its residue reads and the reset values of the
 registers (α code 14 in every class and bin, thresholds 8, 32 and 96).
 The floating-point curves were measured again in the same run and on the
@@ -551,6 +552,7 @@ variable          default        meaning
 ``PERF_ARGS``                    further options of ``perf_study.py``
 ``PERF_RTL``      build/perf/rtl folder of the decoder check
 ``PERF_RTL_ARGS``                further options for the cases of the check
+``PERF_RTL_JOBS`` 2              simulations of the check at once
 ================= ============== ================================================
 
 The options of ``perf_study.py`` are:
