@@ -204,6 +204,9 @@ endtask
 // second one bit of the checking copy's register. Each pass is repeated from the TB CRC
 // checkpoint, and the job ends OK with the model's output.
 task automatic test_upset_tb_crc();
+  // code of StEmit in the CRC unit's state, because Verilator stops on an enumeration item
+  // that is named through the hierarchy
+  localparam logic [2:0] CrcEmit = 3'd4;
   mnc_desc_t   desc;
   mnc_tb_job   job;
   logic [23:0] crc_flip;
@@ -213,7 +216,7 @@ task automatic test_upset_tb_crc();
   stage_input(desc, 0);
   host.push_job(desc, 0, 1'b1, job);
   job.retries_free = 1'b1;
-  while (u_dut.u_crc.block_q.state != u_dut.u_crc.StEmit) @(negedge clk);
+  while (u_dut.u_crc.block_q.state != CrcEmit) @(negedge clk);
   while (u_dut.u_crc.data_fire !== 1'b1) @(negedge clk);
   crc_flip = u_dut.u_crc.crc_next ^ 24'h000020;
   force u_dut.u_crc.crc_next = crc_flip;
@@ -228,7 +231,7 @@ task automatic test_upset_tb_crc();
   stage_input(desc, 0);
   host.push_job(desc, 0, 1'b1, job);
   job.retries_free = 1'b1;
-  while (u_dut.u_crc.block_q.state != u_dut.u_crc.StEmit) @(negedge clk);
+  while (u_dut.u_crc.block_q.state != CrcEmit) @(negedge clk);
   while (u_dut.u_crc.data_fire !== 1'b1) @(negedge clk);
   @(negedge clk);
   crc_flip = u_dut.u_crc.u_check_shadow.state_q ^ 24'h001000;
