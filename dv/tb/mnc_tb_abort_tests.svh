@@ -49,7 +49,9 @@ task automatic test_abort_idle_unit();
   bit              idle_logged;
   bit              seen_low;
   int unsigned     fault_cb;
-  longint unsigned abort_cycle;
+  // static, because a Verilator build stops at its start on a null pointer where a wait
+  // reads an automatic variable that a fork shares
+  static longint unsigned abort_cycle;
   longint unsigned release_cycle;
   longint unsigned post_cycle;
   longint unsigned idle_cycle;

@@ -661,7 +661,9 @@ task automatic test_abort_idle_bound();
   mnc_desc_t       desc;
   mnc_tb_job       job;
   bit              logged;
-  longint unsigned abort_cycle;
+  // static, because a Verilator build stops at its start on a null pointer where a wait
+  // reads an automatic variable that a fork shares
+  static longint unsigned abort_cycle;
   longint unsigned release_cycle;
   longint unsigned post_cycle;
   bring_up();
