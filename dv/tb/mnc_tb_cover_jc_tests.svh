@@ -180,11 +180,118 @@ task automatic test_cover_unload_encode();
   finish_test();
 endtask
 
+// schedule RAM words with two bad bits
+
+// the record as the model's, with the uncorrectable reads and retries of one bad word
+function automatic void check_upset_record(input mnc_tb_job job, input int unsigned retries);
+  if (job.record.status != StatusOk) sb.fail($sformatf("status %s, expected OK", job.record.status.name()));
+  if (job.model != null && record_differences(job, job.record) != "")
+    sb.fail($sformatf("the record differs from the model in:%s", record_differences(job, job.record)));
+  if (job.record.uncorrectable == 0) sb.fail("the record counts no uncorrectable error");
+  if (retries != 0 && job.record.retries != 8'(retries))
+    sb.fail($sformatf("retries %0d, expected %0d", job.record.retries, retries));
+endfunction
+
+// waits until the scrubber reads a given word
+task automatic wait_scrub_at(input int unsigned word, input longint unsigned limit);
+  longint unsigned start;
+  start = cycle;
+  while (!(u_dut.u_sched.scrub_grant === 1'b1 && int'(u_dut.u_sched.scrub_addr_q) == word)) begin
+    @(negedge clk);
+    if (cycle - start > limit) $fatal(1, "the scrubber did not read word %0d", word);
+  end
+endtask
+
+// A double-bit error in a schedule word fails the stream or scrub read that meets it and makes
+// the image reload, which restores the word (+place=table, idle or encode). In the table round
+// the stream's first table read of a BG2 job meets it, in the idle round the scrubber with no job
+// running, and in the encode round the scrubber while only an encode pass is open, whose job is
+// charged and retries the pass.
+task automatic test_cover_sched_ram();
+  localparam int unsigned Bg2Table = Cfg.SchedWords - mnc_sched_pkg::TableWords;
+  mnc_desc_t              desc;
+  mnc_tb_job              job;
+  string                  place;
+  int unsigned            words;
+  int unsigned            width;
+  int unsigned            word;
+  logic [MaxTmrWidth-1:0] saved;
+  logic [31:0]            value;
+  if (!$value$plusargs("place=%s", place)) place = "table";
+  bring_up();
+  host.apb_write(RegLogCount, 32'h0);
+  host.apb_write(RegIrqStatus, IrqSchedLoaded);
+  ram_size(RamSched, words, width);
+
+  case (place)
+    // the scrubber has just passed word 0, so the stream reads the table word first
+    "table": begin
+      word = Bg2Table;
+      wait_scrub_at(0, 20_000);
+      saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+      ram_flip(RamSched, word, 6);
+      ram_flip(RamSched, word, width - 6);
+      desc = job_at(small_bg2(16'hd000), 0);
+      stage_input(desc, 0);
+      host.push_job(desc, 0, 1'b1, job);
+      job.check_fields = 1'b0;
+      host.drain(300_000);
+      check_upset_record(job, 1);
+      expect_log(desc.tag, UnitSched, FaultSchedErr, "SCHED/SCHED_ERR");
+    end
+
+    "idle": begin
+      word = 3;
+      wait_scrub_at(0, 20_000);
+      saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+      ram_flip(RamSched, word, 6);
+      ram_flip(RamSched, word, width - 6);
+      wait_scrub_at(word, 2000);
+      host.idle(20);
+    end
+
+    // the word after the scrubber's next one, flipped once the pass is open
+    "encode": begin
+      require_codec_build();
+      push_encode(load_codec_case("bg1_z384_c8"), 0, 16'hd001, 0, job);
+      job.check_fields = 1'b0;
+      wait (u_dut.u_sched.enc_active === 1'b1);
+      @(negedge clk);
+      word = int'(u_dut.u_sched.scrub_addr_q) + 1;
+      saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+      ram_flip(RamSched, word, 6);
+      ram_flip(RamSched, word, width - 6);
+      host.drain(1_000_000);
+      check_upset_record(job, 0);
+      if (job.record.retries == 0) sb.fail("the encode job retried no pass");
+      expect_log(16'hd001, UnitSched, FaultSchedErr, "SCHED/SCHED_ERR");
+    end
+
+    default: $fatal(1, "unknown place %s", place);
+  endcase
+
+  // the reload restores the word and raises SCHED_LOADED
+  for (int unsigned poll = 0;; poll++) begin
+    host.apb_read(RegSchedLoad, value);
+    if ((value & (SchedReady | SchedError)) == SchedReady && !value[0]) break;
+    if (poll > 2000) $fatal(1, "the schedule did not reload, SCHED_LOAD 0x%08h", value);
+    host.idle(16);
+  end
+  host.apb_check(RegIrqStatus, IrqSchedLoaded, IrqSchedLoaded);
+  if (MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]) !== saved)
+    sb.fail($sformatf("schedule word %0d still differs from the image after the reload", word));
+
+  run_job(small_bg2(16'hd002), 1, 0);
+  host.drain(300_000);
+  finish_test();
+endtask
+
 task automatic run_cover_jc_test(input string name);
   case (name)
     "cover_withdraw": test_cover_withdraw();
     "cover_hd_retry": test_cover_hd_retry();
     "cover_unload_encode": test_cover_unload_encode();
+    "cover_sched_ram": test_cover_sched_ram();
     default:          $fatal(1, "unknown test %s", name);
   endcase
 endtask
