@@ -1004,6 +1004,11 @@ module tb;
   // parity event is seen.
   var type(u_dut.u_load.u_skid.main_q) flip_beat;
 
+  // codes of the loader's StHeadData and StBody, because Verilator stops on an enumeration item
+  // that is named through the hierarchy
+  localparam logic [2:0] LoadHeadData = 3'd2;
+  localparam logic [2:0] LoadBody = 3'd4;
+
   task automatic upset_input(input bit header);
     logic [RamBits-1:0] saved_words[Cfg.SchedWords];
     int unsigned        requests_before;
@@ -1018,11 +1023,11 @@ module tb;
       begin
         @(negedge clk);
         if (header) begin
-          while (!(u_dut.u_load.img_valid && u_dut.u_load.state_q == u_dut.u_load.StHeadData)) begin
+          while (!(u_dut.u_load.img_valid && u_dut.u_load.state_q == LoadHeadData)) begin
             @(negedge clk);
           end
         end else begin
-          while (u_dut.u_load.state_q != u_dut.u_load.StBody) @(negedge clk);
+          while (u_dut.u_load.state_q != LoadBody) @(negedge clk);
           repeat (40) @(negedge clk);
           while (!u_dut.u_load.img_valid) @(negedge clk);
         end
