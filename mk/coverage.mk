@@ -28,12 +28,13 @@ COV_ANNOTATE ?= verilator_coverage --annotate {dir} --annotate-min 1 {data}
 COV_CI_DIR   ?= $(BUILD)/cov-ci
 COV_CI_LIST  ?= dv/coverage_ci.list
 COV_CI_UNITS ?= common crc dec dma enc fault ratmatch ratrec regs sched shift top
+COV_CI_WAIVERS ?= dv/coverage_waivers.txt
 # jobs of the CI step, which runs beside the tests
 COV_CI_JOBS  ?= $(JOBS)
 
 export COV_VERILATE COV_COMPILE COV_LARGE_SIZE COV_RUN COV_RANDOM COV_MERGE COV_ANNOTATE
 
-.PHONY: coverage coverage-report coverage-ci coverage-rank
+.PHONY: coverage coverage-report coverage-ci coverage-rank coverage-points
 
 coverage: vectors
 	$(PYTHON) scripts/coverage.py --list $(TESTS) --workdir $(COV_DIR) --jobs $(JOBS) \
@@ -48,9 +49,13 @@ coverage-report:
 coverage-ci: vectors
 	$(PYTHON) scripts/coverage.py --list $(COV_CI_LIST) --workdir $(COV_CI_DIR) --jobs $(COV_CI_JOBS) \
 	  --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL) --flop-tests "$(COV_FLOP_TESTS)" \
-	  --units "$(COV_CI_UNITS)" $(if $(COV_REUSE),--reuse); code=$$?; \
+	  --units "$(COV_CI_UNITS)" --waivers $(COV_CI_WAIVERS) $(if $(COV_REUSE),--reuse); code=$$?; \
 	  if [ $$code -eq 3 ]; then echo "coverage goal missed"; fi; exit $$code
 
 # tests of the last make coverage in the order that adds the most per CPU second
 coverage-rank:
 	$(PYTHON) scripts/coverage.py --rank --workdir $(COV_DIR) --exclusions $(COV_EXCLUSIONS)
+
+# every user cover point of the last run with its count and the tests that hit it
+coverage-points:
+	$(PYTHON) scripts/coverage.py --points --workdir $(COV_DIR) --exclusions $(COV_EXCLUSIONS)

@@ -19,7 +19,7 @@ import time
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from run_tests import parse_list  # noqa: E402
 
-Point = collections.namedtuple("Point", "file line column kind label lines count")
+Point = collections.namedtuple("Point", "file line column kind label lines count hier")
 Measure = collections.namedtuple("Measure", "code wall cpu memory")
 SOURCE_ROOTS = ("rtl", "dv", "formal")
 # every command runs in a session of its own, so a stopped run must end them itself
@@ -221,8 +221,46 @@ def parse_data(path):
                     low, _, high = part.partition("-")
                     lines.update(range(int(low), int(high or low) + 1))
             points.append(Point(fields["f"], int(fields["l"]), int(fields.get("n", 0)),
-                                fields.get("t", ""), fields.get("o", ""), lines, int(count)))
+                                fields.get("t", ""), fields.get("o", ""), lines, int(count),
+                                fields.get("h", "")))
     return points
+
+
+def user_points(points):
+    """Cover properties and covergroup bins, each under the name that the report prints."""
+    named = {}
+    for point in points:
+        if point.kind not in ("user", "covergroup"):
+            continue
+        # an unnamed cover property carries only the scope that holds it
+        name = point.hier if point.label not in ("", "cover") or point.kind == "covergroup" \
+            else f"{point.hier}:{point.file}:{point.line}"
+        if name in named:
+            named[name] = named[name]._replace(count=named[name].count + point.count)
+        else:
+            named[name] = point
+    return named
+
+
+def required(point):
+    # cover statements of the formal checkers' simulation copies are reported, not required
+    return not point.file.startswith("formal/")
+
+
+def read_waivers(path):
+    rules = []
+    if not path:
+        return rules
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split("|", 1)]
+            if len(fields) != 2 or not fields[0] or not fields[1]:
+                sys.exit(f"{path}:{number}: expected point pattern | reason")
+            rules.append(dict(pattern=fields[0], reason=fields[1], where=f"{path}:{number}", hits=0))
+    return rules
 
 
 def read_exclusions(path):
@@ -387,31 +425,53 @@ def report(arguments):
             stale += 1
             print(f"FAIL exclusion {rule['where']} matches no coverage point")
 
-    user = [point for point in points if point.kind == "user"]
-    print(f"\nuser cover points: {sum(point.count > 0 for point in user)} of {len(user)} hit")
-    for point in user:
-        if point.count == 0:
-            print(f"  not hit: {point.file}:{point.line}")
+    user = user_points(points)
+    waivers = read_waivers(arguments.waivers)
+    print(f"\nuser cover points: {sum(point.count > 0 for point in user.values())} of {len(user)} hit")
+    unwaived = 0
+    for name, point in sorted(user.items()):
+        for rule in waivers:
+            if fnmatch.fnmatchcase(name, rule["pattern"]):
+                rule["hits"] += 1
+        if point.count > 0:
+            continue
+        rule = next((rule for rule in waivers if fnmatch.fnmatchcase(name, rule["pattern"])), None)
+        if rule:
+            print(f"  waived:  {name}  ({rule['reason']})")
+        elif not required(point):
+            print(f"  not hit: {name}  (not required)")
+        else:
+            unwaived += 1
+            print(f"FAIL not hit: {name}  ({point.file}:{point.line})")
+    unused = 0
+    for rule in waivers:
+        if rule["hits"] == 0 and arguments.only:
+            print(f"  waiver {rule['where']} matches no point in this selection of tests")
+        elif rule["hits"] == 0:
+            unused += 1
+            print(f"FAIL waiver {rule['where']} matches no cover point: {rule['pattern']}")
 
     hit, total, bhit, btotal = table["total"]
     line_percent, branch_percent = percent(hit, total), percent(bhit, btotal)
     for unit in absent:
         print(f"FAIL no coverage data for {arguments.root}{unit}")
     verdict = line_percent >= arguments.goal and branch_percent >= arguments.goal and not stale and not absent
-    # cover statements of the formal checkers' simulation copies are reported, not required
-    verdict = verdict and all(point.count > 0 for point in user if not point.file.startswith("formal/"))
+    verdict = verdict and not unwaived and not unused
     print(f"\n{'pass' if verdict else 'FAIL'} coverage: lines {line_percent:.1f} %, branches "
           f"{branch_percent:.1f} %, required {arguments.goal:.0f} % of each")
     if verdict:
         return 0
     # exit 3 tells a missed goal apart from a run that broke
-    return 1 if stale or absent else 3
+    return 1 if stale or absent or unused else 3
 
 
 def points_of(path, root, rules, excluded):
     """The line and branch keys of the RTL that one test's data hit."""
     hit = set()
-    for point in parse_data(path):
+    points = parse_data(path)
+    # user cover points count in the ranking, so a test that alone hits one is kept
+    hit.update(("user", name) for name, point in user_points(points).items() if point.count > 0 and required(point))
+    for point in points:
         if not point.file.startswith(root) or point.count == 0:
             continue
         if point.file not in excluded:
@@ -428,8 +488,10 @@ def points_of(path, root, rules, excluded):
 def rank(arguments):
     # greedy choice of the tests that add the most lines and branches per CPU second
     rules = read_exclusions(arguments.exclusions)
-    _, lines, branches = summarize(parse_data(arguments.data), arguments.root, rules)
+    merged = parse_data(arguments.data)
+    _, lines, branches = summarize(merged, arguments.root, rules)
     total_lines, total_branches = len(lines), len(branches)
+    total_user = sum(1 for point in user_points(merged).values() if required(point))
     excluded = {}
     tests = {}
     for path in sorted(glob.glob(os.path.join(arguments.workdir, "data", "*.dat"))):
@@ -446,7 +508,7 @@ def rank(arguments):
         return 1
     taken = set()
     cpu_sum = 0.0
-    print(f"{'test':32s} {'CPU s':>7s} {'lines %':>8s} {'branches %':>10s}")
+    print(f"{'test':32s} {'CPU s':>7s} {'lines %':>8s} {'branches %':>10s} {'user points':>11s}")
     while tests:
         name, (cpu, hit) = max(tests.items(), key=lambda item: len(item[1][1] - taken) / max(item[1][0], 1.0))
         if not hit - taken:
@@ -455,8 +517,35 @@ def rank(arguments):
         cpu_sum += cpu
         del tests[name]
         line_hits = sum(1 for key in taken if key[0] == "line")
+        user_hits = sum(1 for key in taken if key[0] == "user")
         print(f"{name:32s} {cpu_sum:7.0f} {percent(line_hits, total_lines):8.1f} "
-              f"{percent(len(taken) - line_hits, total_branches):10.1f}")
+              f"{percent(len(taken) - line_hits - user_hits, total_branches):10.1f} "
+              f"{user_hits:5d} of {total_user:<3d}")
+    return 0
+
+
+def point_tests(arguments):
+    """Every user cover point with its count and the tests of the run that hit it."""
+    if not os.path.exists(arguments.data):
+        print(f"FAIL no coverage data at {arguments.data}")
+        return 1
+    user = user_points(parse_data(arguments.data))
+    if not user:
+        print(f"FAIL no user cover point in {arguments.data}")
+        return 1
+    hitters = collections.defaultdict(list)
+    paths = sorted(glob.glob(os.path.join(arguments.workdir, "data", "*.dat")))
+    if not paths:
+        print(f"FAIL no test data in {arguments.workdir}/data")
+        return 1
+    for path in paths:
+        name = os.path.basename(path)[:-4]
+        for point_name, point in user_points(parse_data(path)).items():
+            if point.count > 0:
+                hitters[point_name].append(name)
+    for point_name, point in sorted(user.items()):
+        tests = " ".join(hitters[point_name]) or "-"
+        print(f"{point_name}\t{point.count}\t{tests}")
     return 0
 
 
@@ -485,6 +574,9 @@ def main():
     parser.add_argument("--report-only", action="store_true")
     parser.add_argument("--rank", action="store_true",
                         help="order the tests of a finished run by the coverage they add per CPU second")
+    parser.add_argument("--points", action="store_true",
+                        help="print each user cover point with its count and the tests that hit it")
+    parser.add_argument("--waivers", default="", help="user cover points that may be missed, with reasons")
     parser.add_argument("--units", default="", help="units under the root that must have data")
     parser.add_argument("--reuse", action="store_true", help="keep a build that is newer than its sources")
     parser.add_argument("--keep", action="store_true", help="add to the data of earlier runs")
@@ -499,6 +591,8 @@ def main():
         ("merge", "COV_MERGE"), ("annotate", "COV_ANNOTATE"))}
     if arguments.rank:
         return rank(arguments)
+    if arguments.points:
+        return point_tests(arguments)
     start = time.time()
     failures = 0
     if not arguments.report_only:
