@@ -14,7 +14,7 @@ COV_KEEP       ?=
 COV_VERILATE ?= verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --coverage-line --coverage-user --x-initial unique -j {jobs} \
                 --output-split 10000 --output-split-cfuncs 1000 --output-groups 0 \
-                +define+MNC_TB_NO_FLOP_TABLE rtl/lint.vlt dv/model/model.vlt {waivers} -f {filelist} --top-module {top} \
+                +define+MNC_TB_NO_FLOP_TABLE dv/coverage.vlt rtl/lint.vlt dv/model/model.vlt {waivers} -f {filelist} --top-module {top} \
                 -Mdir {dir} -o sim
 COV_COMPILE  ?= make -C {dir} -f V{top}.mk -f {extra} -j {jobs} OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # a C++ file above this size holds a function that could not be split, and takes OPT_SLOW

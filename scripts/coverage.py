@@ -87,13 +87,16 @@ def build(key, templates, workdir, jobs, reuse):
     large = split_files(folder, int(templates["large_size"]))
     extra = os.path.join(folder, "coverage_opt.mk")
     with open(extra, "w") as handle:
-        # the precompiled header must be built with the same options as the file that takes it
+        # the precompiled header must be built with the same options as the file that takes it, and
+        # private keeps the fast header, a prerequisite too, from inheriting the slow options
         for object_name in large:
             handle.write(f"{object_name}.o: V{top}__pch.h.slow.gch\n"
-                         f"{object_name}.o: override OPT_FAST = $(OPT_SLOW)\n"
-                         f"{object_name}.o: override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n")
-    compile_ = run_measured(shlex.split(templates["compile"].format(extra=os.path.abspath(extra), **fields)),
-                            folder + ".compile.log")
+                         f"{object_name}.o: private override OPT_FAST = $(OPT_SLOW)\n"
+                         f"{object_name}.o: private override VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n")
+    # the large files are named first, so that they start beside the others instead of last
+    goals = [f"{object_name}.o" for object_name in large] + ["default"]
+    compile_ = run_measured(shlex.split(templates["compile"].format(extra=os.path.abspath(extra), **fields))
+                            + goals, folder + ".compile.log")
     if compile_.code == 0:
         with open(os.path.join(folder, "recipe.txt"), "w") as handle:
             handle.write(recipe)
