@@ -229,6 +229,12 @@ def parse_data(path):
     return points
 
 
+def plain_name(name):
+    # Verilator's escapes of generate scopes, such as g_mode__BRA__*__KET____DOT__c_fresh
+    name = name.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+    return re.sub(r"__0([0-9a-f]{2})", lambda match: chr(int(match.group(1), 16)), name)
+
+
 def user_points(points):
     """Cover properties and covergroup bins, each under the name that the report prints."""
     named = {}
@@ -236,8 +242,9 @@ def user_points(points):
         if point.kind not in ("user", "covergroup"):
             continue
         # an unnamed cover property carries only the scope that holds it
-        name = point.hier if point.label not in ("", "cover") or point.kind == "covergroup" \
-            else f"{point.hier}:{point.file}:{point.line}"
+        name = plain_name(point.hier)
+        if point.kind == "user" and point.label in ("", "cover"):
+            name = f"{name}:{point.file}:{point.line}"
         if name in named:
             named[name] = named[name]._replace(count=named[name].count + point.count)
         else:
