@@ -4,7 +4,7 @@ COV_DIR        ?= $(BUILD)/cov
 COV_GOAL       ?= 90
 COV_EXCLUSIONS ?= dv/coverage_exclusions.txt
 # tests that upset flops of the generated table, which the coverage build leaves out
-COV_FLOP_TESTS ?= seu upset_reach upset_tmr_all upset_class upset_cfg upset_desc_answer upset_regs_tmr codec_seu upset_log_forward upset_output_retry codec_enc_retry codec_tbin_retry upset_wout_harq upset_judge_retried upset_fifo upset_enc_fifo_idle
+COV_FLOP_TESTS ?= seu upset_reach upset_tmr_all upset_class upset_cfg upset_desc_answer upset_regs_tmr codec_seu upset_log_forward upset_output_retry codec_enc_retry codec_tbin_retry upset_wout_harq upset_judge_retried upset_fifo upset_enc_fifo_idle upset_dec_shifter codec_rm_refill
 # set to keep builds that are newer than every source
 COV_REUSE      ?=
 # set to add to the data of earlier runs instead of starting afresh
