@@ -932,26 +932,32 @@ module tb;
     drain();
   endtask
 
-  // degree class of a layer of degree d
-  function automatic int unsigned degree_class(int unsigned d);
-    if (d <= 4) return 0;
-    if (d <= 6) return 1;
-    if (d <= 10) return 2;
-    return 3;
-  endfunction
+  // Static methods, because Verilator inlines a module function into the initial block, and with
+  // line coverage there it split the inlined function and read its layer handle as null.
+  class layer_builder;
 
-  function automatic void add_layer(mnc_model_sched target, bit bg, int unsigned row,
-                                    int unsigned ext, int unsigned cols[$]);
-    mnc_model_layer  layer;
-    mnc_model_edge_t entry;
-    layer = target.add_layer(bg, row, degree_class(cols.size()), ext);
-    foreach (cols[i]) begin
-      entry     = '0;
-      entry.col = ColWidth'(cols[i]);
-      for (int s = 0; s < NumLiftSets; s++) entry.shift[s] = ShiftWidth'($urandom_range(383));
-      layer.edges.push_back(entry);
-    end
-  endfunction
+    // degree class of a layer of degree d
+    static function int unsigned degree_class(int unsigned d);
+      if (d <= 4) return 0;
+      if (d <= 6) return 1;
+      if (d <= 10) return 2;
+      return 3;
+    endfunction
+
+    static function void add(mnc_model_sched target, bit bg, int unsigned row, int unsigned ext,
+                             int unsigned cols[$]);
+      mnc_model_layer  layer;
+      mnc_model_edge_t entry;
+      layer = target.add_layer(bg, row, degree_class(cols.size()), ext);
+      foreach (cols[i]) begin
+        entry     = '0;
+        entry.col = ColWidth'(cols[i]);
+        for (int s = 0; s < NumLiftSets; s++) entry.shift[s] = ShiftWidth'($urandom_range(383));
+        layer.edges.push_back(entry);
+      end
+    endfunction
+
+  endclass
 
   // BG2 replaced by nine layers whose stream, with every layer active, reads by every path:
   // forward from the write stage and from the forward register, residue on an inner and on a
@@ -962,15 +968,15 @@ module tb;
     mnc_model_sched target;
     target = new();
     foreach (sched.layers[ModelBg1][l]) target.layers[ModelBg1].push_back(sched.layers[ModelBg1][l]);
-    add_layer(target, ModelBg2, 0, NoExtCol, '{0, 2, 3, 4, 10});
-    add_layer(target, ModelBg2, 1, NoExtCol, '{1, 5, 6, 10, 7});
-    add_layer(target, ModelBg2, 2, NoExtCol, '{10, 8, 11});
-    add_layer(target, ModelBg2, 3, NoExtCol, '{12, 9, 10});
-    add_layer(target, ModelBg2, 4, 14, '{3, 12, 13, 14});
-    add_layer(target, ModelBg2, 5, 15, '{4, 15, 13});
-    add_layer(target, ModelBg2, 6, 16, '{16, 2, 5, 9});
-    add_layer(target, ModelBg2, 7, 17, '{17, 6, 8, 9});
-    add_layer(target, ModelBg2, 8, 18, '{18, 0, 1, 6, 2, 3, 4});
+    layer_builder::add(target, ModelBg2, 0, NoExtCol, '{0, 2, 3, 4, 10});
+    layer_builder::add(target, ModelBg2, 1, NoExtCol, '{1, 5, 6, 10, 7});
+    layer_builder::add(target, ModelBg2, 2, NoExtCol, '{10, 8, 11});
+    layer_builder::add(target, ModelBg2, 3, NoExtCol, '{12, 9, 10});
+    layer_builder::add(target, ModelBg2, 4, 14, '{3, 12, 13, 14});
+    layer_builder::add(target, ModelBg2, 5, 15, '{4, 15, 13});
+    layer_builder::add(target, ModelBg2, 6, 16, '{16, 2, 5, 9});
+    layer_builder::add(target, ModelBg2, 7, 17, '{17, 6, 8, 9});
+    layer_builder::add(target, ModelBg2, 8, 18, '{18, 0, 1, 6, 2, 3, 4});
     return target;
   endfunction
 
