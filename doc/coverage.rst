@@ -30,15 +30,32 @@ setting                             reason
 ``OPT_SLOW=-O0``                    constructors and start-up code, which run once
 ``OPT_GLOBAL=-O1``                  the Verilator runtime library
 files over 4 MB                     compiled as start-up code, at ``OPT_SLOW`` with its
-(``COV_LARGE_SIZE``)                precompiled header
+(``COV_LARGE_SIZE``)                precompiled header, and started first
+``dv/coverage.vlt``                 no line or branch points in ``dv/``, ``formal/`` and
+                                    Verilator's own packages, which the report does not
+                                    count. Their cover properties and covergroups are kept
 =================================== =========================================================
 
-The last rule is for the main ``initial`` block of the top-level
-testbench. Verilator inlines every task that a test calls into that block,
-which becomes one coroutine of about 228,000 lines (17.7 MB of C++), and
-neither split option can cut a coroutine. At ``-O0`` it compiles in about
-2.5 minutes. The script finds such files by size after the translation and
-writes their options into a small makefile that the compile step reads.
+The rule for large files is for the main ``initial`` block of the
+top-level testbench. Verilator inlines every task that a test calls into
+that block, which becomes one coroutine of about 640,000 lines (43 MB of
+C++ without the testbench's line points, 51 MB with them), and neither
+split option can cut a coroutine. At ``-O0`` it compiled in 300 s to
+390 s on one core. The script finds such files by size after the
+translation, writes their options into a small makefile that the compile
+step reads, and names them as the first goals of the compile, so that
+they start at once beside the other files instead of last. Verilator
+keeps the tasks of a module inlined: its ``no_inline_task`` needs tasks
+that touch no module variable, which the tests are not.
+
+Two other settings were tried on the codec testbench and dropped.
+``-fno-inline`` keeps modules apart instead of flattening them, and cut
+the C++ from 190 MB to 138 MB, but the translation took 451 s instead of
+129 s and the compile 1052 CPU seconds instead of 670, because the C++
+came in 1360 files instead of 407. ``-O0`` for all files was not tried,
+because the other files compile on the second core while the large file
+takes the first, so the wall time of the compile would stay the same and
+the tests would run slower.
 
 A build is kept with ``COV_REUSE=1`` when its commands are unchanged and no
 source file (``.sv``, ``.svh``, ``.v``, ``.vh``, ``.f`` and ``.vlt`` under
@@ -80,6 +97,11 @@ value:
 ``upset_enc_fifo_idle``  ``upset_enc_fifo_idle`` and
                          ``upset_enc_fifo_active``, which flip the count
                          and pointers of the shared FIFO instances
+``upset_wout_harq``,     the tests of the same name
+``upset_judge_retried``
+``upset_dec_shifter``,   the tests of the same name, which flip a
+``codec_rm_refill``      register of the decoder's shifter and of the
+                         rate matcher's fill stage
 ======================== ==============================================
 
 The lines that only these tests reach (recovery from a flop upset outside
@@ -108,9 +130,13 @@ running anything. ``ONLY=name`` selects tests as for ``make test``, and
 once. Every build prints its translation time and memory and its compile
 time, CPU time and peak memory, and every test its time and CPU time,
 which is also kept in ``build/cov/log/NAME.cpu``. ``make coverage-rank``
-orders the tests of the last run by the lines and branches of ``rtl/``
-that each adds to those before it, per CPU second, and prints the totals
-that the tests reach in that order.
+orders the tests of the last run by the lines, branches and user cover
+points that each adds to those before it, per CPU second, and prints the
+totals that the tests reach in that order. ``make coverage-points`` prints
+every user cover point of the last run (a cover property by its
+hierarchical name, a covergroup bin as group, coverpoint and bin) with its
+count and the tests that hit it, from the data of each test. Both take
+``COV_DIR=build/cov-ci`` for the CI step's run.
 
 =============================== ============================================
 file                            contents
@@ -118,6 +144,9 @@ file                            contents
 ``mk/coverage.mk``              the targets and the Verilator commands
 ``scripts/coverage.py``         builds, runs, merges and reports
 ``dv/coverage_exclusions.txt``  exclusion rules, each with its reason
+``dv/coverage_waivers.txt``     user cover points that the CI step may miss,
+                                each with its reason
+``dv/coverage.vlt``             the files that carry no line points
 ``build/cov/obj/``              one build a testbench, with the logs of its
                                 two steps beside it
 ``build/cov/merged.dat``        the merged data
@@ -130,22 +159,105 @@ file                            contents
 CI step
 -------
 
-``make coverage-ci`` is the share of coverage that CI runs. It builds the
-codec testbench (``dv/tb/tb_codec.f``), which holds every unit of
-``rtl/``, and runs the tests of ``dv/coverage_ci.list`` in it, in
-``build/cov-ci``. It fails in the same cases as ``make coverage``, and
-also when a unit named in ``COV_CI_UNITS`` (every folder of ``rtl/``) has
-no data. ``COV_CI_JOBS`` sets its jobs, ``JOBS`` by default.
+``make coverage-ci`` is the share of coverage that CI runs, in
+``build/cov-ci``. It builds the codec testbench (``dv/tb/tb_codec.f``),
+which holds every unit of ``rtl/``, and the schedule unit testbench
+(``dv/unit/sched/tb.f``), and runs the tests of ``dv/coverage_ci.list``
+in them. It fails in the same cases as ``make coverage``, with two
+differences. A unit named in ``COV_CI_UNITS`` (every folder of ``rtl/``)
+that has no data fails the step. A user cover point that is never hit
+fails it only where no rule of ``dv/coverage_waivers.txt`` matches the
+point's name, and a rule that matches no point of the run fails it too.
+A rule holds a pattern, matched with ``fnmatch`` against the name that
+``make coverage-points`` prints, and the reason. ``COV_CI_JOBS`` sets the
+jobs of the step, ``JOBS`` by default. CI calls it as ``make coverage-ci
+COV_CI_JOBS=2`` on a machine with two cores.
 
-The list holds the first 27 tests in the order of ``make coverage-rank``
-over the decode-only and codec top-level tests of the run below, with the
-file list of the codec testbench, and after them the six tests that were
-written for the missed branches of job control (``cover_channel_retry``,
-``cover_withdraw_decode``, ``cover_withdraw_wb``,
-``cover_withdraw_unload``, ``cover_hd_retry`` and
-``cover_unload_encode``). Each decode-only test of the list runs there as
-it does in its own build. The unit testbenches are left out, because each
-of them adds a build.
+The list was chosen by ``make coverage-rank`` over a run of the 130
+top-level tests of ``dv/tests.list`` that can run in this build, each with
+the codec testbench's file list (every test of ``dv/tb/tb.f`` and
+``dv/tb/tb_codec.f`` except those of ``COV_FLOP_TESTS`` and
+``registers_random``). It holds the 34 tests that added a line or a
+branch, in that order, after which no test of the run added any. Four of
+them start from a random state of ``mnc_top`` and one from a random state
+of ``mnc_enc``. Three more tests follow: the schedule RAM tests
+(``cover_sched_ram_table``, ``cover_sched_ram_idle`` and
+``cover_sched_ram_encode``), which were not in that run and add 18 lines
+and 9 branches of the schedule unit. ``sched@2`` of the schedule unit
+testbench adds 29 lines and 12 branches of the schedule unit for 29 s of
+build and 1 s of test, so it runs in the step too.
+
+The step leaves out:
+
+* the other 90 top-level tests that passed in the ranking run, which
+  added no line or branch to the 34 (the whole run took 14.1 CPU minutes
+  of tests, the 34 took about 3),
+* ``registers``, ``registers_random``, ``invalid``, ``invalid_random`` and
+  ``encode_invalid_decode_only``, which expect the decode-only build and
+  fail in the codec build,
+* the tests of ``COV_FLOP_TESTS``, which flip flops of the table that the
+  coverage build leaves out (``upset_dec_shifter`` and ``codec_rm_refill``
+  failed in the ranking run for this reason and were added to it),
+* the decode-only, 96-lane and formal top-level builds, which hold no
+  unit that the codec build lacks,
+* every unit testbench except the schedule unit's. The decoder unit
+  testbench (``dv/unit/dec/tb.f``) took 16 s to translate and 122 s of
+  wall time (241 CPU seconds) to compile at two jobs, and its tests took
+  197 s (``dec@1``), 186 s (``dec@2``), 12 s (``dec@paths``) and 68 s
+  (``dec@upsets``). Added to the data of the step, all four raise the
+  total by 6 lines and 4 branches (0.1 % and 0.2 %), which is not worth
+  about six minutes of wall time on two cores. The other unit testbenches
+  were not measured in the coverage build.
+
+Measured with ``taskset -c 6,7 nice -n 5 make coverage-ci COV_CI_JOBS=2
+JOBS=2`` from an empty ``build/cov-ci``, on two cores of a machine with 8
+cores that other work loaded to 8 to 20:
+
+=============== =========== ============ =========== ======= ==========
+step            translation compile wall compile CPU peak    tests CPU
+=============== =========== ============ =========== ======= ==========
+codec build     206 s       396 s        590 s       6.9 GB
+schedule unit   2 s         27 s         43 s        0.3 GB
+38 tests                                                     192 s
+=============== =========== ============ =========== ======= ==========
+
+The whole step took 12.2 minutes of wall time and 17.4 CPU minutes, of
+which the builds took 10.5 minutes of wall time and the tests about 100 s.
+
+The compile of the codec testbench takes as long as its largest file,
+which compiled in about 390 s on one core while the other core finished
+the other files. The same command without ``dv/coverage.vlt`` and
+with the large file started in make's own order, over ``smoke`` alone,
+took 129 s to translate and 469 s of wall time and 670 CPU seconds to
+compile, at a lower load. Under a load of 35 to 95 the translation took
+409 s, so the translation time depends on the load of the machine more
+than on these settings.
+
+Every test passed, all 7 user cover points of the build were hit, every
+exclusion rule matched, and the step passed with:
+
+======== =============== ======= =============== =======
+unit     lines           %       branches        %
+======== =============== ======= =============== =======
+common   63 of 63        100.0   28 of 29        96.6
+crc      684 of 716      95.5    319 of 343      93.0
+dec      931 of 942      98.8    373 of 380      98.2
+dma      516 of 548      94.2    199 of 217      91.7
+enc      346 of 374      92.5    165 of 188      87.8
+fault    908 of 968      93.8    354 of 394      89.8
+ratmatch 510 of 532      95.9    206 of 231      89.2
+ratrec   1075 of 1113    96.6    470 of 492      95.5
+regs     239 of 253      94.5    94 of 101       93.1
+sched    599 of 620      96.6    188 of 204      92.2
+shift    50 of 50        100.0   28 of 28        100.0
+top      18 of 18        100.0   0 of 0          n/a
+total    5939 of 6197    95.8    2424 of 2607    93.0
+======== =============== ======= =============== =======
+
+The ranking run over the 130 tests, made in a build with ``-fno-inline``
+(see Build) and without the schedule tests above, reached 95.0 % of the
+lines and 92.3 % of the branches, which the 34 tests of the list reach
+alone.
 
 Counting
 --------
@@ -176,34 +288,45 @@ until it drops the reset, which gives every unit its falling edge.
 Verilator 5.052 stops a run at time zero with a null pointer where a
 ``wait`` reads an automatic variable that a fork shares, because it
 evaluates the condition of the wait outside the task, before the task has
-run. The three such variables of the top-level tests (in ``test_invalid``,
-``test_seu`` and ``test_upset_class``) are therefore declared ``static``.
-No two calls of these tasks overlap, so nothing else changes, and
-``invalid``, ``upset_class_crc_emit`` and ``upset_dec_block`` passed in the
-simulator with the change. Because the wait is evaluated at time zero, one
-such variable stops every test of the build, not only its own.
-``abort_cycle`` of ``test_abort_idle_bound`` is such a variable. With
-the tests of this release, every test of ``make coverage-ci`` stopped at time zero with a null pointer at its wait
-(``mnc_tb_fault_tests.svh`` line 689). Declared ``static`` it passed in
-the simulator, but the translation of the codec testbench then stopped
-with the internal error described below, so the change was not kept.
+run. Because the wait is evaluated at time zero, one such variable stops
+every test of the build, not only its own. Such variables of the
+top-level tests are therefore declared ``static`` (``abort_cycle`` of
+``test_abort_idle_bound`` and ``test_abort_idle_unit`` among them). No two
+calls of these tasks overlap, so nothing else changes.
+``abort_idle_bound``, ``abort_idle_dma``, ``abort_idle_ratrec`` and
+``abort_idle_dec`` passed in the simulator with the change.
+
+Verilator 5.052 inlines a module's functions and tasks into the block
+that calls them. In the decoder unit testbench, built with line points in
+the testbench, ``dec@1`` and ``dec@2`` stopped with a null pointer on the
+layer handle of the testbench's ``add_layer`` after about 1,440,000
+cycles, when the directed schedule is built. Built without
+those points, the same code passed. The two functions that build the
+directed schedule are therefore static methods of a class in that
+testbench (``layer_builder``), which Verilator does not inline. With the
+change, ``dec@1`` passed in a build with line points in the testbench, and
+the four tests of the decoder unit passed in the simulator.
 
 Verilator also requires a type to be declared before a task that uses it,
 even across included files, so ``dv/tb/tb.sv`` includes the directed
 upset tasks after the upset tests that declare their types.
 
-Verilator 5.052 stopped the translation of the codec testbench with an
-internal error (``EnumItemRef can't deref back to an Enum``, reported at
-the enumeration item ``u_dut.u_crc.StEmit`` that ``mnc_tb_protect_tests.svh``
-reads) once tests were added that read the schedule unit's scrubber
-signals or a constant of its package. Variants of the same tests that read
-only the schedule RAM's ports passed or failed the translation without a
-pattern that was found. One variant stopped at that error within 15 s
-in each of its runs under ``make coverage-ci``, while the same command
-started from a shell ran 40 s without it in seven runs, after which it
-was stopped. These tests (a double-bit word in the BG2 layer table, one under
-the idle scrubber and one met by an encode pass) passed in the simulator
-but were left out of the project.
+Verilator 5.052 cannot resolve an enumeration item that is declared inside
+a module and named through the hierarchy from the testbench (such as
+``u_dut.u_crc.StEmit``). It stopped the translation of the codec testbench
+with an internal error (``EnumItemRef can't deref back to an Enum``) at
+some source revisions and not at others. The schedule unit testbench,
+which names two such items, stopped the translation with an internal
+fault before the change below and builds after it, and the build without
+the change was not repeated. The testbenches therefore compare such a
+state with a local constant that holds the item's code, which must be
+changed with the RTL's enumeration. ``upset_tb_crc`` compares the CRC
+unit's state with the code of ``StEmit``, and the schedule unit testbench
+the loader's state with the codes of ``StHeadData`` and ``StBody``.
+``upset_tb_crc``, ``sched@1`` and ``sched@2`` passed in the simulator and
+in the coverage build with the change, and the three schedule RAM tests
+that had been left out for this fault (``cover_sched_ram_table``,
+``cover_sched_ram_idle`` and ``cover_sched_ram_encode``) are back.
 
 Exclusions
 ----------
@@ -237,7 +360,8 @@ Results
 -------
 
 The figures below come from ``make coverage`` over ``dv/tests.list`` on
-this release's RTL, run as three calls into one folder with ``JOBS=3``
+an earlier state of the RTL, which had 5876 lines and 2476 branches to
+count where the CI step now counts 6197 and 2607. It was run as three calls into one folder with ``JOBS=3``
 under ``nice`` on a machine with 8 cores under a load of 30 to 60. The
 first call took the lines whose file list is ``dv/tb/tb.f``. The second
 took the codec testbench's lines together with the ``cover_*`` tests,
@@ -389,64 +513,26 @@ build, and 2.6 for the unit testbenches. With the builds the run came to
 about 70 CPU minutes. The codec build's translation held 1.3 GB and took
 about 290 CPU seconds on three threads.
 
-``make coverage-ci`` ran its 26 tests in the codec build of this run
-(``COV_CI_DIR=build/cov COV_REUSE=1 COV_CI_JOBS=3``) in 106 s of wall time
-and 4.1 CPU minutes, and all passed. It reported:
-
-======== =============== ======= =============== =======
-unit     lines           %       branches        %
-======== =============== ======= =============== =======
-common   56 of 56        100.0   28 of 29        96.6
-crc      658 of 709      92.8    302 of 336      89.9
-dec      801 of 814      98.4    318 of 327      97.2
-dma      497 of 528      94.1    196 of 213      92.0
-enc      334 of 366      91.3    154 of 180      85.6
-fault    810 of 897      90.3    336 of 386      87.0
-ratmatch 503 of 522      96.4    206 of 228      90.4
-ratrec   1006 of 1045    96.3    427 of 451      94.7
-regs     248 of 262      94.7    95 of 102       93.1
-sched    560 of 618      90.6    168 of 200      84.0
-shift    41 of 41        100.0   24 of 24        100.0
-top      18 of 18        100.0   0 of 0          n/a
-total    5532 of 5876    94.1    2254 of 2476    91.0
-======== =============== ======= =============== =======
-
-Every user cover point of the build (7) was hit, and the step passed. A
-fresh ``make coverage-ci COV_CI_JOBS=3`` from the committed sources, under
-the same load, built the codec testbench in 13.8 minutes (268 s of
-translation, 560 s of compile wall time, 19.0 CPU minutes in all), ran the
-26 tests in 3.6 CPU minutes, passed with the same figures, and took 923 s
-of wall time and about 23 CPU minutes.
-
-A ``make coverage-ci BUILD=build COV_CI_JOBS=2`` over the 32 tests of
-the list, at ``nice`` 10 on 8 cores under a load of 35 to 95 from other
-work, built the codec testbench in 17.0 minutes of wall time (409 s of
-translation at 1.4 GB, 608 s of compile wall time and 1077 s of compile
-CPU time at 6.0 GB) and took 17.1 minutes of wall time and 25.0 CPU
-minutes in all, but every test stopped at time zero (see Counting), so
-the time of the tests was not measured. An earlier attempt lost its
-compile to the memory of the machine (24 GB, of which other work held
-most), and the compiler was stopped by the kernel.
+The CI step is measured under CI step above.
 
 Known issues
 ------------
 
-* No single run of ``make coverage`` has passed over the whole test list.
-  The run above left out the tests named in its table.
-* The schedule unit testbench stops Verilator 5.052 with an internal fault
-  during translation.
+* No single run of ``make coverage`` has passed over the whole test list,
+  and the full run was not repeated with the changes of the CI step. The
+  figures under Results come from before them.
 * The tests that upset flops of the generated table run in the simulator
   only, so recovery from a flop upset outside the TMR registers is not
   counted.
-* Job control (86.8 %) and the schedule unit (84.0 %) stay below 90 % of
-  their branches on their own, for the reasons given above.
-* ``make coverage-ci`` fails with this release's tests. Every test stops
-  at time zero on ``abort_cycle`` of ``test_abort_idle_bound``, and
-  declaring it ``static``, or adding tests that read the schedule unit's
-  scrubber, makes Verilator stop the codec testbench's translation with an
-  internal error. Its last passing run held a branch margin of 1.0 %.
-* No coverage figures exist for the job-control tests added in this
-  release, and the schedule unit has no new test, so neither unit is shown
-  to reach 90 % of its branches.
+* In the CI step, job control (89.8 %), the encoder (87.8 %) and the rate
+  matcher (89.2 %) stay below 90 % of their branches on their own. The
+  requirement is met over all units together, with a margin of 3.0 % on
+  the branches.
+* The testbenches compare two internal states with local codes of their
+  enumeration items (see Counting). A change of the order of those
+  enumerations in the RTL must be made in the testbenches too, or the
+  tests that wait for the state stop at their watchdog.
+* Verilator joins the cover properties of the copies of a generate loop
+  into one point (``g_cover_mode[*]``), so the copies are not told apart.
 * Verilator randomizes the whole testbench for a random start state, not
   only the module named in the test list.
