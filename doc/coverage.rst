@@ -223,6 +223,10 @@ schedule unit   2 s         27 s         43 s        0.3 GB
 
 The whole step took 12.2 minutes of wall time and 17.4 CPU minutes, of
 which the builds took 10.5 minutes of wall time and the tests about 100 s.
+A second run of the same command, from the committed sources, took 13.2
+minutes and 18.8 CPU minutes (225 s of translation, 434 s of compile wall
+time and 637 CPU seconds for the codec build, 3.4 CPU minutes of tests),
+and passed with the same figures.
 
 The compile of the codec testbench takes as long as its largest file,
 which compiled in about 390 s on one core while the other core finished
@@ -448,9 +452,7 @@ and the fault of a job with HARQ_STORE)
 ``tbin_done``, ``enc_done`` and ``rm_done``             ``ratmatch@upset_state`` (unit)
 ``mnc_fault``: withdrawal at an abort of a       ports  ``cover_withdraw_decode``,
 command that is presented but not accepted, and         ``cover_withdraw_unload`` and
-of a pending commit                                     ``cover_withdraw_load``, which is not in
-                                                        the CI list and was not run in a
-                                                        coverage build
+of a pending commit                                     ``cover_withdraw_load``
 ``mnc_fault``: an unload-stage trip while the    ports  ``cover_unload_encode`` (an encode job as
 oldest job is not a running decode job                  the oldest job) and
                                                         ``cover_withdraw_unload`` (a faulted job as
@@ -486,12 +488,12 @@ marked ports before were found by reading the RTL, not by a test.
 ``make coverage-ci COV_CI_LIST`` set to its line alone, merged with the
 data of that run by ``verilator_coverage`` and reported by ``make
 coverage-report``, give 90.9 % of the lines and 87.3 % of the branches of
-job control and 95.7 % and 93.3 % in total. No figures were measured for
-``cover_withdraw_decode``, ``cover_withdraw_wb``,
-``cover_withdraw_unload``, ``cover_hd_retry`` and ``cover_unload_encode``,
-because no coverage run of this release's tests got past the faults
-described under Counting. Which of the rows above they reach was found by
-reading the RTL and the tests, and the rows say so where a test is named.
+job control and 95.7 % and 93.3 % in total. The other job-control tests
+named in the table were not run in a coverage build before the faults
+described under Counting were fixed, so which of the rows above they reach
+was found by reading the RTL and the tests. They ran in the ranking run of
+the CI step, where job control reached 89.1 % of its branches, and in the
+CI step, where it reached 89.8 %, but their rows were not checked again.
 
 Build and run time
 ------------------
