@@ -740,3 +740,45 @@ returns the decoder to idle without a done record, dropping any read-out
 column not yet taken. An abort that arrives before the ``sched_cmd``
 handshake is held until that handshake, because the command is never
 withdrawn.
+
+Cover points
+------------
+
+Each read class is a cover point per base graph and mode, so that the
+coverage report gives the number of reads of every class for BG1 and BG2,
+in single-block and in dual-block mode. The base graph and the dual bit are
+those of the running block (``cmd_q``). A read counts in the cycle in
+which its edge issues, and a stall counts once for every cycle in which the
+head edge is held by rule 1 or 5 of the classification. The points are
+written out one by one in ``mnc_dec_ctl``, because the coverage tool
+merges the points of a generate loop into one.
+
+======================== ==================================================
+cover point              counts
+======================== ==================================================
+``c_fresh_MODE``         reads issued fresh
+``c_forward_held_MODE``  reads issued with the value of the forward
+                         register (``W = t + 1``)
+``c_forward_now_MODE``   reads issued with the value of the write stage
+                         (``W = t + 2``)
+``c_residue_MODE``       reads issued by residue
+``c_stall_MODE``         cycles in which the head edge is held by a stall
+``c_fresh_landed``       fresh reads of a column whose newest write is
+                         still pending and lands in the read's cycle or
+                         before it
+``c_residue_limit``      cycles in which a layer's last edge, not a stall,
+                         waits for the residue rule alone
+``c_forward_one_half``   forwarded reads in dual-block mode that take the
+                         forwarded value in one half only
+``c_sched_cmd_held``     cycles in which ``sched_cmd`` waits for the
+                         schedule unit (``mnc_dec_block``)
+======================== ==================================================
+
+``MODE`` is ``bg1``, ``bg2``, ``bg1_dual`` or ``bg2_dual``.
+
+Of the handshakes that the decoder drives, only ``sched_cmd`` can be held
+off, while the schedule unit reloads its image. The others have no cover
+point. Job control takes every done record in the cycle it is presented,
+because its ``done`` ready is tied high. The CRC unit's ``hd_ready`` is low
+only in reset and in the first cycle after it, when the read-out FIFO is
+empty. The channel-buffer read and the shifters have no ready.

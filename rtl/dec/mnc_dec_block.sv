@@ -287,6 +287,11 @@ module mnc_dec_block
   assert property (@(posedge clk_i) disable iff (!rst_ni) decoding |-> !check_err_i);
   a_no_tmr_mismatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctl_mismatch);
+
+  // schedule command held off while the schedule reloads
+  c_sched_cmd_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_cmd_valid_o && !sched_cmd_ready_i);
 `endif
 
 endmodule

@@ -599,30 +599,10 @@ module mnc_dec_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
     res_rd_en_o |-> res_stored_q[res_rd_addr_o]);
 
-  // every read class, in both modes
-  for (genvar m = 0; m < 2; m++) begin : g_cover_mode
-    c_fresh :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && look_class == ReadFresh && sb_pending && cmd_q.dual == 1'(m));
-    c_forward_held :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && look_class == ReadForwardHeld && cmd_q.dual == 1'(m));
-    c_forward_now :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && look_class == ReadForwardNow && cmd_q.dual == 1'(m));
-    c_residue :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && look_class == ReadResidue && cmd_q.dual == 1'(m));
-    c_stall :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StRun && head_valid && !head.err && hazard && cmd_q.dual == 1'(m));
-    c_residue_limit :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == StRun && head_valid && stall_last && !hazard && cmd_q.dual == 1'(m));
-  end
-  c_forward_one_half :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    issue && look_forward && cmd_q.dual && look_src_fwd != 2'b11);
+  // stalled reads, for the monitor and the cover points
+  logic read_stall;
+
+  assign read_stall = state_q == StRun && head_valid && !head.err && hazard;
 
   // read classes per iteration, for the testbench
   // read by the testbench
@@ -637,13 +617,92 @@ module mnc_dec_ctl
     .issue_i   (issue),
     .class_i   (look_class),
     .iter_end_i(head.iter_last),
-    .held_i    (state_q == StRun && head_valid && !head.err && hazard),
+    .held_i    (read_stall),
     .run_i     (state_q == StRun),
     .bg_i      (cmd_q.bg),
     .zc_i      (cmd_q.zc),
     .dual_i    (cmd_q.dual),
     .last_o    (path_last)
   );
+
+  // read classes per base graph and mode
+  // Each point is written out, because the coverage tool merges the points of a generate loop
+  // into one.
+  c_fresh_bg1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadFresh && !cmd_q.bg && !cmd_q.dual);
+  c_fresh_bg2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadFresh && cmd_q.bg && !cmd_q.dual);
+  c_fresh_bg1_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadFresh && !cmd_q.bg && cmd_q.dual);
+  c_fresh_bg2_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadFresh && cmd_q.bg && cmd_q.dual);
+
+  c_forward_held_bg1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardHeld && !cmd_q.bg && !cmd_q.dual);
+  c_forward_held_bg2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardHeld && cmd_q.bg && !cmd_q.dual);
+  c_forward_held_bg1_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardHeld && !cmd_q.bg && cmd_q.dual);
+  c_forward_held_bg2_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardHeld && cmd_q.bg && cmd_q.dual);
+
+  c_forward_now_bg1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardNow && !cmd_q.bg && !cmd_q.dual);
+  c_forward_now_bg2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardNow && cmd_q.bg && !cmd_q.dual);
+  c_forward_now_bg1_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardNow && !cmd_q.bg && cmd_q.dual);
+  c_forward_now_bg2_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadForwardNow && cmd_q.bg && cmd_q.dual);
+
+  c_residue_bg1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadResidue && !cmd_q.bg && !cmd_q.dual);
+  c_residue_bg2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadResidue && cmd_q.bg && !cmd_q.dual);
+  c_residue_bg1_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadResidue && !cmd_q.bg && cmd_q.dual);
+  c_residue_bg2_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadResidue && cmd_q.bg && cmd_q.dual);
+
+  c_stall_bg1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    read_stall && !cmd_q.bg && !cmd_q.dual);
+  c_stall_bg2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    read_stall && cmd_q.bg && !cmd_q.dual);
+  c_stall_bg1_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    read_stall && !cmd_q.bg && cmd_q.dual);
+  c_stall_bg2_dual :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    read_stall && cmd_q.bg && cmd_q.dual);
+
+  // corners of the classes
+  c_fresh_landed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_class == ReadFresh && sb_pending);
+  c_residue_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StRun && head_valid && stall_last && !hazard);
+  c_forward_one_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && look_forward && cmd_q.dual && look_src_fwd != 2'b11);
 `endif
 
 endmodule
