@@ -535,6 +535,30 @@ paths into the loader control, which a whole-build synthesis
 (``make synth``) had missed by 2.53 ns before the register was added. The
 whole build has not been synthesized with it.
 
+Cover points
+------------
+
+The cover points of ``mnc_sched`` count the cycles in which a consumer
+holds off an edge. A stream presents edges while it is open, and the
+``err`` flag of the held edge tells a running stream from one that failed,
+which ends on an ``err`` edge.
+
+======================== ==================================================
+cover point              counts cycles in which
+======================== ==================================================
+``c_edge_held``          the decoder holds off an edge of a running stream
+``c_edge_held_err``      the decoder holds off the ``err`` edge of a failed
+                         stream
+``c_enc_edge_held``      the encoder holds off an edge of a pass
+``c_enc_edge_held_err``  the encoder holds off the ``err`` edge of a failed
+                         pass
+======================== ==================================================
+
+The image requests have no cover point, because they are never held off. A
+load sends each request only after the stream of the one before it has
+ended, so at most one request waits in the DMA's queue of two. ``mnc_shift`` has no ready
+and is never held off either.
+
 Limitations
 -----------
 

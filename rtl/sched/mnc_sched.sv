@@ -681,6 +681,20 @@ module mnc_sched
   a_img_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     img_req_valid_o && !img_req_ready_i |=> img_req_valid_o);
+
+  // edges held off, from a running stream and from one that failed
+  c_edge_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    edge_valid_o && !edge_ready_i && !edge_o.err);
+  c_edge_held_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    edge_valid_o && !edge_ready_i && edge_o.err);
+  c_enc_edge_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enc_edge_valid_o && !enc_edge_ready_i && !enc_edge_o.err);
+  c_enc_edge_held_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enc_edge_valid_o && !enc_edge_ready_i && enc_edge_o.err);
 `endif
 
 endmodule
