@@ -579,6 +579,45 @@ beat is never left unchecked, because the load cannot finish while
 ``split_valid`` is high and the flag takes priority over the end of the
 load in the cycle after. A flip in the checking copy also costs a retry.
 
+Cover points
+------------
+
+The cover points of the unit count the cycles in which a consumer holds
+off a handshake that the unit drives, in each state where that can happen.
+
+=============================== ===========================================
+cover point                     counts cycles in which
+=============================== ===========================================
+``c_slot_write_held_preload``   a chunk write of the HARQ preload waits for
+                                the clear of the slot
+``c_slot_write_held_load``      a chunk write of the LLR load waits for the
+                                clear of the slot
+``c_wb_data_held``              the DMA holds off a write-back beat
+``c_data_held``                 a write-back beat waits for room in
+                                ``u_wb_skid`` (``mnc_ratrec_wb``)
+``c_data_held_aborted``         the same, for the zero beats of an aborted
+                                block
+``c_rd_held``                   a write-back read waits for a decoder read
+                                of the same slot (``mnc_ratrec_wb``)
+=============================== ===========================================
+
+The other handshakes that the unit drives are never held off, so they have
+no cover point:
+
+* ``load_done`` and ``wb_done``, because job control takes every done
+  record in the cycle it is presented.
+* The LLR, HARQ and write-back requests. The unit sends one LLR and one
+  HARQ request per block and has at most three write-back requests
+  outstanding (one block being read and two waiting for their responses),
+  and the DMA queues two read requests and four write requests per
+  client.
+* The decoder's channel reads, because the port has no ready and the
+  decoder has absolute priority.
+* A chunk write is held off by a decoder read or a write-back read of the
+  same bank only when the decoder reads the slot being loaded or a load
+  meets a write-back of the same half. Both are excluded by assertions, so
+  only the clear holds a chunk write off.
+
 Verification
 ------------
 

@@ -644,6 +644,15 @@ module mnc_ratrec
     ch_rd_en_i && state_q != StIdle && state_q != StDone |-> ch_rd_slot_i != slot_q);
   a_stream_complete: assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StRun && engines_done && beat_take |-> llr_beat.err);
+
+  // chunk writes held off by the clear of the slot, in the preload and the load
+  c_slot_write_held_preload: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StPreRun && grant_valid && !grant_ready);
+  c_slot_write_held_load: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StRun && grant_valid && !grant_ready);
+  // write-back beats held off by the DMA
+  c_wb_data_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_data_valid_o && !wb_data_ready_i);
 `endif
 // verilog_format: on
 

@@ -670,6 +670,14 @@ module mnc_ratrec_wb
     data_valid_o |-> !req_pending_q || !active_q);
   a_col_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_o |-> col_q >= ColWidth'(2) && col_q < ColWidth'(NumColsMax));
+
+  // slot reads held off by the decoder, beats held off by the DMA through the skid buffer
+  c_rd_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_valid_o && !rd_ready_i);
+  c_data_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o && !data_ready_i && !aborted_q);
+  c_data_held_aborted: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o && !data_ready_i && aborted_q);
 `endif
 // verilog_format: on
 
