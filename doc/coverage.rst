@@ -143,8 +143,10 @@ file list of the codec testbench, and after them the six tests that were
 written for the missed branches of job control (``cover_channel_retry``,
 ``cover_withdraw_decode``, ``cover_withdraw_wb``,
 ``cover_withdraw_unload``, ``cover_hd_retry`` and
-``cover_unload_encode``). Each decode-only test of the list runs there as
-it does in its own build. The unit testbenches are left out, because each
+``cover_unload_encode``). ``dual_fail`` comes last, because it reads by
+forwarding from the forward register in a BG1 dual-block decode, which no
+other test of the list does. Each decode-only test of the list runs there as it does
+in its own build. The unit testbenches are left out, because each
 of them adds a build.
 
 Counting
