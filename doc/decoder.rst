@@ -749,7 +749,7 @@ coverage report gives the number of reads of every class for BG1 and BG2,
 in single-block and in dual-block mode. The base graph and the dual bit are
 those of the running block (``cmd_q``). A read counts in the cycle in
 which its edge issues, and a stall counts once for every cycle in which the
-head edge is held by rule 1 or 5 of the classification. The points are
+read of the head edge is classified as a stall. The points are
 written out one by one in ``mnc_dec_ctl``, because the coverage tool
 merges the points of a generate loop into one.
 
@@ -762,12 +762,14 @@ cover point              counts
 ``c_forward_now_MODE``   reads issued with the value of the write stage
                          (``W = t + 2``)
 ``c_residue_MODE``       reads issued by residue
-``c_stall_MODE``         cycles in which the head edge is held by a stall
+``c_stall_MODE``         cycles in which the read of the head edge is a
+                         stall
 ``c_fresh_landed``       fresh reads of a column whose newest write is
                          still pending and lands in the read's cycle or
                          before it
-``c_residue_limit``      cycles in which a layer's last edge, not a stall,
-                         waits for the residue rule alone
+``c_residue_limit``      cycles in which a layer's last edge, whose read
+                         is not a stall, is held by the write-order,
+                         iteration or residue rule
 ``c_forward_one_half``   forwarded reads in dual-block mode that take the
                          forwarded value in one half only
 ``c_sched_cmd_held``     cycles in which ``sched_cmd`` waits for the
