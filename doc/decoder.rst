@@ -779,8 +779,19 @@ cover point              counts
 ``MODE`` is ``bg1``, ``bg2``, ``bg1_dual`` or ``bg2_dual``.
 
 Of the handshakes that the decoder drives, only ``sched_cmd`` can be held
-off, while the schedule unit reloads its image. The others have no cover
+off, mostly while the schedule unit reloads its image. The others have no cover
 point. Job control takes every done record in the cycle it is presented,
 because its ``done`` ready is tied high. The CRC unit's ``hd_ready`` is low
 only in reset and in the first cycle after it, when the read-out FIFO is
 empty. The channel-buffer read and the shifters have no ready.
+
+The CI share of coverage (``make coverage-ci``) misses three of the stall
+points, which are waived in ``dv/coverage_waivers.txt``. ``c_stall_bg2``
+and ``c_stall_bg1_dual`` are reached by the decoder's unit tests only.
+``c_stall_bg1`` is reached by no test. With the BG1 image, no single-block
+read stalled in the tests run for it: the CI share, ``dec@1``, ``dec@2``,
+``dec@paths``, ``dec_paths``, ``dual``, ``dual_fail``, ``dual_random``,
+``cases``, ``fillers``, ``fillers_qm``, ``repetition``, ``ncb_rv3``,
+``harq_order``, ``harq_random``, ``harq_after_fail`` and
+``first_block_random``. Whether another set of active layers can stall a
+BG1 read has not been worked out.

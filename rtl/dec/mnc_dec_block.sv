@@ -288,7 +288,7 @@ module mnc_dec_block
   a_no_tmr_mismatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ctl_mismatch);
 
-  // schedule command held off while the schedule reloads
+  // schedule command held off
   c_sched_cmd_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     sched_cmd_valid_o && !sched_cmd_ready_i);
