@@ -554,6 +554,11 @@ cover point              counts cycles in which
                          pass
 ======================== ==================================================
 
+``c_edge_held_err`` is reached by the schedule unit's own tests only, and
+``c_enc_edge_held_err`` by no test, because no test fails an encoder pass
+while the encoder holds off its edges. Both are waived for the CI share of
+coverage in ``dv/coverage_waivers.txt``.
+
 The image requests have no cover point, because they are never held off. A
 load sends each request only after the stream of the one before it has
 ended, so at most one request waits in the DMA's queue of two. ``mnc_shift`` has no ready
