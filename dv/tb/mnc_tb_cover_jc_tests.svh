@@ -185,6 +185,6 @@ task automatic run_cover_jc_test(input string name);
     "cover_withdraw": test_cover_withdraw();
     "cover_hd_retry": test_cover_hd_retry();
     "cover_unload_encode": test_cover_unload_encode();
-    default:          $fatal(1, "unknown test %s", name);
+    default:          run_cover_close_test(name);
   endcase
 endtask
