@@ -154,6 +154,7 @@ module tb;
   `include "mnc_tb_protect_tests.svh"
   `include "mnc_tb_cover_tests.svh"
   `include "mnc_tb_cover_jc_tests.svh"
+  `include "mnc_tb_cover_close_tests.svh"
   `include "mnc_tb_upset_fifo_tests.svh"
 
   initial begin
