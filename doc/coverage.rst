@@ -450,3 +450,198 @@ Known issues
   to reach 90 % of its branches.
 * Verilator randomizes the whole testbench for a random start state, not
   only the module named in the test list.
+
+Branches that CI does not reach
+-------------------------------
+
+The tables below give, per unit, the branches of job control, of the
+schedule unit and of the other units under 90 % that ``make
+coverage-ci`` leaves missed with the list of this release, and why. The
+kinds are:
+
+* flop: only a flop upset reaches the branch, and the coverage build
+  cannot inject one (see Build),
+* none: no input reaches the branch, found by reading the RTL,
+* window: the ports reach the branch only in a window of a cycle or a
+  few, which no test aims at,
+* tool: a test runs the branch, but Verilator counts no hit for it.
+
+The branches of kind none are dead code as far as the ports go, and each
+is a case for the designers.
+
+The tests below were written for these branches. They run in both
+lists, and the CPU times are those of the coverage build:
+
+======================= ============================================================ =======
+test                    what it checks                                               CPU
+======================= ============================================================ =======
+``cover_enc_sched``     every BG1 edge word made uncorrectable once an encode pass   2.9 s
+                        streams: the job ends OK with the py3gpp stream, a retry,
+                        an ENC/SCHED_ERR entry and a reloaded image, and a decode
+                        job runs after it (codec build)
+``cover_dec_channel``   the slot named by the decode command made uncorrectable      3.9 s
+                        before the decoder reads it: one retry and a record equal
+                        to the model, then a HARQ_STORE job with late write
+                        responses faults with HARQ_INCOMPLETE 0
+``cover_dual_sizes``    dual-block jobs whose pairs take E0 twice, E0 and E1, and    3.5 s
+                        E1 twice: records and output equal to the model
+``cover_enc_rams``      the CRC attach buffer, the encoder's column buffers and the  4.1 s
+                        rate matcher's banks kept uncorrectable in turn: each
+                        encode job faults and halts, split bits give CORRECTED 255
+                        with the right stream, and clean jobs follow (codec build)
+``cover_load_trip``     reads 4,000 cycles late against WDOG_LIMIT 3,000 while block 18.6 s
+                        0 decodes 30 iterations: a RATREC/WATCHDOG entry for block
+                        1 and a record equal to the model apart from its retries
+======================= ============================================================ =======
+
+``make coverage-ci COV_CI_JOBS=2`` with these tests in the list, held to
+two cores that other work shared, built the codec testbench in 42.3
+minutes of wall time (928 s of translation, 1609 s of compile wall time,
+20.5 CPU minutes), ran its 37 tests in 4.0 CPU minutes, all passing, and
+reported 95.8 % of the lines and 93.0 % of the branches. An earlier build,
+made the same way before these tests were added, ran the 32 tests of the
+earlier list:
+
+======== ================== ==================
+unit     branches before    branches after
+======== ================== ==================
+enc      159 of 188, 84.6   172 of 188, 91.5
+fault    351 of 394, 89.1   363 of 394, 92.1
+ratmatch 206 of 231, 89.2   209 of 231, 90.5
+sched    172 of 204, 84.3   172 of 204, 84.3
+total    2391 of 2607, 91.7 2424 of 2607, 93.0
+======== ================== ==================
+
+The earlier figures came from a build with two local changes that were
+not kept (a state compared by its code instead of ``StEmit``, and
+``abort_cycle`` declared ``static`` in both idle bound tests), which the
+committed testbench now makes in its own way. Run again on the same build
+(``COV_REUSE=1``) with the three rounds of ``cover_sched_ram`` and
+``harq_order`` added to the list, the step gave 95.9 % and 93.1 %, with
+the schedule unit at 176 of 204 branches (86.3 %). ``harq_order`` added
+no branch and was left out of the list.
+
+Job control:
+
+=========================================== ====== ==============================================
+branch                                      kind   reason
+=========================================== ====== ==============================================
+``mnc_fault`` 254 to 269, every arm of      tool   both are called on every trip, and
+``trip_waiting`` and ``trip_log``                  ``cover_load_trip`` trips the load stage in
+                                                   both slots and the decode stage, but the
+                                                   function bodies count no hit
+``mnc_fault`` 536, unload trip with no      window the unload timer counts only while a running
+running decode job                                 decode job has unload work, or in the cycle
+                                                   after an abort starts and before its commands
+                                                   are withdrawn
+``mnc_fault`` 567, masked upset in a cycle  flop   a TMR mismatch
+with a job log entry
+``mnc_fault`` 609, abort age at its limit   none   the age saturates after 2^25 - 1 cycles of
+                                                   an abort, far beyond any test
+``mnc_fault`` 615 and 624, withdrawal of a  ports  not reached by ``cover_withdraw_wb`` and
+presented write-back and of an accepted            ``cover_withdraw_unload``, whose faults come
+unload without verdict                             when no such command waits. No test of this
+                                                   release aims at them
+``mnc_fault_dispatch`` 83, no answer to a   none   a descriptor is requested only while a queue
+descriptor request                                 holds one, and only dispatch pops it
+``mnc_fault_dispatch`` 89, 97, 98, 107,     none   ``cfg_ok`` is tied high by this block's
+``cfg_ok`` low and the default state               register unit, and the default arm needs a
+                                                   state code outside the enumeration
+``mnc_fault_enc`` 142, saturated retry      none   see the case for RETRY_LIMIT 255 below
+count of an encode job
+``mnc_fault_enc`` 214, ``tbin_done`` RETRY  none   the CRC attach stage reports a bus error only
+of kind SLVERR                                     with StageFatal
+``mnc_fault_enc`` 253, ``rm_done`` RETRY    flop   the rate matcher's self-check of its voted
+of another kind than SLVERR                        state (``ratmatch@upset_state``)
+``mnc_fault_events`` 314, ``dec_done``      none   the decoder sends status OK or RETRY only
+FATAL
+``mnc_fault_events`` 344, verdict FATAL     none   the CRC unit sends verdicts with status OK or
+                                                   RETRY only
+``mnc_fault_events`` 394 and 397, an        none   a hard-decision buffer stays with its block,
+``unload_done`` whose buffer belongs to            and the block's emit count stays above zero,
+another job or with no emit pending                from the final commit to the ``unload_done``
+``mnc_fault_events`` 405 and 411,           flop   the output stage repeats a block only after
+``unload_done`` RETRY                              a parity or self-check error of its FIFO or
+                                                   voted state (``upset_output_retry``,
+                                                   ``upset_fifo_crc_out``)
+``mnc_fault_issue`` 284, write-back held    ports  the write-back region of a later job must
+behind an earlier combining job                    overlap a block of an earlier combining job
+                                                   that still holds a slot. ``harq_order``, run
+                                                   in the codec build for it, did not reach it
+``mnc_fault_issue`` 329, both slots         ports  a HARQ_STORE job whose committed blocks wait
+committed and waiting for write-back               in both slots for slow write responses. No test
+                                                   of this release aims at it
+``mnc_fault_stats`` 91, saturated           none   254 blocks of 63 iterations (16,002) fit in
+TOTAL_ITER                                         its 16 bits
+=========================================== ====== ==============================================
+
+Schedule unit:
+
+=========================================== ====== ==============================================
+branch                                      kind   reason
+=========================================== ====== ==============================================
+``mnc_sched`` 349, forced scrub grant       flop   an upset of the scrubber's timer. The
+                                                   decoder's stream leaves the port free within
+                                                   every few cycles, and the encoder's stream
+                                                   yields to the scrubber's early request
+``mnc_sched`` 520, scrub timer at its limit flop   the forced grant clears the timer at 48, so
+                                                   it reaches 63 only by an upset
+``mnc_sched`` 612 to 637, read-word parity, flop   ``upset_sched_word``, ``upset_stream_pair``,
+lockstep, list parity and masked TMR events        ``upset_sched_state``
+``mnc_sched_load`` 283, 308, 310, 335, 367, flop   ``upset_sched_state``
+staged word or input beat parity, a header
+stream without its last flag, second pass
+``mnc_sched_load`` 300 and 326, image       none   the schedule client never has more than one
+request not accepted at once                       request in the DMA's two-entry queue
+``mnc_sched_lockstep`` 172, copies disagree flop   ``upset_stream_pair``
+``mnc_sched_skid`` 65, 83, 84, 86, spare    flop   the loader takes a beat in every cycle of its
+entry of the input register                        header and body states, and beats arrive only
+                                                   in those states
+``mnc_sched_stream`` 142 and 198, position  none   the lowest set bit of the layer mask is always
+past the layer list                                below the list length
+``mnc_sched_stream`` 154, extension column  none   the load check refuses such a column, and the
+past the table                                     list entry carries parity
+``mnc_sched_stream`` 302, 449, 460, 513, a  ports  ``cover_sched_ram`` with ``+place=table``,
+table read that fails while the list is            which is not in the list of this release
+built, and the err edge that ends it
+``mnc_sched_stream`` 476, a stream that     window the failure must arrive in the one cycle
+fails as its first layer starts             flop   between the list build and the first layer,
+                                                   or the entry's parity must fail
+``mnc_sched_stream`` 487 and 500, mask and  flop   ``upset_stream_pair``
+entry parity
+=========================================== ====== ==============================================
+
+Encoder (``rtl/enc``):
+
+=========================================== ====== ==============================================
+branch                                      kind   reason
+=========================================== ====== ==============================================
+``mnc_enc`` 269 and 333, a delivery lost in flop   the output stage loses a delivery on a parity
+the output stage                            window error of its FIFO or bits (``enc@out_upset``),
+``mnc_enc_out`` 178 and 181                        or when a column buffer word turns
+                                                   uncorrectable between the core's read and the
+                                                   output stage's read of it. In
+                                                   ``cover_enc_rams`` the core meets the word
+                                                   first
+``mnc_enc`` 311 and 312, a marked           flop   the CRC attach stage marks a column on a
+information column                                 mismatch of its pack registers
+``mnc_enc`` 542 and 543, event kinds of     flop   an output parity error or a masked upset of
+parity and TMR                                     the voted registers
+``mnc_enc_core`` 420 and 423, parity lost   flop   an upset of the core's parity or check state
+and self-check of the core
+``mnc_enc_core`` 313, the check pass waits  window a schedule load must be pending in the cycle
+for the schedule port                              in which the check pass is presented
+``mnc_enc_core`` 324 and ``mnc_enc_out``    ports  every done record of the tests was taken in
+211, done record not taken at once                 the cycle it was presented. When job control
+                                                   holds one back was not worked out
+``mnc_enc_core`` 328, ``mnc_enc_out`` 215,  none   a state code outside the enumeration
+default states
+=========================================== ====== ==============================================
+
+RETRY_LIMIT is eight bits wide, and the retry counts of a block, of a
+job's unload trips and of an encode job saturate at 255. A job faults
+when such a count is above RETRY_LIMIT, which a count of 255 never is
+when RETRY_LIMIT is 255. A block that fails on every attempt is then
+retried without end, and its job neither completes nor faults within the
+watchdog bound of the job control chapter. This was found by reading the
+RTL and was not run.
