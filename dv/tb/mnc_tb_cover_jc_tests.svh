@@ -292,6 +292,6 @@ task automatic run_cover_jc_test(input string name);
     "cover_hd_retry": test_cover_hd_retry();
     "cover_unload_encode": test_cover_unload_encode();
     "cover_sched_ram": test_cover_sched_ram();
-    default:          $fatal(1, "unknown test %s", name);
+    default:          run_cover_close_test(name);
   endcase
 endtask
