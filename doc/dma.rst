@@ -351,6 +351,47 @@ in the delivery state against its order queue, WLAST against the
 request, the stability of client responses, nonzero request lengths and
 aligned write addresses.
 
+Cover points
+------------
+
+The cover properties at the end of ``mnc_dma``, ``mnc_dma_rd_deliver`` and
+``mnc_dma_wr`` count backpressure on the client streams that the DMA
+drives, and a client's request taken in the cycle of an answer to an
+earlier request.
+
+=============================== ==========================================================
+cover point                     what it counts
+=============================== ==========================================================
+``c_llr_held``                  an LLR beat held by rate recovery, the client's output
+                                queue not full
+``c_llr_held_full``             the same with the output queue full, so the delivery
+                                arbiter skips the client
+``c_harq_held``                 a HARQ beat held by rate recovery, the queue not full
+``c_harq_held_full``            the same with the queue full
+``c_harq_resp_held``            a write-back response held by rate recovery
+``c_llr_request_and_data``      an LLR request taken in a cycle in which an LLR beat
+                                leaves
+``c_harq_request_and_data``     the same for the HARQ read client
+``c_sched_request_and_data``    the same for the schedule image
+``c_tb_request_and_response``   a TB output request taken in the cycle of a response to
+                                the CRC unit
+``c_harq_request_and_response`` the same for the HARQ write-back client
+=============================== ==========================================================
+
+The other client streams are never held, so they have no cover point.
+The schedule unit's input register takes a beat in every cycle of its
+header and body states, and beats arrive only in those states. The CRC
+attach stage takes read data, and the CRC unit takes write responses,
+whenever they are out of reset, and the rate matcher's response ready is
+tied high. The CRC attach stage requests a stream only once its previous
+stream has ended, and the rate matcher waits for the response of a
+block's single request before it takes the next block, so neither of
+these clients can have a request and an answer in one cycle.
+
+No client port transfers in the first cycle after reset. Request ready is
+low in that cycle (``u_live``), and the read data and write response
+streams come from queues and tables that the reset empties.
+
 Verification
 ------------
 

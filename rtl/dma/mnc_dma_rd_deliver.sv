@@ -706,6 +706,24 @@ module mnc_dma_rd_deliver
   a_rewind_drops_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_perr |=> !(s1_valid_q && s1_client_q == $past(s1_client_q)));
+
+  // read data held by rate recovery, with room left in the output queue and with it full
+  c_llr_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o[RdClientLlr] && !data_ready_i[RdClientLlr] &&
+      out_count[RdClientLlr] != OutCountWidth'(RdOutDepth));
+  c_llr_held_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o[RdClientLlr] && !data_ready_i[RdClientLlr] &&
+      out_count[RdClientLlr] == OutCountWidth'(RdOutDepth));
+  c_harq_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o[RdClientHarq] && !data_ready_i[RdClientHarq] &&
+      out_count[RdClientHarq] != OutCountWidth'(RdOutDepth));
+  c_harq_held_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid_o[RdClientHarq] && !data_ready_i[RdClientHarq] &&
+      out_count[RdClientHarq] == OutCountWidth'(RdOutDepth));
 `endif
   // verilog_format: on
 

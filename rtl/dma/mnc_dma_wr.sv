@@ -790,6 +790,11 @@ module mnc_dma_wr
         resp_o[c]
     ));
   end
+
+  // write-back response held while rate recovery's done record waits
+  c_harq_resp_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    resp_valid_o[WrClientHarq] && !resp_ready_i[WrClientHarq]);
 `endif
   // verilog_format: on
 
