@@ -443,6 +443,34 @@ flag alone. Zeroing them also in the cycle of the error put the beat
 count compare in front of the CRC engines and left 0.10 ns
 (``u_block_tmr`` to ``u_check_shadow``).
 
+Cover points
+------------
+
+The cover properties at the end of ``mnc_crc`` count backpressure on the
+TB output stream. The stream moves only in the emit pass, where the beat
+comes from the output FIFO or, after a FIFO error, is a filler beat.
+
+===================== ==============================================================
+cover point           what it counts
+===================== ==============================================================
+``c_request_held``    the write request held by the DMA
+``c_word_held``       a data beat held by the DMA with one word in the output FIFO
+``c_word_held_full``  the same with the FIFO full, which stops the extractor
+``c_filler_held``     a filler beat of a lost pass held by the DMA
+===================== ==============================================================
+
+Verdicts and unload-done records have no cover point, because job control
+never holds them. Its ready for unload-done records is tied high. Its
+verdict register is empty whenever the unit reaches the verdict state,
+because the commit that job control forms from that register must reach
+the unit before the next unload command. A command is taken only in the
+idle state and answered only in the verdict and done states, so a command
+and an answer never share a cycle. The write request and its response
+are counted by the DMA (``c_tb_request_and_response``). Every output
+valid comes from the block state, the request register or the FIFO, which
+the reset clears, so nothing is transferred in the first cycle after
+reset.
+
 Verification
 ------------
 
@@ -768,6 +796,27 @@ not changed. The staged beat reaches the buffer with more than 10 ns of
 slack. The read data port is not timed in a synthesis of the unit alone,
 because the constraints give its inputs no delay, so the path from the
 DMA that the staged beat shortens shows only in the codec build.
+
+Cover points
+------------
+
+The cover properties at the end of ``mnc_crc_attach`` count information
+columns held by the encoder. The column register of the packer presents a
+column while the packer goes on forming the next one, and the last column
+of a block ends the block.
+
+=================== ==============================================================
+cover point         what it counts
+=================== ==============================================================
+``c_column_held``   a column other than the block's last held by the encoder
+``c_last_held``     the block's last column held by the encoder
+=================== ==============================================================
+
+The done record is never held, because job control ties its ready high.
+A read request is made only in the start state, after the block's
+previous stream has ended, so a request never meets read data of the same
+client. The column register is cleared by the reset, so no column leaves
+in the first cycle after reset.
 
 Verification
 ------------

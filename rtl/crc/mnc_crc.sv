@@ -866,6 +866,16 @@ module mnc_crc
       hd_ctl_i.buf_sel != block_q.hd_buf);
   a_last_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_q.state == StEmit && block_d.state != StEmit |-> words_sent_q == block_q.words);
+
+  // output stream held by the dma in the emit pass, by what the beat comes from
+  c_request_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_req_valid_o && !out_req_ready_i);
+  c_word_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_data_valid_o && !out_data_ready_i && !pad_beat && fifo_count == 2'd1);
+  c_word_held_full: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_data_valid_o && !out_data_ready_i && !pad_beat && fifo_count == 2'd2);
+  c_filler_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_data_valid_o && !out_data_ready_i && pad_beat);
 `endif
 // verilog_format: on
 

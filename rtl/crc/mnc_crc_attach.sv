@@ -688,6 +688,12 @@ module mnc_crc_attach
     rd_data_valid_i |-> blk_q.state inside {StRun, StDrain});
   a_column_lanes: assert property (@(posedge clk_i) disable iff (!rst_ni)
     info_valid_o |-> (info_bits_o >> blk_q.zc) == '0);
+
+  // columns held by the encoder, inside the block and on its last column
+  c_column_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    info_valid_o && !info_ready_i && !info_col_o.last);
+  c_last_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    info_valid_o && !info_ready_i && info_col_o.last);
 `endif
 
 endmodule
