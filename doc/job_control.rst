@@ -591,3 +591,39 @@ ring full                                  the record waits with every block of 
                                            job done, and the next job runs up to its
                                            own record
 ========================================== ===========================================
+
+Cover points
+------------
+
+The cover properties at the end of ``mnc_fault`` and ``mnc_fault_enc``
+count commands and records held by the unit that receives them, and a
+command taken in the cycle in which the same stage reports on an earlier
+command.
+
+=================== =====================================================================
+cover point         what it counts
+=================== =====================================================================
+``c_load_held``     a load command held by rate recovery
+``c_wb_held``       a write-back command held by rate recovery
+``c_dec_held``      a decode command held by the decoder
+``c_unload_held``   an unload command held by the CRC unit
+``c_record_held``   a completion record held by the register unit (ring full, or a ring
+                    read in the same cycle)
+``c_tbin_held``     a TB input command held by the CRC attach stage
+``c_enc_held``      an encode command held by the encoder
+``c_rm_held``       a rate matching command held by the rate matcher
+``c_load_and_done`` a load command taken in the cycle of a ``load_done``
+``c_wb_and_done``   a write-back command taken in the cycle of a ``wb_done``
+``c_dec_and_done``  a decode command taken in the cycle of a ``dec_done``
+=================== =====================================================================
+
+A commit is never held. The CRC unit enters its commit state in the cycle
+in which job control takes the verdict, and the commit is formed from the
+verdict register after that. The fault log stream has no ready, and the
+descriptor request is answered without one. The CRC unit takes an unload
+command only when it is idle and answers only from its verdict and done
+states, and each encode stage gets its next command only after the done
+record of its previous one has been registered, so these streams never
+carry a command and a report in one cycle. Every command and record
+valid comes from the voted state, which the reset clears, so nothing is
+transferred in the first cycle after reset.

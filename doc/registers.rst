@@ -316,6 +316,17 @@ SCHED_BASE. SCHED_LOAD.START reads as 1 until the load ends.
 IRQ_STATUS.SCHED_LOADED is set when READY rises and
 IRQ_STATUS.SCHED_ERROR when ERROR rises.
 
+Cover points
+------------
+
+The register unit has no cover property on its stream to job control.
+The descriptor answer has no ready, because job control must take it, and
+it follows its request by exactly two cycles, with no further request in
+between, so a request and an answer never share a cycle. ``desc_valid`` is
+a register that the reset clears, so no answer leaves in the first cycle
+after reset. The completion records that job control sends are counted
+there (``c_record_held``).
+
 Timing
 ------
 

@@ -832,6 +832,26 @@ module mnc_fault
   a_unload_in_order: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     unload_cmd_valid_o |-> !q.unload_wait.valid && !q.commit_valid);
 
+  // commands and records held by their unit
+  c_load_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    load_cmd_valid_o && !load_cmd_ready_i);
+  c_wb_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_cmd_valid_o && !wb_cmd_ready_i);
+  c_dec_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_cmd_valid_o && !dec_cmd_ready_i);
+  c_unload_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    unload_cmd_valid_o && !unload_cmd_ready_i);
+  c_record_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid_o && !record_ready_i);
+
+  // a command taken in the cycle of the same stage's report of an earlier one
+  c_load_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    load_cmd_valid_o && load_cmd_ready_i && load_done_valid_i);
+  c_wb_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_cmd_valid_o && wb_cmd_ready_i && wb_done_valid_i);
+  c_dec_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_cmd_valid_o && dec_cmd_ready_i && dec_done_valid_i);
+
   initial begin
     assert (Cfg.RingDepth >= NumJobs)
     else $fatal(1, "ring too small for the jobs in flight");

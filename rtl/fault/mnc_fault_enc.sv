@@ -383,6 +383,14 @@ module mnc_fault_enc
     enc_cmd_valid_o |-> q.tbin_cb > q.enc_cb);
   a_one_encode_job: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     q.active |-> job_i[q.job].op);
+
+  // commands held by their encode stage
+  c_tbin_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tbin_cmd_valid_o && !tbin_cmd_ready_i);
+  c_enc_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enc_cmd_valid_o && !enc_cmd_ready_i);
+  c_rm_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rm_cmd_valid_o && !rm_cmd_ready_i);
 `endif
   // verilog_format: on
 
