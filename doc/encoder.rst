@@ -249,6 +249,26 @@ state and no done record of job ``j`` waits. A kept codeword is left out
 because nothing waits on it, and a finished job would otherwise keep its
 job context busy until the next command.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover properties at the end of ``mnc_enc_out`` count codeword
+columns held by the rate matcher in the two states of the sending engine
+that present a column.
+
+===================== ==============================================================
+cover point           what it counts
+===================== ==============================================================
+``c_held_reading``    a column held while the engine still reads the block's columns
+``c_held_draining``   a column held after the last read, while the FIFO drains
+===================== ==============================================================
+
+The done record is never held, because job control ties its ready high,
+and job control sends the next encode command only after it has
+registered the done record of the previous one, so a command and a done
+record never share a cycle. The FIFO is empty after reset, so no column
+leaves in the first cycle after it.
+
 Rate matcher
 ------------
 
@@ -463,6 +483,27 @@ filling, the divider, reader and packer at the start of every division or
 block), so a copy that an upset left running between blocks is in step
 again before it is compared for the next block. Such a disagreement is
 reported as an event and does not flag a block.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties at the end of ``mnc_ratmatch`` count backpressure by
+the DMA on the output stream. The request is presented in the request
+state and the beats in the run state. After a pair has disagreed, the
+beats are zeros counted out by the voted beat count.
+
+====================== =============================================================
+cover point            what it counts
+====================== =============================================================
+``c_request_held``     the write request held by the DMA
+``c_beat_held``        a beat of the packer held by the DMA
+``c_zero_beat_held``   a zero beat after a disagreement held by the DMA
+====================== =============================================================
+
+The rate matcher waits for the response of a block's only request before
+it ends the block, so a request and a response never share a cycle. Its
+request and beats come from voted state that the reset clears, so nothing
+is transferred in the first cycle after reset.
 
 Memory errors and voting
 ------------------------

@@ -253,6 +253,12 @@ module mnc_enc_out
   a_finish_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     finish_valid_o && !finish_ready_i |=> finish_valid_o && $stable(finish_lost_o) &&
       $stable(finish_kind_o));
+
+  // columns held by the rate matcher, while columns are still read and once all are queued
+  c_held_reading: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cw_valid_o && !cw_ready_i && control.state == OutRead);
+  c_held_draining: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cw_valid_o && !cw_ready_i && control.state == OutDrain);
 `endif
 
 endmodule
