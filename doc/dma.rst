@@ -356,8 +356,8 @@ Cover points
 
 The cover properties at the end of ``mnc_dma``, ``mnc_dma_rd_deliver`` and
 ``mnc_dma_wr`` count backpressure on the client streams that the DMA
-drives, and a client's request taken in the cycle of an answer to an
-earlier request.
+drives, and a write client's request taken in the cycle of a response to
+an earlier request.
 
 =============================== ==========================================================
 cover point                     what it counts
@@ -369,10 +369,6 @@ cover point                     what it counts
 ``c_harq_held``                 a HARQ beat held by rate recovery, the queue not full
 ``c_harq_held_full``            the same with the queue full
 ``c_harq_resp_held``            a write-back response held by rate recovery
-``c_llr_request_and_data``      an LLR request taken in a cycle in which an LLR beat
-                                leaves
-``c_harq_request_and_data``     the same for the HARQ read client
-``c_sched_request_and_data``    the same for the schedule image
 ``c_tb_request_and_response``   a TB output request taken in the cycle of a response to
                                 the CRC unit
 ``c_harq_request_and_response`` the same for the HARQ write-back client
@@ -383,10 +379,16 @@ The schedule unit's input register takes a beat in every cycle of its
 header and body states, and beats arrive only in those states. The CRC
 attach stage takes read data, and the CRC unit takes write responses,
 whenever they are out of reset, and the rate matcher's response ready is
-tied high. The CRC attach stage requests a stream only once its previous
-stream has ended, and the rate matcher waits for the response of a
-block's single request before it takes the next block, so neither of
-these clients can have a request and an answer in one cycle.
+tied high.
+
+No read client has a request and read data of its own in one cycle. Rate
+recovery's load engine makes one LLR and one HARQ request per block and
+takes its next command only after both streams have ended. The schedule
+loader and the CRC attach stage request a stream only after they have
+taken the last beat of the previous one, which left the DMA at least a
+cycle earlier. The rate matcher waits for the response of a block's only
+request before it takes the next block, so its write client has no
+request and response in one cycle either.
 
 No client port transfers in the first cycle after reset. Request ready is
 low in that cycle (``u_live``), and the read data and write response

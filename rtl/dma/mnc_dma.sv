@@ -318,19 +318,7 @@ module mnc_dma
     else $fatal(1, "AXI ID width below the slot index width");
   end
 
-  // a client's next request taken in the cycle of an answer to an earlier one
-  c_llr_request_and_data :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_i[RdClientLlr] && rd_req_ready_o[RdClientLlr] &&
-      rd_data_valid_o[RdClientLlr] && rd_data_ready_i[RdClientLlr]);
-  c_harq_request_and_data :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_i[RdClientHarq] && rd_req_ready_o[RdClientHarq] &&
-      rd_data_valid_o[RdClientHarq] && rd_data_ready_i[RdClientHarq]);
-  c_sched_request_and_data :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_i[RdClientSched] && rd_req_ready_o[RdClientSched] &&
-      rd_data_valid_o[RdClientSched] && rd_data_ready_i[RdClientSched]);
+  // a write client's next request taken in the cycle of a response to an earlier one
   c_tb_request_and_response :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_valid_i[WrClientTb] && wr_req_ready_o[WrClientTb] &&
