@@ -263,11 +263,10 @@ cover point           what it counts
 ``c_held_draining``   a column held after the last read, while the FIFO drains
 ===================== ==============================================================
 
-The done record is never held, because job control ties its ready high,
-and job control sends the next encode command only after it has
-registered the done record of the previous one, so a command and a done
-record never share a cycle. The FIFO is empty after reset, so no column
-leaves in the first cycle after it.
+The done record is never held, because job control ties its ready high.
+A command taken in the cycle of a done record is counted by job control
+(``c_enc_and_done``). The FIFO is empty after reset, so no column leaves
+in the first cycle after it.
 
 Rate matcher
 ------------

@@ -597,8 +597,7 @@ Cover points
 
 The cover properties at the end of ``mnc_fault`` and ``mnc_fault_enc``
 count commands and records held by the unit that receives them, and a
-command taken in the cycle in which the same stage reports on an earlier
-command.
+command taken in the cycle of its stage's report on an earlier one.
 
 =================== =====================================================================
 cover point         what it counts
@@ -612,18 +611,25 @@ cover point         what it counts
 ``c_tbin_held``     a TB input command held by the CRC attach stage
 ``c_enc_held``      an encode command held by the encoder
 ``c_rm_held``       a rate matching command held by the rate matcher
-``c_load_and_done`` a load command taken in the cycle of a ``load_done``
 ``c_wb_and_done``   a write-back command taken in the cycle of a ``wb_done``
-``c_dec_and_done``  a decode command taken in the cycle of a ``dec_done``
+``c_enc_and_done``  an encode command taken in the cycle of an ``enc_done``
 =================== =====================================================================
 
-A commit is never held. The CRC unit enters its commit state in the cycle
-in which job control takes the verdict, and the commit is formed from the
-verdict register after that. The fault log stream has no ready, and the
-descriptor request is answered without one. The CRC unit takes an unload
-command only when it is idle and answers only from its verdict and done
-states, and each encode stage gets its next command only after the done
-record of its previous one has been registered, so these streams never
-carry a command and a report in one cycle. Every command and record
-valid comes from the voted state, which the reset clears, so nothing is
-transferred in the first cycle after reset.
+A decode command is presented only after the ``dec_done`` of the previous
+slot, when the decoder is idle again, so the decoder holds it only in the
+cycle in which the command's job is aborted, before job control withdraws
+it. A commit is never held. The CRC unit enters its commit state in the
+cycle in which job control takes the verdict, and the commit is formed from
+the verdict register after that. The fault log stream has no ready, and
+the descriptor request is answered without one.
+
+Rate recovery's load engine, the decoder and the CRC unit take a command
+only when idle and report from a done state, so their commands and reports
+never share a cycle. The write-back engine can take the next command while
+its report waits. Each encode stage gets its next command only after the
+done record of its previous one, with one exception. After an ``rm_done``
+with ``StageFatal`` the encode command is sent again without waiting for
+the encoder's report on the first delivery, which can then meet the
+command. Every command and record valid comes from the
+voted state, which the reset clears, so nothing is transferred in the
+first cycle after reset.

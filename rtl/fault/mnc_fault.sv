@@ -844,13 +844,9 @@ module mnc_fault
   c_record_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
     record_valid_o && !record_ready_i);
 
-  // a command taken in the cycle of the same stage's report of an earlier one
-  c_load_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    load_cmd_valid_o && load_cmd_ready_i && load_done_valid_i);
+  // a write-back command taken in the cycle of the report on an earlier one
   c_wb_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
     wb_cmd_valid_o && wb_cmd_ready_i && wb_done_valid_i);
-  c_dec_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    dec_cmd_valid_o && dec_cmd_ready_i && dec_done_valid_i);
 
   initial begin
     assert (Cfg.RingDepth >= NumJobs)

@@ -391,6 +391,10 @@ module mnc_fault_enc
     enc_cmd_valid_o && !enc_cmd_ready_i);
   c_rm_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
     rm_cmd_valid_o && !rm_cmd_ready_i);
+
+  // the encode command sent again after a lost block, beside the first delivery's report
+  c_enc_and_done: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    enc_cmd_valid_o && enc_cmd_ready_i && enc_done_valid_i);
 `endif
   // verilog_format: on
 
