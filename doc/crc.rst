@@ -800,16 +800,16 @@ DMA that the staged beat shortens shows only in the codec build.
 Cover points
 ------------
 
-The cover properties at the end of ``mnc_crc_attach`` count information
-columns held by the encoder. The column register of the packer presents a
-column while the packer goes on forming the next one, and the last column
-of a block ends the block.
+The cover property at the end of ``mnc_crc_attach`` counts information
+columns held by the encoder. The encoder takes the first column of a block
+only when one of its two buffers is free and none is loading, and takes
+every later column of the block at once, so only a first column can be
+held.
 
 =================== ==============================================================
 cover point         what it counts
 =================== ==============================================================
-``c_column_held``   a column other than the block's last held by the encoder
-``c_last_held``     the block's last column held by the encoder
+``c_first_held``    a block's first column held while both encoder buffers are taken
 =================== ==============================================================
 
 The done record is never held, because job control ties its ready high.

@@ -689,11 +689,9 @@ module mnc_crc_attach
   a_column_lanes: assert property (@(posedge clk_i) disable iff (!rst_ni)
     info_valid_o |-> (info_bits_o >> blk_q.zc) == '0);
 
-  // columns held by the encoder, inside the block and on its last column
-  c_column_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    info_valid_o && !info_ready_i && !info_col_o.last);
-  c_last_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    info_valid_o && !info_ready_i && info_col_o.last);
+  // a block's first column held while both encoder buffers are taken
+  c_first_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    info_valid_o && !info_ready_i && info_col_o.col == '0);
 `endif
 
 endmodule
