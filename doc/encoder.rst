@@ -486,23 +486,25 @@ reported as an event and does not flag a block.
 Cover points
 ~~~~~~~~~~~~
 
-The cover properties at the end of ``mnc_ratmatch`` count backpressure by
-the DMA on the output stream. The request is presented in the request
-state and the beats in the run state. After a pair has disagreed, the
-beats are zeros counted out by the voted beat count.
+The cover properties at the end of ``mnc_ratmatch`` count write data held
+by the DMA in the run state. After a pair has disagreed, the beats are
+zeros counted out by the voted beat count.
 
 ====================== =============================================================
 cover point            what it counts
 ====================== =============================================================
-``c_request_held``     the write request held by the DMA
 ``c_beat_held``        a beat of the packer held by the DMA
 ``c_zero_beat_held``   a zero beat after a disagreement held by the DMA
 ====================== =============================================================
 
-The rate matcher waits for the response of a block's only request before
-it ends the block, so a request and a response never share a cycle. Its
-request and beats come from voted state that the reset clears, so nothing
-is transferred in the first cycle after reset.
+The write request is never held. After the first cycle after reset, the
+DMA refuses a request only when the client's table of four requests is
+full, and the rate matcher has at most
+one request outstanding, because it waits for the response of a block's
+only request before it ends the block. For the same reason a request and
+a response never share a cycle. Its request and beats come from voted
+state that the reset clears, so nothing is transferred in the first cycle
+after reset.
 
 Memory errors and voting
 ------------------------

@@ -862,9 +862,7 @@ module mnc_ratmatch
   a_no_beat_outside: assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_data_valid_o |-> req_needed_q && req_sent_q);
 
-  // output stream held by the dma, the beats being packed or zeros after a copy mismatch
-  c_request_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
-    out_req_valid_o && !out_req_ready_i);
+  // write data held by the dma, the beats being packed or zeros after a copy mismatch
   c_beat_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
     out_data_valid_o && !out_data_ready_i && !upset_q);
   c_zero_beat_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
