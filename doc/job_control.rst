@@ -615,10 +615,7 @@ cover point         what it counts
 ``c_enc_and_done``  an encode command taken in the cycle of an ``enc_done``
 =================== =====================================================================
 
-A decode command is presented only after the ``dec_done`` of the previous
-slot, when the decoder is idle again, so the decoder holds it only in the
-cycle in which the command's job is aborted, before job control withdraws
-it. A commit is never held. The CRC unit enters its commit state in the
+A commit is never held. The CRC unit enters its commit state in the
 cycle in which job control takes the verdict, and the commit is formed from
 the verdict register after that. The fault log stream has no ready, and
 the descriptor request is answered without one.
