@@ -616,8 +616,8 @@ cover point         what it counts
 =================== =====================================================================
 
 A commit is never held. The CRC unit enters its commit state in the
-cycle in which job control takes the verdict, and the commit is formed from
-the verdict register after that. The fault log stream has no ready, and
+cycle in which job control takes the verdict, and the commit is formed
+from the verdict register after that. The fault log stream has no ready, and
 the descriptor request is answered without one.
 
 Rate recovery's load engine, the decoder and the CRC unit take a command
@@ -627,6 +627,6 @@ its report waits. Each encode stage gets its next command only after the
 done record of its previous one, with one exception. After an ``rm_done``
 with ``StageFatal`` the encode command is sent again without waiting for
 the encoder's report on the first delivery, which can then meet the
-command. Every command and record valid comes from the
-voted state, which the reset clears, so nothing is transferred in the
-first cycle after reset.
+command. Every command and record valid comes from the voted state, which
+the reset clears, so nothing is transferred in the first cycle after
+reset.
