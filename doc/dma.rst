@@ -351,6 +351,49 @@ in the delivery state against its order queue, WLAST against the
 request, the stability of client responses, nonzero request lengths and
 aligned write addresses.
 
+Cover points
+------------
+
+The cover properties at the end of ``mnc_dma``, ``mnc_dma_rd_deliver`` and
+``mnc_dma_wr`` count backpressure on the client streams that the DMA
+drives, and a write client's request taken in the cycle of a response to
+an earlier request.
+
+=============================== ==========================================================
+cover point                     what it counts
+=============================== ==========================================================
+``c_llr_held``                  an LLR beat held by rate recovery, the client's output
+                                queue not full
+``c_llr_held_full``             the same with the output queue full, so the delivery
+                                arbiter skips the client
+``c_harq_held``                 a HARQ beat held by rate recovery, the queue not full
+``c_harq_held_full``            the same with the queue full
+``c_harq_resp_held``            a write-back response held by rate recovery
+``c_tb_request_and_response``   a TB output request taken in the cycle of a response to
+                                the CRC unit
+``c_harq_request_and_response`` the same for the HARQ write-back client
+=============================== ==========================================================
+
+The other client streams are never held, so they have no cover point.
+The schedule unit's input register takes a beat in every cycle of its
+header and body states, and beats arrive only in those states. The CRC
+attach stage takes read data, and the CRC unit takes write responses,
+whenever they are out of reset, and the rate matcher's response ready is
+tied high.
+
+No read client has a request and read data of its own in one cycle. Rate
+recovery's load engine makes one LLR and one HARQ request per block and
+takes its next command only after both streams have ended. The schedule
+loader and the CRC attach stage request a stream only after they have
+taken the last beat of the previous one, which left the DMA at least a
+cycle earlier. The rate matcher waits for the response of a block's only
+request before it takes the next block, so its write client has no
+request and response in one cycle either.
+
+No client port transfers in the first cycle after reset. Request ready is
+low in that cycle (``u_live``), and the read data and write response
+streams come from queues and tables that the reset empties.
+
 Verification
 ------------
 

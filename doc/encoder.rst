@@ -249,6 +249,25 @@ state and no done record of job ``j`` waits. A kept codeword is left out
 because nothing waits on it, and a finished job would otherwise keep its
 job context busy until the next command.
 
+Cover points
+~~~~~~~~~~~~
+
+The cover properties at the end of ``mnc_enc_out`` count codeword
+columns held by the rate matcher in the two states of the sending engine
+that present a column.
+
+===================== ==============================================================
+cover point           what it counts
+===================== ==============================================================
+``c_held_reading``    a column held while the engine still reads the block's columns
+``c_held_draining``   a column held after the last read, while the FIFO drains
+===================== ==============================================================
+
+The done record is never held, because job control ties its ready high.
+A command taken in the cycle of a done record is counted by job control
+(``c_enc_and_done``). The FIFO is empty after reset, so no column leaves
+in the first cycle after it.
+
 Rate matcher
 ------------
 
@@ -463,6 +482,29 @@ filling, the divider, reader and packer at the start of every division or
 block), so a copy that an upset left running between blocks is in step
 again before it is compared for the next block. Such a disagreement is
 reported as an event and does not flag a block.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties at the end of ``mnc_ratmatch`` count write data held
+by the DMA in the run state. After a pair has disagreed, the beats are
+zeros counted out by the voted beat count.
+
+====================== =============================================================
+cover point            what it counts
+====================== =============================================================
+``c_beat_held``        a beat of the packer held by the DMA
+``c_zero_beat_held``   a zero beat after a disagreement held by the DMA
+====================== =============================================================
+
+The write request is never held. After the first cycle after reset, the
+DMA refuses a request only when the client's table of four requests is
+full, and the rate matcher has at most
+one request outstanding, because it waits for the response of a block's
+only request before it ends the block. For the same reason a request and
+a response never share a cycle. Its request and beats come from voted
+state that the reset clears, so nothing is transferred in the first cycle
+after reset.
 
 Memory errors and voting
 ------------------------

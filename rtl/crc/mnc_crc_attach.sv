@@ -688,6 +688,10 @@ module mnc_crc_attach
     rd_data_valid_i |-> blk_q.state inside {StRun, StDrain});
   a_column_lanes: assert property (@(posedge clk_i) disable iff (!rst_ni)
     info_valid_o |-> (info_bits_o >> blk_q.zc) == '0);
+
+  // a block's first column held while both encoder buffers are taken
+  c_first_held: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    info_valid_o && !info_ready_i && info_col_o.col == '0);
 `endif
 
 endmodule

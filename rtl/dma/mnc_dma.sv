@@ -317,6 +317,16 @@ module mnc_dma
     assert (IdWidth >= RdSlotWidth && IdWidth >= WrSlotWidth)
     else $fatal(1, "AXI ID width below the slot index width");
   end
+
+  // a write client's next request taken in the cycle of a response to an earlier one
+  c_tb_request_and_response :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_i[WrClientTb] && wr_req_ready_o[WrClientTb] &&
+      wr_resp_valid_o[WrClientTb] && wr_resp_ready_i[WrClientTb]);
+  c_harq_request_and_response :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_i[WrClientHarq] && wr_req_ready_o[WrClientHarq] &&
+      wr_resp_valid_o[WrClientHarq] && wr_resp_ready_i[WrClientHarq]);
 `endif
   // verilog_format: on
 
