@@ -155,6 +155,7 @@ module tb;
   `include "mnc_tb_cover_tests.svh"
   `include "mnc_tb_cover_jc_tests.svh"
   `include "mnc_tb_upset_fifo_tests.svh"
+  `include "mnc_tb_cover.svh"
 
   initial begin
     cycle = 0;
