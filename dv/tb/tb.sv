@@ -25,6 +25,7 @@ module tb;
   string            test_name;
   string            run_name;
   string            sched_path;
+  bit               cover_bins_test;
 
   mnc_tb_scoreboard sb;
   mnc_tb_host       host;
@@ -155,6 +156,7 @@ module tb;
   `include "mnc_tb_cover_tests.svh"
   `include "mnc_tb_cover_jc_tests.svh"
   `include "mnc_tb_upset_fifo_tests.svh"
+  `include "mnc_tb_cover_bins_tests.svh"
   `include "mnc_tb_cover.svh"
 
   initial begin
@@ -184,7 +186,8 @@ module tb;
     release u_dut.u_rst_sync.g_chain[1].u_chain.value_q;
     release u_dut.u_rst_sync.g_chain[2].u_chain.value_q;
     rst_n = 1'b0;
-    run_test(test_name);
+    run_cover_bins_test(test_name, cover_bins_test);
+    if (!cover_bins_test) run_test(test_name);
     if (sb.errors != 0 || u_mem.protocol_errors != 0) begin
       $fatal(1, "FAIL %s: %0d scoreboard errors, %0d AXI protocol errors", run_name, sb.errors,
              u_mem.protocol_errors);
