@@ -114,16 +114,21 @@ task automatic test_cover_bins_encode();
   finish_test();
 endtask
 
-// 18 encode jobs posted against a ring of 16 that is read only once it is full
+// 18 encode jobs posted against a ring of 16 that is read only once it is full, the last one
+// INVALID because it asks for HARQ combining
 task automatic test_cover_bins_encode_ring();
   mnc_tb_codec_case item;
   mnc_tb_job        job;
+  mnc_desc_t        desc;
   logic [31:0]      head;
   longint unsigned  start;
   require_codec_build();
   bring_up();
   item = load_codec_case("bg2_z3_crc16");
-  for (int unsigned j = 0; j < 18; j++) push_encode(item, j, 16'(16'hd400 + j), j % 4, job);
+  for (int unsigned j = 0; j < 17; j++) push_encode(item, j, 16'(16'hd400 + j), j % 4, job);
+  desc = place_encode(item, 17, 16'hd411);
+  desc.harq_combine = 1'b1;
+  host.push(desc, 1, 1'b0);
   start = cycle;
   do begin
     host.idle(64);
