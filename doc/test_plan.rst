@@ -1175,29 +1175,207 @@ range come from the two simulators, whose random LLRs differ.
 Cover points
 ------------
 
+The functional cover points are covergroups of the top-level testbench
+(``dv/tb/mnc_tb_cover.svh``), built into each of its builds. A monitor in
+``tb`` samples them from the APB transfers as the host sees them complete
+and from ``irq_o``, so every test samples them, whatever task staged the
+descriptor or read the record. It keeps its own copy of the staging words,
+of CTRL.DUAL_EN, IRQ_ENABLE, IRQ_COALESCE and RING_TAIL from accepted
+writes, of RING_HEAD from reads, and of the queue and sequence number of
+every accepted push, and clears them on reset as the block clears its
+registers. Field meanings are those of the descriptor, completion record
+and register tables.
+
+=================== =============================================================================
+covergroup          sampled
+=================== =============================================================================
+decode_job_cover    on each DESC_PUSH without PSLVERR whose staged decode descriptor passes every
+                    dispatch check of job control
+encode_job_cover    the same for an encode descriptor, in the codec build only
+record_cover        on each record, once all four of its words have been read without PSLVERR
+                    from a slot between RING_TAIL and the last RING_HEAD read, once per posting
+encode_record_cover on each record of an encode descriptor, in the codec build only
+queue_cover         on each DESC_PUSH, and on each QUEUE_STATUS read for every queue whose LEVEL
+                    is 16
+ring_cover          on each RING_HEAD read
+interrupt_cover     on each rise of ``irq_o`` while IRQ_ENABLE holds DONE alone
+=================== =============================================================================
+
+The bins are:
+
+====================================== ==========================================================
+cover point                            bins
+====================================== ==========================================================
+``*_job_cover.base_graph``             BG1, BG2
+``*_job_cover.lifting_set``            ``ls0`` to ``ls7``, the set index of ``Zc`` in TS 38.212
+                                       table 5.3.2-1 (``Zc = a 2^j`` with ``a`` 2, 3, 5, 7, 9,
+                                       11, 13 and 15)
+``*_job_cover.modulation``             Qm 1, 2, 4, 6 and 8
+``*_job_cover.redundancy_version``     rv 0 to 3
+``*_job_cover.graph_x_set``            base graph crossed with lifting set, 16 bins
+``*_job_cover.qm_x_rv``                Qm crossed with rv, 20 bins
+``decode_job_cover.filler_bits``       FILLER zero, or above zero
+``decode_job_cover.circular_buffer``   NCB equal to ``N``, or limited below it
+``decode_job_cover.harq_mode``         none, HARQ_COMBINE alone, HARQ_STORE alone, both
+``decode_job_cover.block_mode``        single, or dual: CTRL.DUAL_EN last written as 1,
+                                       DUAL_ALLOWED, ``Zc <= ZMax/2`` and NUM_CB of 2 or more
+``record_cover.record_status``         OK, FAIL, INVALID, FAULT, ABORTED, DESC_LOST
+``record_cover.retry_count``           RETRIES 0, 1, 2 or more
+``record_cover.corrected_count``       CORRECTED zero, above zero
+``record_cover.uncorrectable_count``   UNCORRECTABLE zero, above zero
+``record_cover.iterations``            early (MAX_ITER_USED below MAX_ITER) or limit (equal), for
+                                       OK and FAIL records of decode descriptors
+``record_cover.block_mode``            the block mode of the descriptor, for the same records
+``record_cover.mode_x_iterations``     block mode crossed with iterations, 4 bins
+``encode_record_cover.record_status``  OK, INVALID, FAULT, ABORTED
+``encode_record_cover.ring_state``     ``full``, the last RING_HEAD read before the record showed
+                                       16 records
+``queue_cover.priority_level``         queue 0 to 3 of the push
+``queue_cover.queue_state``            ``full``, a refused push or a LEVEL of 16
+``ring_cover.ring_fill``               ``(RING_HEAD - RING_TAIL) mod 32`` of 0, 1 to 15, or 16
+``interrupt_cover.coalescing``         by count or by time
+====================================== ==========================================================
+
+The monitor reads the cause of a completion interrupt from the ring
+pointers, because the port shows no count. It takes the interrupt as set
+by the count when COUNT is 1 (or 0) or AGE is 0. Otherwise the interrupt is
+set by the time when fewer than COUNT records can have been posted since
+the previous completion interrupt, counted from the last RING_HEAD read
+before that interrupt to the first one after this. An interrupt that these
+reads do not decide is not sampled. The block mode of a descriptor takes
+CTRL.DUAL_EN as written before the push, which equals its value at
+dispatch in every test that changes it only while the queues are empty.
+A refused push is counted as a full queue, although a staging word with a
+parity error is refused as well. Only the flop upset tests, which CI does
+not run, can make such a word.
+
+The directed tests below were added for bins that the rest of the list
+misses. They run in both ``make test`` and ``make coverage-ci``:
+
+======================= ===============================================================
+test                    what it checks
+======================= ===============================================================
+cover_bins_decode       20 decode jobs of a noisy all-zero codeword: job ``j`` takes
+                        base graph and lifting set ``j mod 16`` (``Zc`` 8, 6, 10, 7,
+                        9, 11, 13, 15), Qm ``j / 4`` and rv ``j mod 4``, fillers in
+                        every other job, a limited Ncb in every third, on queue
+                        ``j mod 4``. Then C = 2 jobs with HARQ_COMBINE, HARQ_STORE and
+                        both, dual pairs with and without early termination, a single
+                        block run to MAX_ITER and a job of random LLRs
+cover_bins_encode       the same 20 shapes as encode jobs of random transport blocks
+                        with ``K'`` cut to whole bytes, each checked by decoding its
+                        output at LLR magnitude 20 with the model and comparing the
+                        decoded bytes with the transport block (codec build)
+cover_bins_encode_ring  17 encode jobs of ``bg2_z3_crc16`` and one INVALID encode
+                        descriptor (HARQ_COMBINE set) pushed with the ring unread,
+                        which is read once RING_HEAD shows 16 records (codec build)
+======================= ===============================================================
+
+CI results
+^^^^^^^^^^
+
+A run of ``make coverage-ci`` over the 41 tests of ``dv/coverage_ci.list``
+in the codec build (``COV_CI_JOBS=2``, on two cores shared with other
+work) passed. Every test passed, and all 163 user cover points were hit,
+which are the 156 bins below and the 7 cover properties of the decoder's
+layer sequencer. Lines reached 95.9 % and branches 93.1 %. The build took
+31.5 minutes of wall time (940 s of translation and 927 s of compile), and
+the tests 3.9 CPU minutes. ``make coverage-points COV_DIR=build/cov-ci``
+prints each bin with its count and the tests that hit it. The table gives
+the tests of that run for the bins that few tests hit.
+
+==================================== ======== ==================================================
+cover point                          bins hit tests that hit it in CI
+==================================== ======== ==================================================
+decode_job_cover.base_graph          2 of 2   32 tests
+decode_job_cover.lifting_set         8 of 8   32 tests. ls3 to ls5 only codec_stream_decode,
+                                              cover_bins_decode and cover_bins_encode
+decode_job_cover.modulation          5 of 5   32 tests. qm1 only cover_bins_decode and
+                                              cover_bins_encode, qm4 and qm6 also
+                                              codec_stream_decode
+decode_job_cover.redundancy_version  4 of 4   32 tests. rv1 only cover_bins_decode and
+                                              cover_bins_encode
+decode_job_cover.graph_x_set         16 of 16 every bin cover_bins_decode and cover_bins_encode.
+                                              bg1_x_ls2, bg1_x_ls3, bg1_x_ls4, bg1_x_ls6 and
+                                              bg2_x_ls5 no other test
+decode_job_cover.qm_x_rv             20 of 20 every bin cover_bins_decode and cover_bins_encode.
+                                              Every Qm 1 bin, qm2_x_rv1, qm4_x_rv0 to rv2,
+                                              qm6_x_rv0 to rv2 and qm8_x_rv1 no other test
+decode_job_cover.filler_bits         2 of 2   32 tests
+decode_job_cover.circular_buffer     2 of 2   32 tests. limited only codec_stream_decode,
+                                              cover_bins_decode and cover_bins_encode
+decode_job_cover.harq_mode           4 of 4   combine: cover_bins_decode, harq_fault and
+                                              harq_zc384_qm8. both: cover_bins_decode,
+                                              cover_channel_retry, harq_zc384_qm8 and
+                                              upset_rmw_word. store: 6 tests
+decode_job_cover.block_mode          2 of 2   dual: cover_bins_decode, dual and dual_early
+encode_job_cover.base_graph          2 of 2   10 tests
+encode_job_cover.lifting_set         8 of 8   10 tests. ls7 only codec_random and
+                                              cover_bins_encode
+encode_job_cover.modulation          5 of 5   10 tests
+encode_job_cover.redundancy_version  4 of 4   10 tests
+encode_job_cover.graph_x_set         16 of 16 every bin cover_bins_encode. bg1_x_ls2,
+                                              bg1_x_ls4 and bg1_x_ls7 no other test
+encode_job_cover.qm_x_rv             20 of 20 every bin cover_bins_encode. qm1_x_rv2,
+                                              qm2_x_rv2, qm6_x_rv3 and qm8_x_rv1 no other test
+record_cover.record_status           6 of 6   40 tests. DESC_LOST only upset_queue_random.
+                                              ABORTED: bus_fault_random, codec_abort,
+                                              codec_slverr and harq_fault
+record_cover.retry_count             3 of 3   2 or more: codec_watchdog, cover_channel_retry,
+                                              cover_decode_retry and cover_unload_watchdog.
+                                              1: 11 tests
+record_cover.corrected_count         2 of 2   above zero: codec_upset, error_count_halves and
+                                              upset_sched_repair
+record_cover.uncorrectable_count     2 of 2   above zero: cover_channel_retry,
+                                              cover_decode_retry, cover_sched_ram_encode,
+                                              cover_sched_ram_table, error_count_halves_double
+                                              and upset_sched_double
+record_cover.iterations              2 of 2   early: 23 tests. limit: 12 tests
+record_cover.block_mode              2 of 2   dual: cover_bins_decode, dual and dual_early
+record_cover.mode_x_iterations       4 of 4   dual_x_early only cover_bins_decode,
+                                              dual_x_limit cover_bins_decode, dual and
+                                              dual_early
+encode_record_cover.record_status    4 of 4   INVALID only cover_bins_encode_ring. FAULT:
+                                              codec_abort, codec_slverr and codec_watchdog.
+                                              ABORTED: codec_abort and codec_slverr
+encode_record_cover.ring_state       1 of 1   cover_bins_encode_ring
+queue_cover.priority_level           4 of 4   40 tests
+queue_cover.queue_state              1 of 1   queue_full
+ring_cover.ring_fill                 3 of 3   full only cover_bins_encode_ring
+interrupt_cover.coalescing           2 of 2   irq_coalesce
+==================================== ======== ==================================================
+
+No bin was missed, so ``dv/coverage_waivers.txt`` holds no rule. The bins
+that only the three ``cover_bins_*`` tests hit were missed by the rest of
+the list, which the per-test data of the run show. In the dual pair of
+``dual_early`` one block stops early, but MAX_ITER_USED is the largest
+count of the two, so its record counts as ``limit``.
+
+The decode-only and 96-lane builds sample the same covergroups, without
+the encode ones, in ``make test``, whose simulator reports no counts, and
+they were not run with coverage. The three new tests passed in
+``make test ONLY=cover_bins``, and ``smoke`` and ``codec_smoke`` with all
+their variants in ``make test ONLY=smoke``.
+
+Directed scenarios
+^^^^^^^^^^^^^^^^^^
+
+The scenarios below have no covergroup. They are reached by the tests
+named, which pass in ``make test``.
+
 ================================= ===============================================
-cover point                       test
+scenario                          test
 ================================= ===============================================
-each base graph at Zc 2 and 384   lift_sizes, cases
-every Qm of 2, 4 and 6            cases, ncb_rv3, multi_cb
-each rv                           fillers, ncb_rv3, repetition, harq
-filler skip, Ncb wrap             fillers, ncb_rv3, cases
 repetition with saturation        repetition
 C = 1 CRC24A and CRC16, C > 1     crc_single, multi_cb, cases
 E0 and E1 in one job              multi_cb, dual
 unaligned LLR start               multi_cb
-status OK, FAIL, INVALID,         all tests together
-FAULT, ABORTED
-every validation rule             invalid
-each queue, queue full            priority, queue_full
-ring full                         ring_full
+every validation rule             invalid, cover_checks
 read and write SLVERR, DECERR     slverr_single, bus_fault
 watchdog trip                     watchdog
 reset under traffic               reset_traffic
 APB access right after reset      reset_traffic, reset_first_write
-interrupt count and age           irq_coalesce, irq_jobs
 overlap on and off                back_to_back
-dual-block mode                   dual
 upset in every RAM and every flop seu, upset_reach
 double-bit schedule word in a     upset_sched_double
 decode, reload and retry
@@ -1213,12 +1391,6 @@ HARQ read ordered behind a store  harq_order
 write-back fault, HARQ_INCOMPLETE harq_fault
 write path held by the memory     upset_hold
 ================================= ===============================================
-
-Not covered: the cover points of the codec build, a configuration
-register parity error, and a directed upset in each protected register
-class, which waits for the units to name their protected registers.
-Not covered: the codec build, with the encode input stage of the CRC unit
-and its block state, which the decode-only testbench does not contain.
 
 Known issues
 ------------
