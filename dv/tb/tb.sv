@@ -157,6 +157,8 @@ module tb;
   `include "mnc_tb_cover_jc_tests.svh"
   `include "mnc_tb_upset_fifo_tests.svh"
   `include "mnc_tb_cover_bins_tests.svh"
+  // The covergroups come last. Placed before the test tasks, they stopped the coverage build
+  // with an internal error of the translator ('std' should be imported).
   `include "mnc_tb_cover.svh"
 
   initial begin
