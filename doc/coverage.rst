@@ -122,7 +122,9 @@ Running
 * the line or the branch figure of the whole RTL is below 90 %,
 * an exclusion rule matches no coverage point in a file that has data,
   unless ``ONLY`` selects part of the list,
-* a user cover point (``cover property`` or covergroup bin) is never hit.
+* a user cover point (``cover property`` or covergroup bin) is never hit
+  and no rule of ``dv/coverage_waivers.txt`` names it, or a rule names no
+  point.
 
 ``make coverage-report`` reports again from the merged data without
 running anything. ``ONLY=name`` selects tests as for ``make test``, and

@@ -39,12 +39,12 @@ export COV_VERILATE COV_COMPILE COV_LARGE_SIZE COV_RUN COV_RANDOM COV_MERGE COV_
 coverage: vectors
 	$(PYTHON) scripts/coverage.py --list $(TESTS) --workdir $(COV_DIR) --jobs $(JOBS) \
 	  --only "$(ONLY)" --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL) --flop-tests "$(COV_FLOP_TESTS)" \
-	  $(if $(COV_REUSE),--reuse) $(if $(COV_KEEP),--keep); code=$$?; \
+	  --waivers $(COV_CI_WAIVERS) $(if $(COV_REUSE),--reuse) $(if $(COV_KEEP),--keep); code=$$?; \
 	  if [ $$code -eq 3 ]; then echo "coverage goal missed"; fi; exit $$code
 
 coverage-report:
 	$(PYTHON) scripts/coverage.py --report-only --workdir $(COV_DIR) \
-	  --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL)
+	  --exclusions $(COV_EXCLUSIONS) --goal $(COV_GOAL) --waivers $(COV_CI_WAIVERS)
 
 coverage-ci: vectors
 	$(PYTHON) scripts/coverage.py --list $(COV_CI_LIST) --workdir $(COV_CI_DIR) --jobs $(COV_CI_JOBS) \
