@@ -154,46 +154,28 @@ Other checks not met
   invariants runs outside CI (``make formal-long``, 346 s alone on an idle
   machine), because beside the tests it ran past its limit of 600 s. CI
   proves the same properties by k-induction with the helper invariants.
-* ``make coverage`` over the whole test list gave 95.5 % of the lines and
-  93.1 % of the branches of ``rtl/``, but the run failed. Four tests that
-  flip a named register of the flop table stopped at their start (they are
-  now left out with the other flop-upset tests), the schedule unit
-  testbench stops Verilator with an internal fault, and the 96-lane and
-  formal top-level testbenches and the decoder unit testbench were not run
-  for lack of time.
-* Job control (90.3 % of lines, 86.8 % of branches) and the schedule unit
-  (90.6 %, 84.0 %) stay below 90 % of their branches on their own. Most
-  missed lines are reached only by flop upsets, which the coverage build
-  cannot inject. Tests for the uncorrectable channel-buffer and
-  hard-decision buffer words and for the aborts that withdraw waiting
-  commands were added, but their coverage was not measured, because
-  ``make coverage-ci`` did not get past the faults below. The forced scrub
-  grant and the loader's spare input entry of the schedule unit are
-  reached only by upsets. The coverage chapter lists them.
-* ``dec@1`` and ``dec@2`` stopped in the previous release's coverage build
-  with a null pointer in ``add_layer`` of the decoder unit testbench, after
-  about 1,257,000 cycles with no mismatch. They pass in the simulator. The
-  cause is not known, and they were not run in this release's coverage
-  build.
+* ``make coverage`` over the whole test list was not run on this release.
+  Its last run, on an earlier release, gave 95.5 % of the lines and 93.1 %
+  of the branches of ``rtl/``, but failed. The faults that stopped it in
+  the schedule unit testbench, the decoder unit testbench and the codec
+  testbench are fixed, and the 96-lane and formal top-level testbenches
+  were not run in it.
+* In the CI coverage step every unit reaches 90 % of its own branches, the
+  rate matcher least with 90.5 % and job control with 92.4 %. The branches
+  that only a flop upset reaches, which the coverage build cannot inject,
+  and the arms that look unreachable are listed in the coverage chapter.
+* ``dec@1`` and ``dec@2`` stopped in the coverage build with a null
+  pointer in ``add_layer`` of the decoder unit testbench. The function and
+  ``degree_class`` are now static methods of a class, which Verilator does
+  not inline into the test, and both tests pass in a coverage build of
+  that testbench. The fault in the generated code itself was not found.
 * The flop-upset tests, the ``upset_class_*`` runs, ``upset_cfg``,
   ``upset_desc_answer``, ``upset_regs_tmr``, ``upset_log_forward``,
   ``upset_output_retry``, the ``upset_wout_harq`` runs,
-  ``upset_judge_retried``, ``codec_enc_retry``, ``codec_tbin_retry`` and
-  ``codec_upset_flops_encode`` do not run in the coverage build, because
-  they need the flop table that the build leaves out.
-* ``make coverage-ci`` fails with this release's tests: every test stops
-  at time zero with a null pointer on ``abort_cycle`` of
-  ``test_abort_idle_bound``, and declaring it ``static`` made Verilator
-  stop the translation of the codec testbench with an internal error
-  (``EnumItemRef can't deref back to an Enum``). The same error kept three
-  schedule RAM tests out. The coverage chapter gives the details. Its
-  build alone took 17 minutes of wall time and 25 CPU minutes at two jobs
-  on a loaded machine.
-* ``make ci`` runs ``make coverage-ci`` beside the tests, but no run of
-  ``make ci`` with the coverage step has been timed. ``make coverage-ci``
-  alone passed on the previous release with 94.1 % of lines and 91.0 % of
-  branches and took 923 s and about 23 CPU minutes at three jobs on a
-  loaded machine, most of them in the codec build.
+  ``upset_judge_retried``, ``codec_enc_retry``, ``codec_tbin_retry``,
+  ``codec_upset_flops_encode``, ``upset_dec_shifter`` and
+  ``codec_rm_refill`` do not run in the coverage build, because they need
+  the flop table that the build leaves out.
 * ``make ci`` before the CI share of the test list could not meet its aim
   on the two cores of the CI machine. ``.ci/run`` on a fresh clone of commit
   8054e55 on 8 idle cores took 10 min 50 s, and its 265 tests took 4,420
@@ -554,3 +536,47 @@ Weaknesses
 * The ``codec_mixed`` figures come from whole job spans, so they include
   the decode job's load and unload, whose length depends on the DMA's
   traffic and the memory's return order, and not the decode stage alone.
+* Job control saturates the retry counts of a block, of an unload trip
+  and of an encode block at 255, and faults a job when a count exceeds
+  RETRY_LIMIT. With RETRY_LIMIT at 255 a block that fails on every attempt
+  would be retried without end instead of ending FAULT after 256 retries.
+  This was found by reading the RTL and has not been run.
+* Arms that no input seems to reach were found by reading the RTL during
+  coverage closure and have not been confirmed by a proof: the FATAL
+  status of the decoder's done record and of the CRC unit's verdict in
+  ``mnc_fault_events``, its defensive checks at lines 394 and 397, the
+  iteration total above 16,002 in ``mnc_fault_stats``, the bus error
+  reported as a retry by the CRC attach stage in ``mnc_fault_enc``, and
+  arms of ``mnc_sched_load`` and ``mnc_sched_stream`` (coverage chapter).
+  The lines of ``trip_waiting`` and ``trip_log`` in ``mnc_fault`` show no
+  hits in the coverage build although ``cover_load_trip`` runs their
+  callers. The cause was not found.
+* Seventeen user cover points of the RTL are waived in CI
+  (``dv/coverage_waivers.txt``), each with its reason. ``c_stall_bg1`` and
+  ``c_enc_edge_held_err`` were reached by no test at all, so whether a
+  single-block BG1 read can stall, and whether an encoder pass can fail
+  while its edges are held off, is not shown. The reasons of seven
+  handshake waivers (four coincidences of a request and an answer in one
+  cycle, two load conditions and the three commands held behind an aborted
+  encode job) come from reading the RTL, and those points may be
+  unreachable. Verilator merges the cover points of the copies of a
+  generate loop and of the instances of a module into one, so the decoder's
+  read classes are written out one by one, and a point cannot tell the
+  copies apart.
+* The functional covergroups are sampled from the APB port. Coalescing by
+  count or by time is inferred from RING_HEAD reads around each interrupt,
+  and an interrupt that those reads cannot place is not sampled. Dual mode
+  is taken from CTRL.DUAL_EN as written before the push, and every refused
+  push counts as a full queue. Several bins rest on one CI test (DESC_LOST
+  on ``upset_queue_random``, both coalescing bins on ``irq_coalesce``, the
+  full ring on ``cover_bins_encode_ring``). The encode jobs of
+  ``cover_bins_encode`` are checked by decoding the encoder's output with
+  the reference model, not against an independent encoder, because the
+  py3gpp cases hold no expected stream for those shapes. Verilator stops
+  with an internal error when the covergroups are included before the test
+  tasks of the testbench, so they are included last.
+* Some testbench waits compare a unit's state with the numeric code of an
+  enum item (``StEmit`` of the CRC unit, ``StHeadData`` and ``StBody`` of
+  the schedule loader), because Verilator cannot reach an enum item by a
+  hierarchical name. If the RTL reorders those enums, the waits run into
+  the testbench's cycle watchdog.

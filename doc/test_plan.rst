@@ -1419,6 +1419,82 @@ write-back fault, HARQ_INCOMPLETE harq_fault
 write path held by the memory     upset_hold
 ================================= ===============================================
 
+The cover properties of the RTL count the decoder's read classes and the
+handshakes between units that a consumer can hold off (decoder, schedule,
+rate recovery, DMA, CRC, job control and encode chapters). The table gives
+each one's count in the CI coverage step on this release and the tests of
+that step that hit it, as ``make coverage-points`` prints them. Every
+point with a count of zero has its reason in ``dv/coverage_waivers.txt``.
+
+====================================================== ======== ====================================================================
+cover property                                         count    tests of the CI step
+====================================================== ======== ====================================================================
+``u_sched.c_edge_held`` in the unit testbench          255      sched@2
+``u_sched.c_edge_held_err`` in the unit testbench      51       sched@2
+``u_sched.c_enc_edge_held`` in the unit testbench      3617     sched@2
+``u_sched.c_enc_edge_held_err`` in the unit testbench  0        none, waived
+``g_codec.u_crc_attach.c_first_held``                  34141    codec_abort codec_random codec_slverr and 2 more
+``g_codec.u_enc.u_out.c_held_draining``                312      codec_abort codec_random codec_random_top and 2 more
+``g_codec.u_enc.u_out.c_held_reading``                 5488     codec_abort codec_random codec_random_top and 2 more
+``g_codec.u_ratmatch.c_beat_held``                     0        none, waived
+``g_codec.u_ratmatch.c_zero_beat_held``                0        none, waived
+``u_crc.c_filler_held``                                0        none, waived
+``u_crc.c_request_held``                               0        none, waived
+``u_crc.c_word_held``                                  3025     codec_stream_decode cover_withdraw_wb error_count_halves and 3 more
+``u_crc.c_word_held_full``                             2237     harq_zc384_qm8 throughput_steady
+``u_dec.u_ctl.c_forward_held_bg1``                     391      codec_abort codec_random codec_random_top and 7 more
+``u_dec.u_ctl.c_forward_held_bg1_dual``                5        dual_fail
+``u_dec.u_ctl.c_forward_held_bg2``                     1671     bus_fault_random codec_random codec_random_top and 27 more
+``u_dec.u_ctl.c_forward_held_bg2_dual``                319      cover_bins_decode cover_dual_sizes dual and 2 more
+``u_dec.u_ctl.c_forward_now_bg1``                      2732     codec_abort codec_random codec_random_top and 9 more
+``u_dec.u_ctl.c_forward_now_bg1_dual``                 102      dual dual_early dual_fail
+``u_dec.u_ctl.c_forward_now_bg2``                      858      bus_fault_random codec_random codec_random_top and 25 more
+``u_dec.u_ctl.c_forward_now_bg2_dual``                 140      cover_bins_decode cover_dual_sizes dual and 2 more
+``u_dec.u_ctl.c_forward_one_half``                     36       dual dual_early
+``u_dec.u_ctl.c_fresh_bg1``                            132881   codec_abort codec_random codec_random_top and 10 more
+``u_dec.u_ctl.c_fresh_bg1_dual``                       4326     dual dual_early dual_fail
+``u_dec.u_ctl.c_fresh_bg2``                            32560    bus_fault_random codec_random codec_random_top and 27 more
+``u_dec.u_ctl.c_fresh_bg2_dual``                       7296     cover_bins_decode cover_dual_sizes dual and 2 more
+``u_dec.u_ctl.c_fresh_landed``                         7515     bus_fault_random codec_abort codec_random and 35 more
+``u_dec.u_ctl.c_residue_bg1``                          6260     codec_abort codec_random codec_random_top and 10 more
+``u_dec.u_ctl.c_residue_bg1_dual``                     261      dual dual_early dual_fail
+``u_dec.u_ctl.c_residue_bg2``                          1836     bus_fault_random codec_random codec_random_top and 27 more
+``u_dec.u_ctl.c_residue_bg2_dual``                     440      cover_bins_decode cover_dual_sizes dual and 2 more
+``u_dec.u_ctl.c_residue_limit``                        23766    bus_fault_random codec_abort codec_random and 35 more
+``u_dec.u_ctl.c_stall_bg1``                            0        none, waived
+``u_dec.u_ctl.c_stall_bg1_dual``                       0        none, waived
+``u_dec.u_ctl.c_stall_bg2``                            0        none, waived
+``u_dec.u_ctl.c_stall_bg2_dual``                       24       dual dual_early
+``u_dec.u_ctl.u_block.c_sched_cmd_held``               3089     cover_sched_images cover_sched_ram_table upset_sched_double
+``u_dma.c_harq_request_and_response``                  0        none, waived
+``u_dma.c_tb_request_and_response``                    0        none, waived
+``u_dma.u_rd.u_deliver.c_harq_held``                   63       cover_bins_decode cover_channel_retry harq_fault and 2 more
+``u_dma.u_rd.u_deliver.c_harq_held_full``              111      cover_bins_decode cover_channel_retry harq_fault and 2 more
+``u_dma.u_rd.u_deliver.c_llr_held``                    743      bus_fault_random codec_abort codec_random and 23 more
+``u_dma.u_rd.u_deliver.c_llr_held_full``               1142     bus_fault_random codec_abort codec_random and 22 more
+``u_dma.u_wr.c_harq_resp_held``                        0        none, waived
+``u_fault.c_dec_held``                                 37677    codec_abort codec_stream_decode cover_bins_decode and 10 more
+``u_fault.c_load_held``                                18525    codec_abort codec_stream_decode cover_bins_decode and 11 more
+``u_fault.c_record_held``                              11       queue_full
+``u_fault.c_unload_held``                              1000     codec_stream_decode cover_bins_decode cover_dual_sizes and 4 more
+``u_fault.c_wb_and_done``                              0        none, waived
+``u_fault.c_wb_held``                                  10693    throughput_steady
+``u_fault.g_enc.u_enc.c_enc_and_done``                 0        none, waived
+``u_fault.g_enc.u_enc.c_enc_held``                     0        none, waived
+``u_fault.g_enc.u_enc.c_rm_held``                      0        none, waived
+``u_fault.g_enc.u_enc.c_tbin_held``                    0        none, waived
+``u_ratrec.c_slot_write_held_load``                    49       codec_abort codec_random codec_random_top and 8 more
+``u_ratrec.c_slot_write_held_preload``                 8        harq_zc384_qm8
+``u_ratrec.c_wb_data_held``                            21068    cover_bins_decode cover_dec_channel cover_withdraw_wb and 4 more
+``u_ratrec.u_wb.c_data_held``                          19364    cover_withdraw_wb harq_fault harq_zc384_qm8 and 1 more
+``u_ratrec.u_wb.c_data_held_aborted``                  1696     cover_dec_channel cover_withdraw_wb
+``u_ratrec.u_wb.c_rd_held``                            178      cover_bins_decode cover_dec_channel cover_decode_retry and 6 more
+``u_sched.c_edge_held``                                23790    bus_fault_random codec_abort codec_random and 35 more
+``u_sched.c_edge_held_err``                            0        none, waived
+``u_sched.c_enc_edge_held``                            1666     codec_abort codec_random codec_random_top and 9 more
+``u_sched.c_enc_edge_held_err``                        0        none, waived
+====================================================== ======== ====================================================================
+
 CI share
 --------
 

@@ -133,8 +133,8 @@ formal one after another beside them, and the mutants last. It ends with
 the tally of every step and fails when any step fails. Its tests are the
 CI share of `dv/tests.list`: a test marked `noci` runs only outside CI, a
 campaign marked `ci:N` runs N upsets, and every other campaign runs half
-of its upsets, rounded up, unless it is marked `whole`. CI runs 226 of the
-265 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
+of its upsets, rounded up, unless it is marked `whole`. CI runs 239 of the
+278 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
 copies, the codec copies of five decode-only upset tests, `codec_random`,
 `upset_class_crc_input_limit0` and the campaigns whose places a CI class
 test also draws from run only outside it, and the campaigns run 2 to 20
@@ -164,8 +164,9 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 18 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
-| line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines, 93.1 % branches over the whole test list in three calls into one folder, without the flop-upset tests, the schedule and decoder unit testbenches and the 96-lane and formal top-level testbenches (the run failed, see doc/coverage.rst) | `make coverage` |
-| line and branch coverage of rtl/, CI share | at least 90 % each | no figure on this release: the coverage build stops every test at time zero (see doc/known_issues.rst); the previous release gave 94.1 % lines and 91.0 % branches | `make coverage-ci` |
+| line and branch coverage of rtl/ | at least 90 % each | not run on this release; an earlier release gave 95.5 % lines and 93.1 % branches in a run that failed (see doc/coverage.rst) | `make coverage` |
+| line and branch coverage of rtl/, CI share | at least 90 % each | 96.7 % lines, 94.0 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench | `make coverage-ci` (a step of `make ci`) |
+| user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 202 of 220 hit, the other 18 waived in `dv/coverage_waivers.txt` | `make coverage-ci`, `make coverage-points` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
