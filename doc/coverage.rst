@@ -220,9 +220,9 @@ cores that other work loaded to 8 to 20:
 forwarding from the forward register in a BG1 dual-block decode, which no
 other test of the list does. That read class is a cover point of the
 decoder.
-``throughput_steady`` comes last, because it is the only test found that
-holds a write-back command of job control (``c_wb_held``). It takes about
-53 s in the coverage build.
+``throughput_store`` comes last, because it is the only test found that
+holds a write-back command of job control (``c_wb_held``), in its HARQ
+store jobs. It takes about 18 s in the coverage build.
 
 Counting
 --------

@@ -176,19 +176,16 @@ Other checks not met
   ``codec_upset_flops_encode``, ``upset_dec_shifter`` and
   ``codec_rm_refill`` do not run in the coverage build, because they need
   the flop table that the build leaves out.
-* ``make ci`` before the CI share of the test list could not meet its aim
-  on the two cores of the CI machine. ``.ci/run`` on a fresh clone of commit
-  8054e55 on 8 idle cores took 10 min 50 s, and its 265 tests took 4,420
-  CPU seconds at 8 jobs, without the coverage step. The CI share (test plan,
-  CI share) runs 226 of the 265 tests, with fewer draws. In ``make test
-  CI_SHARE=1 UPSETS_DIVIDE=2 JOBS=2`` held to two cores that other runs
-  shared, they passed in 2,031 CPU seconds and 2,974 s of wall time, so
-  the wall time does not show that of two free cores. In the 8-job run
-  above the same tests took 3,394 CPU seconds at half size, and the 179 of
-  them that run at the same size in both took 1,808 CPU seconds there and
-  1,347 here. ``make mutants SIM_CACHE= JOBS=2`` on the same shared cores
-  passed its 39 rows in 305 CPU seconds and 713 s of wall time. ``make
-  ci`` as a whole has not been timed on two cores.
+* ``make ci`` takes about 38 minutes on two cores, above its aim of half
+  an hour there, and within the 60 minutes that CI allows. ``.ci/run`` on
+  a fresh clone of commit 549be49 with an empty HOME, held to two cores
+  (``taskset -c 0,1``, so ``JOBS`` was 2) while other work used the other
+  cores, took 38 min 20 s of wall time and 76 CPU minutes. Its steps took
+  2,138 s (the CI share of 239 tests, 2,584 CPU seconds), 1,355 s
+  (coverage, with the build taking 384 s to translate and 706 s to
+  compile), 386 s (lint), 22 s (elab), 216 s (formal) and 153 s (mutants).
+  Its coverage step failed on two cover points that the commit after it
+  waived or reached, and the run of that commit is given in the README.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
