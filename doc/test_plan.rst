@@ -1478,7 +1478,7 @@ cover property                                         count    tests of the CI 
 ``u_fault.c_record_held``                              11       queue_full
 ``u_fault.c_unload_held``                              1000     codec_stream_decode cover_bins_decode cover_dual_sizes and 4 more
 ``u_fault.c_wb_and_done``                              0        none, waived
-``u_fault.c_wb_held``                                  10758    throughput_store 
+``u_fault.c_wb_held``                                  10758    throughput_store
 ``u_fault.g_enc.u_enc.c_enc_and_done``                 0        none, waived
 ``u_fault.g_enc.u_enc.c_enc_held``                     0        none, waived
 ``u_fault.g_enc.u_enc.c_rm_held``                      0        none, waived
