@@ -176,16 +176,17 @@ Other checks not met
   ``codec_upset_flops_encode``, ``upset_dec_shifter`` and
   ``codec_rm_refill`` do not run in the coverage build, because they need
   the flop table that the build leaves out.
-* ``make ci`` takes about 38 minutes on two cores, above its aim of half
-  an hour there, and within the 60 minutes that CI allows. ``.ci/run`` on
-  a fresh clone of commit 549be49 with an empty HOME, held to two cores
-  (``taskset -c 0,1``, so ``JOBS`` was 2) while other work used the other
-  cores, took 38 min 20 s of wall time and 76 CPU minutes. Its steps took
-  2,138 s (the CI share of 239 tests, 2,584 CPU seconds), 1,355 s
-  (coverage, with the build taking 384 s to translate and 706 s to
-  compile), 386 s (lint), 22 s (elab), 216 s (formal) and 153 s (mutants).
-  Its coverage step failed on two cover points that the commit after it
-  waived or reached, and the run of that commit is given in the README.
+* ``make ci`` takes about 39 minutes on two cores, above the half hour
+  that CI aims at and within the 60 minutes that it allows. ``.ci/run`` on
+  a fresh clone of commit 531997f with an empty HOME and a bare PATH, held
+  to two cores (``taskset -c 0,1``, so ``JOBS`` was 2) while other work
+  used the other cores, passed (280 passed, 0 failed) in 39 min 18 s of
+  wall time and 78 CPU minutes. Its steps took 2,159 s (the CI share of 239
+  tests, 2,571 CPU seconds), 1,125 s (coverage), 593 s (lint), 28 s
+  (elab), 214 s (formal) and 191 s (mutants). The coverage step and the
+  tests share the two cores for its first 19 minutes, and the tests alone
+  need about 21 CPU minutes of the remaining time. On six cores
+  (``taskset -c 2-7``) the same run passed in 17 min 17 s.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low

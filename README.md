@@ -141,7 +141,9 @@ test also draws from run only outside it, and the campaigns run 2 to 20
 upsets there. The CI share section of `doc/test_plan.rst` gives each group
 and size. `make test` and `make campaigns` run the whole list at full
 size. Tests start longest first by `dv/tests.times`, and the simulator
-keeps compiled testbenches in `build/sim_cache`. The commands of the
+keeps compiled testbenches in `build/sim_cache`. On two cores `.ci/run`
+took 39 minutes (`taskset -c 0,1 bash .ci/run` on a fresh clone with an
+empty HOME) and on six cores 17 minutes, as the results table gives. The commands of the
 simulator, synthesis, the router and the equivalence checker are kept in
 `tools/` (see `tools/README.rst`).
 
@@ -166,6 +168,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 18 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | not run on this release; an earlier release gave 95.5 % lines and 93.1 % branches in a run that failed (see doc/coverage.rst) | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.7 % lines, 94.0 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench | `make coverage-ci` (a step of `make ci`) |
+| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 39 min 18 s, 280 passed, 0 failed (six cores: 17 min 17 s), on 531997f | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 202 of 220 hit, the other 18 waived in `dv/coverage_waivers.txt` | `make coverage-ci`, `make coverage-points` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
