@@ -30,6 +30,8 @@ module mnc_regs_queue_prove
     ChWidth: MncCfgDefault.ChWidth,
     PWidth: MncCfgDefault.PWidth,
     MsgMagWidth: MncCfgDefault.MsgMagWidth,
+    FracBits: MncCfgDefault.FracBits,
+    MsgOffset: MncCfgDefault.MsgOffset,
     QueueDepth: Depth,
     RingDepth: MncCfgDefault.RingDepth,
     FaultLogDepth: MncCfgDefault.FaultLogDepth,

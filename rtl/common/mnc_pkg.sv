@@ -10,6 +10,8 @@ package mnc_pkg;
     int unsigned ChWidth;
     int unsigned PWidth;
     int unsigned MsgMagWidth;
+    int unsigned FracBits;
+    int unsigned MsgOffset;
     int unsigned QueueDepth;
     int unsigned RingDepth;
     int unsigned FaultLogDepth;
@@ -26,6 +28,8 @@ package mnc_pkg;
     ChWidth:       8,
     PWidth:        8,
     MsgMagWidth:   5,
+    FracBits:      0,
+    MsgOffset:     1,
     QueueDepth:    16,
     RingDepth:     16,
     FaultLogDepth: 16,
@@ -42,6 +46,8 @@ package mnc_pkg;
     ChWidth:       8,
     PWidth:        8,
     MsgMagWidth:   5,
+    FracBits:      0,
+    MsgOffset:     1,
     QueueDepth:    16,
     RingDepth:     16,
     FaultLogDepth: 16,
@@ -59,6 +65,8 @@ package mnc_pkg;
     ChWidth:       8,
     PWidth:        8,
     MsgMagWidth:   5,
+    FracBits:      0,
+    MsgOffset:     1,
     QueueDepth:    16,
     RingDepth:     16,
     FaultLogDepth: 16,
