@@ -52,7 +52,7 @@ port                   use
                        with ``bg``, ``zc`` and ``dual`` of the command
 ``sched_col_active``   the activity of both halves of the command's slot,
                        held for the whole decode
-``edge``               taken into a two-entry buffer while decoding
+``edge``               taken into a three-entry buffer while decoding
                        whenever it has room, and taken and dropped at any
                        other time, so an edge presented before the
                        ``sched_cmd`` handshake is lost. ``edge_ready``
@@ -102,11 +102,16 @@ checked, so the first iteration never depends on RAM contents.
 Read pipeline
 -------------
 
-Edges enter a two-entry buffer, and the edge at its head issues. The
+Edges enter a three-entry buffer, and the edge at its head issues. The
 buffer keeps the hazard check of an edge out of the path from ``edge`` to
-``edge_ready``, and adds one cycle between an edge being taken and its
-earliest issue. Its head is a register of its own, which is zero while the
-buffer is empty. It is emptied at a flush and whenever the decoder is not
+``edge_ready``. Its head is a register of its own, which is zero while the
+buffer is empty. An edge taken from ``edge`` goes into one of the two
+entries behind the head and reaches the head one cycle later at the
+earliest, because ``edge`` arrives too late in the cycle to select the
+scoreboard entry of the next head. Two cycles therefore pass between the
+first edge of a block being taken and its issue. With an edge offered in
+every cycle, the entry behind the head is refilled at every issue, so the
+buffer costs no cycle per issue. It is emptied at a flush and whenever the decoder is not
 decoding, which drops the edges of an iteration that is not run. The
 column looked up in the offset tables is the head edge's column ORed with
 the read-out column, because the first is zero outside the run and the
@@ -349,10 +354,9 @@ also holds the number of cycles to the landing of the newest write and of
 the write before it, which are counted down by one in every cycle, so the
 class needs no addition. In every cycle the entry for the next cycle is
 formed twice: from the held entry, and from the column of the edge that
-becomes the head if the head moves (the buffer's second entry, or the edge
-offered on ``edge`` when the buffer holds at most one). Every column forms
-its counts for the next cycle ahead of the column select, because that
-edge arrives late in the cycle. The updates that
+becomes the head if the head moves (the buffer's entry behind the head,
+zero while it is empty). Every column forms its counts for the next cycle
+ahead of the column select. The updates that
 the scoreboard makes in that cycle (the issue, a landing write, the end of
 an earlier write and a layer base) are applied to both, and the move (an
 issue or an empty head) selects one of them at the end of the cycle. The
@@ -360,7 +364,8 @@ count-down relies on the cycle counter stepping by one in every cycle. A
 flush leaves the entry stale for one cycle, in which the head is empty, so
 that the flush, which an issue can raise through a parity error, stays off
 the column select. The entry is compared in every cycle but a stale one
-with the columns at the head column, off the issue path.
+with the columns at the head column, off the issue path, and the result
+is registered before it reaches the hold flag.
 
 The scoreboard clears its pending, based, earlier-write and mark bits in
 the cycle after the flush, not in the flush cycle, because a memory parity
@@ -376,7 +381,7 @@ Timing and path counts
 A cycle model reproduces the decoder's timing and the class of every read
 from these rules alone, given the cycles in which edges reach the head of
 the buffer. Behind ``mnc_sched`` an edge is at the head in every cycle
-from the first edge of a decode on, so the timing and the classes are a
+from the cycle after the first edge of a decode is taken, so the timing and the classes are a
 function of the schedule, the lifting size and the active layers of the
 stream. An edge that reaches the head late can change the class of later
 reads and so, through the residue, the decoded values. The unit testbench
@@ -412,9 +417,9 @@ Cycles per block
 With ``hd`` and ``done`` accepted at once and an edge presented in every
 cycle from the first, a block takes
 
-    ``L + T_end + d_end + K_b + 14``
+    ``L + T_end + d_end + K_b + 15``
 
-cycles from the command handshake to the done handshake, one of them
+cycles from the command handshake to the done handshake, two of them
 spent in the edge buffer. ``L`` is the number of cycles from the
 ``sched_cmd`` handshake to the first edge (1 in the unit testbench, about
 22 behind ``mnc_sched``), ``T_end`` the issue cycle, counted from the
@@ -589,16 +594,16 @@ controller      cleared at block start            written before it is compared
 edge issue      issue gate, edge position,        gate cycle (written when the gate
                 iteration start, slot,            is set and read only while it
                 first-iteration flag, core layer  is), edge index (shown as zero
-                count, Q FIFO address (flush),    until the first issue), second
-                edge buffer head and valid bits   edge buffer entry (shown only
-                (outside the run state)           when valid)
+                count, Q FIFO address (flush),    until the first issue), the two
+                edge buffer head and valid bits   edge buffer entries behind the
+                (outside the run state)           head (shown only when valid)
 write sequencer Q FIFO pointers and count, pop    Q FIFO side data (pushed before
                 state and position, held layer,   it is popped), write stage,
                 write valid, count and decision   count enables and layer flags
                 strobes (all by the flush)        (loaded in every cycle)
-iteration state layer count, fail counts and      scaled thresholds (loaded in
-                flags, running, iteration, bin,   every cycle)
-                convergence
+iteration state layer count, fail counts and      scaled thresholds and their
+                flags, running, iteration, bin,   products with ``Zc`` (loaded in
+                convergence                       every cycle)
 =============== ================================= =================================
 
 The unit test ``dec@upsets`` flips one flop of each class in a decode, and

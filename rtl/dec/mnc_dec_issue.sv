@@ -43,25 +43,33 @@ module mnc_dec_issue
 );
 
   // edge buffer
-  // Edges wait in a two-entry buffer, so that edge_ready does not depend on
+  // Edges wait in a three-entry buffer, so that edge_ready does not depend on
   // the hazard check of the edge it takes. A flush or any state but run
   // empties it, which drops the edges of an iteration that is not run.
   // The head is a register of its own, zero while the buffer is empty, so
-  // that the scoreboard lookup and the issue rules start at a flop.
+  // that the scoreboard lookup and the issue rules start at a flop. An edge
+  // from the stream never goes straight to the head, because it arrives too
+  // late in the cycle to select the next scoreboard entry. It waits in one of
+  // the two entries behind the head, which keep an edge ready for an issue
+  // in every cycle at the cost of one cycle at the start of a block.
   logic      buf_flush;
   logic      head_valid_q;
   mnc_edge_t head_q;
   logic      next_valid_q;
   mnc_edge_t next_q;
+  logic      tail_valid_q;
+  mnc_edge_t tail_q;
   logic      buf_ready;
   logic      push;
+  logic      move;
   logic      head_valid;
   mnc_edge_t head;
   logic      issue;
 
   assign buf_flush  = !run_i || flush_i;
-  assign buf_ready  = !next_valid_q;
+  assign buf_ready  = !tail_valid_q;
   assign push       = edge_valid_i && buf_ready;
+  assign move       = issue || !head_valid_q;
   assign head_valid = head_valid_q;
   assign head       = head_q;
 
@@ -70,32 +78,46 @@ module mnc_dec_issue
       head_valid_q <= 1'b0;
       head_q       <= '0;
       next_valid_q <= 1'b0;
+      tail_valid_q <= 1'b0;
     end else if (buf_flush) begin
       head_valid_q <= 1'b0;
       head_q       <= '0;
       next_valid_q <= 1'b0;
-    end else if (issue || !head_valid_q) begin
-      head_valid_q <= next_valid_q || push;
-      head_q       <= next_valid_q ? next_q : push ? edge_i : '0;
-      next_valid_q <= 1'b0;
+      tail_valid_q <= 1'b0;
+    end else if (move) begin
+      head_valid_q <= next_valid_q;
+      head_q       <= next_valid_q ? next_q : '0;
+      next_valid_q <= tail_valid_q || push;
+      tail_valid_q <= 1'b0;
     end else if (push) begin
       next_valid_q <= 1'b1;
+      tail_valid_q <= next_valid_q;
     end
   end
 
-  // the second entry needs no reset, it is shown only when valid
+  // the entries behind the head need no reset, they are shown only when valid
   always_ff @(posedge clk_i) begin
-    if (push && !buf_flush && head_valid_q && !next_valid_q) begin
-      next_q <= edge_i;
+    if (!buf_flush) begin
+      if (move) begin
+        if (tail_valid_q) begin
+          next_q <= tail_q;
+        end else if (push) begin
+          next_q <= edge_i;
+        end
+      end else if (push && !next_valid_q) begin
+        next_q <= edge_i;
+      end
+      if (push && !move && next_valid_q) begin
+        tail_q <= edge_i;
+      end
     end
   end
 
   // column of the head after a move, for the registered scoreboard lookup,
   // which a flush leaves stale instead
-  assign head_move_o = issue || !head_valid_q;
+  assign head_move_o = move;
   assign head_drop_o = buf_flush;
-  assign next_col_o  = next_valid_q ? next_q.col
-                     : edge_valid_i ? edge_i.col : '0;
+  assign next_col_o  = next_valid_q ? next_q.col : '0;
 
   assign edge_ready_o = run_i ? buf_ready : 1'b1;
   assign head_valid_o = head_valid;
@@ -205,6 +227,8 @@ module mnc_dec_issue
   assign first_iter_o = first_iter_q;
 
 `ifndef SYNTHESIS
+  a_tail_behind_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_valid_q |-> next_valid_q && head_valid_q);
   a_degree_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && !head.layer_first |-> pos_q != '1);

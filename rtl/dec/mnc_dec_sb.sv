@@ -141,9 +141,7 @@ module mnc_dec_sb
 
   assign next_col = (look_next_col_i < ColWidth'(NumColsMax)) ? look_next_col_i : '0;
 
-  // Cycle counts of every column for the next cycle, formed ahead of the
-  // column select, because the edge that becomes the head comes from the
-  // schedule unit late in the cycle.
+  // cycle counts of every column for the next cycle, ahead of the column select
   logic [NumColsMax-1:0][TimeWidth-1:0] col_wait;
   logic [NumColsMax-1:0][TimeWidth-1:0] col_prev_wait;
 
@@ -238,9 +236,11 @@ module mnc_dec_sb
 
   // The entry is compared with the arrays at the head column in every cycle
   // but a stale one, off the issue path, so that an upset of the arrays or of
-  // the entry is seen while the column is held as well.
+  // the entry is seen while the column is held as well. The result is
+  // registered, because the compare follows a column select of its own.
   logic [ColWidth-1:0] look;
   entry_t              direct;
+  logic                look_err_q;
 
   assign look = (look_col_i < ColWidth'(NumColsMax)) ? look_col_i : '0;
 
@@ -258,7 +258,15 @@ module mnc_dec_sb
     direct.prev_wait    = direct.prev_land - now_i;
   end
 
-  assign look_err_o = !stale_q && look_q != direct;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_err_q <= 1'b0;
+    end else begin
+      look_err_q <= !stale_q && look_q != direct;
+    end
+  end
+
+  assign look_err_o = look_err_q;
 
   // read class
   always_comb begin
