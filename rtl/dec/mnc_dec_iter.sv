@@ -5,7 +5,8 @@ module mnc_dec_iter
   parameter int unsigned CountWidth = 9,
   localparam int unsigned LayerCountWidth = $clog2(NumLayersMax + 1),
   localparam int unsigned ChecksWidth = LayerCountWidth + ZcWidth,
-  localparam int unsigned ScaledWidth = ChecksWidth + ThreshWidth
+  localparam int unsigned ScaledWidth = ChecksWidth + ThreshWidth,
+  localparam int unsigned ZcThreshWidth = ZcWidth + ThreshWidth
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -54,6 +55,22 @@ module mnc_dec_iter
   logic [1:0]                       converged_q;
 
   // bin thresholds scaled by the number of checks, fixed after the first iteration
+  // The product with Zc is registered apart from the one with the layer count,
+  // because Zc comes from the voted block state and two multipliers in a row
+  // do not fit the cycle. Both are loaded in every cycle and settle long
+  // before the first decision.
+  logic [2:0][ZcThreshWidth-1:0] thresh_zc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thresh_zc_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        thresh_zc_q[i] <= ZcThreshWidth'(thresh_i[i]) * ZcThreshWidth'(zc_i);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layers_q      <= '0;
@@ -73,8 +90,7 @@ module mnc_dec_iter
       end
       for (int unsigned h = 0; h < 2; h++) begin
         for (int unsigned i = 0; i < 3; i++) begin
-          scaled_q[h][i] <= ScaledWidth'(thresh_i[i]) * ScaledWidth'(layers_q[h])
-                          * ScaledWidth'(zc_i);
+          scaled_q[h][i] <= ScaledWidth'(thresh_zc_q[i]) * ScaledWidth'(layers_q[h]);
         end
       end
     end
@@ -82,16 +98,30 @@ module mnc_dec_iter
 
   // failed checks of all layers for the bin, and the failed checks and sign
   // flips of the core and extension layers for convergence
-  logic [1:0][FailWidth-1:0] fail_add;
+  // The counts come late in the cycle, so they are added to the low part of
+  // the sum alone, whose carry then selects the high part or its increment.
+  localparam int unsigned LowWidth = CountWidth + 2;
+  localparam int unsigned HighWidth = FailWidth - LowWidth;
+
+  logic [1:0][CountWidth-1:0] fail_first;
+  logic [1:0][CountWidth-1:0] fail_second;
+  logic [1:0]                 fail_any;
+  logic [1:0][LowWidth:0]     fail_low;
+  logic [1:0][HighWidth-1:0]  fail_high_up;
+  logic [1:0][FailWidth-1:0]  fails_next;
 
   always_comb begin
-    fail_add = '0;
-    if (dual_i) begin
-      for (int unsigned h = 0; h < 2; h++) begin
-        fail_add[h] = FailWidth'(fail_count_i[h]);
-      end
-    end else begin
-      fail_add[0] = FailWidth'(fail_count_i[0]) + FailWidth'(fail_count_i[1]);
+    fail_first[0]  = fail_count_i[0];
+    fail_second[0] = dual_i ? '0 : fail_count_i[1];
+    fail_first[1]  = dual_i ? fail_count_i[1] : '0;
+    fail_second[1] = '0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      fail_any[h]     = fail_first[h] != '0 || fail_second[h] != '0;
+      fail_low[h]     = (LowWidth + 1)'(fails_q[h][LowWidth-1:0]) + (LowWidth + 1)'(fail_first[h])
+                      + (LowWidth + 1)'(fail_second[h]);
+      fail_high_up[h] = fails_q[h][FailWidth-1:LowWidth] + HighWidth'(1);
+      fails_next[h]   = {fail_low[h][LowWidth] ? fail_high_up[h] : fails_q[h][FailWidth-1:LowWidth],
+                         fail_low[h][LowWidth-1:0]};
     end
   end
 
@@ -120,9 +150,9 @@ module mnc_dec_iter
     end else begin
       for (int unsigned h = 0; h < 2; h++) begin
         if (fail_i) begin
-          fails_q[h] <= fails_q[h] + fail_add[h];
+          fails_q[h] <= fails_next[h];
         end
-        if (fail_i && fail_core_i && fail_add[h] != '0) begin
+        if (fail_i && fail_core_i && fail_any[h]) begin
           core_failed_q[h] <= 1'b1;
         end
         if (fail_i && !fail_core_i && ext_fail_i[h]) begin
@@ -220,7 +250,11 @@ module mnc_dec_iter
 `ifndef SYNTHESIS
   a_fail_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fail_i |-> fails_q[0] + fail_add[0] >= fails_q[0] && fails_q[1] + fail_add[1] >= fails_q[1]);
+    fail_i |-> fails_next[0] >= fails_q[0] && fails_next[1] >= fails_q[1]);
+  a_fail_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fail_i |-> fails_next[0] == fails_q[0] + FailWidth'(fail_first[0]) + FailWidth'(fail_second[0])
+      && fails_next[1] == fails_q[1] + FailWidth'(fail_first[1]));
   a_layers_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_i |-> layers_done_q);
   a_max_iter :
