@@ -22,8 +22,9 @@ module mnc_dec_iter
   input  logic [1:0]                          layer_active_i,
   input  logic                                layers_done_i,
   // results of each written layer
-  input  logic [1:0]                          flip_core_i,
-  input  logic [1:0]                          flip_ext_i,
+  input  logic [1:0]                          flip_i,
+  input  logic [1:0]                          flip_en_i,
+  input  logic                                flip_core_i,
   input  logic                                fail_i,
   input  logic [1:0][CountWidth-1:0]          fail_count_i,
   input  logic [1:0]                          ext_fail_i,
@@ -98,31 +99,57 @@ module mnc_dec_iter
 
   // failed checks of all layers for the bin, and the failed checks and sign
   // flips of the core and extension layers for convergence
-  // The counts come late in the cycle, so they are added to the low part of
-  // the sum alone, whose carry then selects the high part or its increment.
-  localparam int unsigned LowWidth = CountWidth + 2;
-  localparam int unsigned HighWidth = FailWidth - LowWidth;
-
-  logic [1:0][CountWidth-1:0] fail_first;
-  logic [1:0][CountWidth-1:0] fail_second;
+  // The failed-lane counts and the flips come late in the cycle, so they are
+  // registered as they arrive and added a cycle later. The decision follows
+  // the count of the layer that it ends with one cycle between them, so the
+  // bin takes the sum with the held count, and the flips of that layer's last
+  // write are in the flags by then.
+  logic [1:0][CountWidth-1:0] fail_count_q;
+  logic [1:0]                 flip_q;
+  logic [1:0]                 flip_en_q;
+  logic                       flip_core_q;
   logic [1:0]                 fail_any;
-  logic [1:0][LowWidth:0]     fail_low;
-  logic [1:0][HighWidth-1:0]  fail_high_up;
-  logic [1:0][FailWidth-1:0]  fails_next;
+  logic [1:0][FailWidth-1:0]  fail_add;
+  logic [1:0][FailWidth-1:0]  fails_bin;
+  logic [1:0]                 flip_seen;
+  logic [1:0]                 flip_core;
+  logic [1:0]                 flip_ext;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_count_q <= '0;
+      flip_q       <= '0;
+      flip_en_q    <= '0;
+      flip_core_q  <= 1'b0;
+    end else if (start_i) begin
+      fail_count_q <= '0;
+      flip_en_q    <= '0;
+    end else begin
+      fail_count_q <= fail_i ? fail_count_i : '0;
+      flip_q       <= flip_i;
+      flip_en_q    <= flip_en_i;
+      flip_core_q  <= flip_core_i;
+    end
+  end
 
   always_comb begin
-    fail_first[0]  = fail_count_i[0];
-    fail_second[0] = dual_i ? '0 : fail_count_i[1];
-    fail_first[1]  = dual_i ? fail_count_i[1] : '0;
-    fail_second[1] = '0;
-    for (int unsigned h = 0; h < 2; h++) begin
-      fail_any[h]     = fail_first[h] != '0 || fail_second[h] != '0;
-      fail_low[h]     = (LowWidth + 1)'(fails_q[h][LowWidth-1:0]) + (LowWidth + 1)'(fail_first[h])
-                      + (LowWidth + 1)'(fail_second[h]);
-      fail_high_up[h] = fails_q[h][FailWidth-1:LowWidth] + HighWidth'(1);
-      fails_next[h]   = {fail_low[h][LowWidth] ? fail_high_up[h] : fails_q[h][FailWidth-1:LowWidth],
-                         fail_low[h][LowWidth-1:0]};
+    fail_any[0] = fail_count_i[0] != '0 || (!dual_i && fail_count_i[1] != '0);
+    fail_any[1] = dual_i && fail_count_i[1] != '0;
+    fail_add    = '0;
+    if (dual_i) begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        fail_add[h] = FailWidth'(fail_count_q[h]);
+      end
+      flip_seen = flip_q & flip_en_q;
+    end else begin
+      fail_add[0] = FailWidth'(fail_count_q[0]) + FailWidth'(fail_count_q[1]);
+      flip_seen   = {1'b0, flip_en_q[0] && flip_q != 2'b00};
     end
+    for (int unsigned h = 0; h < 2; h++) begin
+      fails_bin[h] = fails_q[h] + fail_add[h];
+    end
+    flip_core = flip_core_q ? flip_seen : 2'b00;
+    flip_ext  = flip_core_q ? 2'b00 : flip_seen;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,9 +176,7 @@ module mnc_dec_iter
       ext_clean_q   <= ~ext_failed_q & ~ext_flip_q;
     end else begin
       for (int unsigned h = 0; h < 2; h++) begin
-        if (fail_i) begin
-          fails_q[h] <= fails_next[h];
-        end
+        fails_q[h] <= fails_bin[h];
         if (fail_i && fail_core_i && fail_any[h]) begin
           core_failed_q[h] <= 1'b1;
         end
@@ -159,8 +184,8 @@ module mnc_dec_iter
           ext_failed_q[h] <= 1'b1;
         end
       end
-      core_flip_q <= core_flip_q | flip_core_i;
-      ext_flip_q  <= ext_flip_q | flip_ext_i;
+      core_flip_q <= core_flip_q | flip_core;
+      ext_flip_q  <= ext_flip_q | flip_ext;
     end
   end
 
@@ -189,7 +214,7 @@ module mnc_dec_iter
       running_next[h]   = running_q[h] && !stop_core[h] && !stop_end[h];
       next_bin[h]       = '0;
       for (int unsigned i = 0; i < 3; i++) begin
-        if ({fails_q[h], 8'd0} >= (FailWidth + 8)'(scaled_q[h][i])) begin
+        if ({fails_bin[h], 8'd0} >= (FailWidth + 8)'(scaled_q[h][i])) begin
           next_bin[h] = next_bin[h] + 2'd1;
         end
       end
@@ -250,18 +275,14 @@ module mnc_dec_iter
 `ifndef SYNTHESIS
   a_fail_width :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fail_i |-> fails_next[0] >= fails_q[0] && fails_next[1] >= fails_q[1]);
-  a_fail_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fail_i |-> fails_next[0] == fails_q[0] + FailWidth'(fail_first[0]) + FailWidth'(fail_second[0])
-      && fails_next[1] == fails_q[1] + FailWidth'(fail_first[1]));
+    fails_bin[0] >= fails_q[0] && fails_bin[1] >= fails_q[1]);
   a_layers_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decide_i |-> layers_done_q);
   a_max_iter :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> max_iter_i != '0);
   a_decide_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    decide_i |-> !fail_i && flip_core_i == 2'b00 && flip_ext_i == 2'b00);
+    decide_i |-> !fail_i && flip_en_i == 2'b00 && flip_en_q == 2'b00);
 `endif
 
 endmodule

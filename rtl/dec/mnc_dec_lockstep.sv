@@ -146,9 +146,7 @@ module mnc_dec_lockstep
   logic [1:0]                 layer_we;
   logic                       wr_core;
   logic                       wr_ext;
-  logic [1:0]                 flip_seen;
-  logic [1:0]                 flip_core;
-  logic [1:0]                 flip_ext;
+  logic [1:0]                 flip_en;
   logic [1:0][CountWidth-1:0] fail_count;
   logic [1:0]                 ext_fail;
 
@@ -165,14 +163,12 @@ module mnc_dec_lockstep
 
   always_comb begin
     if (dual_i) begin
-      flip_seen = flip_i & layer_we & {2{wseq_copy[0].wr_valid && !wr_ext}};
-      ext_fail  = ext_fail_i & wseq_copy[0].count_we;
+      flip_en  = layer_we & {2{wseq_copy[0].wr_valid && !wr_ext}};
+      ext_fail = ext_fail_i & wseq_copy[0].count_we;
     end else begin
-      flip_seen = {1'b0, wseq_copy[0].wr_valid && !wr_ext && layer_we[0] && flip_i != 2'b00};
-      ext_fail  = {1'b0, wseq_copy[0].count_we[0] && ext_fail_i != 2'b00};
+      flip_en  = {1'b0, wseq_copy[0].wr_valid && !wr_ext && layer_we[0]};
+      ext_fail = {1'b0, wseq_copy[0].count_we[0] && ext_fail_i != 2'b00};
     end
-    flip_core     = wr_core ? flip_seen : 2'b00;
-    flip_ext      = wr_core ? 2'b00 : flip_seen;
     fail_count[0] = wseq_copy[0].count_we[0] ? fail_count_i[0] : '0;
     fail_count[1] = (dual_i ? wseq_copy[0].count_we[1] : wseq_copy[0].count_we[0])
                   ? fail_count_i[1] : '0;
@@ -274,8 +270,9 @@ module mnc_dec_lockstep
       .layer_i       (issue && head.layer_last && first_iter),
       .layer_active_i(dual_i ? head.half_active : {1'b0, head.half_active[0]}),
       .layers_done_i (issue && head.iter_last && first_iter),
-      .flip_core_i   (flip_core),
-      .flip_ext_i    (flip_ext),
+      .flip_i        (flip_i),
+      .flip_en_i     (flip_en),
+      .flip_core_i   (wr_core),
       .fail_i        (wseq_copy[0].count),
       .fail_count_i  (fail_count),
       .ext_fail_i    (ext_fail),
