@@ -201,7 +201,7 @@ cycle       action
             column went ahead
 ``T+5+k``   the written value held in the forward register
 ``T+6+k``   rotated residue written into the residue RAM
-``T+4+d``   failed lanes and extension check of the layer added to the
+``T+4+d``   failed lanes and extension check of the layer taken into the
             iteration results
 ``T+5+d``   core decision, if the layer is the last core layer of an
             iteration, and end decision, if the layer ends an iteration
@@ -433,14 +433,16 @@ Iterations and termination
 --------------------------
 
 The decoder counts the active layers of each half during the first
-iteration and multiplies the thresholds by ``N`` once. During an iteration
+iteration and multiplies the thresholds by ``N`` once. The product of each
+threshold with ``Zc`` is registered before the product with the layer
+count, so that the two multipliers take a cycle each. During an iteration
 each half keeps these results, cleared at the end decision:
 
 ================ ==========================================================
 result           contents
 ================ ==========================================================
 failed lanes     ``F_t``, the sum of the failed lanes of every layer the
-                 half writes, added the cycle after the layer's last write
+                 half writes, counted the cycle after the layer's last write
 core failure     set when a layer of base-graph row 0 to 3 (a core layer)
                  has a failed lane in the half, so it is clear when
                  ``G_t = 0``
@@ -458,6 +460,12 @@ extension-parity column is recognized by its index (26 and above for BG1,
 14 and above for BG2), which is also how its flips are left out. At the end
 decision the half also keeps whether its extension results were clear, for
 the core decision of the next iteration.
+
+The failed-lane counts and the sign flips come from the lanes late in the
+cycle, so they are registered as they arrive and added to the results one
+cycle later. The flips of a layer's last write are then in the results in
+the cycle of its decision, and the end decision takes the bin from ``F_t``
+with the held count of the layer added.
 
 The row parity and the settled bits are kept in two copies
 (``mnc_dec_row``), because a parity bit cannot follow an or and would add a

@@ -96,14 +96,14 @@ mnc_sched        1.092 read of the schedule RAM macro                 ``read_par
 mnc_dma          1.185 read realign residue (``u_rd.u_deliver``)      a client's output queue storage
 =========== ========== ============================================== =====================================================
 
-The decoder now holds the head of its edge buffer in a register and forms
-the scoreboard entry of the next head a cycle ahead. Its worst path starts
-in the schedule unit, whose edge output arrives about 7 ns into the cycle,
-and selects the entry by that edge's column. A register on the edge input
-would take the select off this path but would add a cycle before every
-issue. Job control chooses its next unload from the voted slots, keeps each
-job's HARQ region stride, sums its input addresses for every block size
-and counts stage retries after the reports. Its worst path is the next
+The decoder's worst path in this run starts in the schedule unit, whose
+edge output arrives about 7 ns into the cycle, and selects the registered
+scoreboard entry by that edge's column whenever the edge moves straight to
+the head of the edge buffer. It is mended in the RTL after this run (see
+the decoder's timing changes below). Job control chooses its next unload
+from the voted slots, keeps each job's HARQ region stride, sums its input
+addresses for every block size and counts stage retries after the
+reports. Its worst path is the next
 state of its job contexts formed from one voted copy. Rate recovery, the
 DMA and the register unit now meet the clock in the build.
 
@@ -121,6 +121,63 @@ builds of RTL that differs only in other units have moved a unit's slack
 by more than a nanosecond. The decoder gave -2.41 ns in a whole build of
 its branch before the job control and rate recovery changes were merged,
 and -4.10 ns here on the same decoder RTL.
+
+Decoder timing changes
+----------------------
+
+After the run of the tables above, the decoder's control was changed so
+that none of its paths in the worst-path table remains.
+
+=================================== ===================================================
+path before the change              change
+=================================== ===================================================
+edge output of the schedule unit    the edge buffer holds three entries, and an edge
+through the column select into the  from the schedule unit always waits in an entry
+registered scoreboard entry         behind the head, so the entry is selected by a
+                                    flop; this adds one cycle at the start of a block
+                                    and none per issue
+block state (``Zc``) through two    the product of the thresholds with ``Zc`` is
+multipliers into the scaled bin     registered before the product with the layer
+thresholds (``u_iter.scaled_q``)    count
+failed-lane counts and sign flips   both are registered as they arrive and folded
+of the lanes into the iteration     into the results a cycle later, still in time
+results (``u_iter``)                for the decision that follows the layer
+head column through the direct      the compare is registered before the hold flag
+lookup into the scoreboard entry
+check
+=================================== ===================================================
+
+The runs below are of ``make synth`` and of the decoder alone (``make synth
+SYNTH_TOP=mnc_dec SYNTH_KEEP=``) on the commit before the changes and on
+the commit that completes them. The control columns count the endpoints
+inside ``mnc_dec_ctl`` (``u_ctl``), the decoder columns all endpoints of
+``mnc_dec``.
+
+============== ======= ========== ========= ========== ========== ========= ==========
+run            commit  decoder    decoder   decoder    control    control   control
+                       worst (ns) failing   total (ns) worst (ns) failing   total (ns)
+============== ======= ========== ========= ========== ========== ========= ==========
+whole, before  093fce0     -2.323       604     -178.0     -2.323        61      -36.3
+whole, after   f726775     -1.388       675     -185.3     -0.671        11       -2.2
+alone, before  093fce0     -3.045       476     -170.1     -3.045        63      -54.8
+alone, after   f726775     -1.314       718     -189.1     -0.591         4       -2.0
+============== ======= ========== ========= ========== ========== ========= ==========
+
+The worst decoder path before the changes was the schedule unit's edge
+output into the scoreboard entry in the whole build and the block state
+into the scaled thresholds alone. After them, the remaining failing
+endpoints of the decoder are in its datapath (the P RAM flop bank, the
+forward register and its parity, the shifter input and ``|Q|``), from the
+block state or the record RAM, and their number and total moved between
+runs by more than the control changes removed. The one control path left
+is the sign flip of each half (an OR over 192 lanes in the datapath) into
+its register in the iteration state (-0.67 ns in the whole build), which
+only a shorter flip in the datapath can mend. The whole build after the
+changes also shows seven endpoints at -0.03 ns from the channel-buffer
+read through the parity flush into the edge buffer head. The whole build
+on 093fce0 gave -2.32 ns for the decoder against -4.10 ns in the run of the
+tables above, on the same decoder RTL, and rate recovery gave -2.03 ns in
+the run after the changes, whose RTL was not changed.
 
 Codec build
 -----------
