@@ -273,6 +273,7 @@ module mnc_fault
   // next state, from the stage events, then slot allocation and command issue, then the rest
   state_t                     ev;
   state_t                     issued;
+  logic      [  NumSlots-1:0] slot_new;
   logic      [   NumJobs-1:0] fault_ev;
   log_pend_t [    LogErr-1:0] log_ev;
   logic      [   NumJobs-1:0] fault_req;
@@ -328,10 +329,28 @@ module mnc_fault
   mnc_fault_issue #(
     .Cfg(Cfg)
   ) u_issue (
-    .state_i(ev),
-    .voted_i(q),
-    .state_o(issued)
+    .state_i   (ev),
+    .voted_i   (q),
+    .state_o   (issued),
+    .slot_new_o(slot_new)
   );
+
+  // Stage watchdogs, with the limit of the oldest running job. Only the events of dispatch and
+  // record post write a job's limit, so the limits after the events are those of the next cycle.
+  logic                              wdog_job;
+  logic [NumJobs-1:0][WdogWidth-1:0] wdog_limit;
+  logic [NumJobs-1:0][WdogWidth-1:0] wdog_next_limit;
+
+  always_comb begin
+    wdog_job = q.oldest_job;
+    if (q.job[q.oldest_job].phase != JobRun) begin
+      wdog_job = !q.oldest_job;
+    end
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      wdog_limit[jj]      = q.job[jj].wdog_limit;
+      wdog_next_limit[jj] = ev.job[jj].wdog_limit;
+    end
+  end
 
   // encode jobs, sequenced apart from the decode slots
   logic      [     NumJobs-1:0]      enc_finish;
@@ -369,6 +388,7 @@ module mnc_fault
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .job_i            (q.job),
+      .next_limit_i     (wdog_next_limit),
       .oldest_job_i     (q.oldest_job),
       .dec_loading_i    (dec_loading),
       .tbin_cmd_valid_o (tbin_cmd_valid_o),
@@ -423,14 +443,8 @@ module mnc_fault
                           rm_done_i, dec_loading};
   end
 
-  // stage watchdogs, with the limit of the oldest running job
-  logic [WdogWidth-1:0] wdog_limit;
-
+  // stage activity for the watchdogs
   always_comb begin
-    wdog_limit = q.job[q.oldest_job].wdog_limit;
-    if (q.job[q.oldest_job].phase != JobRun) begin
-      wdog_limit = q.job[!q.oldest_job].wdog_limit;
-    end
     counting[StageLoad] = q.load_pres.valid;
     counting[StageDec] = q.dec_pres.valid;
     counting[StageWb] = q.wb_pres.valid;
@@ -455,6 +469,37 @@ module mnc_fault
       end
     end
 
+  end
+
+  // The retries of a cycle are added to the block counts in the next cycle, which keeps the
+  // adders off the report path. A block that retried is not committed in the next cycle, so its
+  // slot is neither released nor allocated then, and a slot that an abort frees takes no count.
+  logic [NumSlots-1:0][NumHalves-1:0][StatWidth-1:0] block_retries;
+
+  always_comb begin
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int hh = 0; hh < NumHalves; hh++) begin
+        block_retries[ss][hh] = q.slot[ss].block[hh].retries;
+        if (q.slot[ss].phase != SlotFree && q.slot[ss].block[hh].valid) begin
+          block_retries[ss][hh] = add_retries(q.slot[ss].block[hh].retries,
+                                              q.retry_pend[ss][hh]);
+        end
+      end
+    end
+  end
+
+  // The slots that an abort clears are found in the voted state. A slot that is released or
+  // allocated in this cycle is left to the allocation, because a new slot never belongs to a job
+  // in abort, and the stage events never free or occupy a slot.
+  logic [NumSlots-1:0][NumJobs-1:0] abort_slot;
+
+  always_comb begin
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      for (int jj = 0; jj < NumJobs; jj++) begin
+        abort_slot[ss][jj] = q.job[jj].phase == JobAbort && q.slot[ss].phase != SlotFree
+                          && q.slot[ss].block[0].job == 1'(jj) && !slot_new[ss];
+      end
+    end
   end
 
   always_comb begin
@@ -505,10 +550,13 @@ module mnc_fault
       end
     end
 
+    // the retries of this cycle wait a cycle before they are added to the counts
+    d.retry_pend = block_retry;
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
-        d.slot[ss].block[hh].retries =
-          add_retries(d.slot[ss].block[hh].retries, block_retry[ss][hh]);
+        if (!slot_new[ss]) begin
+          d.slot[ss].block[hh].retries = block_retries[ss][hh];
+        end
       end
     end
 
@@ -519,7 +567,7 @@ module mnc_fault
       h  = 1'(k % NumHalves);
       j  = q.slot[sl].block[h].job;
       if (q.slot[sl].phase != SlotFree && q.slot[sl].block[h].valid
-          && q.slot[sl].block[h].retries > q.job[j].retry_limit
+          && block_retries[sl][h] > q.job[j].retry_limit
           && q.job[j].phase == JobRun && !q.fault_pend[j]) begin
         fault_req[j] = 1'b1;
         log_req[LogJob] =
@@ -628,7 +676,7 @@ module mnc_fault
           d.commit_valid = 1'b0;
         end
         for (int ss = 0; ss < NumSlots; ss++) begin
-          if (d.slot[ss].phase != SlotFree && d.slot[ss].block[0].job == 1'(jj)) begin
+          if (abort_slot[ss][jj]) begin
             d.slot[ss] = '0;
           end
           for (int hh = 0; hh < NumHalves; hh++) begin
@@ -711,6 +759,8 @@ module mnc_fault
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .limit_i       (wdog_limit),
+    .next_limit_i  (wdog_next_limit),
+    .job_i         (wdog_job),
     .counting_i    (counting),
     .progress_i    (progress),
     .trip_o        (trip),

@@ -8,6 +8,7 @@ module mnc_fault_enc
   /* verilator lint_off UNUSEDSIGNAL */
   input  job_t             [     NumJobs-1:0]      job_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic             [     NumJobs-1:0][WdogWidth-1:0] next_limit_i,
   input  logic                                     oldest_job_i,
   input  logic                                     dec_loading_i,
   output logic                                     tbin_cmd_valid_o,
@@ -123,12 +124,22 @@ module mnc_fault_enc
   // another and one stall would otherwise be counted by each of them
   assign restart = progress | {NumEncStages{q.tripped != '0}};
 
+  logic [NumJobs-1:0][WdogWidth-1:0] limits;
+
+  always_comb begin
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      limits[jj] = job_i[jj].wdog_limit;
+    end
+  end
+
   mnc_fault_wdog #(
     .NumTimers(NumEncStages)
   ) u_wdog (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .limit_i       (job.wdog_limit),
+    .limit_i       (limits),
+    .next_limit_i  (next_limit_i),
+    .job_i         (q.job),
     .counting_i    (counting),
     .progress_i    (restart),
     .trip_o        (trip),

@@ -4,9 +4,10 @@ module mnc_fault_issue
 #(
   parameter mnc_cfg_t Cfg = MncCfgDefault
 ) (
-  input  state_t state_i,
-  input  state_t voted_i,
-  output state_t state_o
+  input  state_t                state_i,
+  input  state_t                voted_i,
+  output state_t                state_o,
+  output logic   [NumSlots-1:0] slot_new_o
 );
 
   state_t q;
@@ -29,21 +30,25 @@ module mnc_fault_issue
     logic [EWidth-1:0]  e_second;
     mnc_addr_t          llr_second;
     mnc_addr_t          harq_second;
+    range_end_t         harq_end_first;
+    range_end_t         harq_end_second;
     mnc_addr_t          next_llr;
     mnc_addr_t          next_harq;
   } plan_t;
 
   plan_t [NumJobs-1:0] plan;
+  logic  [NumSlots-1:0] slot_new;
+
+  assign slot_new_o = slot_new;
 
   // The load and write-back holds of each block are the checks of harq_blocked, worked out with
-  // one region end per block that all pairs share. They are registered and read by the searches
-  // in the next cycle. Only a new slot can raise a hold that was low, so every block is held in
-  // the cycle after an allocation.
+  // the region end that each block keeps from its allocation. They are registered and read by
+  // the searches in the next cycle. Only a new slot can raise a hold that was low, so every
+  // block is held in the cycle after an allocation.
   logic [NumSlots-1:0][NumHalves-1:0] load_held;
   logic [NumSlots-1:0][NumHalves-1:0] wb_held;
 
   always_comb begin
-    mnc_addr_t  [NumJobs-1:0]                  stride;
     range_end_t [NumSlots-1:0][NumHalves-1:0]  region_end;
     logic                                      own;
     // the hold reads only the store fields of the other job
@@ -52,13 +57,9 @@ module mnc_fault_issue
     /* verilator lint_on UNUSEDSIGNAL */
     logic                                      blocked;
 
-    for (int jj = 0; jj < NumJobs; jj++) begin
-      stride[jj] = region_stride(q.job[jj]);
-    end
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
-        region_end[ss][hh] = add_offset(q.slot[ss].block[hh].harq_addr,
-                                        OffsetWidth'(stride[q.slot[ss].block[hh].job]));
+        region_end[ss][hh] = q.slot[ss].block[hh].harq_end;
       end
     end
 
@@ -93,6 +94,7 @@ module mnc_fault_issue
     mnc_addr_t              llr_e0_e0;
     mnc_addr_t              llr_e0_e1;
     mnc_addr_t              llr_e1_e1;
+    range_end_t             harq_end_pair;
     logic                   first_e0;
     logic                   second_e0;
 
@@ -117,11 +119,19 @@ module mnc_fault_issue
       llr_e1_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1) << 1));
 
       plan[jj].llr_second  = first_e0 ? llr_e0 : llr_e1;
-      plan[jj].harq_second = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride));
+      // The region end of a second block is taken from the sum over both regions. Its top bit is
+      // the carry of the second region alone, as if the first sum had been cut to an address.
+      plan[jj].harq_end_first  = add_offset(q.job[jj].next_harq, stride);
+      plan[jj].harq_second     = mnc_addr_t'(plan[jj].harq_end_first);
+      harq_end_pair            = add_offset(q.job[jj].next_harq, stride << 1);
+      plan[jj].harq_end_second = {
+        harq_end_pair[AddrWidthMax] && !plan[jj].harq_end_first[AddrWidthMax],
+        harq_end_pair[AddrWidthMax-1:0]
+      };
       if (plan[jj].dual) begin
         plan[jj].next_cb   = q.job[jj].next_cb + CbWidth'(2);
         plan[jj].next_llr  = second_e0 ? llr_e0_e0 : first_e0 ? llr_e0_e1 : llr_e1_e1;
-        plan[jj].next_harq = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride << 1));
+        plan[jj].next_harq = mnc_addr_t'(harq_end_pair);
       end else begin
         plan[jj].next_cb   = plan[jj].cb_second;
         plan[jj].next_llr  = plan[jj].llr_second;
@@ -145,7 +155,6 @@ module mnc_fault_issue
     logic               loads_pending;
     logic               slot_done;
     logic               held;
-    logic [NumSlots-1:0] slot_new;
     logic               alloc;
     logic               load_set;
     logic               wb_set;
@@ -235,6 +244,7 @@ module mnc_fault_issue
       cur.slot[fs].block[0].e = plan[lj].e_first;
       cur.slot[fs].block[0].llr_addr = cur.job[lj].next_llr;
       cur.slot[fs].block[0].harq_addr = cur.job[lj].next_harq;
+      cur.slot[fs].block[0].harq_end = plan[lj].harq_end_first;
       if (dual) begin
         cur.slot[fs].block[1].valid = 1'b1;
         cur.slot[fs].block[1].job = lj;
@@ -242,6 +252,7 @@ module mnc_fault_issue
         cur.slot[fs].block[1].e = plan[lj].e_second;
         cur.slot[fs].block[1].llr_addr = plan[lj].llr_second;
         cur.slot[fs].block[1].harq_addr = plan[lj].harq_second;
+        cur.slot[fs].block[1].harq_end = plan[lj].harq_end_second;
       end
       cur.job[lj].next_cb   = plan[lj].next_cb;
       cur.job[lj].next_llr  = plan[lj].next_llr;

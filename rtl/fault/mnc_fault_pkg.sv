@@ -135,6 +135,7 @@ package mnc_fault_pkg;
     logic [EWidth-1:0]    e;
     mnc_addr_t            llr_addr;
     mnc_addr_t            harq_addr;
+    range_end_t           harq_end;
     logic                 load_issued;
     logic                 loaded;
     logic                 committed;
@@ -186,6 +187,7 @@ package mnc_fault_pkg;
     logic [NumJobs-1:0]                  fault_pend;
     logic [NumSlots-1:0][NumHalves-1:0]  load_hold;
     logic [NumSlots-1:0][NumHalves-1:0]  wb_hold;
+    retry_count_t                        retry_pend;
   } state_t;
 
   // helpers

@@ -4,16 +4,21 @@ module mnc_fault_wdog
 #(
   parameter int unsigned NumTimers = NumStages
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic [WdogWidth-1:0] limit_i,
-  input  logic [NumTimers-1:0] counting_i,
-  input  logic [NumTimers-1:0] progress_i,
-  output logic [NumTimers-1:0] trip_o,
-  output logic                 tmr_mismatch_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic [  NumJobs-1:0][WdogWidth-1:0] limit_i,
+  input  logic [  NumJobs-1:0][WdogWidth-1:0] next_limit_i,
+  input  logic                                job_i,
+  input  logic [NumTimers-1:0]                counting_i,
+  input  logic [NumTimers-1:0]                progress_i,
+  output logic [NumTimers-1:0]                trip_o,
+  output logic                                tmr_mismatch_o
 );
 
-  typedef logic [NumTimers-1:0][WdogWidth-1:0] wdog_state_t;
+  typedef struct packed {
+    logic [NumTimers-1:0][WdogWidth-1:0] count;
+    logic [NumTimers-1:0][NumJobs-1:0]   armed;
+  } wdog_state_t;
 
   wdog_state_t q;
   wdog_state_t d;
@@ -30,24 +35,24 @@ module mnc_fault_wdog
   );
 
   // One timer per stage, restarted on every handshake of the stage. A timer trips once its count
-  // reaches the limit minus one. The test is split into a compare with the limit and a carry-free
-  // check that the count plus one equals the limit, so neither side waits for an adder.
-  function automatic logic next_equals(logic [WdogWidth-1:0] count, logic [WdogWidth-1:0] limit);
-    logic [WdogWidth-1:0] carry_in;
-    logic [WdogWidth-2:0] carry_out;
-    carry_in  = count ^ WdogWidth'(1) ^ limit;
-    carry_out = (WdogWidth - 1)'((count & WdogWidth'(1)) | ((count ^ WdogWidth'(1)) & ~limit));
-    return carry_in == {carry_out, 1'b0};
-  endfunction
+  // reaches the limit minus one. The compare is made a cycle ahead for the count after an
+  // increment and for the limit of each job in the next cycle, so the trip waits for no
+  // compare. A count of zero follows a restart, and its test needs only the low limit bits.
+  logic [WdogWidth-1:0] limit;
+
+  assign limit = limit_i[job_i];
 
   always_comb begin
     for (int st = 0; st < NumTimers; st++) begin
-      trip_o[st] = counting_i[st] && !progress_i[st] && limit_i != '0
-                && (q[st] >= limit_i || next_equals(q[st], limit_i));
+      trip_o[st] = counting_i[st] && !progress_i[st] && limit != '0
+                && ((q.count[st] == '0) ? limit[WdogWidth-1:1] == '0 : q.armed[st][job_i]);
       if (!counting_i[st] || progress_i[st] || trip_o[st]) begin
-        d[st] = '0;
+        d.count[st] = '0;
       end else begin
-        d[st] = q[st] + 1'b1;
+        d.count[st] = q.count[st] + 1'b1;
+      end
+      for (int j = 0; j < NumJobs; j++) begin
+        d.armed[st][j] = {1'b0, q.count[st]} + (WdogWidth + 1)'(2) >= {1'b0, next_limit_i[j]};
       end
     end
   end
