@@ -187,7 +187,11 @@ blocks of both jobs are computed before the job is chosen.
 
 A job finishes one cycle after the voted state shows every block
 committed, every write-back answered, its output done and its slots
-released. Its record is presented from the cycle after that.
+released. Its record is presented from the cycle after that. The job
+statistics count the retries and final commits of a cycle in the next
+cycle, so a record also waits until none of these is left to count for the
+job. Only a watchdog trip of the unload stage can be charged to a job in
+the cycle before its record, and the record then follows one cycle later.
 
 With CTRL.OVERLAP set, the stages run at once on consecutive blocks: the
 next block is loaded into the free slot while the other slot decodes, and
@@ -421,7 +425,9 @@ fault takes effect in the cycle after the event that caused it, and the
 job cannot finish in between. The retry counts of the blocks are compared
 with RETRY_LIMIT in the voted state, so a block's retry that passes the
 limit is the event in the cycle after the retry, and the block's slot is
-not released meanwhile. The job's count of unload-stage retries is
+not released meanwhile. The retries of a cycle are held in a register of
+their own and added to the block counts in the next cycle, and the compare
+takes the count together with the retries that wait. The job's count of unload-stage retries is
 compared as it is counted. A descriptor with HARQ_COMBINE or FENCE
 dispatched in that cycle already counts as dispatched while halted. Job
 control then:

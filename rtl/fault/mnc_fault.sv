@@ -88,6 +88,7 @@ module mnc_fault
   logic   record_post;
 
   job_stats_t [NumJobs-1:0] stats;
+  logic       [NumJobs-1:0] stats_settled;
   logic       [NumJobs-1:0] stats_clear;
   logic       [NumJobs-1:0] stats_counting;
 
@@ -157,6 +158,7 @@ module mnc_fault
   mnc_fault_out u_out (
     .state_i           (q),
     .stats_i           (stats),
+    .stats_settled_i   (stats_settled),
     .load_cmd_valid_o  (load_pres),
     .load_cmd_o        (load_cmd_o),
     .wb_cmd_valid_o    (wb_pres),
@@ -649,27 +651,28 @@ module mnc_fault
       end
     end
 
-    // an aborted job withdraws its waiting commands and frees its slots and buffers, from the
+    // An aborted job withdraws its waiting commands and frees its slots and buffers, from the
     // first cycle in which the units see the abort, because a unit may check that a command
-    // stays valid until then
+    // stays valid until then. A command's slot is never new, so its owner is read from the
+    // voted slots.
     for (int jj = 0; jj < NumJobs; jj++) begin
       if (q.job[jj].phase == JobAbort && d.job[jj].phase == JobAbort) begin
         if (q.job[jj].abort_age != '1) begin
           d.job[jj].abort_age = q.job[jj].abort_age + 1'b1;
         end
-        if (d.load_pres.valid && d.slot[d.load_pres.slot].block[0].job == 1'(jj)) begin
+        if (d.load_pres.valid && q.slot[d.load_pres.slot].block[0].job == 1'(jj)) begin
           d.load_pres.valid = 1'b0;
         end
-        if (d.wb_pres.valid && d.slot[d.wb_pres.slot].block[0].job == 1'(jj)) begin
+        if (d.wb_pres.valid && q.slot[d.wb_pres.slot].block[0].job == 1'(jj)) begin
           d.wb_pres.valid = 1'b0;
         end
-        if (d.dec_pres.valid && d.slot[d.dec_pres.slot].block[0].job == 1'(jj)) begin
+        if (d.dec_pres.valid && q.slot[d.dec_pres.slot].block[0].job == 1'(jj)) begin
           d.dec_pres.valid = 1'b0;
         end
-        if (d.unload_pres.valid && d.slot[d.unload_pres.slot].block[0].job == 1'(jj)) begin
+        if (d.unload_pres.valid && q.slot[d.unload_pres.slot].block[0].job == 1'(jj)) begin
           d.unload_pres.valid = 1'b0;
         end
-        if (d.unload_wait.valid && d.slot[d.unload_wait.slot].block[0].job == 1'(jj)) begin
+        if (d.unload_wait.valid && q.slot[d.unload_wait.slot].block[0].job == 1'(jj)) begin
           d.unload_wait.valid = 1'b0;
         end
         if (d.commit_valid && d.commit.job == 1'(jj)) begin
@@ -801,6 +804,7 @@ module mnc_fault
     .upset_job_i   (upset_job),
     .err_i         (err_i),
     .stats_o       (stats),
+    .settled_o     (stats_settled),
     .tmr_mismatch_o(stats_mismatch)
   );
 

@@ -111,11 +111,11 @@ module mnc_fault_issue
 
       // Every input address is summed for each block size and pair of sizes, and the sizes of
       // the next blocks only select a sum, which keeps the block compares ahead of the adders.
+      // The mixed pair comes from the job context, so no sum takes two adders.
       llr_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0)));
       llr_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1)));
       llr_e0_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0) << 1));
-      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr,
-                                         OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1)));
+      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e_sum)));
       llr_e1_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1) << 1));
 
       plan[jj].llr_second  = first_e0 ? llr_e0 : llr_e1;
@@ -343,9 +343,11 @@ module mnc_fault_issue
         end
       end
     end
-    // the choices above are made on the voted state, so the events of a cycle reach the
+    // The choices above are made on the voted state, so the events of a cycle reach the
     // commands one cycle later, and each choice is applied only where those events leave it
-    // valid, which keeps the command search off the event path
+    // valid, which keeps the command search off the event path. The checks read the state after
+    // the events alone, because a slot that holds a chosen block is never released or
+    // allocated in the same cycle.
     next = state_i;
     for (int ss = 0; ss < NumSlots; ss++) begin
       if (slot_new[ss]) begin
@@ -364,35 +366,35 @@ module mnc_fault_issue
     // load
     sl = cur.load_pres.slot;
     h  = cur.load_pres.half;
-    if (load_set && !next.load_pres.valid && next.slot[sl].phase == SlotLoad
-        && next.slot[sl].block[h].valid && !next.slot[sl].block[h].load_issued
-        && !next.slot[sl].block[h].loaded) begin
+    if (load_set && !state_i.load_pres.valid && state_i.slot[sl].phase == SlotLoad
+        && state_i.slot[sl].block[h].valid && !state_i.slot[sl].block[h].load_issued
+        && !state_i.slot[sl].block[h].loaded) begin
       next.load_pres = cur.load_pres;
     end
 
     // write-back
     sl = cur.wb_pres.slot;
     h  = cur.wb_pres.half;
-    j  = next.slot[sl].block[h].job;
-    if (wb_set && !next.wb_pres.valid && next.slot[sl].phase != SlotFree
-        && next.slot[sl].block[h].valid && next.slot[sl].block[h].loaded
-        && next.job[j].phase == JobRun && !next.slot[sl].block[h].wb_issued
-        && !next.slot[sl].block[h].wb_done) begin
+    j  = state_i.slot[sl].block[h].job;
+    if (wb_set && !state_i.wb_pres.valid && state_i.slot[sl].phase != SlotFree
+        && state_i.slot[sl].block[h].valid && state_i.slot[sl].block[h].loaded
+        && state_i.job[j].phase == JobRun && !state_i.slot[sl].block[h].wb_issued
+        && !state_i.slot[sl].block[h].wb_done) begin
       next.wb_pres = cur.wb_pres;
     end
 
     // decode
     sl = cur.dec_pres.slot;
     hb = cur.slot[sl].hd_buf;
-    if (dec_set && !next.dec_pres.valid && next.slot[sl].phase == SlotReady
-        && next.hd_pending[hb] == '0) begin
+    if (dec_set && !state_i.dec_pres.valid && state_i.slot[sl].phase == SlotReady
+        && state_i.hd_pending[hb] == '0) begin
       next.dec_pres        = cur.dec_pres;
       next.slot[sl].phase  = SlotDecode;
       next.slot[sl].hd_buf = hb;
       for (int hh = 0; hh < NumHalves; hh++) begin
-        if (next.slot[sl].block[hh].valid && !next.slot[sl].block[hh].committed) begin
+        if (state_i.slot[sl].block[hh].valid && !state_i.slot[sl].block[hh].committed) begin
           next.hd_pending[hb][hh] = 1'b1;
-          next.hd_job[hb][hh]     = next.slot[sl].block[hh].job;
+          next.hd_job[hb][hh]     = state_i.slot[sl].block[hh].job;
         end
       end
     end
@@ -400,10 +402,10 @@ module mnc_fault_issue
     // unload
     sl = cur.unload_pres.slot;
     h  = cur.unload_pres.half;
-    if (unload_set && !next.unload_pres.valid && !next.unload_wait.valid && !next.commit_valid
-        && next.slot[sl].phase == SlotDecoded && next.slot[sl].block[h].valid
-        && !next.slot[sl].block[h].committed
-        && next.job[next.slot[sl].block[0].job].phase == JobRun) begin
+    if (unload_set && !state_i.unload_pres.valid && !state_i.unload_wait.valid
+        && !state_i.commit_valid && state_i.slot[sl].phase == SlotDecoded
+        && state_i.slot[sl].block[h].valid && !state_i.slot[sl].block[h].committed
+        && state_i.job[state_i.slot[sl].block[0].job].phase == JobRun) begin
       next.unload_pres = cur.unload_pres;
     end
   end

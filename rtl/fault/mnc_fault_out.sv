@@ -4,6 +4,7 @@ module mnc_fault_out
 (
   input  state_t                           state_i,
   input  job_stats_t     [    NumJobs-1:0] stats_i,
+  input  logic           [    NumJobs-1:0] stats_settled_i,
   output logic                             load_cmd_valid_o,
   output mnc_blk_cmd_t                     load_cmd_o,
   output logic                             wb_cmd_valid_o,
@@ -83,13 +84,13 @@ module mnc_fault_out
     end
   end
 
-  // record of the oldest job
+  // record of the oldest job, once its counts have taken the last retries and commits
   /* verilator lint_off UNUSEDSIGNAL */
   job_t oldest;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign oldest         = q.job[q.oldest_job];
-  assign record_valid_o = oldest.phase == JobPost;
+  assign record_valid_o = oldest.phase == JobPost && stats_settled_i[q.oldest_job];
   assign record_o       = job_record(oldest, stats_i[q.oldest_job]);
 
 endmodule

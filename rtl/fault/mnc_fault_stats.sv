@@ -19,6 +19,7 @@ module mnc_fault_stats
   input  logic                                 upset_job_i,
   input  mnc_err_t   [NumErrSrcs-1:0]          err_i,
   output job_stats_t [   NumJobs-1:0]          stats_o,
+  output logic       [   NumJobs-1:0]          settled_o,
   output logic                                 tmr_mismatch_o
 );
 
@@ -26,8 +27,18 @@ module mnc_fault_stats
 
   typedef job_stats_t [NumJobs-1:0] stats_state_t;
 
+  // the retries and final commits of a cycle, counted in the next cycle
+  typedef struct packed {
+    logic [NumJobs-1:0][3:0] retry_add;
+    block_end_t              block_end;
+  } lag_state_t;
+
   stats_state_t q;
   stats_state_t d;
+  lag_state_t   lag_q;
+  lag_state_t   lag_d;
+  logic         state_mismatch;
+  logic         lag_mismatch;
 
   mnc_tmr_reg #(
     .T(stats_state_t)
@@ -37,10 +48,33 @@ module mnc_fault_stats
     .en_i      (1'b1),
     .d_i       (d),
     .q_o       (q),
-    .mismatch_o(tmr_mismatch_o)
+    .mismatch_o(state_mismatch)
   );
 
-  assign stats_o = q;
+  mnc_tmr_reg #(
+    .T(lag_state_t)
+  ) u_lag (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (lag_d),
+    .q_o       (lag_q),
+    .mismatch_o(lag_mismatch)
+  );
+
+  assign tmr_mismatch_o = state_mismatch || lag_mismatch;
+  assign stats_o        = q;
+
+  assign lag_d.retry_add = retry_add_i;
+  assign lag_d.block_end = block_end_i;
+
+  // a job's counts are final once no retry or commit of the job waits in the lag register
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      settled_o[j] = lag_q.retry_add[j] == '0
+                  && !(lag_q.block_end.valid && lag_q.block_end.job == 1'(j));
+    end
+  end
 
   function automatic logic [StatWidth-1:0] add_sat(logic [StatWidth-1:0] value,
                                                    logic [AddWidth-1:0] amount);
@@ -73,7 +107,11 @@ module mnc_fault_stats
     end
   end
 
+  // A job is cleared at its dispatch without waiting for the lag register, because the context
+  // was idle for the cycles before and no count of the former job is left in it.
   always_comb begin
+    block_end_t block_end;
+    block_end = lag_q.block_end;
     d = q;
     for (int j = 0; j < NumJobs; j++) begin
       if (clear_i[j]) begin
@@ -81,26 +119,26 @@ module mnc_fault_stats
         d[j].first_fail_cb = CbNone;
       end
 
-      d[j].retries       = add_sat(d[j].retries, AddWidth'(retry_add_i[j]));
+      d[j].retries       = add_sat(d[j].retries, AddWidth'(lag_q.retry_add[j]));
       d[j].corrected     = add_sat(d[j].corrected, corrected_add[j]);
       d[j].uncorrectable = add_sat(d[j].uncorrectable, uncorrectable_add[j]);
 
       // a block's final commit
-      if (block_end_i.valid && block_end_i.job == 1'(j)) begin
-        d[j].total_iter = (q[j].total_iter > TotalWidth'('1) - TotalWidth'(block_end_i.iters))
+      if (block_end.valid && block_end.job == 1'(j)) begin
+        d[j].total_iter = (q[j].total_iter > TotalWidth'('1) - TotalWidth'(block_end.iters))
                         ? '1
-                        : q[j].total_iter + TotalWidth'(block_end_i.iters);
-        if (StatWidth'(block_end_i.iters) > q[j].max_iter_used) begin
-          d[j].max_iter_used = StatWidth'(block_end_i.iters);
+                        : q[j].total_iter + TotalWidth'(block_end.iters);
+        if (StatWidth'(block_end.iters) > q[j].max_iter_used) begin
+          d[j].max_iter_used = StatWidth'(block_end.iters);
         end
-        if (!block_end_i.crc_ok) begin
+        if (!block_end.crc_ok) begin
           d[j].cb_crc_fail = bump(q[j].cb_crc_fail);
         end
-        if (!block_end_i.converged) begin
+        if (!block_end.converged) begin
           d[j].unconverged = bump(q[j].unconverged);
         end
-        if ((!block_end_i.crc_ok || !block_end_i.converged) && q[j].first_fail_cb == CbNone) begin
-          d[j].first_fail_cb = block_end_i.cb;
+        if ((!block_end.crc_ok || !block_end.converged) && q[j].first_fail_cb == CbNone) begin
+          d[j].first_fail_cb = block_end.cb;
         end
       end
 
@@ -129,6 +167,10 @@ module mnc_fault_stats
 
   a_no_end_at_clear: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     block_end_i.valid |-> !clear_i[block_end_i.job]);
+  a_no_lag_at_clear_0: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    clear_i[0] |-> settled_o[0]);
+  a_no_lag_at_clear_1: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    clear_i[1] |-> settled_o[1]);
 `endif
   // verilog_format: on
 
