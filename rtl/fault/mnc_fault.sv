@@ -276,6 +276,7 @@ module mnc_fault
   state_t                     ev;
   state_t                     issued;
   logic      [  NumSlots-1:0] slot_new;
+  logic      [  NumSlots-1:0] slot_free;
   logic      [   NumJobs-1:0] fault_ev;
   log_pend_t [    LogErr-1:0] log_ev;
   logic      [   NumJobs-1:0] fault_req;
@@ -331,10 +332,11 @@ module mnc_fault
   mnc_fault_issue #(
     .Cfg(Cfg)
   ) u_issue (
-    .state_i   (ev),
-    .voted_i   (q),
-    .state_o   (issued),
-    .slot_new_o(slot_new)
+    .state_i    (ev),
+    .voted_i    (q),
+    .state_o    (issued),
+    .slot_new_o (slot_new),
+    .slot_free_o(slot_free)
   );
 
   // Stage watchdogs, with the limit of the oldest running job. Only the events of dispatch and
@@ -505,11 +507,12 @@ module mnc_fault
   end
 
   always_comb begin
-    logic j;
-    logic sl;
-    logic h;
-    logic found;
-    logic slot_done;
+    logic                j;
+    logic                sl;
+    logic                h;
+    logic                found;
+    logic                slot_done;
+    logic [NumSlots-1:0] free_after;
 
     d          = issued;
     fault_req  = fault_ev | enc_fault;
@@ -729,8 +732,12 @@ module mnc_fault
       end
     end
 
-    // the older slot pointer follows the oldest occupied slot
-    if (d.slot[d.older_slot].phase == SlotFree && d.slot[!d.older_slot].phase != SlotFree) begin
+    // The older slot pointer follows the oldest occupied slot. A slot is free after the
+    // allocation or when an abort clears it, because the stage events never free a slot.
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      free_after[ss] = slot_free[ss] || abort_slot[ss] != '0;
+    end
+    if (free_after[d.older_slot] && !free_after[!d.older_slot]) begin
       d.older_slot = !d.older_slot;
     end
 

@@ -7,7 +7,8 @@ module mnc_fault_issue
   input  state_t                state_i,
   input  state_t                voted_i,
   output state_t                state_o,
-  output logic   [NumSlots-1:0] slot_new_o
+  output logic   [NumSlots-1:0] slot_new_o,
+  output logic   [NumSlots-1:0] slot_free_o
 );
 
   state_t q;
@@ -38,8 +39,10 @@ module mnc_fault_issue
 
   plan_t [NumJobs-1:0] plan;
   logic  [NumSlots-1:0] slot_new;
+  logic  [NumSlots-1:0] slot_free;
 
-  assign slot_new_o = slot_new;
+  assign slot_new_o  = slot_new;
+  assign slot_free_o = slot_free;
 
   // The load and write-back holds of each block are the checks of harq_blocked, worked out with
   // the region end that each block keeps from its allocation. They are registered and read by
@@ -176,12 +179,13 @@ module mnc_fault_issue
     dec_set  = 1'b0;
     unload_set = 1'b0;
 
-    // a slot is released once every block in it is committed and, with harq store, written back
+    // A slot is released once every block in it is committed and, with harq store, written back.
+    // Each block keeps the store flag of its job, so the release needs no job select.
     for (int ss = 0; ss < NumSlots; ss++) begin
       slot_done = cur.slot[ss].phase != SlotFree;
       for (int hh = 0; hh < NumHalves; hh++) begin
         if (cur.slot[ss].block[hh].valid && (!cur.slot[ss].block[hh].committed
-            || (cur.job[cur.slot[ss].block[hh].job].harq_store && !cur.slot[ss].block[hh].wb_done))) begin
+            || (cur.slot[ss].block[hh].harq_store && !cur.slot[ss].block[hh].wb_done))) begin
           slot_done = 1'b0;
         end
       end
@@ -245,6 +249,7 @@ module mnc_fault_issue
       cur.slot[fs].block[0].llr_addr = cur.job[lj].next_llr;
       cur.slot[fs].block[0].harq_addr = cur.job[lj].next_harq;
       cur.slot[fs].block[0].harq_end = plan[lj].harq_end_first;
+      cur.slot[fs].block[0].harq_store = cur.job[lj].harq_store;
       if (dual) begin
         cur.slot[fs].block[1].valid = 1'b1;
         cur.slot[fs].block[1].job = lj;
@@ -253,10 +258,15 @@ module mnc_fault_issue
         cur.slot[fs].block[1].llr_addr = plan[lj].llr_second;
         cur.slot[fs].block[1].harq_addr = plan[lj].harq_second;
         cur.slot[fs].block[1].harq_end = plan[lj].harq_end_second;
+        cur.slot[fs].block[1].harq_store = cur.job[lj].harq_store;
       end
       cur.job[lj].next_cb   = plan[lj].next_cb;
       cur.job[lj].next_llr  = plan[lj].next_llr;
       cur.job[lj].next_harq = plan[lj].next_harq;
+    end
+
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      slot_free[ss] = cur.slot[ss].phase == SlotFree;
     end
 
     // Load commands in block order, a combining load after the earlier job's overlapping
@@ -300,19 +310,21 @@ module mnc_fault_issue
       end
     end
 
-    // decode commands in block order into a free hard-decision buffer
-    if (!cur.dec_pres.valid) begin
+    // Decode commands in block order into a free hard-decision buffer. The search reads the
+    // voted slots, because a ready slot is never released or allocated, and a release or an
+    // allocation beside it leaves the choice as it was.
+    if (!q.dec_pres.valid) begin
       found = 1'b0;
-      sl    = cur.older_slot;
-      if (cur.slot[sl].phase == SlotReady) begin
+      sl    = q.older_slot;
+      if (q.slot[sl].phase == SlotReady) begin
         found = 1'b1;
-      end else if (cur.slot[sl].phase inside {SlotFree, SlotDecode, SlotDecoded}
-                   && cur.slot[!sl].phase == SlotReady) begin
+      end else if (q.slot[sl].phase inside {SlotFree, SlotDecode, SlotDecoded}
+                   && q.slot[!sl].phase == SlotReady) begin
         sl    = !sl;
         found = 1'b1;
       end
-      hb = (cur.hd_pending[0] == '0) ? 1'b0 : 1'b1;
-      if (found && cur.hd_pending[hb] == '0) begin
+      hb = (q.hd_pending[0] == '0) ? 1'b0 : 1'b1;
+      if (found && q.hd_pending[hb] == '0) begin
         dec_set             = 1'b1;
         cur.dec_pres        = '{valid: 1'b1, slot: sl, half: 1'b0};
         cur.slot[sl].phase  = SlotDecode;

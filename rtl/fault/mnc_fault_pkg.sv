@@ -137,6 +137,7 @@ package mnc_fault_pkg;
     mnc_addr_t            llr_addr;
     mnc_addr_t            harq_addr;
     range_end_t           harq_end;
+    logic                 harq_store;
     logic                 load_issued;
     logic                 loaded;
     logic                 committed;
