@@ -183,7 +183,9 @@ clear, so every block counts as waiting on the ordering in the cycle after
 a slot allocation. The load and write-back choices read the voted slots,
 and the load command of a new block is therefore presented three cycles
 after its allocation at the earliest. The addresses of the next one or two
-blocks of both jobs are computed before the job is chosen.
+blocks of both jobs are computed before the job is chosen. The input
+addresses are summed a cycle ahead and held until the job's next
+allocation, so a job takes a slot at most every second cycle.
 
 A job finishes one cycle after the voted state shows every block
 committed, every write-back answered, its output done and its slots
@@ -301,18 +303,17 @@ checks this bound for one stalled job of three blocks.
 
 The encode sequencer alone, synthesized at the slow corner with
 ``make synth SYNTH_TOP=mnc_fault_enc SYNTH_KEEP= FILELIST=rtl/mnc_codec.f``,
-has 3,401 cells and a worst slack of +0.76 ns, on a path from its state to
-the fault output, with the ports' 6 ns budget of the SDC. Job control of
-the decode-only build alone (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``)
-meets the clock with a worst slack of +0.68 ns, from the oldest-job pointer
-into a block's retry count. The worst paths into the statistics, the fault
-log and the dispatch state have +0.86 ns, +1.82 ns and +3.69 ns. The same
-run gave -0.82 ns with 144 failing endpoints, from a slot phase through the
-unload choice into the sequencing state, before the unload choice read the
-voted slots, the region stride was held in the job context, the watchdog
-trip test lost its decrement and the retries of the stage reports were
-counted after the reports. Job control of the codec build has not been
-synthesized alone.
+has 3,713 cells and a worst slack of +0.22 ns, on a path from its state to
+the failing block output, with the ports' 6 ns budget of the SDC. Job
+control of the decode-only build alone (``make synth SYNTH_TOP=mnc_fault
+SYNTH_KEEP=``) has 57,336 cells, 10,863 of them registers, and meets the
+clock with a worst slack of +2.79 ns, from a job's next input address into
+the input addresses summed for its next allocation. The worst paths into
+the statistics, the fault log and the dispatch state have +3.06 ns,
++4.30 ns and +3.68 ns. Before the changes for the whole build (see the
+implementation chapter) the same run gave +0.68 ns with 52,445 cells and
+9,522 registers, and an earlier one -0.82 ns with 144 failing endpoints.
+Job control of the codec build has not been synthesized alone.
 
 Dual-block mode
 ---------------

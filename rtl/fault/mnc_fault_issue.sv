@@ -22,7 +22,10 @@ module mnc_fault_issue
   assign state_o = next;
 
   // The next allocation of each job is worked out for both jobs ahead of the job choice, so
-  // the address adders start at the voted state and only a select follows the choice.
+  // the address adders start at the voted state and only a select follows the choice. The input
+  // addresses are summed a cycle ahead and read from the voted state, because their adders take
+  // most of a cycle. They hold for a job until its next allocation, so a job allocates at most
+  // every second cycle.
   typedef struct packed {
     logic               dual;
     logic [CbWidth-1:0] cb_second;
@@ -235,7 +238,7 @@ module mnc_fault_issue
     if (!cur.job[lj].overlap) begin
       fs_ok = fs_ok && pipeline_empty;
     end
-    if (lj_ok && fs_ok) begin
+    if (lj_ok && fs_ok && q.plan_valid[lj]) begin
       dual = plan[lj].dual;
       alloc = 1'b1;
       slot_new[fs] = 1'b1;
@@ -255,13 +258,13 @@ module mnc_fault_issue
         cur.slot[fs].block[1].job = lj;
         cur.slot[fs].block[1].cb = plan[lj].cb_second;
         cur.slot[fs].block[1].e = plan[lj].e_second;
-        cur.slot[fs].block[1].llr_addr = plan[lj].llr_second;
+        cur.slot[fs].block[1].llr_addr = q.plan_llr_second[lj];
         cur.slot[fs].block[1].harq_addr = plan[lj].harq_second;
         cur.slot[fs].block[1].harq_end = plan[lj].harq_end_second;
         cur.slot[fs].block[1].harq_store = cur.job[lj].harq_store;
       end
       cur.job[lj].next_cb   = plan[lj].next_cb;
-      cur.job[lj].next_llr  = plan[lj].next_llr;
+      cur.job[lj].next_llr  = q.plan_llr_next[lj];
       cur.job[lj].next_harq = plan[lj].next_harq;
     end
 
@@ -369,6 +372,11 @@ module mnc_fault_issue
     next.older_slot = cur.older_slot;
     next.load_hold  = alloc ? '1 : load_held;
     next.wb_hold    = alloc ? '1 : wb_held;
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      next.plan_llr_second[jj] = plan[jj].llr_second;
+      next.plan_llr_next[jj]   = plan[jj].next_llr;
+      next.plan_valid[jj]      = !(alloc && lj == 1'(jj));
+    end
     if (alloc) begin
       next.job[lj].next_cb   = cur.job[lj].next_cb;
       next.job[lj].next_llr  = cur.job[lj].next_llr;

@@ -190,6 +190,9 @@ package mnc_fault_pkg;
     logic [NumSlots-1:0][NumHalves-1:0]  load_hold;
     logic [NumSlots-1:0][NumHalves-1:0]  wb_hold;
     retry_count_t                        retry_pend;
+    mnc_addr_t [NumJobs-1:0]             plan_llr_second;
+    mnc_addr_t [NumJobs-1:0]             plan_llr_next;
+    logic [NumJobs-1:0]                  plan_valid;
   } state_t;
 
   // helpers
