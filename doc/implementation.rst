@@ -56,7 +56,7 @@ unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
 mnc_regs       29,634    1,082,684     11      578,830      0.314         0
-mnc_fault      52,274      871,496      0            0     -3.096     1,188
+mnc_fault      56,565      971,079      0            0      0.381         0
 mnc_dma        68,762    2,254,029     10      962,666      1.185         0
 mnc_ratrec    343,412   16,442,815    216   11,366,111      0.238         0
 mnc_sched      35,458    1,023,213      3      450,307      1.092         0
@@ -87,10 +87,10 @@ unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
 mnc_dec         -4.096 edge output of the schedule unit               registered scoreboard entry (``u_ctl.u_look``)
                        (``u_sched.u_stream``)
-mnc_fault       -3.096 voted job state, one copy (``u_state``)        the job state, every copy
 mnc_crc          0.208 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
 mnc_ratrec       0.238 write-back control (``u_wb.u_ctl``)            write-back cursor (``u_wb.cur_q``)
 mnc_regs         0.314 ``apb_req_i``                                  read data register of the log RAM (``u_log``)
+mnc_fault        0.381 a job's ``Zc`` in the job state (``u_state``)  the same job's ``k0`` division remainder
 ports            0.768 ``apb_req_i``                                  ``apb_resp_o``
 mnc_sched        1.092 read of the schedule RAM macro                 ``read_parity_q2``
 mnc_dma          1.185 read realign residue (``u_rd.u_deliver``)      a client's output queue storage
@@ -101,11 +101,11 @@ the scoreboard entry of the next head a cycle ahead. Its worst path starts
 in the schedule unit, whose edge output arrives about 7 ns into the cycle,
 and selects the entry by that edge's column. A register on the edge input
 would take the select off this path but would add a cycle before every
-issue. Job control chooses its next unload from the voted slots, keeps each
-job's HARQ region stride, sums its input addresses for every block size
-and counts stage retries after the reports. Its worst path is the next
-state of its job contexts formed from one voted copy. Rate recovery, the
-DMA and the register unit now meet the clock in the build.
+issue. Rate recovery, the DMA and the register unit now meet the clock in
+the build. The job-control rows of both tables come from a later run, on
+commit 3beb68a, whose other units have the RTL of this release, and job
+control now meets the clock in the build (see below). The other rows and
+the totals are those of commit 0a8f474.
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
@@ -121,6 +121,73 @@ builds of RTL that differs only in other units have moved a unit's slack
 by more than a nanosecond. The decoder gave -2.41 ns in a whole build of
 its branch before the job control and rate recovery changes were merged,
 and -4.10 ns here on the same decoder RTL.
+
+Job control in the whole build
+------------------------------
+
+Job control met the clock alone by +0.68 ns and failed in the whole build
+by more than 3 ns, on paths of the same logic. Synthesis builds for its
+own estimate of the layout (wires, clock tree and port buffers), by which
+both runs met the clock, while the slacks above are taken with ideal
+clocks, with wires estimated from fan-out alone and before any repair, and
+these wires come out heavier in the whole build. A net of job control with one load had 6.4 fF alone and 8.0 fF in
+the build, so each cell of a path is slower there, and the paths of
+job control, of some 60 small cells from the voted state to the next
+state, took 1.17 to 1.30 times their delay alone. Neither the stage reports
+nor other units' outputs were on the failing paths, because the reports
+and handshakes are already registered at the boundary of job control. The
+paths were therefore shortened in the RTL until job control alone had
++2.79 ns to spare (see the job-control chapter).
+
+========================================= =======================================================
+failing path in the build                 change
+========================================= =======================================================
+oldest-job select and 24-bit watchdog     each timer is compared a cycle ahead with the next
+compare into the retry counts and the     cycle's limit of both jobs, and the trip selects a
+statistics                                registered flag
+retries of the stage reports through the  the retries of a cycle wait in a register and are added
+8-bit saturating add into a block's       in the next cycle, and the retry limit is compared with
+retry count                               the count and the waiting retries
+job select and region end adder into the  each block keeps the end of its HARQ region from its
+HARQ holds                                allocation
+final commit and retries into the job     the statistics count them a cycle later from a register
+statistics                                of their own, and a record waits until none is left
+                                          for its job
+two block sizes and an input address into each job keeps the sum of its two block sizes
+the next input address
+slot release and allocation into the      the abort clears, the withdrawal of commands, the
+abort clears, the decode choice and the   checks that apply a command choice, the decode choice
+older-slot pointer                        and the older-slot pointer read the voted slots or the
+                                          state after the events, and each block keeps the
+                                          HARQ_STORE flag of its job
+26-bit address adder between the voted    the input addresses of the next allocation are summed
+state and the slot allocation             a cycle ahead into registers, so a job takes a slot at
+                                          most every second cycle
+========================================= =======================================================
+
+Every change keeps the job-level behaviour at the ports but two. A record
+follows one cycle later when a watchdog trip of the unload stage is charged
+to the job in the cycle before it, and a job takes a slot at most every
+second cycle. The throughput tests gave the figures of the known issues
+(207.0 Mb/s in steady state, 171.5 Mb/s with HARQ store, 150.1 Mb/s with
+HARQ combine and 187.3 Mb/s from the first push) after the last change.
+Each run below is ``make synth`` of the whole build, with the other units
+at the RTL of commit 093fce0.
+
+=========== ========================== ============ ========= ============ ===================
+commit      job control after          job control  failing   job control  build worst slack
+                                       worst (ns)   endpoints TNS (ns)     (ns), unit
+=========== ========================== ============ ========= ============ ===================
+093fce0     (before the changes)       -3.472       1,122     -1,321.2     -3.472, job control
+88ca075     watchdog, retries, holds   -1.510       261       -151.7       -3.397, decoder
+c37faa1     statistics, command checks -1.023       186       -73.7        -1.901, decoder
+3beb68a     decode choice, addresses   +0.381       0         0            -3.523, decoder
+=========== ========================== ============ ========= ============ ===================
+
+Job control grew from 52,832 to 56,565 cells and from 874,284 to
+971,079 um2 in the build, and from 9,522 to 10,863 registers alone. The
+other units' figures moved between these runs on the same RTL, rate
+recovery from +0.47 ns to -1.84 ns and the DMA from +0.95 ns to -0.16 ns.
 
 Codec build
 -----------
