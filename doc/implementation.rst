@@ -211,7 +211,7 @@ unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
 mnc_regs             29,782    1,083,902     11      578,830      0.764         0
-mnc_fault            58,926      972,402      0            0     -2.503     1,086
+mnc_fault            64,184    1,069,876      0            0      0.025         0
 mnc_dma              70,513    2,273,301     10      962,666      1.214         0
 mnc_ratrec          345,494   16,453,302    216   11,366,111      0.366         0
 mnc_sched            60,594    1,416,505      3      450,307      0.826         0
@@ -220,7 +220,7 @@ mnc_crc              28,298    1,100,509     13      684,071      1.321         
 mnc_crc_attach       37,904      773,766      5      263,104      0.644         0
 mnc_enc              69,975    2,403,013     26    1,368,143      2.405         0
 mnc_ratmatch         84,240    2,107,580     10      962,666      0.741         0
-mnc_fault_enc         2,967       40,751      0            0      1.768         0
+mnc_fault_enc         3,085       43,131      0            0      1.917         0
 ports                                                             0.981         0
 total             1,681,578   68,301,055    808   44,957,413     -2.680     1,340
 ================= ========= ============ ====== ============ ========== =========
@@ -242,14 +242,20 @@ unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
 mnc_dec             -2.680 edge output of the schedule unit               registered scoreboard entry (``u_ctl.u_look``)
                            (``u_sched.u_stream``)
-mnc_fault           -2.503 voted job state, one copy (``u_state``)        the job statistics state (``u_stats.u_state``)
+mnc_fault            0.025 a job's E0 in the job state (``u_state``)      the input address summed for its next allocation
 mnc_ratrec           0.366 write-back control (``u_wb.u_ctl``)            write-back accumulator (``u_wb.acc_q``)
 mnc_crc_attach       0.644 read of the beat buffer macro                  word parity (``mem_parity_q``)
 mnc_ratmatch         0.741 stream reader's read selection                 the stream reader's position
 =============== ========== ============================================== =====================================================
 
 Only the decoder and job control fail, on the paths of the decode-only
-build. Every encode unit, rate recovery and the DMA meet the clock.
+build. Every encode unit, rate recovery and the DMA meet the clock. The
+rows of job control and the encode sequencer come from a later run, on
+commit 3beb68a, in which job control meets the clock by 0.025 ns, and
+the other rows are those of commit 0a8f474. That run gave -1.535 ns for
+the build, in the decoder, with 183 failing endpoints (181 of the decoder
+and 2 of the CRC attach stage at -0.099 ns), a total negative slack of
+-50.2 ns and 6.4 CPU minutes in 4.7 GB.
 
 The slacks of a unit can differ between the two builds by more than a
 nanosecond even where its RTL is the same. In the runs on 0a8f474 the
@@ -577,7 +583,15 @@ load, a change of a few gates) and the merged netlist failed on
 ``mnc_fault`` rows of the table are from the RTL before the port
 register. On job control's RTL of this release, ``mnc_fault`` passed its
 kept check in 1,561 seconds (two eqy jobs) and its merged check failed on
-``u_log.u_state.u_copy0`` after 38 minutes, each run alone.
+``u_log.u_state.u_copy0`` after 38 minutes, each run alone. After the
+timing changes for the whole build (commit 3beb68a), both checks of
+``mnc_fault_wdog``, ``mnc_fault_stats``, ``mnc_fault_dispatch`` and
+``mnc_fault_enc`` gave the results of the table, except that
+``mnc_fault_stats`` has 6 copies, three of them in its new lag register,
+and its merged netlist failed first on ``u_lag.u_copy0``. The merged
+check of ``mnc_fault`` failed on ``u_log.u_state.u_copy0`` as it must,
+about 10 minutes after it started, and its kept check has not been run on
+that RTL.
 
 On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
 ``u_log`` and ``u_stats`` with the partition of the outputs, because they
