@@ -4,9 +4,11 @@ module mnc_fault_issue
 #(
   parameter mnc_cfg_t Cfg = MncCfgDefault
 ) (
-  input  state_t state_i,
-  input  state_t voted_i,
-  output state_t state_o
+  input  state_t                state_i,
+  input  state_t                voted_i,
+  output state_t                state_o,
+  output logic   [NumSlots-1:0] slot_new_o,
+  output logic   [NumSlots-1:0] slot_free_o
 );
 
   state_t q;
@@ -20,7 +22,10 @@ module mnc_fault_issue
   assign state_o = next;
 
   // The next allocation of each job is worked out for both jobs ahead of the job choice, so
-  // the address adders start at the voted state and only a select follows the choice.
+  // the address adders start at the voted state and only a select follows the choice. The input
+  // addresses are summed a cycle ahead and read from the voted state, because their adders take
+  // most of a cycle. They hold for a job until its next allocation, so a job allocates at most
+  // every second cycle.
   typedef struct packed {
     logic               dual;
     logic [CbWidth-1:0] cb_second;
@@ -29,21 +34,27 @@ module mnc_fault_issue
     logic [EWidth-1:0]  e_second;
     mnc_addr_t          llr_second;
     mnc_addr_t          harq_second;
+    range_end_t         harq_end_first;
+    range_end_t         harq_end_second;
     mnc_addr_t          next_llr;
     mnc_addr_t          next_harq;
   } plan_t;
 
   plan_t [NumJobs-1:0] plan;
+  logic  [NumSlots-1:0] slot_new;
+  logic  [NumSlots-1:0] slot_free;
+
+  assign slot_new_o  = slot_new;
+  assign slot_free_o = slot_free;
 
   // The load and write-back holds of each block are the checks of harq_blocked, worked out with
-  // one region end per block that all pairs share. They are registered and read by the searches
-  // in the next cycle. Only a new slot can raise a hold that was low, so every block is held in
-  // the cycle after an allocation.
+  // the region end that each block keeps from its allocation. They are registered and read by
+  // the searches in the next cycle. Only a new slot can raise a hold that was low, so every
+  // block is held in the cycle after an allocation.
   logic [NumSlots-1:0][NumHalves-1:0] load_held;
   logic [NumSlots-1:0][NumHalves-1:0] wb_held;
 
   always_comb begin
-    mnc_addr_t  [NumJobs-1:0]                  stride;
     range_end_t [NumSlots-1:0][NumHalves-1:0]  region_end;
     logic                                      own;
     // the hold reads only the store fields of the other job
@@ -52,13 +63,9 @@ module mnc_fault_issue
     /* verilator lint_on UNUSEDSIGNAL */
     logic                                      blocked;
 
-    for (int jj = 0; jj < NumJobs; jj++) begin
-      stride[jj] = region_stride(q.job[jj]);
-    end
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
-        region_end[ss][hh] = add_offset(q.slot[ss].block[hh].harq_addr,
-                                        OffsetWidth'(stride[q.slot[ss].block[hh].job]));
+        region_end[ss][hh] = q.slot[ss].block[hh].harq_end;
       end
     end
 
@@ -93,6 +100,7 @@ module mnc_fault_issue
     mnc_addr_t              llr_e0_e0;
     mnc_addr_t              llr_e0_e1;
     mnc_addr_t              llr_e1_e1;
+    range_end_t             harq_end_pair;
     logic                   first_e0;
     logic                   second_e0;
 
@@ -109,19 +117,27 @@ module mnc_fault_issue
 
       // Every input address is summed for each block size and pair of sizes, and the sizes of
       // the next blocks only select a sum, which keeps the block compares ahead of the adders.
+      // The mixed pair comes from the job context, so no sum takes two adders.
       llr_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0)));
       llr_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1)));
       llr_e0_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0) << 1));
-      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr,
-                                         OffsetWidth'(q.job[jj].e0) + OffsetWidth'(q.job[jj].e1)));
+      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e_sum)));
       llr_e1_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1) << 1));
 
       plan[jj].llr_second  = first_e0 ? llr_e0 : llr_e1;
-      plan[jj].harq_second = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride));
+      // The region end of a second block is taken from the sum over both regions. Its top bit is
+      // the carry of the second region alone, as if the first sum had been cut to an address.
+      plan[jj].harq_end_first  = add_offset(q.job[jj].next_harq, stride);
+      plan[jj].harq_second     = mnc_addr_t'(plan[jj].harq_end_first);
+      harq_end_pair            = add_offset(q.job[jj].next_harq, stride << 1);
+      plan[jj].harq_end_second = {
+        harq_end_pair[AddrWidthMax] && !plan[jj].harq_end_first[AddrWidthMax],
+        harq_end_pair[AddrWidthMax-1:0]
+      };
       if (plan[jj].dual) begin
         plan[jj].next_cb   = q.job[jj].next_cb + CbWidth'(2);
         plan[jj].next_llr  = second_e0 ? llr_e0_e0 : first_e0 ? llr_e0_e1 : llr_e1_e1;
-        plan[jj].next_harq = mnc_addr_t'(add_offset(q.job[jj].next_harq, stride << 1));
+        plan[jj].next_harq = mnc_addr_t'(harq_end_pair);
       end else begin
         plan[jj].next_cb   = plan[jj].cb_second;
         plan[jj].next_llr  = plan[jj].llr_second;
@@ -145,7 +161,6 @@ module mnc_fault_issue
     logic               loads_pending;
     logic               slot_done;
     logic               held;
-    logic [NumSlots-1:0] slot_new;
     logic               alloc;
     logic               load_set;
     logic               wb_set;
@@ -167,12 +182,13 @@ module mnc_fault_issue
     dec_set  = 1'b0;
     unload_set = 1'b0;
 
-    // a slot is released once every block in it is committed and, with harq store, written back
+    // A slot is released once every block in it is committed and, with harq store, written back.
+    // Each block keeps the store flag of its job, so the release needs no job select.
     for (int ss = 0; ss < NumSlots; ss++) begin
       slot_done = cur.slot[ss].phase != SlotFree;
       for (int hh = 0; hh < NumHalves; hh++) begin
         if (cur.slot[ss].block[hh].valid && (!cur.slot[ss].block[hh].committed
-            || (cur.job[cur.slot[ss].block[hh].job].harq_store && !cur.slot[ss].block[hh].wb_done))) begin
+            || (cur.slot[ss].block[hh].harq_store && !cur.slot[ss].block[hh].wb_done))) begin
           slot_done = 1'b0;
         end
       end
@@ -222,7 +238,7 @@ module mnc_fault_issue
     if (!cur.job[lj].overlap) begin
       fs_ok = fs_ok && pipeline_empty;
     end
-    if (lj_ok && fs_ok) begin
+    if (lj_ok && fs_ok && q.plan_valid[lj]) begin
       dual = plan[lj].dual;
       alloc = 1'b1;
       slot_new[fs] = 1'b1;
@@ -235,17 +251,25 @@ module mnc_fault_issue
       cur.slot[fs].block[0].e = plan[lj].e_first;
       cur.slot[fs].block[0].llr_addr = cur.job[lj].next_llr;
       cur.slot[fs].block[0].harq_addr = cur.job[lj].next_harq;
+      cur.slot[fs].block[0].harq_end = plan[lj].harq_end_first;
+      cur.slot[fs].block[0].harq_store = cur.job[lj].harq_store;
       if (dual) begin
         cur.slot[fs].block[1].valid = 1'b1;
         cur.slot[fs].block[1].job = lj;
         cur.slot[fs].block[1].cb = plan[lj].cb_second;
         cur.slot[fs].block[1].e = plan[lj].e_second;
-        cur.slot[fs].block[1].llr_addr = plan[lj].llr_second;
+        cur.slot[fs].block[1].llr_addr = q.plan_llr_second[lj];
         cur.slot[fs].block[1].harq_addr = plan[lj].harq_second;
+        cur.slot[fs].block[1].harq_end = plan[lj].harq_end_second;
+        cur.slot[fs].block[1].harq_store = cur.job[lj].harq_store;
       end
       cur.job[lj].next_cb   = plan[lj].next_cb;
-      cur.job[lj].next_llr  = plan[lj].next_llr;
+      cur.job[lj].next_llr  = q.plan_llr_next[lj];
       cur.job[lj].next_harq = plan[lj].next_harq;
+    end
+
+    for (int ss = 0; ss < NumSlots; ss++) begin
+      slot_free[ss] = cur.slot[ss].phase == SlotFree;
     end
 
     // Load commands in block order, a combining load after the earlier job's overlapping
@@ -289,19 +313,21 @@ module mnc_fault_issue
       end
     end
 
-    // decode commands in block order into a free hard-decision buffer
-    if (!cur.dec_pres.valid) begin
+    // Decode commands in block order into a free hard-decision buffer. The search reads the
+    // voted slots, because a ready slot is never released or allocated, and a release or an
+    // allocation beside it leaves the choice as it was.
+    if (!q.dec_pres.valid) begin
       found = 1'b0;
-      sl    = cur.older_slot;
-      if (cur.slot[sl].phase == SlotReady) begin
+      sl    = q.older_slot;
+      if (q.slot[sl].phase == SlotReady) begin
         found = 1'b1;
-      end else if (cur.slot[sl].phase inside {SlotFree, SlotDecode, SlotDecoded}
-                   && cur.slot[!sl].phase == SlotReady) begin
+      end else if (q.slot[sl].phase inside {SlotFree, SlotDecode, SlotDecoded}
+                   && q.slot[!sl].phase == SlotReady) begin
         sl    = !sl;
         found = 1'b1;
       end
-      hb = (cur.hd_pending[0] == '0) ? 1'b0 : 1'b1;
-      if (found && cur.hd_pending[hb] == '0) begin
+      hb = (q.hd_pending[0] == '0) ? 1'b0 : 1'b1;
+      if (found && q.hd_pending[hb] == '0) begin
         dec_set             = 1'b1;
         cur.dec_pres        = '{valid: 1'b1, slot: sl, half: 1'b0};
         cur.slot[sl].phase  = SlotDecode;
@@ -332,9 +358,11 @@ module mnc_fault_issue
         end
       end
     end
-    // the choices above are made on the voted state, so the events of a cycle reach the
+    // The choices above are made on the voted state, so the events of a cycle reach the
     // commands one cycle later, and each choice is applied only where those events leave it
-    // valid, which keeps the command search off the event path
+    // valid, which keeps the command search off the event path. The checks read the state after
+    // the events alone, because a slot that holds a chosen block is never released or
+    // allocated in the same cycle.
     next = state_i;
     for (int ss = 0; ss < NumSlots; ss++) begin
       if (slot_new[ss]) begin
@@ -344,6 +372,11 @@ module mnc_fault_issue
     next.older_slot = cur.older_slot;
     next.load_hold  = alloc ? '1 : load_held;
     next.wb_hold    = alloc ? '1 : wb_held;
+    for (int jj = 0; jj < NumJobs; jj++) begin
+      next.plan_llr_second[jj] = plan[jj].llr_second;
+      next.plan_llr_next[jj]   = plan[jj].next_llr;
+      next.plan_valid[jj]      = !(alloc && lj == 1'(jj));
+    end
     if (alloc) begin
       next.job[lj].next_cb   = cur.job[lj].next_cb;
       next.job[lj].next_llr  = cur.job[lj].next_llr;
@@ -353,35 +386,35 @@ module mnc_fault_issue
     // load
     sl = cur.load_pres.slot;
     h  = cur.load_pres.half;
-    if (load_set && !next.load_pres.valid && next.slot[sl].phase == SlotLoad
-        && next.slot[sl].block[h].valid && !next.slot[sl].block[h].load_issued
-        && !next.slot[sl].block[h].loaded) begin
+    if (load_set && !state_i.load_pres.valid && state_i.slot[sl].phase == SlotLoad
+        && state_i.slot[sl].block[h].valid && !state_i.slot[sl].block[h].load_issued
+        && !state_i.slot[sl].block[h].loaded) begin
       next.load_pres = cur.load_pres;
     end
 
     // write-back
     sl = cur.wb_pres.slot;
     h  = cur.wb_pres.half;
-    j  = next.slot[sl].block[h].job;
-    if (wb_set && !next.wb_pres.valid && next.slot[sl].phase != SlotFree
-        && next.slot[sl].block[h].valid && next.slot[sl].block[h].loaded
-        && next.job[j].phase == JobRun && !next.slot[sl].block[h].wb_issued
-        && !next.slot[sl].block[h].wb_done) begin
+    j  = state_i.slot[sl].block[h].job;
+    if (wb_set && !state_i.wb_pres.valid && state_i.slot[sl].phase != SlotFree
+        && state_i.slot[sl].block[h].valid && state_i.slot[sl].block[h].loaded
+        && state_i.job[j].phase == JobRun && !state_i.slot[sl].block[h].wb_issued
+        && !state_i.slot[sl].block[h].wb_done) begin
       next.wb_pres = cur.wb_pres;
     end
 
     // decode
     sl = cur.dec_pres.slot;
     hb = cur.slot[sl].hd_buf;
-    if (dec_set && !next.dec_pres.valid && next.slot[sl].phase == SlotReady
-        && next.hd_pending[hb] == '0) begin
+    if (dec_set && !state_i.dec_pres.valid && state_i.slot[sl].phase == SlotReady
+        && state_i.hd_pending[hb] == '0) begin
       next.dec_pres        = cur.dec_pres;
       next.slot[sl].phase  = SlotDecode;
       next.slot[sl].hd_buf = hb;
       for (int hh = 0; hh < NumHalves; hh++) begin
-        if (next.slot[sl].block[hh].valid && !next.slot[sl].block[hh].committed) begin
+        if (state_i.slot[sl].block[hh].valid && !state_i.slot[sl].block[hh].committed) begin
           next.hd_pending[hb][hh] = 1'b1;
-          next.hd_job[hb][hh]     = next.slot[sl].block[hh].job;
+          next.hd_job[hb][hh]     = state_i.slot[sl].block[hh].job;
         end
       end
     end
@@ -389,10 +422,10 @@ module mnc_fault_issue
     // unload
     sl = cur.unload_pres.slot;
     h  = cur.unload_pres.half;
-    if (unload_set && !next.unload_pres.valid && !next.unload_wait.valid && !next.commit_valid
-        && next.slot[sl].phase == SlotDecoded && next.slot[sl].block[h].valid
-        && !next.slot[sl].block[h].committed
-        && next.job[next.slot[sl].block[0].job].phase == JobRun) begin
+    if (unload_set && !state_i.unload_pres.valid && !state_i.unload_wait.valid
+        && !state_i.commit_valid && state_i.slot[sl].phase == SlotDecoded
+        && state_i.slot[sl].block[h].valid && !state_i.slot[sl].block[h].committed
+        && state_i.job[state_i.slot[sl].block[0].job].phase == JobRun) begin
       next.unload_pres = cur.unload_pres;
     end
   end
