@@ -41,8 +41,9 @@ module mnc_ram_macro #(
 
     assign macro_wdata = (Columns * CellWidth)'(wr_data_i);
     assign macro_wmask = (Columns * CellWidth)'(bit_mask);
-    assign macro_wr    = wr_en_i && (wr_addr_i < AddrWidth'(MacroDepth));
-    assign macro_rd    = rd_en_i && (rd_addr_i < AddrWidth'(MacroDepth));
+    // without a bank the address fits the macro, and AddrWidth'(MacroDepth) would be 0
+    assign macro_wr    = wr_en_i && (BankWords == 0 || wr_addr_i < AddrWidth'(MacroDepth));
+    assign macro_rd    = rd_en_i && (BankWords == 0 || rd_addr_i < AddrWidth'(MacroDepth));
 
     for (genvar c = 0; c < Columns; c++) begin : g_column
       mnc_sram_cell #(
