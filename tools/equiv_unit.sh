@@ -1,18 +1,40 @@
 #!/bin/bash
 # tools/equiv_unit.sh FOLDER UNIT FILELIST NETLIST [NETLIST_TOP [HINTS]]
-# proves a unit's netlist equal to its RTL in the 96-lane configuration; NETLIST "synth" synthesizes
-# the unit first and takes its stages as hints; SYNTH_LIBS, SYNTH_LEFS, SYNTH_MEMORY_MAX_BITS,
-# EQUIV_CFG, EQUIV_THREADS and EQUIV_WALL come from tools/equiv.mk
+# proves a unit's netlist equal to its RTL in the configuration EQUIV_CFG; NETLIST "synth" synthesizes
+# the unit first and takes its stages as hints; the file list is read below EQUIV_RTL_ROOT; SYNTH_LIBS,
+# SYNTH_LEFS, SYNTH_MEMORY_MAX_BITS, EQUIV_THREADS and EQUIV_WALL come from tools/equiv.mk
 set -u
 
 folder=$(realpath -m "$1")
 unit=$2
-files=$(realpath "$3")
+root=$(realpath "${EQUIV_RTL_ROOT:-.}")
 netlist=$4
 netlist_top=${5:-$unit}
 hints=${6:-}
 mkdir -p "$folder/out"
 rm -rf "$folder/out/st" "$folder/report.json"
+
+# file list with the paths made absolute, so that the RTL of another checkout can be read
+expand_list() {
+  local word
+  local next_is_list=0
+  for word in $(sed -e 's|//.*||' "$1"); do
+    if [ $next_is_list = 1 ]; then
+      expand_list "$root/$word"
+      next_is_list=0
+    elif [ "$word" = -f ]; then
+      next_is_list=1
+    elif [[ $word == +incdir+* ]]; then
+      echo "+incdir+$root/${word#+incdir+}"
+    elif [[ $word == +* ]]; then
+      echo "$word"
+    else
+      echo "$root/$word"
+    fi
+  done
+}
+files=$folder/out/files.f
+expand_list "$(realpath "$3")" > "$files" || exit 5
 
 lib_args=()
 for lib in $SYNTH_LIBS; do
