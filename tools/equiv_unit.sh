@@ -2,7 +2,7 @@
 # tools/equiv_unit.sh FOLDER UNIT FILELIST NETLIST [NETLIST_TOP [HINTS]]
 # proves a unit's netlist equal to its RTL in the configuration EQUIV_CFG; NETLIST "synth" synthesizes
 # the unit first and takes its stages as hints; the file list is read below EQUIV_RTL_ROOT; SYNTH_LIBS,
-# SYNTH_LEFS, SYNTH_MEMORY_MAX_BITS, EQUIV_THREADS and EQUIV_WALL come from tools/equiv.mk
+# SYNTH_LEFS, SYNTH_MEMORY_MAX_BITS, EQUIV_THREADS, EQUIV_WALL and EQUIV_RESET come from tools/equiv.mk
 set -u
 
 folder=$(realpath -m "$1")
@@ -87,6 +87,10 @@ libraries=$(printf "'%s', " $SYNTH_LIBS)
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
+  if [ -n "${EQUIV_RESET:-}" ]; then
+    echo "reset: {$EQUIV_RESET}"
+    echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+  fi
   if [ -n "$hints" ]; then
     echo "hints: ['$hints']"
   fi

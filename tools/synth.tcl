@@ -73,7 +73,13 @@ if {[llength $keep_modules] > 0} {
   set_keep_hierarchy {*}$keep_modules
 }
 read_sdc $::env(SYNTH_SDC)
-synthesize
+
+# the stages guide the equivalence checker and leave the netlist as it is
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # reports
 report_results > $out_dir/results.rpt
