@@ -356,6 +356,176 @@ a run per unit is not set up. The equivalence check of the routed netlist,
 the gate-level test and the start from unknown values are not yet part of
 ``make pnr``.
 
+Gate-level checks
+-----------------
+
+The synthesized netlist of the 96-lane build is simulated in four states
+with the kit's cell models and the kit's behavioral models of the SRAM
+macros, without delays. Synthesis for this test uses the script,
+libraries and constraints of ``make synth`` and keeps no unit, so the
+netlist is flat apart from the TMR copies and the lockstep copies, which
+the RTL marks to be kept.
+
+.. code-block:: sh
+
+   make netlist-synth JOBS=2      # flat netlist in build/netlist/synth
+   make netlist-test              # smoke test on the netlist
+   make netlist-reset-x           # reset from unknown state
+   make netlist-test NETLIST_FILE=<netlist>
+
+The testbench top ``dv/tb/tb_netlist.sv`` (file list
+``dv/tb/tb_netlist.f``) uses the host, scoreboard, memory model and job
+helpers of the RTL testbench. The RTL testbench itself cannot run on the
+netlist, because its tests force and read internal signals by name, so the
+netlist top has two tests of its own:
+
+=========== ================================================================
+test        what it does
+=========== ================================================================
+``smoke``   the RTL smoke test: bring-up, schedule load, one BG2 block at
+            ``Zc`` = 16 (K' = 160, E = 480, Qm = 2) from a noisy all-zero
+            codeword, then the memory compare and the record checks
+``reset_x`` a reset, an ID register read, 256 idle cycles and a second
+            read
+=========== ================================================================
+
+No flop, latch or macro word is given a start value and nothing is
+forced, so the netlist starts unknown. The control outputs are sampled at
+every falling clock edge: ``pready``, ``pslverr``, ``aw_valid``,
+``w_valid``, ``b_ready``, ``ar_valid``, ``r_ready`` and ``irq_o``. An
+unknown value on any of them after the release of the first reset fails
+the test. Unknown values during reset are counted and printed. A test also
+fails if no control output was unknown before the first reset, because it
+then did not start from unknown state, and if no sample was taken after
+the release. The run must end with the test's own ``PASS`` line, and the
+simulator must exit with 0.
+
+========================== ============================================== ============
+target                     result                                         time
+========================== ============================================== ============
+``make netlist-synth``     702,900 cells, 96,028 registers, 231 SRAM      93 s (130 s
+                           macros                                         of CPU)
+``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       4 s
+                           before reset, none unknown in reset or in
+                           the 262 cycles after it
+``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          12 s
+                           compared, no control output unknown in the
+                           1,960 cycles after reset
+========================== ============================================== ============
+
+The times are wall-clock times on a shared machine, the simulation times
+including compilation. The first netlist run failed. ``ar_valid`` went
+unknown 43 cycles after the reset, because the read data of the DMA read
+buffer was unknown. The RAM wrapper compared each address with
+``AddrWidth'(MacroDepth)``, which is 0 when the RAM is exactly as deep as
+its macro, so 134 of the 231 macros were never enabled. The RTL tests run
+the RAM wrappers' own models and never the macro build, which is why only
+the netlist showed it. The wrapper now enables the macro on every access
+when the RAM has no flop bank.
+
+Each unit's netlist is proved equal to its RTL by the equivalence checker,
+in the configuration that the layout flow gives the unit:
+``MncCfgZMax96`` for the decode units and the decoder with its shifter,
+and ``MncCfgCodec96`` (``EQUIV_CODEC_CFG``) for the CRC attach stage, the
+encoder and the rate matcher.
+
+.. code-block:: sh
+
+   make equiv-unit EQUIV_UNIT=mnc_crc         # synthesizes the unit, then the proof
+   make equiv-unit EQUIV_UNIT=mnc_crc EQUIV_NETLIST=<netlist>
+   make equiv-units                           # every unit, synthesized
+   make equiv-routed                          # every unit, from build/pnr/<unit>
+
+``EQUIV_NETLIST=synth`` (the default) synthesizes the unit alone with
+registers of the same polarity and takes the stages of that run as hints.
+A given netlist, such as the routed ``6_final.v`` of a unit, is proved
+without hints, unless ``EQUIV_HINTS`` names the stages of the synthesis
+that produced it. ``EQUIV_RTL_ROOT`` reads the RTL of another checkout,
+so that a routed netlist is compared with the RTL it was built from.
+
+The proof has the following settings:
+
+=================== ===========================================================
+setting             value
+=================== ===========================================================
+clock               ``clk_i``, the only clock of every unit
+registers           free, in the one-way mode (every power-up of the netlist
+                    acts as one of the RTL)
+SRAM macros         black boxes, compared at their pins
+unknown values      any value where the reference's findings name an unknown
+                    value, an undriven net or a full or parallel case, and
+                    else none
+wall budget         1,200 s (``EQUIV_WALL``)
+verdict             only exit 0 passes, and every other exit, no answer
+                    included, fails the target
+=================== ===========================================================
+
+The reference of every unit but job control names unknown values, from
+reads past the end of an array or a constant table (for example in the
+DMA's write side), so those units were proved with the unknown values of
+the RTL free to take any value that serves. The synthesized units were
+proved on this release's RTL (``make equiv-units``, the codec units with
+``EQUIV_CODEC_CFG=mnc_pkg::MncCfgZMax96``, because ``MncCfgCodec96``
+comes with the layout flow):
+
+================== ========== ======= ============== ========= ========= ===========
+unit               cells      macros  unknown values synthesis total     result
+================== ========== ======= ============== ========= ========= ===========
+``mnc_regs``       29,359     11      any            5 s       15 s      equivalent
+``mnc_fault``      50,682     0       none           9 s       74 s      equivalent
+``mnc_dma``        70,250     10      any            14 s      52 s      equivalent
+``mnc_ratrec``     229,669    72      any            47 s      188 s     equivalent
+``mnc_sched``      35,851     3       any            6 s       25 s      equivalent
+``mnc_crc``        17,893     4       any            3 s       16 s      equivalent
+``mnc_dec``        278,793    131     any            45 s      277 s     equivalent
+``mnc_crc_attach`` 26,948     5       any            5 s       19 s      equivalent
+``mnc_enc``        19,292     8       any            3 s       15 s      equivalent
+``mnc_ratmatch``   101,177    0       any            16 s      57 s      equivalent
+================== ========== ======= ============== ========= ========= ===========
+
+The times are wall-clock times at two threads on a shared machine, the
+total including the reference and the proof. The same ten proofs had also
+passed on the RTL before the RAM wrapper fix. The three codec units were
+proved in ``MncCfgCodec96`` as well, on the layout flow's RTL with the RAM
+wrapper fix, with the same cell counts (22 s, 18 s and 56 s).
+
+The routed netlists of the layout flow (``6_final.v`` of each unit) were
+proved against the RTL that they were laid out from, with
+``make equiv-routed EQUIV_RTL_ROOT=<checkout of the layout>
+EQUIV_PNR_DIR=<its build/pnr> EQUIV_WALL=600``, the codec units in
+``MncCfgCodec96``. These netlists were built before the RAM wrapper fix,
+and the decoder had no routed netlist when the checks were run:
+
+================== ========== ======= ============== ======= ==================
+unit               instances  macros  unknown values total   result
+================== ========== ======= ============== ======= ==================
+``mnc_regs``       40,465     11      any            5 s     equivalent
+``mnc_fault``      61,652     0       none           75 s    equivalent
+``mnc_dma``        96,138     10      any            202 s   no answer (exit 2)
+``mnc_ratrec``     310,122    72      any            535 s   equivalent
+``mnc_sched``      45,819     3       any            39 s    equivalent
+``mnc_crc``        21,156     4       any            4 s     equivalent
+``mnc_dec``                                                  no routed netlist
+``mnc_crc_attach`` 31,802     5       any            12 s    equivalent
+``mnc_enc``        25,439     8       any            19 s    equivalent
+``mnc_ratmatch``   120,648    0       any            41 s    equivalent
+================== ========== ======= ============== ======= ==================
+
+The instances include the fill and tap cells of the layout. For
+``mnc_dma`` the checker found no relation between the registers of the RTL
+and of the routed netlist and proposed naming the reset. With the stages
+of a repeated layout synthesis as hints (``make equiv-routed-hints``,
+whose netlist came out byte for byte equal to the layout's) it ended the
+same way after 230 s. The routed netlist is flat, with the TMR copies
+named ``u_copy0/value_q``, where the stages keep the copies as modules.
+With the reset named (``EQUIV_RESET="rst_ni: 0"``, held for two cycles)
+the check was stopped after more than 600 s without a verdict. The
+synthesized ``mnc_dma`` above was proved in 52 s.
+
+A copy of the synthesized ``mnc_crc`` netlist with one NAND gate changed
+into an AND gate was found not equivalent (exit 1, 49 s), and the target
+failed.
+
 TMR survival
 ------------
 

@@ -202,8 +202,37 @@ Other checks not met
   file lists, the class table and the test descriptions, not from coverage
   data.
 
+* The gate-level test runs two tests on the flat synthesized netlist of
+  the 96-lane build (``make netlist-test`` and ``make netlist-reset-x``),
+  one seed each, without delays. The tests of the RTL testbench do not run
+  on it, because they force and read internal signals by name. No netlist
+  of the whole build has been laid out, so no routed netlist was
+  simulated.
+* Eight of the ten routed netlists are proved equal to their RTL
+  (``make equiv-routed``). The decoder had no routed netlist when the check
+  was run. For the DMA the checker gave no answer (exit 2) without hints
+  (202 s) and with the stages of a repeated layout synthesis (230 s), and
+  with the reset named it was stopped after more than 600 s. Its
+  synthesized netlist is proved. The routed netlists predate the RAM
+  wrapper fix, so all of them are to be proved again after the next
+  layout.
+
 Weaknesses
 ----------
+
+* The RTL tests run the RAM wrappers' own models, never the SRAM macros
+  behind ``rtl/common/macros.f``. The macro wrapper disabled every macro of
+  a RAM exactly as deep as its macro, 134 of the 231 macros of the
+  96-lane build, and only the first netlist test showed it. The wrapper is
+  fixed, but the layout runs made before the fix hold the disabled macros
+  and must be repeated.
+* The unit equivalence proofs leave out the top of the build (the reset
+  synchronizer and the wiring between the units). Nine of the ten units are
+  proved with the unknown values of their RTL free to take any value,
+  because their references read past the end of an array or a constant
+  table. The proofs in ``MncCfgCodec96`` of the codec units' synthesized
+  netlists ran on a copy of the layout flow's RTL with the RAM wrapper fix,
+  not on a merged release.
 
 * The configuration registers are voted, so the register unit drives
   ``cfg_ok`` of ``mnc_ctrl_t`` constant high. The hold state of dispatch
