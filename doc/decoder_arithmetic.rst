@@ -14,13 +14,34 @@ for BG1, 52 for BG2) and ``K_b`` the number of information columns (22 for
 BG1, 10 for BG2). ``sat(x, m)`` clamps ``x`` to ``[-m, m]``. ``sgn(x)`` is 1
 when ``x < 0`` and 0 otherwise, so zero counts as positive.
 
+The arithmetic has four constants, each set by a field of the
+configuration struct. Every build ships with the values below.
+
+=========== ========================================== =============== =====
+constant    meaning                                    field           value
+=========== ========================================== =============== =====
+``f``       fractional bits added to received values   ``FracBits``    2
+``V_max``   limit of ``P`` and ``Q``                   ``PWidth``      511
+``M``       limit of a message magnitude               ``MsgMagWidth`` 127
+``o``       offset taken off a scaled minimum          ``MsgOffset``   5
+=========== ========================================== =============== =====
+
+``V_max`` is ``2^(PWidth - 1) - 1`` and ``M`` is ``2^MsgMagWidth - 1``.
+The largest message magnitude that any α code gives is
+``L_max = max(((M * 15) >> 4) - o, 0)``, which is 114 with these values.
+
 Inputs
 ------
 
 The channel slot holds one int8 value ``ch[c][j]`` in ``[-127, 127]`` for
 every column ``2 <= c < C_bg`` and lane ``j < Zc``. Columns 0 and 1 are
-punctured and read as zero. The schedule gives, for each base graph, the
-layers in processing order and, for each layer ``l``:
+punctured and read as zero. The decoder takes every channel value scaled,
+as ``u[c][j] = ch[c][j] * 2^f``, which lies in ``[-508, 508]``, so ``P``
+covers the same range in LLR units as the channel slot. Rate recovery and
+the HARQ regions keep the channel-slot units.
+
+The schedule gives, for each base graph, the layers in processing order
+and, for each layer ``l``:
 
 * its degree class ``dc(l)`` in 0 to 3,
 * its extension-parity column ``x(l)``, or none for the four core layers,
@@ -44,13 +65,13 @@ check-node minimum is zero.
 State
 -----
 
-* ``V[c][j]``: the current soft value of every column, 8-bit signed,
-  saturated to ``[-127, 127]``.
+* ``V[c][j]``: the current soft value of every column, saturated to
+  ``[-V_max, V_max]``.
 * ``w[c]``: the written flag of every column, clear at block start. A read
-  of a column with ``w[c]`` clear returns ``ch[c][j]`` (zero for columns 0
+  of a column with ``w[c]`` clear returns ``u[c][j]`` (zero for columns 0
   and 1).
 * The record of every layer, per lane ``j``: magnitudes ``n1`` and ``n2``
-  (0 to 31), the edge index ``idx`` of the first minimum and a sign
+  (0 to ``L_max``), the edge index ``idx`` of the first minimum and a sign
   ``g[e][j]`` per edge. In the first iteration every layer's old message is
   zero.
 
@@ -61,26 +82,27 @@ For an active layer ``l`` with edges ``e = 0 .. d-1``, in the schedule's
 order, and for every lane ``j < Zc`` (row ``j`` of the layer):
 
 1. The read value of edge ``e`` is ``r_e = V[c_e][(j + s_e) mod Zc]`` (or
-   the channel value, see above).
+   the scaled channel value, see above).
 2. The old message is ``L_old_e = 0`` in the first iteration, and otherwise
    the magnitude ``n2`` if ``e = idx`` else ``n1``, negated when
    ``g[e][j] = 1``.
-3. ``Q_e = sat(r_e - L_old_e, 127)``.
-4. ``mag_e = min(|Q_e|, 31)``. ``m1`` is the smallest ``mag_e``, ``idx``
+3. ``Q_e = sat(r_e - L_old_e, V_max)``.
+4. ``mag_e = min(|Q_e|, M)``. ``m1`` is the smallest ``mag_e``, ``idx``
    the first edge in processing order that attains it, and ``m2`` the
    smallest ``mag_e`` over the other edges (so ``m2 = m1`` when two edges
    share the minimum). ``S`` is the XOR of ``sgn(Q_e)`` over all edges.
-5. With ``a = a[dc(l)][bin]``: ``n1 = max(((m1 * a) >> 4) - 1, 0)`` and
-   ``n2 = max(((m2 * a) >> 4) - 1, 0)``. The scaled minima are rounded
-   down and then reduced by one step, so the update is an offset min-sum
-   as well as a normalized one. Rounding to nearest would keep minima of 1
-   and 2 at full size, so the least reliable messages would not be
-   attenuated at all.
+5. With ``a = a[dc(l)][bin]``: ``n1 = max(((m1 * a) >> 4) - o, 0)`` and
+   ``n2 = max(((m2 * a) >> 4) - o, 0)``. The scaled minima are rounded
+   down and then reduced by ``o`` steps, so the update is an offset
+   min-sum as well as a normalized one. Rounding to nearest would keep the
+   smallest minima at full size, so the least reliable messages would not
+   be attenuated at all.
 6. ``g[e][j] = S xor sgn(Q_e)``. The new message ``L_new_e`` has magnitude
    ``n2`` if ``e = idx`` else ``n1``, negated when ``g[e][j] = 1``.
-7. ``V[c_e][(j + s_e) mod Zc] = sat(Q_e + L_new_e + D_e[j], 127)`` and
+7. ``V[c_e][(j + s_e) mod Zc] = sat(Q_e + L_new_e + D_e[j], V_max)`` and
    ``w[c_e]`` is set. ``D_e`` is zero except for an edge read by residue
-   (below). The sum is formed exactly (it lies in ``[-211, 211]``) and
+   (below). The sum is formed exactly (it lies in
+   ``[-(V_max + 3 L_max), V_max + 3 L_max]``, which is ``[-853, 853]``) and
    saturated once. The record of the layer is replaced by ``n1``, ``n2``,
    ``idx`` and ``g``.
 
@@ -98,12 +120,14 @@ residue, and let edge ``a`` of layer ``A``, the layer before ``B`` in the
 stream, write ``c`` with shift ``s_a``. Then:
 
 1. ``r_e`` is read from ``V[c]`` as it was before ``A`` wrote ``c`` (the
-   channel value if ``w[c]`` was clear then).
+   scaled channel value if ``w[c]`` was clear then).
 2. When ``A`` is written, lane ``j`` of edge ``a`` gives
    ``R[j] = L_new_a[j] - L_old_a[j]``, with ``L_old_a`` the old message of
    step 2 (zero while ``A`` has no record) and ``L_new_a`` its new message
-   of step 6. ``R[j]`` lies in ``[-56, 56]``, because a message magnitude
-   is at most 28, and is not saturated. It is zero in every lane when the
+   of step 6. ``R[j]`` lies in ``[-2 L_max, 2 L_max]``, which is
+   ``[-228, 228]``, and is not saturated. The limit is reached only with
+   the α code 15 in the layer's class and bin and a saturated message
+   whose sign changes. It is zero in every lane when the
    write of ``A`` is masked for the half (the layer inactive for the half,
    or the half stopped).
 3. ``D_e[j] = R[(j + s_e - s_a) mod Zc]``, which is ``R`` of the row of
@@ -137,7 +161,7 @@ masked. Only flips of core columns (``c < K_b + 4``) are counted.
 
 In an extension layer, lane ``j`` is settled when the new message of the
 layer's extension-parity column has the largest magnitude that the layer
-can give, ``top = max(((31 * a) >> 4) - 1, 0)`` with the layer's ``a``. A
+can give, ``top = max(((M * a) >> 4) - o, 0)`` with the layer's ``a``. A
 lane of an extension layer fails its extension check when it fails and is
 not settled.
 
@@ -196,7 +220,8 @@ The extension checks are what keep an unfounded word from converging. When
 the received bits of a block hold extension parity only, every core column
 stays at zero, the core checks hold at once, and the all-zero word would
 otherwise be reported converged. Every extension message is then zero, so
-no lane is settled (for α codes of 2 and above, which give ``top > 0``),
+no lane is settled (for every α code that gives ``top > 0``, which with
+the values above is every code from 1),
 and any received parity bit of value 1 fails its extension check in every
 iteration.
 
