@@ -82,6 +82,18 @@ module mnc_dec_dp
   localparam logic [MagWidth-1:0] MagMax = '1;
   localparam int signed ValueMax = 2 ** (ValueWidth - 1) - 1;
 
+  // message arithmetic
+  localparam int unsigned AlphaMax = 2 ** AlphaWidth - 1;
+  localparam int unsigned OffsetScaled = Cfg.MsgOffset << AlphaWidth;
+  localparam int unsigned ProductMax = (2 ** MagWidth - 1) * AlphaMax;
+  localparam int unsigned ScaledWidth =
+      $clog2(((ProductMax > OffsetScaled) ? ProductMax : OffsetScaled) + 1) + 1;
+  localparam int unsigned MsgMax =
+      ((ProductMax >> AlphaWidth) > Cfg.MsgOffset) ? (ProductMax >> AlphaWidth) - Cfg.MsgOffset : 0;
+  localparam int unsigned ResMax = 2 * MsgMax;
+  localparam int unsigned SumMax = ValueMax + 3 * MsgMax;
+  localparam int unsigned SumWidth = $clog2(SumMax + 1) + 1;
+
   // parity groups in bits
   localparam int unsigned PGroup = 8 * ValueWidth;
   localparam int unsigned RecGroup = 4 * RecWidth;
@@ -98,7 +110,7 @@ module mnc_dec_dp
   localparam int unsigned SignSeg = Half + SignHalfPar;
   localparam int unsigned QData = ZMax * QWidth;
   localparam int unsigned QPar = QData / QGroup;
-  localparam int unsigned ResWidth = MagWidth + 2;
+  localparam int unsigned ResWidth = $clog2(ResMax + 1) + 1;
   localparam int unsigned ResElem = ResWidth + 1;
   localparam int unsigned ResGroup = 8 * ResElem;
   localparam int unsigned ResHalfData = Half * ResElem;
@@ -106,27 +118,86 @@ module mnc_dec_dp
   localparam int unsigned ResSeg = ResHalfData + ResHalfPar;
 
   typedef logic signed [ValueWidth-1:0] value_t;
-  typedef logic signed [ValueWidth+1:0] wide_t;
+  typedef logic signed [Cfg.ChWidth-1:0] channel_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic [MagWidth-1:0] mag_t;
   typedef logic [PosWidth-1:0] pos_t;
   typedef logic signed [ResWidth-1:0] res_t;
+  typedef logic [ScaledWidth-1:0] scaled_t;
+  typedef logic [AlphaWidth-1:0] alpha_t;
 
-  function automatic value_t saturate(wide_t x);
-    if (x > wide_t'(ValueMax)) begin
+  function automatic value_t saturate(sum_t x);
+    if (x > sum_t'(ValueMax)) begin
       return value_t'(ValueMax);
-    end else if (x < -wide_t'(ValueMax)) begin
+    end else if (x < -sum_t'(ValueMax)) begin
       return value_t'(-ValueMax);
     end
     return value_t'(x);
   endfunction
 
-  function automatic wide_t message(logic sign, mag_t mag);
-    return sign ? -wide_t'({1'b0, mag}) : wide_t'({1'b0, mag});
+  function automatic sum_t message(logic sign, mag_t mag);
+    return sign ? -sum_t'({1'b0, mag}) : sum_t'({1'b0, mag});
   endfunction
 
   function automatic mag_t magnitude(value_t x);
-    wide_t size = x[ValueWidth-1] ? -wide_t'(x) : wide_t'(x);
-    return (size > wide_t'(MagMax)) ? MagMax : mag_t'(size);
+    sum_t size = x[ValueWidth-1] ? -sum_t'(x) : sum_t'(x);
+    return (size > sum_t'(MagMax)) ? MagMax : mag_t'(size);
+  endfunction
+
+  // the offset is taken off the product before the shift, inside the multiplier's sum
+  function automatic mag_t normalize(mag_t mag, alpha_t alpha);
+    scaled_t scaled;
+    scaled = scaled_t'(mag) * scaled_t'(alpha) - scaled_t'(OffsetScaled);
+    return scaled[ScaledWidth-1] ? '0 : mag_t'(scaled >> AlphaWidth);
+  endfunction
+
+  // bits of the largest message that some alpha code sets and another clears
+  function automatic mag_t top_live_bits();
+    mag_t ones  = '0;
+    mag_t zeros = '0;
+    for (int unsigned a = 0; a <= AlphaMax; a++) begin
+      ones  |= normalize(MagMax, alpha_t'(a));
+      zeros |= ~normalize(MagMax, alpha_t'(a));
+    end
+    return ones & zeros;
+  endfunction
+
+  function automatic int unsigned count_ones(mag_t bits);
+    int unsigned count = 0;
+    for (int unsigned b = 0; b < MagWidth; b++) begin
+      count += int'(bits[b]);
+    end
+    return count;
+  endfunction
+
+  localparam mag_t TopLive = top_live_bits();
+  localparam mag_t TopFixed = normalize(MagMax, '0) & ~TopLive;
+  localparam int unsigned TopWidth = count_ones(TopLive);
+
+  typedef logic [TopWidth-1:0] top_t;
+
+  function automatic top_t top_pack(mag_t top);
+    top_t packed_top = '0;
+    int unsigned k = 0;
+    for (int unsigned b = 0; b < MagWidth; b++) begin
+      if (TopLive[b]) begin
+        packed_top[k] = top[b];
+        k++;
+      end
+    end
+    return packed_top;
+  endfunction
+
+  function automatic mag_t top_unpack(top_t packed_top);
+    mag_t top = TopFixed;
+    int unsigned k = 0;
+    for (int unsigned b = 0; b < MagWidth; b++) begin
+      if (TopLive[b]) begin
+        top[b] = packed_top[k];
+        k++;
+      end
+    end
+    return top;
   endfunction
 
   // lanes counted in checks and flips
@@ -225,7 +296,8 @@ module mnc_dec_dp
         shift_early[j*ValueWidth+:ValueWidth] =
           p_rdata[(j/Half)*PSeg+(j%Half)*ValueWidth+:ValueWidth];
       end else if (src_ch_i[j/Half]) begin
-        shift_early[j*ValueWidth+:ValueWidth] = ch_data_i[j*Cfg.ChWidth+:ValueWidth];
+        shift_early[j*ValueWidth+:ValueWidth] =
+          value_t'(channel_t'(ch_data_i[j*Cfg.ChWidth+:Cfg.ChWidth])) <<< Cfg.FracBits;
       end else begin
         shift_early[j*ValueWidth+:ValueWidth] = '0;
       end
@@ -346,8 +418,8 @@ module mnc_dec_dp
       old_mag    = !old_valid_i[j/Half] ? '0 : (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
       read_value = value_t'(shift_data_i[j*ValueWidth+:ValueWidth]);
       // Q for either old sign, the sign chosen last to keep the sign RAM's read off the adders
-      q_plus  = saturate(wide_t'(read_value) - wide_t'({1'b0, old_mag}));
-      q_minus = saturate(wide_t'(read_value) + wide_t'({1'b0, old_mag}));
+      q_plus  = saturate(sum_t'(read_value) - sum_t'({1'b0, old_mag}));
+      q_minus = saturate(sum_t'(read_value) + sum_t'({1'b0, old_mag}));
       q_value_q[j]   <= old_sign ? q_minus : q_plus;
       q_mag_q[j]     <= old_sign ? magnitude(q_minus) : magnitude(q_plus);
       read_sign_q[j] <= read_value[ValueWidth-1];
@@ -572,23 +644,13 @@ module mnc_dec_dp
 
   assign q_par_err_o = q_rpar != q_rdata[QData+:QPar];
 
-  // normalization by alpha of the lane's half and offset by one step, in the cycle of the layer's
-  // last edge
+  // normalization by alpha of the lane's half and the offset, in the cycle of the layer's last edge
   mag_t [ZMax-1:0] norm1;
   mag_t [ZMax-1:0] norm2;
   mag_t [ZMax-1:0] n1_q;
   mag_t [ZMax-1:0] n2_q;
   pos_t [ZMax-1:0] nidx_q;
   logic [ZMax-1:0] nprod_q;
-
-  typedef logic [MagWidth+AlphaWidth:0] scaled_t;
-
-  function automatic mag_t normalize(mag_t mag, logic [AlphaWidth-1:0] alpha);
-    scaled_t scaled;
-    // the offset of one step is taken off the product before the shift, inside the multiplier's sum
-    scaled = scaled_t'(mag) * scaled_t'(alpha) - scaled_t'(16);
-    return scaled[$bits(scaled_t)-1] ? '0 : mag_t'(scaled >> 4);
-  endfunction
 
   // Every candidate minimum is scaled beside the compare, which then only
   // selects, to keep the multiplier off the path into the first write.
@@ -618,16 +680,17 @@ module mnc_dec_dp
   logic [1:0][SignHalfPar-1:0] nprod_par_q;
 
   // largest message of the layer, for the extension check, with a parity bit per half
-  mag_t [1:0] top_now;
-  mag_t [1:0] top_q;
+  // Only its bits that some alpha code can change are stored, so that no flop holds a constant.
+  top_t [1:0] top_now;
+  top_t [1:0] top_q;
   logic [1:0] top_par_q;
   mag_t [1:0] top;
   logic [1:0] top_err;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      top_now[h] = normalize(MagMax, alpha_i[h]);
-      top[h]     = wr_first_i ? top_now[h] : top_q[h];
+      top_now[h] = top_pack(normalize(MagMax, alpha_i[h]));
+      top[h]     = top_unpack(wr_first_i ? top_now[h] : top_q[h]);
     end
   end
 
@@ -740,11 +803,11 @@ module mnc_dec_dp
       value_t q;
       mag_t   mag;
       mag_t   old_mag;
-      wide_t  message_new;
-      wide_t  addend;
-      wide_t  total;
+      sum_t  message_new;
+      sum_t  addend;
+      sum_t  total;
       res_t   residue;
-      wide_t  sum;
+      sum_t  sum;
       logic   before_sign;
       q = value_t'(q_rdata[j*QWidth+:ValueWidth]);
       if (wr_first_i) begin
@@ -765,19 +828,19 @@ module mnc_dec_dp
 
       // Q plus the stored residue is formed beside the new message
       if (wr_residue_i) begin
-        sum = wide_t'(q) + wide_t'(res_t'(res_rdata[(j/Half)*ResSeg+(j%Half)*ResElem+:ResWidth]));
+        sum = sum_t'(q) + sum_t'(res_t'(res_rdata[(j/Half)*ResSeg+(j%Half)*ResElem+:ResWidth]));
       end else begin
-        sum = wide_t'(q);
+        sum = sum_t'(q);
       end
       // the message is added as its ones' complement and a carry, so no negation comes first
-      addend = wide_t'({1'b0, mag}) ^ {$bits(wide_t){sign_new[j]}};
-      total  = sum + addend + wide_t'({1'b0, sign_new[j]});
+      addend = sum_t'({1'b0, mag}) ^ {$bits(sum_t){sign_new[j]}};
+      total  = sum + addend + sum_t'({1'b0, sign_new[j]});
       p_new[j*ValueWidth+:ValueWidth] = saturate(total);
 
       // the lane's check bit is taken from the sum beside the saturation, not after it
-      if (total > wide_t'(ValueMax)) begin
+      if (total > sum_t'(ValueMax)) begin
         p_lane_par[j] = ^value_t'(ValueMax);
-      end else if (total < -wide_t'(ValueMax)) begin
+      end else if (total < -sum_t'(ValueMax)) begin
         p_lane_par[j] = ^value_t'(-ValueMax);
       end else begin
         p_lane_par[j] = ^total[ValueWidth-1:0];
@@ -950,8 +1013,10 @@ module mnc_dec_dp
 
 `ifndef SYNTHESIS
   initial begin
-    assert (Cfg.ChWidth == ValueWidth)
-    else $fatal(1, "channel and P values must have one width");
+    assert (ValueWidth >= Cfg.ChWidth + Cfg.FracBits)
+    else $fatal(1, "P values must hold the scaled channel values");
+    assert (MsgMax > 0 && TopWidth > 0)
+    else $fatal(1, "the offset leaves no message");
     assert (ZMax % 32 == 0)
     else $fatal(1, "parity groups need ZMax to be a multiple of 32");
     assert (CountWidth >= $clog2(Half + 1))
