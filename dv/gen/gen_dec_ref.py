@@ -184,8 +184,9 @@ def stream_timing(stream, iterations, one_half=None, core_end=-1):
     return result
 
 
-# chapter arithmetic; the loss study varies these
-ARITHMETIC = dict(mag=31, soft=127, offset=1, shift=4, codes=None, classes=None)
+# chapter arithmetic; the loss study varies these, and frac is the fractional bits that the decoder
+# adds to a channel-slot value as it reads it
+ARITHMETIC = dict(frac=2, mag=127, soft=511, offset=5, shift=4, codes=None, classes=None)
 
 
 def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
@@ -202,12 +203,15 @@ def block_stream(layers, ch):
 
 
 def decode_batch(layers, ch, zc, alpha, thresh, max_iter, early_term, arith=None):
-    """Blocks (cols, zc, B) decoded side by side, each as the chapter decodes it alone.
+    """Blocks (cols, zc, B) of channel-slot values decoded side by side, each as the chapter
+    decodes it alone.
 
     Blocks are grouped by their active layers, since the read classes follow the stream.
     Returns the iterations, converged flags, failed-check counts per iteration (B, max_iter)
     and the information decisions (K, B).
     """
+    arith = dict(ARITHMETIC, **(arith or {}))
+    ch = ch.astype(np.int64) << arith["frac"]
     blocks = ch.shape[2]
     iters = np.zeros(blocks, dtype=np.int64)
     conv = np.zeros(blocks, dtype=bool)
@@ -219,8 +223,7 @@ def decode_batch(layers, ch, zc, alpha, thresh, max_iter, early_term, arith=None
         groups.setdefault(tuple(block_stream(layers, ch[:, :, b])[1]), []).append(b)
     for order, members in groups.items():
         members = np.array(members)
-        result = decode_group(layers, list(order), ch[:, :, members], zc, alpha, thresh, max_iter, early_term,
-                              dict(ARITHMETIC, **(arith or {})))
+        result = decode_group(layers, list(order), ch[:, :, members], zc, alpha, thresh, max_iter, early_term, arith)
         iters[members], conv[members], fails[members], hard[:, members] = result
     return iters, conv, fails, hard
 

@@ -1,19 +1,26 @@
 // layered min-sum decoder in natural column order, one block or a dual-mode pair
 class mnc_model_dec;
 
+  // arithmetic: fractional bits of the received values, limits of P and of a message magnitude,
+  // and the offset
+  int unsigned     frac_bits;
+  int              soft_sat;
+  int              mag_sat;
+  int              msg_offset;
+
   // soft values and written flags per half
-  byte             v          [2] [  NumColsMax] [ModelZMax];
+  shortint         v          [2] [  NumColsMax] [ModelZMax];
   bit              written    [2] [  NumColsMax];
 
   // the values before the newest write of each column, its residue and its layer step
-  byte             before_v   [2] [  NumColsMax] [ModelZMax];
+  shortint         before_v   [2] [  NumColsMax] [ModelZMax];
   bit              before_w   [2] [  NumColsMax];
-  byte             residue    [2] [  NumColsMax] [ModelZMax];
+  shortint         residue    [2] [  NumColsMax] [ModelZMax];
   int              writer     [2] [  NumColsMax];
 
   // check-node records per half, layer and lane
-  byte             rec_n1     [2] [NumLayersMax] [ModelZMax];
-  byte             rec_n2     [2] [NumLayersMax] [ModelZMax];
+  shortint         rec_n1     [2] [NumLayersMax] [ModelZMax];
+  shortint         rec_n2     [2] [NumLayersMax] [ModelZMax];
   byte             rec_idx    [2] [NumLayersMax] [ModelZMax];
   bit              rec_g      [2] [NumLayersMax] [MaxDegree] [ModelZMax];
 
@@ -47,16 +54,39 @@ class mnc_model_dec;
 
   function new();
     seq = new();
+    set_arith(ModelFracBits, ModelPWidth, ModelMsgMagWidth, ModelMsgOffset);
   endfunction
 
+  // the widths as the configuration struct names them; the stores hold up to 16-bit values
+  function void set_arith(int unsigned frac, int unsigned p_width, int unsigned mag_width,
+                          int unsigned offset);
+    if (frac > 7 || p_width < 2 || p_width > 15 || mag_width < 1 || mag_width > 12) begin
+      $error("model: arithmetic out of range (%0d fractional bits, P %0d bits, magnitude %0d bits)",
+             frac, p_width, mag_width);
+      return;
+    end
+    frac_bits  = frac;
+    soft_sat   = (1 << (p_width - 1)) - 1;
+    mag_sat    = (1 << mag_width) - 1;
+    msg_offset = int'(offset);
+  endfunction
+
+  // largest message magnitude that the α code gives
+  function int top_magnitude(int unsigned alpha);
+    int top;
+    top = ((mag_sat * int'(alpha)) >>> 4) - msg_offset;
+    return (top < 0) ? 0 : top;
+  endfunction
+
+  // an unwritten column reads its channel value scaled by the fractional bits
   function int read(int unsigned h, int unsigned c, int unsigned pos);
     if (written[h][c]) return int'(v[h][c][pos]);
-    return slots[h].value(c, pos);
+    return slots[h].value(c, pos) * (1 << frac_bits);
   endfunction
 
   function int read_before(int unsigned h, int unsigned c, int unsigned pos);
     if (before_w[h][c]) return int'(before_v[h][c][pos]);
-    return slots[h].value(c, pos);
+    return slots[h].value(c, pos) * (1 << frac_bits);
   endfunction
 
   // one layer in one half; step numbers the layers of the stream over the whole decode
@@ -112,8 +142,8 @@ class mnc_model_dec;
 
     for (int unsigned j = 0; j < zc; j++) begin
       // minimum search
-      m1  = MagSat + 1;
-      m2  = MagSat + 1;
+      m1  = mag_sat + 1;
+      m2  = mag_sat + 1;
       idx = 0;
       s   = 1'b0;
       for (int unsigned e = 0; e < d; e++) begin
@@ -126,9 +156,9 @@ class mnc_model_dec;
           old_mag = (e == int'(rec_idx[h][l][j])) ? int'(rec_n2[h][l][j]) : int'(rec_n1[h][l][j]);
           old[e]  = rec_g[h][l][e][j] ? -old_mag : old_mag;
         end
-        q[e] = sat(r[e] - old[e], SoftSat);
+        q[e] = sat(r[e] - old[e], soft_sat);
         mag  = (q[e] < 0) ? -q[e] : q[e];
-        if (mag > MagSat) mag = MagSat;
+        if (mag > mag_sat) mag = mag_sat;
         if (mag < m1) begin
           m2  = m1;
           m1  = mag;
@@ -139,15 +169,14 @@ class mnc_model_dec;
         s ^= sgn(q[e]);
       end
 
-      // normalized and offset by one step
-      n1 = ((m1 * int'(alpha)) >>> 4) - 1;
-      n2 = ((m2 * int'(alpha)) >>> 4) - 1;
+      // normalized and offset
+      n1 = ((m1 * int'(alpha)) >>> 4) - msg_offset;
+      n2 = ((m2 * int'(alpha)) >>> 4) - msg_offset;
       if (n1 < 0) n1 = 0;
       if (n2 < 0) n2 = 0;
 
       // write back, the residue sum saturated once
-      top = ((MagSat * int'(alpha)) >>> 4) - 1;
-      if (top < 0) top = 0;
+      top    = top_magnitude(alpha);
       parity = 1'b0;
       sure   = 1'b0;
       for (int unsigned e = 0; e < d; e++) begin
@@ -155,19 +184,19 @@ class mnc_model_dec;
         msg   = (e == idx) ? n2 : n1;
         if (col[e] >= core_cols && msg == top) sure = 1'b1;
         msg   = g ? -msg : msg;
-        value = sat(q[e] + msg + extra[e], SoftSat);
+        value = sat(q[e] + msg + extra[e], soft_sat);
 
         // a flip is judged against the value the write replaces, which a residue read never saw,
         // and only on core columns, because an extension-parity column has no other check
         if (col[e] < core_cols && sgn(value) != sgn(read(h, col[e], pos[e]))) flipped = 1'b1;
         before_v[h][col[e]][pos[e]] = v[h][col[e]][pos[e]];
-        v[h][col[e]][pos[e]]        = byte'(value);
-        residue[h][col[e]][pos[e]]  = byte'(msg - old[e]);
+        v[h][col[e]][pos[e]]        = shortint'(value);
+        residue[h][col[e]][pos[e]]  = shortint'(msg - old[e]);
         parity ^= sgn(value);
         rec_g[h][l][e][j] = g;
       end
-      rec_n1[h][l][j]  = byte'(n1);
-      rec_n2[h][l][j]  = byte'(n2);
+      rec_n1[h][l][j]  = shortint'(n1);
+      rec_n2[h][l][j]  = shortint'(n2);
       rec_idx[h][l][j] = byte'(idx);
       if (parity) failed++;
       if (parity && !sure) ext_failed = 1'b1;

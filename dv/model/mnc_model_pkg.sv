@@ -4,8 +4,13 @@ package mnc_model_pkg;
 
   localparam int unsigned ModelZMax = MncCfgDefault.ZMax;
   localparam int LlrSat = 31;
-  localparam int SoftSat = 127;
-  localparam int MagSat = 31;
+  localparam int ChSat = 127;
+
+  // decoder arithmetic as shipped, which a decoder instance can be set away from
+  localparam int unsigned ModelFracBits = 2;
+  localparam int unsigned ModelPWidth = 10;
+  localparam int unsigned ModelMsgMagWidth = 7;
+  localparam int unsigned ModelMsgOffset = 5;
   localparam int unsigned MaxDegree = 32;
   localparam int unsigned HarqAlign = 16;
 

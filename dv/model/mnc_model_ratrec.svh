@@ -41,11 +41,11 @@ class mnc_model_ratrec;
     for (int unsigned p = 0; p < blk.e; p++) begin
       index = deinterleave(p, blk.e, blk.qm);
       y = sat(int'(llr[p]), LlrSat);
-      slot.circ[pos[index]] = byte'(sat(int'(slot.circ[pos[index]]) + y, SoftSat));
+      slot.circ[pos[index]] = byte'(sat(int'(slot.circ[pos[index]]) + y, ChSat));
     end
 
     for (int unsigned k = 0; k < blk.n; k++) begin
-      if (blk.is_filler(k)) slot.circ[k] = byte'(SoftSat);
+      if (blk.is_filler(k)) slot.circ[k] = byte'(ChSat);
     end
 
     for (int unsigned k = 0; k < blk.n; k++) begin
