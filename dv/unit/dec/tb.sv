@@ -11,6 +11,12 @@ module tb;
   localparam real TargetBg1 = 395.0;
   localparam real TargetBg2 = 246.0;
 
+  // limits of the arithmetic, with the largest alpha code
+  localparam int VMax = (1 << (Cfg.PWidth - 1)) - 1;
+  localparam int MsgMax = (1 << Cfg.MsgMagWidth) - 1;
+  localparam int LMax = (((MsgMax * 15) >> 4) > int'(Cfg.MsgOffset)) ?
+      ((MsgMax * 15) >> 4) - int'(Cfg.MsgOffset) : 0;
+
   // one decode command: a block, or a pair in dual mode
   class dec_item;
     string         label;
@@ -946,15 +952,18 @@ module tb;
       return 3;
     endfunction
 
+    // random shifts unless one is given for every edge
     static function void add(mnc_model_sched target, bit bg, int unsigned row, int unsigned ext,
-                             int unsigned cols[$]);
+                             int unsigned cols[$], int shift = -1);
       mnc_model_layer  layer;
       mnc_model_edge_t entry;
       layer = target.add_layer(bg, row, degree_class(cols.size()), ext);
       foreach (cols[i]) begin
         entry     = '0;
         entry.col = ColWidth'(cols[i]);
-        for (int s = 0; s < NumLiftSets; s++) entry.shift[s] = ShiftWidth'($urandom_range(383));
+        for (int s = 0; s < NumLiftSets; s++) begin
+          entry.shift[s] = ShiftWidth'((shift < 0) ? $urandom_range(383) : shift);
+        end
         layer.edges.push_back(entry);
       end
     endfunction
@@ -1011,6 +1020,200 @@ module tb;
                       zcs[i], 6, 1'b1, zero_codeword(ModelBg2, zcs[i], 0, n, 0, 0, 2, 20, 6),
                       without(random_slot(ModelBg2, zcs[i], ColsBg2), 16)));
     end
+    drain();
+    sched = saved;
+  endtask
+
+  // BG2 replaced by nine layers with shift 0 on every edge, so that each row decodes a graph of
+  // its own. Layer 1 reads column 2 by residue after layer 0 has written it. Column 3 is read by
+  // layer 0 before layers 4 to 6 turn its sign, so the message of layer 0 to column 2 changes
+  // sign in iteration 2. Column 0 is punctured, which keeps the messages of layer 1 at zero in
+  // iteration 1, and layers 2 and 3 saturate column 2 before iteration 2 reads it.
+  function automatic mnc_model_sched limit_sched();
+    mnc_model_sched target;
+    target = new();
+    foreach (sched.layers[ModelBg1][l]) target.layers[ModelBg1].push_back(sched.layers[ModelBg1][l]);
+    layer_builder::add(target, ModelBg2, 0, NoExtCol, '{2, 3, 4}, 0);
+    layer_builder::add(target, ModelBg2, 1, NoExtCol, '{2, 0, 5}, 0);
+    layer_builder::add(target, ModelBg2, 2, NoExtCol, '{2, 6, 7}, 0);
+    layer_builder::add(target, ModelBg2, 3, NoExtCol, '{2, 8, 9}, 0);
+    layer_builder::add(target, ModelBg2, 4, 14, '{3, 10, 11, 14}, 0);
+    layer_builder::add(target, ModelBg2, 5, 15, '{3, 12, 13, 15}, 0);
+    layer_builder::add(target, ModelBg2, 6, 16, '{3, 6, 8, 16}, 0);
+    layer_builder::add(target, ModelBg2, 7, 17, '{0, 10, 12, 17}, 0);
+    layer_builder::add(target, ModelBg2, 8, 18, '{0, 11, 13, 18}, 0);
+    return target;
+  endfunction
+
+  // Four row designs repeat over the lanes: the write-by-residue sum at its positive and its
+  // negative limit, and the residue at either limit deciding the sign of the written value.
+  // The values were chosen with dv/gen/limit_lanes.py.
+  function automatic mnc_model_slot limit_slot(int unsigned zc, int unsigned first_pattern);
+    mnc_model_slot slot;
+    byte           positive[19];
+    byte           negative[19];
+    int unsigned   pattern;
+    positive = '{0, 0, 127, 40, -127, 127, 127, 127, 127, 127, 127, 127, 127, 127, -127, -127, -127,
+                 127, 127};
+    negative = positive;
+    negative[2] = -127;
+    negative[4] = 127;
+    negative[5] = -127;
+    negative[7] = -127;
+    negative[9] = -127;
+    slot = new(zc);
+    for (int unsigned j = 0; j < zc; j++) begin
+      pattern = (j + first_pattern) % 4;
+      for (int unsigned c = 2; c < 19; c++) begin
+        slot.ch[c][j] = pattern[0] ? negative[c] : positive[c];
+      end
+      if (pattern == 2) slot.ch[2][j] = -8'sd70;
+      if (pattern == 3) slot.ch[2][j] = 8'sd70;
+    end
+    return slot;
+  endfunction
+
+  function automatic mnc_ctrl_t largest_alpha();
+    mnc_ctrl_t value;
+    value = mnc_model_case::default_ctrl();
+    for (int d = 0; d < NumDegClasses; d++) begin
+      for (int b = 0; b < NumAlphaBins; b++) value.alpha[d][b] = 4'd15;
+    end
+    return value;
+  endfunction
+
+  // message of edge e of layer l to row j, from the model's record
+  function automatic int record_message(int unsigned h, int unsigned l, int unsigned e,
+                                        int unsigned j);
+    int magnitude;
+    magnitude = (e == int'(model.rec_idx[h][l][j])) ? int'(model.rec_n2[h][l][j])
+        : int'(model.rec_n1[h][l][j]);
+    return model.rec_g[h][l][e][j] ? -magnitude : magnitude;
+  endfunction
+
+  // The model decodes iteration 1 alone and then both iterations. The residue of layer 0 to
+  // column 2 in iteration 2 is the change of its message between the two records, and the sum
+  // that layer 1 writes is formed from column 2 after iteration 1 (the value before the write
+  // of layer 0) and the two messages of layer 1. Both must reach their limits in both signs.
+  task automatic run_limit(int unsigned zc, bit dual);
+    mnc_model_slot low;
+    mnc_model_slot high;
+    dec_item       item;
+    int            old_a   [2] [ModelZMax];
+    int            old_b   [2] [ModelZMax];
+    int            first   [2] [ModelZMax];
+    int            residue;
+    int            sum;
+    int            extreme [4];
+    string         label;
+    low   = limit_slot(zc, 0);
+    high  = dual ? limit_slot(zc, 1) : null;
+    label = $sformatf("limits Zc %0d%s", zc, dual ? " pair" : "");
+    model.decode_pair(sched, low, high, ModelBg2, zc, ctrl, 1, 1'b0);
+    for (int unsigned h = 0; h < (dual ? 2 : 1); h++) begin
+      for (int unsigned j = 0; j < zc; j++) begin
+        old_a[h][j] = record_message(h, 0, 0, j);
+        old_b[h][j] = record_message(h, 1, 0, j);
+        first[h][j] = int'(model.v[h][2][j]);
+      end
+    end
+    item = make_item(label, ModelBg2, zc, 2, 1'b0, low, high);
+    if (model.seq.kind[model.seq.edges+3] != ReadResidue) begin
+      $error("%s: the model reads column 2 in layer 1 of iteration 2 as %s, not by residue", label,
+             model.seq.kind[model.seq.edges+3].name());
+      errors++;
+    end
+    extreme = '{0, 0, 0, 0};
+    for (int unsigned h = 0; h < (dual ? 2 : 1); h++) begin
+      for (int unsigned j = 0; j < zc; j++) begin
+        residue = record_message(h, 0, 0, j) - old_a[h][j];
+        sum = sat(first[h][j] - old_b[h][j], VMax) + record_message(h, 1, 0, j) + residue;
+        if (residue < extreme[0]) extreme[0] = residue;
+        if (residue > extreme[1]) extreme[1] = residue;
+        if (sum < extreme[2]) extreme[2] = sum;
+        if (sum > extreme[3]) extreme[3] = sum;
+      end
+    end
+    $display("%s: model residue %0d to %0d (limit %0d), write-by-residue sum %0d to %0d (limit %0d)",
+             label, extreme[0], extreme[1], 2 * LMax, extreme[2], extreme[3], VMax + 3 * LMax);
+    if (extreme[0] != -2 * LMax || extreme[1] != 2 * LMax || extreme[2] != -(VMax + 3 * LMax)
+        || extreme[3] != VMax + 3 * LMax) begin
+      $error("%s: the model does not reach the residue and write-sum limits", label);
+      errors++;
+    end
+    issue(item);
+    issue(make_item($sformatf("%s, 5 iterations", label), ModelBg2, zc, 5, 1'b0, low, high));
+  endtask
+
+  // columns of the decoded block at the limit of P, as -1, 0 or 1
+  function automatic void saturated_columns(bit bg, int unsigned zc,
+                                            output int count[2], ref byte at_limit[NumColsMax][ModelZMax]);
+    int value;
+    count = '{0, 0};
+    for (int unsigned c = 0; c < bg_cols(bg); c++) begin
+      for (int unsigned j = 0; j < zc; j++) begin
+        value = model.written[0][c] ? int'(model.v[0][c][j]) : 0;
+        at_limit[c][j] = (value == VMax) ? 8'sd1 : (value == -VMax) ? -8'sd1 : 8'sd0;
+        if (value == VMax) count[0]++;
+        if (value == -VMax) count[1]++;
+      end
+    end
+  endfunction
+
+  // P reaches both of its limits and stays there from iteration 3 to 4, on channel values of
+  // the largest magnitude, of random sign or mostly positive
+  task automatic run_saturation(bit bg, int unsigned zc, bit mostly);
+    mnc_model_slot slot;
+    dec_item       item;
+    string         label;
+    byte           third  [NumColsMax] [ModelZMax];
+    byte           fourth [NumColsMax] [ModelZMax];
+    int            count  [2];
+    int            held   [2];
+    slot = new(zc);
+    for (int unsigned c = 2; c < bg_cols(bg); c++) begin
+      for (int unsigned j = 0; j < zc; j++) begin
+        slot.ch[c][j] = ($urandom_range(5) < (mostly ? 5 : 3)) ? 8'sd127 : -8'sd127;
+      end
+    end
+    label = $sformatf("BG%0d Zc %0d P at both limits, %s", bg + 1, zc,
+                      mostly ? "one in six at -127" : "random signs at 127");
+    model.decode_pair(sched, slot, null, bg, zc, ctrl, 3, 1'b0);
+    saturated_columns(bg, zc, count, third);
+    item = make_item(label, bg, zc, 4, 1'b0, slot);
+    saturated_columns(bg, zc, count, fourth);
+    held = '{0, 0};
+    for (int unsigned c = 0; c < bg_cols(bg); c++) begin
+      for (int unsigned j = 0; j < zc; j++) begin
+        if (third[c][j] == 1 && fourth[c][j] == 1) held[0]++;
+        if (third[c][j] == -1 && fourth[c][j] == -1) held[1]++;
+      end
+    end
+    $display("%s: model P at %0d in %0d values, at -%0d in %0d, held from iteration 3 in %0d and %0d",
+             label, VMax, count[0], VMax, count[1], held[0], held[1]);
+    if (held[0] == 0 || held[1] == 0) begin
+      $error("%s: the model does not hold P at both limits", label);
+      errors++;
+    end
+    issue(item);
+  endtask
+
+  task automatic run_limits();
+    mnc_model_sched saved;
+    set_ctrl(largest_alpha());
+    run_saturation(ModelBg1, 384, 1'b0);
+    run_saturation(ModelBg2, 52, 1'b0);
+    run_saturation(ModelBg1, 64, 1'b1);
+    run_saturation(ModelBg2, 384, 1'b1);
+    set_ctrl(mnc_model_case::default_ctrl());
+    run_saturation(ModelBg1, 384, 1'b0);
+    drain();
+    set_ctrl(largest_alpha());
+    saved = sched;
+    sched = limit_sched();
+    run_limit(4, 1'b0);
+    run_limit(384, 1'b0);
+    run_limit(192, 1'b1);
     drain();
     sched = saved;
   endtask
@@ -1530,6 +1733,14 @@ module tb;
       run_upsets();
       run_fifo_upsets();
       if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
+      $display("PASS dec");
+      $finish;
+    end
+
+    if ($test$plusargs("limits")) begin
+      run_limits();
+      if (errors != 0) $fatal(1, "%0d errors, %0d blocks checked", errors, blocks_checked);
+      $display("%0d blocks checked", blocks_checked);
       $display("PASS dec");
       $finish;
     end
