@@ -11,12 +11,6 @@ module tb;
   localparam real TargetBg1 = 395.0;
   localparam real TargetBg2 = 246.0;
 
-  // limits of the arithmetic, with the largest alpha code
-  localparam int VMax = (1 << (Cfg.PWidth - 1)) - 1;
-  localparam int MsgMax = (1 << Cfg.MsgMagWidth) - 1;
-  localparam int LMax = (((MsgMax * 15) >> 4) > int'(Cfg.MsgOffset)) ?
-      ((MsgMax * 15) >> 4) - int'(Cfg.MsgOffset) : 0;
-
   // one decode command: a block, or a pair in dual mode
   class dec_item;
     string         label;
@@ -1032,7 +1026,7 @@ module tb;
   function automatic mnc_model_sched limit_sched();
     mnc_model_sched target;
     target = new();
-    foreach (sched.layers[ModelBg1][l]) target.layers[ModelBg1].push_back(sched.layers[ModelBg1][l]);
+    target.layers[ModelBg1] = sched.layers[ModelBg1];
     layer_builder::add(target, ModelBg2, 0, NoExtCol, '{2, 3, 4}, 0);
     layer_builder::add(target, ModelBg2, 1, NoExtCol, '{2, 0, 5}, 0);
     layer_builder::add(target, ModelBg2, 2, NoExtCol, '{2, 6, 7}, 0);
@@ -1105,7 +1099,9 @@ module tb;
     int            residue;
     int            sum;
     int            extreme [4];
+    int            limit   [2];
     string         label;
+    limit = '{2 * model.top_magnitude(15), model.soft_sat + 3 * model.top_magnitude(15)};
     low   = limit_slot(zc, 0);
     high  = dual ? limit_slot(zc, 1) : null;
     label = $sformatf("limits Zc %0d%s", zc, dual ? " pair" : "");
@@ -1127,17 +1123,19 @@ module tb;
     for (int unsigned h = 0; h < (dual ? 2 : 1); h++) begin
       for (int unsigned j = 0; j < zc; j++) begin
         residue = record_message(h, 0, 0, j) - old_a[h][j];
-        sum = sat(first[h][j] - old_b[h][j], VMax) + record_message(h, 1, 0, j) + residue;
+        sum = sat(first[h][j] - old_b[h][j], model.soft_sat) + record_message(h, 1, 0, j)
+            + residue;
         if (residue < extreme[0]) extreme[0] = residue;
         if (residue > extreme[1]) extreme[1] = residue;
         if (sum < extreme[2]) extreme[2] = sum;
         if (sum > extreme[3]) extreme[3] = sum;
       end
     end
-    $display("%s: model residue %0d to %0d (limit %0d), write-by-residue sum %0d to %0d (limit %0d)",
-             label, extreme[0], extreme[1], 2 * LMax, extreme[2], extreme[3], VMax + 3 * LMax);
-    if (extreme[0] != -2 * LMax || extreme[1] != 2 * LMax || extreme[2] != -(VMax + 3 * LMax)
-        || extreme[3] != VMax + 3 * LMax) begin
+    $display("%s: model residue %0d to %0d, limit %0d", label, extreme[0], extreme[1], limit[0]);
+    $display("%s: model write-by-residue sum %0d to %0d, limit %0d", label, extreme[2], extreme[3],
+             limit[1]);
+    if (extreme[0] != -limit[0] || extreme[1] != limit[0] || extreme[2] != -limit[1]
+        || extreme[3] != limit[1]) begin
       $error("%s: the model does not reach the residue and write-sum limits", label);
       errors++;
     end
@@ -1146,16 +1144,18 @@ module tb;
   endtask
 
   // columns of the decoded block at the limit of P, as -1, 0 or 1
-  function automatic void saturated_columns(bit bg, int unsigned zc,
-                                            output int count[2], ref byte at_limit[NumColsMax][ModelZMax]);
+  function automatic void saturated_columns(bit bg, int unsigned zc, output int count[2],
+                                            ref byte at_limit[NumColsMax][ModelZMax]);
     int value;
     count = '{0, 0};
     for (int unsigned c = 0; c < bg_cols(bg); c++) begin
       for (int unsigned j = 0; j < zc; j++) begin
         value = model.written[0][c] ? int'(model.v[0][c][j]) : 0;
-        at_limit[c][j] = (value == VMax) ? 8'sd1 : (value == -VMax) ? -8'sd1 : 8'sd0;
-        if (value == VMax) count[0]++;
-        if (value == -VMax) count[1]++;
+        at_limit[c][j] = 8'sd0;
+        if (value == model.soft_sat) at_limit[c][j] = 8'sd1;
+        if (value == -model.soft_sat) at_limit[c][j] = -8'sd1;
+        if (value == model.soft_sat) count[0]++;
+        if (value == -model.soft_sat) count[1]++;
       end
     end
   endfunction
@@ -1189,8 +1189,8 @@ module tb;
         if (third[c][j] == -1 && fourth[c][j] == -1) held[1]++;
       end
     end
-    $display("%s: model P at %0d in %0d values, at -%0d in %0d, held from iteration 3 in %0d and %0d",
-             label, VMax, count[0], VMax, count[1], held[0], held[1]);
+    $display("%s: model P at %0d in %0d values, at -%0d in %0d, held from iteration 3 in %0d, %0d",
+             label, model.soft_sat, count[0], model.soft_sat, count[1], held[0], held[1]);
     if (held[0] == 0 || held[1] == 0) begin
       $error("%s: the model does not hold P at both limits", label);
       errors++;
