@@ -366,6 +366,9 @@ upset_judge_retried    a BG1 Zc 24 job (C = 2) under RETRY_LIMIT 0, run three ti
 fillers_qm             K' < K at every Qm (1, 2, 4, 6, 8) on both base graphs,          pass
                        repetition at Qm 1, 4 and 8, rv2 with a limited Ncb at Qm 2 and
                        6, and a C = 2 job at Qm 6 with unequal E
+fillers_limit          fillers at the largest channel value beside saturated and        pending
+                       noisy values, the cases of ``dv/tests/cases/limits`` (see
+                       Limits of the decoder arithmetic)
 harq_after_fail        a C = 2 store job whose random LLRs fail its CRCs, then an rv2   pass
                        combine and store job onto its regions, then an rv3 combine job
                        onto the sum: output and regions equal to the model
@@ -499,6 +502,59 @@ upset_fifo_sched       the same for the FIFOs of both copies of the decoder's sc
 
 The throughput and iteration tests fail when a figure misses its target
 or was not taken (see Measured figures).
+
+Limits of the decoder arithmetic
+--------------------------------
+
+Two tests drive the decoder's arithmetic to the limits given in the decoder
+arithmetic chapter, bit-exact against the model: ``dec@limits`` in the
+decoder unit testbench (``dv/unit/dec/tb.f``, ``+limits``) and
+``fillers_limit`` at the top level (``+test=cases`` on the folder
+``dv/tests/cases/limits``). The decoded values are compared through the hard
+decisions, the iteration counts and the convergence flags. Each run of
+``dec@limits`` prints the extremes that the model reached, and it fails when
+a limit is not reached in both signs, so that a change of the stimulus or of
+the arithmetic cannot leave the test passing without reaching the limits.
+
+======================== ============================================================ =======
+test                     what it checks                                               status
+======================== ============================================================ =======
+``dec@limits``, P        channel values of magnitude 127 with random signs (BG1 Zc    pending
+                         384, BG2 Zc 52) and with one in six negative (BG1 Zc 64, BG2
+                         Zc 384), 4 iterations, with the α code 15 in every class and
+                         bin and with the reset codes. The model must hold ``P`` at
+                         ``+V_max`` and at ``-V_max`` in some values from the end of
+                         iteration 3 to the end of iteration 4
+``dec@limits``, residue  BG2 replaced by nine layers with shift 0 on every edge, so   pending
+                         that each row decodes a small graph of its own, and the α
+                         code 15 in every class and bin. Layer 1 reads column 2 by
+                         residue behind the write of layer 0. In iteration 2 the
+                         message of layer 0 to column 2 turns from ``-L_max`` to
+                         ``+L_max`` or back, because layers 4 to 6 have turned the
+                         sign of column 3 after layer 0 read it, and column 2 is
+                         saturated before layer 0 reads it, so the residue is ``±2
+                         L_max`` and layer 1 writes ``±(V_max + 3 L_max)``. In two of
+                         the four row patterns the residue decides the sign of the
+                         written value. Zc 4, Zc 384 and a Zc 192 pair, each with 2
+                         and 5 iterations. The residue and the sum are formed from
+                         the model's records after iteration 1 and after iteration 2
+                         and must reach ``±228`` and ``±853``
+``fillers_limit``        BG2 Zc 20 (QPSK) and Zc 28 (256QAM, rv2, Ncb 1300) whose      pending
+                         columns 6 to 9 hold fillers only, and BG1 Zc 48 (16QAM)
+                         with 40 fillers, each received four to five times at high
+                         SNR, so that every other channel value is at or near ±127
+                         and ``P`` saturates in the first iteration. BG2 Zc 13 has
+                         the same filler columns beside noisy values (Es/N0 -1 dB),
+                         which take 10 iterations. Every filler reads as 508 in the
+                         decoder
+======================== ============================================================ =======
+
+The row patterns of ``dec@limits`` were chosen with ``dv/gen/limit_lanes.py``,
+which traces one row of the nine layers by the rules of the arithmetic
+chapter and prints every residue read. With the residue stored in 8 bits
+instead of 9, or the write sum formed in 10 bits instead of 11, the traced
+rows end with a different sign in column 2, and with the 10-bit sum in six
+other information columns too, so such a fault shows in the hard decisions.
 
 Codec build
 -----------
