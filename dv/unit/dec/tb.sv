@@ -1198,6 +1198,76 @@ module tb;
     issue(item);
   endtask
 
+  // bits of the largest-message register seen at 0 and at 1 where an extension-parity column is
+  // written in both halves after the layer's first write, which is where its check reads it
+  bit          largest_watch;
+  logic [63:0] largest_ones;
+  logic [63:0] largest_zeros;
+
+  always @(posedge clk) begin
+    if (largest_watch && u_dut.u_dp.wr_valid_i && !u_dut.u_dp.wr_first_i && u_dut.u_dp.wr_ext_i
+        && u_dut.u_dp.wr_we_i == 2'b11) begin
+      largest_ones  |= 64'(u_dut.u_dp.top_q);
+      largest_zeros |= ~64'(u_dut.u_dp.top_q);
+    end
+  end
+
+  function automatic mnc_ctrl_t every_alpha(int unsigned code);
+    mnc_ctrl_t value;
+    value = mnc_model_case::default_ctrl();
+    for (int d = 0; d < NumDegClasses; d++) begin
+      for (int b = 0; b < NumAlphaBins; b++) value.alpha[d][b] = 4'(code);
+    end
+    return value;
+  endfunction
+
+  // Every alpha code in turn, with pairs of both base graphs. Code 0 makes every message and the
+  // largest message zero, so every lane of an extension layer is settled and a block whose
+  // only wrong sign is on an extension-parity column converges in iteration 1. A bit of the register that
+  // holds one value under every code is reported, because it carries nothing.
+  task automatic run_alpha_codes();
+    mnc_model_slot slot;
+    int unsigned   width;
+    int unsigned   dead;
+    width = $bits(u_dut.u_dp.top_q);
+    largest_ones  = '0;
+    largest_zeros = '0;
+    for (int unsigned code = 0; code < 16; code++) begin
+      set_ctrl(every_alpha(code));
+      largest_watch = 1'b1;
+      issue(make_item($sformatf("alpha code %0d, BG2 Zc 16 pair", code), ModelBg2, 16, 3, 1'b0,
+                      zero_codeword(ModelBg2, 16, 0, 800, 0, 0, 2, 8, 6),
+                      zero_codeword(ModelBg2, 16, 0, 600, 0, 0, 2, 6, 6)));
+      issue(make_item($sformatf("alpha code %0d, BG1 Zc 24 pair", code), ModelBg1, 24, 3, 1'b0,
+                      zero_codeword(ModelBg1, 24, 0, 1584, 0, 0, 2, 8, 6),
+                      random_slot(ModelBg1, 24, ColsBg1)));
+      slot = zero_codeword(ModelBg2, 52, 0, 2600, 0, 0, 2, 24, 4);
+      slot.ch[30][7] = -8'sd127;
+      issue(make_item($sformatf("alpha code %0d, BG2 Zc 52, column 30 lane 7 at -127", code),
+                      ModelBg2, 52, 6, 1'b1, slot));
+      drain();
+      largest_watch = 1'b0;
+      if (code == 0 && (!model.converged || model.iters != 1)) begin
+        $error("alpha code 0: the model took %0d iterations, converged %0d, expected 1 and 1",
+               model.iters, model.converged);
+        errors++;
+      end
+    end
+    dead = 0;
+    for (int unsigned b = 0; b < width; b++) begin
+      if (!largest_ones[b] || !largest_zeros[b]) begin
+        $display("largest message register bit %0d of %0d: always %0d", b, width, largest_ones[b]);
+        dead++;
+      end
+    end
+    $display("largest message register: %0d bits, %0d of them constant under alpha codes 0 to 15",
+             width, dead);
+    if (dead != 0) begin
+      $error("the largest message register holds %0d constant bits", dead);
+      errors++;
+    end
+  endtask
+
   task automatic run_limits();
     mnc_model_sched saved;
     set_ctrl(largest_alpha());
@@ -1216,6 +1286,7 @@ module tb;
     run_limit(192, 1'b1);
     drain();
     sched = saved;
+    run_alpha_codes();
   endtask
 
   // every path is seen in full mode, and in dual mode also a residue read of a half whose
@@ -1704,6 +1775,7 @@ module tb;
     path_seen          = '{default: '{default: 0}};
     paths_compared     = 0;
     fault_window       = 1'b0;
+    largest_watch      = 1'b0;
     tmr_events         = 0;
     more_uncorrectable = 0;
     cmd_valid          = 1'b0;
