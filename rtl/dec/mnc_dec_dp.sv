@@ -47,6 +47,7 @@ module mnc_dec_dp
   // normalization
   input  logic                           norm_i,
   input  logic [1:0][AlphaWidth-1:0]     alpha_i,
+  input  logic [1:0][AlphaWidth-1:0]     alpha_next_i,
   input  logic [1:0]                     rec_we_i,
   input  logic [LayerWidth-1:0]          rec_wr_layer_i,
   // write
@@ -135,13 +136,36 @@ module mnc_dec_dp
     return value_t'(x);
   endfunction
 
-  function automatic sum_t message(logic sign, mag_t mag);
-    return sign ? -sum_t'({1'b0, mag}) : sum_t'({1'b0, mag});
-  endfunction
-
   function automatic mag_t magnitude(value_t x);
     sum_t size = x[ValueWidth-1] ? -sum_t'(x) : sum_t'(x);
     return (size > sum_t'(MagMax)) ? MagMax : mag_t'(size);
+  endfunction
+
+  // min(|x|, M) of an unsaturated sum, which equals the magnitude of the saturated value because
+  // M is below the saturation limit
+  function automatic mag_t limit(sum_t x);
+    sum_t flipped;
+    logic big;
+    mag_t low;
+    flipped = x[SumWidth-1] ? ~x : x;
+    if (x[SumWidth-1]) begin
+      big = flipped >= sum_t'(MagMax);
+      low = mag_t'(flipped) + mag_t'(1);
+    end else begin
+      big = flipped > sum_t'(MagMax);
+      low = mag_t'(flipped);
+    end
+    return big ? MagMax : low;
+  endfunction
+
+  // parity of the saturated value, taken from the sum beside the saturation
+  function automatic logic saturated_parity(sum_t x);
+    if (x > sum_t'(ValueMax)) begin
+      return ^value_t'(ValueMax);
+    end else if (x < -sum_t'(ValueMax)) begin
+      return ^value_t'(-ValueMax);
+    end
+    return ^x[ValueWidth-1:0];
   endfunction
 
   // the offset is taken off the product before the shift, inside the multiplier's sum
@@ -414,17 +438,21 @@ module mnc_dec_dp
       mag_t   old_mag;
       value_t read_value;
       value_t q_plus, q_minus;
+      sum_t   sum_plus, sum_minus;
       old_sign   = old_valid_i[j/Half] && sign_rdata[(j/Half)*SignSeg+(j%Half)];
       old_mag    = !old_valid_i[j/Half] ? '0 : (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
       read_value = value_t'(shift_data_i[j*ValueWidth+:ValueWidth]);
       // Q for either old sign, the sign chosen last to keep the sign RAM's read off the adders
-      q_plus  = saturate(sum_t'(read_value) - sum_t'({1'b0, old_mag}));
-      q_minus = saturate(sum_t'(read_value) + sum_t'({1'b0, old_mag}));
+      sum_plus  = sum_t'(read_value) - sum_t'({1'b0, old_mag});
+      sum_minus = sum_t'(read_value) + sum_t'({1'b0, old_mag});
+      q_plus    = saturate(sum_plus);
+      q_minus   = saturate(sum_minus);
       q_value_q[j]   <= old_sign ? q_minus : q_plus;
-      q_mag_q[j]     <= old_sign ? magnitude(q_minus) : magnitude(q_plus);
+      q_mag_q[j]     <= old_sign ? limit(sum_minus) : limit(sum_plus);
       read_sign_q[j] <= read_value[ValueWidth-1];
       old_sign_q[j]  <= old_sign;
-      q_par_q[j]     <= read_value[ValueWidth-1] ^ old_sign ^ (old_sign ? ^q_minus : ^q_plus);
+      q_par_q[j]     <= read_value[ValueWidth-1] ^ old_sign
+                        ^ (old_sign ? saturated_parity(sum_minus) : saturated_parity(sum_plus));
     end
   end
 
@@ -644,6 +672,56 @@ module mnc_dec_dp
 
   assign q_par_err_o = q_rpar != q_rdata[QData+:QPar];
 
+  // The running minima are scaled a cycle ahead, with the alpha that the block state takes in the
+  // same cycle, so that only the last edge's |Q| is scaled on the path into the first write. The
+  // scaled minima carry a parity bit per eight lanes, checked where the normalization uses them.
+  localparam int unsigned ScaledLanes = 8;
+  localparam int unsigned NumScaledPar = ZMax / ScaledLanes;
+
+  mag_t [ZMax-1:0]              scaled_min1_q;
+  mag_t [ZMax-1:0]              scaled_min2_q;
+  mag_t [ZMax-1:0]              scaled_min1;
+  mag_t [ZMax-1:0]              scaled_min2;
+  logic [ZMax*2*MagWidth-1:0]   scaled_word;
+  logic [ZMax*2*MagWidth-1:0]   scaled_word_q;
+  logic [NumScaledPar-1:0]      scaled_par;
+  logic [NumScaledPar-1:0]      scaled_par_q;
+  logic [NumScaledPar-1:0]      scaled_par_now;
+  logic                         scaled_err;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ZMax; j++) begin
+      scaled_min1[j] = normalize(cnu_valid_i ? min1_next[j] : min1_q[j], alpha_next_i[j/Half]);
+      scaled_min2[j] = normalize(cnu_valid_i ? min2_next[j] : min2_q[j], alpha_next_i[j/Half]);
+      scaled_word[j*2*MagWidth+:2*MagWidth]   = {scaled_min2[j], scaled_min1[j]};
+      scaled_word_q[j*2*MagWidth+:2*MagWidth] = {scaled_min2_q[j], scaled_min1_q[j]};
+    end
+  end
+
+  mnc_dec_parity #(
+    .Width     (ZMax * 2 * MagWidth),
+    .GroupWidth(ScaledLanes * 2 * MagWidth)
+  ) u_scaled_par (
+    .data_i  (scaled_word),
+    .parity_o(scaled_par)
+  );
+
+  mnc_dec_parity #(
+    .Width     (ZMax * 2 * MagWidth),
+    .GroupWidth(ScaledLanes * 2 * MagWidth)
+  ) u_scaled_par_now (
+    .data_i  (scaled_word_q),
+    .parity_o(scaled_par_now)
+  );
+
+  always_ff @(posedge clk_i) begin
+    scaled_min1_q <= scaled_min1;
+    scaled_min2_q <= scaled_min2;
+    scaled_par_q  <= scaled_par;
+  end
+
+  assign scaled_err = norm_i && scaled_par_now != scaled_par_q;
+
   // normalization by alpha of the lane's half and the offset, in the cycle of the layer's last edge
   mag_t [ZMax-1:0] norm1;
   mag_t [ZMax-1:0] norm2;
@@ -660,8 +738,8 @@ module mnc_dec_dp
       mag_t norm_min1;
       mag_t norm_min2;
       norm_q    = normalize(q_mag_q[j], alpha_i[j/Half]);
-      norm_min1 = normalize(min1_q[j], alpha_i[j/Half]);
-      norm_min2 = normalize(min2_q[j], alpha_i[j/Half]);
+      norm_min1 = scaled_min1_q[j];
+      norm_min2 = scaled_min2_q[j];
       if (cnu_first_i) begin
         norm1[j] = norm_q;
         norm2[j] = normalize(MagMax, alpha_i[j/Half]);
@@ -803,11 +881,11 @@ module mnc_dec_dp
       value_t q;
       mag_t   mag;
       mag_t   old_mag;
-      sum_t  message_new;
-      sum_t  addend;
-      sum_t  total;
+      sum_t   addend;
+      sum_t   total;
+      sum_t   old_negated;
       res_t   residue;
-      sum_t  sum;
+      sum_t   sum;
       logic   before_sign;
       q = value_t'(q_rdata[j*QWidth+:ValueWidth]);
       if (wr_first_i) begin
@@ -824,7 +902,6 @@ module mnc_dec_dp
       mag         = (idx == wr_pos_i) ? n2 : n1;
       sign_new[j] = prod ^ q[ValueWidth-1];
       sure[j]     = wr_ext_i && mag == top[j/Half];
-      message_new = message(sign_new[j], mag);
 
       // Q plus the stored residue is formed beside the new message
       if (wr_residue_i) begin
@@ -838,19 +915,14 @@ module mnc_dec_dp
       p_new[j*ValueWidth+:ValueWidth] = saturate(total);
 
       // the lane's check bit is taken from the sum beside the saturation, not after it
-      if (total > sum_t'(ValueMax)) begin
-        p_lane_par[j] = ^value_t'(ValueMax);
-      end else if (total < -sum_t'(ValueMax)) begin
-        p_lane_par[j] = ^value_t'(-ValueMax);
-      end else begin
-        p_lane_par[j] = ^total[ValueWidth-1:0];
-      end
+      p_lane_par[j] = saturated_parity(total);
       new_sign[j] = p_new[j*ValueWidth+ValueWidth-1];
 
       // residue of this write and the sign it writes, for a read that went ahead of it, zero
       // in a masked half
-      old_mag = (hold_idx_q[j] == wr_pos_i) ? hold_n2_q[j] : hold_n1_q[j];
-      residue = res_t'(message_new - message(q_rdata[j*QWidth+ValueWidth], old_mag));
+      old_mag     = (hold_idx_q[j] == wr_pos_i) ? hold_n2_q[j] : hold_n1_q[j];
+      old_negated = q_rdata[j*QWidth+ValueWidth] ? sum_t'({1'b0, old_mag}) : -sum_t'({1'b0, old_mag});
+      residue     = res_t'(addend + old_negated + sum_t'({1'b0, sign_new[j]}));
       res_new[(j/Half)*ResHalfData+(j%Half)*ResElem+:ResElem] =
           wr_we_i[j/Half] ? {new_sign[j], residue} : '0;
 
@@ -1007,7 +1079,7 @@ module mnc_dec_dp
     end else begin
       check_err_o <= fwd_err != '0 || hold_err != '0 || n_err != '0 || cnu_err != '0
                   || q_err || res_wrote_err || res_shift_err || res_ctl_err || read_shift_err
-                  || top_err != '0 || row_err;
+                  || top_err != '0 || row_err || scaled_err;
     end
   end
 
