@@ -70,7 +70,6 @@ module mnc_dec
   logic [QAddrWidth-1:0]      q_push_addr;
   logic                       norm;
   logic [1:0][AlphaWidth-1:0] alpha;
-  logic [1:0][AlphaWidth-1:0] alpha_next;
   logic [1:0]                 rec_we;
   logic [LayerWidth-1:0]      rec_wr_layer;
   logic                       q_pop;
@@ -161,7 +160,6 @@ module mnc_dec
     .q_push_addr_o     (q_push_addr),
     .norm_o            (norm),
     .alpha_o           (alpha),
-    .alpha_next_o      (alpha_next),
     .rec_we_o          (rec_we),
     .rec_wr_layer_o    (rec_wr_layer),
     .q_pop_o           (q_pop),
@@ -224,7 +222,6 @@ module mnc_dec
     .q_push_addr_i (q_push_addr),
     .norm_i        (norm),
     .alpha_i       (alpha),
-    .alpha_next_i  (alpha_next),
     .rec_we_i      (rec_we),
     .rec_wr_layer_i(rec_wr_layer),
     .q_pop_i       (q_pop),

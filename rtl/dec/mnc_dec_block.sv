@@ -41,8 +41,7 @@ module mnc_dec_block
   input  logic                        alpha_set_i,
   input  logic [1:0]                  alpha_class_i,
   input  logic [1:0][1:0]             bin_next_i,
-  output logic [1:0][AlphaWidth-1:0]  alpha_o,
-  output logic [1:0][AlphaWidth-1:0]  alpha_next_o
+  output logic [1:0][AlphaWidth-1:0]  alpha_o
 );
 
   // block state, triplicated because the done record is read from it
@@ -84,8 +83,7 @@ module mnc_dec_block
   assign cmd_o   = cmd_q;
   assign now_o   = ctl_q.now;
   assign start_o = block_start;
-  assign alpha_o      = ctl_q.alpha;
-  assign alpha_next_o = ctl_d.alpha;
+  assign alpha_o = ctl_q.alpha;
 
   // block command
   logic cmd_fire;

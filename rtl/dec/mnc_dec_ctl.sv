@@ -71,7 +71,6 @@ module mnc_dec_ctl
   output logic [QAddrWidth-1:0]           q_push_addr_o,
   output logic                            norm_o,
   output logic [1:0][AlphaWidth-1:0]      alpha_o,
-  output logic [1:0][AlphaWidth-1:0]      alpha_next_o,
   output logic [1:0]                      rec_we_o,
   output logic [LayerWidth-1:0]           rec_wr_layer_o,
   output logic                            q_pop_o,
@@ -528,8 +527,7 @@ module mnc_dec_ctl
     .alpha_set_i      (s3_edge && s3_q.last),
     .alpha_class_i    (s3_q.deg_class),
     .bin_next_i       (bin_next),
-    .alpha_o          (alpha_o),
-    .alpha_next_o     (alpha_next_o)
+    .alpha_o          (alpha_o)
   );
 
   assign zc_o               = cmd_q.zc;

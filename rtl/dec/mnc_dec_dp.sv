@@ -47,7 +47,6 @@ module mnc_dec_dp
   // normalization
   input  logic                           norm_i,
   input  logic [1:0][AlphaWidth-1:0]     alpha_i,
-  input  logic [1:0][AlphaWidth-1:0]     alpha_next_i,
   input  logic [1:0]                     rec_we_i,
   input  logic [LayerWidth-1:0]          rec_wr_layer_i,
   // write
@@ -141,6 +140,46 @@ module mnc_dec_dp
     return (size > sum_t'(MagMax)) ? MagMax : mag_t'(size);
   endfunction
 
+  // Adders on the paths into the P write and the Q registers are prefix trees written out, because
+  // synthesis maps a plus to a ripple adder where its estimate of the layout sees time to spare.
+  localparam int unsigned FastWidth = (SumWidth > ScaledWidth) ? SumWidth : ScaledWidth;
+
+  typedef logic [FastWidth-1:0] fast_t;
+
+  function automatic fast_t fast_add(fast_t a, fast_t b, logic carry);
+    fast_t propagate_bits;
+    fast_t group_generate;
+    fast_t group_propagate;
+    fast_t generate_before;
+    fast_t propagate_before;
+    propagate_bits     = a ^ b;
+    group_generate     = a & b;
+    group_propagate    = propagate_bits;
+    group_generate[0]  = group_generate[0] | (propagate_bits[0] & carry);
+    for (int unsigned span = 1; span < FastWidth; span = span * 2) begin
+      generate_before  = group_generate;
+      propagate_before = group_propagate;
+      for (int unsigned i = span; i < FastWidth; i++) begin
+        group_generate[i]  = generate_before[i] | (propagate_before[i] & generate_before[i-span]);
+        group_propagate[i] = propagate_before[i] & propagate_before[i-span];
+      end
+    end
+    return propagate_bits ^ {group_generate[FastWidth-2:0], carry};
+  endfunction
+
+  // a + b + c as a sum and a carry word
+  function automatic fast_t carry_save_sum(fast_t a, fast_t b, fast_t c);
+    return a ^ b ^ c;
+  endfunction
+
+  function automatic fast_t carry_save_carry(fast_t a, fast_t b, fast_t c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic sum_t sum_add(sum_t a, sum_t b, logic carry);
+    return sum_t'(fast_add(fast_t'(unsigned'(a)), fast_t'(unsigned'(b)), carry));
+  endfunction
+
   // min(|x|, M) of an unsaturated sum, which equals the magnitude of the saturated value because
   // M is below the saturation limit
   function automatic mag_t limit(sum_t x);
@@ -150,7 +189,7 @@ module mnc_dec_dp
     flipped = x[SumWidth-1] ? ~x : x;
     if (x[SumWidth-1]) begin
       big = flipped >= sum_t'(MagMax);
-      low = mag_t'(flipped) + mag_t'(1);
+      low = mag_t'(fast_add(fast_t'(mag_t'(flipped)), '0, 1'b1));
     end else begin
       big = flipped > sum_t'(MagMax);
       low = mag_t'(flipped);
@@ -168,11 +207,27 @@ module mnc_dec_dp
     return ^x[ValueWidth-1:0];
   endfunction
 
-  // the offset is taken off the product before the shift, inside the multiplier's sum
+  // The four partial products and the offset are added in carry-save form before one prefix adder.
+  // The offset is taken off the product before the shift, so no subtraction follows it.
   function automatic mag_t normalize(mag_t mag, alpha_t alpha);
-    scaled_t scaled;
-    scaled = scaled_t'(mag) * scaled_t'(alpha) - scaled_t'(OffsetScaled);
-    return scaled[ScaledWidth-1] ? '0 : mag_t'(scaled >> AlphaWidth);
+    fast_t part[AlphaWidth];
+    fast_t partial_sum;
+    fast_t partial_carry;
+    fast_t scaled;
+    for (int unsigned k = 0; k < AlphaWidth; k++) begin
+      part[k] = alpha[k] ? fast_t'(mag) << k : '0;
+    end
+    partial_sum   = part[0];
+    partial_carry = part[1];
+    for (int unsigned k = 2; k < AlphaWidth; k++) begin
+      fast_t next_sum;
+      next_sum      = carry_save_sum(partial_sum, partial_carry, part[k]);
+      partial_carry = carry_save_carry(partial_sum, partial_carry, part[k]);
+      partial_sum   = next_sum;
+    end
+    scaled = fast_add(carry_save_sum(partial_sum, partial_carry, -fast_t'(OffsetScaled)),
+                      carry_save_carry(partial_sum, partial_carry, -fast_t'(OffsetScaled)), 1'b0);
+    return scaled[ScaledWidth-1] ? '0 : mag_t'(scaled[ScaledWidth-1:0] >> AlphaWidth);
   endfunction
 
   // bits of the largest message that some alpha code sets and another clears
@@ -443,8 +498,8 @@ module mnc_dec_dp
       old_mag    = !old_valid_i[j/Half] ? '0 : (rec_idx[j] == old_pos_i) ? rec_n2[j] : rec_n1[j];
       read_value = value_t'(shift_data_i[j*ValueWidth+:ValueWidth]);
       // Q for either old sign, the sign chosen last to keep the sign RAM's read off the adders
-      sum_plus  = sum_t'(read_value) - sum_t'({1'b0, old_mag});
-      sum_minus = sum_t'(read_value) + sum_t'({1'b0, old_mag});
+      sum_plus  = sum_add(sum_t'(read_value), ~sum_t'({1'b0, old_mag}), 1'b1);
+      sum_minus = sum_add(sum_t'(read_value), sum_t'({1'b0, old_mag}), 1'b0);
       q_plus    = saturate(sum_plus);
       q_minus   = saturate(sum_minus);
       q_value_q[j]   <= old_sign ? q_minus : q_plus;
@@ -672,56 +727,6 @@ module mnc_dec_dp
 
   assign q_par_err_o = q_rpar != q_rdata[QData+:QPar];
 
-  // The running minima are scaled a cycle ahead, with the alpha that the block state takes in the
-  // same cycle, so that only the last edge's |Q| is scaled on the path into the first write. The
-  // scaled minima carry a parity bit per eight lanes, checked where the normalization uses them.
-  localparam int unsigned ScaledLanes = 8;
-  localparam int unsigned NumScaledPar = ZMax / ScaledLanes;
-
-  mag_t [ZMax-1:0]              scaled_min1_q;
-  mag_t [ZMax-1:0]              scaled_min2_q;
-  mag_t [ZMax-1:0]              scaled_min1;
-  mag_t [ZMax-1:0]              scaled_min2;
-  logic [ZMax*2*MagWidth-1:0]   scaled_word;
-  logic [ZMax*2*MagWidth-1:0]   scaled_word_q;
-  logic [NumScaledPar-1:0]      scaled_par;
-  logic [NumScaledPar-1:0]      scaled_par_q;
-  logic [NumScaledPar-1:0]      scaled_par_now;
-  logic                         scaled_err;
-
-  always_comb begin
-    for (int unsigned j = 0; j < ZMax; j++) begin
-      scaled_min1[j] = normalize(cnu_valid_i ? min1_next[j] : min1_q[j], alpha_next_i[j/Half]);
-      scaled_min2[j] = normalize(cnu_valid_i ? min2_next[j] : min2_q[j], alpha_next_i[j/Half]);
-      scaled_word[j*2*MagWidth+:2*MagWidth]   = {scaled_min2[j], scaled_min1[j]};
-      scaled_word_q[j*2*MagWidth+:2*MagWidth] = {scaled_min2_q[j], scaled_min1_q[j]};
-    end
-  end
-
-  mnc_dec_parity #(
-    .Width     (ZMax * 2 * MagWidth),
-    .GroupWidth(ScaledLanes * 2 * MagWidth)
-  ) u_scaled_par (
-    .data_i  (scaled_word),
-    .parity_o(scaled_par)
-  );
-
-  mnc_dec_parity #(
-    .Width     (ZMax * 2 * MagWidth),
-    .GroupWidth(ScaledLanes * 2 * MagWidth)
-  ) u_scaled_par_now (
-    .data_i  (scaled_word_q),
-    .parity_o(scaled_par_now)
-  );
-
-  always_ff @(posedge clk_i) begin
-    scaled_min1_q <= scaled_min1;
-    scaled_min2_q <= scaled_min2;
-    scaled_par_q  <= scaled_par;
-  end
-
-  assign scaled_err = norm_i && scaled_par_now != scaled_par_q;
-
   // normalization by alpha of the lane's half and the offset, in the cycle of the layer's last edge
   mag_t [ZMax-1:0] norm1;
   mag_t [ZMax-1:0] norm2;
@@ -738,8 +743,8 @@ module mnc_dec_dp
       mag_t norm_min1;
       mag_t norm_min2;
       norm_q    = normalize(q_mag_q[j], alpha_i[j/Half]);
-      norm_min1 = scaled_min1_q[j];
-      norm_min2 = scaled_min2_q[j];
+      norm_min1 = normalize(min1_q[j], alpha_i[j/Half]);
+      norm_min2 = normalize(min2_q[j], alpha_i[j/Half]);
       if (cnu_first_i) begin
         norm1[j] = norm_q;
         norm2[j] = normalize(MagMax, alpha_i[j/Half]);
@@ -905,13 +910,14 @@ module mnc_dec_dp
 
       // Q plus the stored residue is formed beside the new message
       if (wr_residue_i) begin
-        sum = sum_t'(q) + sum_t'(res_t'(res_rdata[(j/Half)*ResSeg+(j%Half)*ResElem+:ResWidth]));
+        sum = sum_add(sum_t'(q), sum_t'(res_t'(res_rdata[(j/Half)*ResSeg+(j%Half)*ResElem+:ResWidth])),
+                      1'b0);
       end else begin
         sum = sum_t'(q);
       end
       // the message is added as its ones' complement and a carry, so no negation comes first
       addend = sum_t'({1'b0, mag}) ^ {$bits(sum_t){sign_new[j]}};
-      total  = sum + addend + sum_t'({1'b0, sign_new[j]});
+      total  = sum_add(sum, addend, sign_new[j]);
       p_new[j*ValueWidth+:ValueWidth] = saturate(total);
 
       // the lane's check bit is taken from the sum beside the saturation, not after it
@@ -922,7 +928,7 @@ module mnc_dec_dp
       // in a masked half
       old_mag     = (hold_idx_q[j] == wr_pos_i) ? hold_n2_q[j] : hold_n1_q[j];
       old_negated = q_rdata[j*QWidth+ValueWidth] ? sum_t'({1'b0, old_mag}) : -sum_t'({1'b0, old_mag});
-      residue     = res_t'(addend + old_negated + sum_t'({1'b0, sign_new[j]}));
+      residue     = res_t'(sum_add(addend, old_negated, sign_new[j]));
       res_new[(j/Half)*ResHalfData+(j%Half)*ResElem+:ResElem] =
           wr_we_i[j/Half] ? {new_sign[j], residue} : '0;
 
@@ -1079,7 +1085,7 @@ module mnc_dec_dp
     end else begin
       check_err_o <= fwd_err != '0 || hold_err != '0 || n_err != '0 || cnu_err != '0
                   || q_err || res_wrote_err || res_shift_err || res_ctl_err || read_shift_err
-                  || top_err != '0 || row_err || scaled_err;
+                  || top_err != '0 || row_err;
     end
   end
 
