@@ -78,6 +78,43 @@ port                   use
 Channel-buffer errors are counted by the unit that owns the buffer, so the
 decoder reports them only in its done record.
 
+Value widths
+------------
+
+Every width of the lanes follows from four fields of the configuration
+struct (``PWidth``, ``MsgMagWidth``, ``FracBits`` and ``MsgOffset``),
+which set ``V_max``, ``M``, ``f`` and ``o`` of the decoder arithmetic
+chapter, and from the 4-bit α code. ``L_max`` is the largest message
+magnitude that any α code gives. The table gives the widths of the
+shipped builds (``PWidth`` 10, ``MsgMagWidth`` 7, ``FracBits`` 2,
+``MsgOffset`` 5).
+
+=============================== ========================================= ====== ===============
+value                           range                                     bits   localparam
+=============================== ========================================= ====== ===============
+scaled channel value            ``ch * 2^f``, -508 to 508                 10     ``ValueWidth``
+``P``, ``Q``, ``r``             ``-V_max`` to ``V_max``, -511 to 511      10     ``ValueWidth``
+``|Q|``, minima, ``n1``, ``n2`` 0 to ``M``, 0 to 127                      7      ``MagWidth``
+scaled minimum                  ``m * a - 16 o``, -80 to 1,825            12     ``ScaledWidth``
+largest message                 ``max(((M * a) >> 4) - o, 0)``, 0 to 114  5 of 7 ``TopWidth``
+residue ``D``                   ``-2 L_max`` to ``2 L_max``, -228 to 228  9      ``ResWidth``
+write sum                       ``-(V_max + 3 L_max)`` to                 11     ``SumWidth``
+                                ``V_max + 3 L_max``, -853 to 853
+=============================== ========================================= ====== ===============
+
+A channel value is shifted left by ``f`` bits where the source select
+takes it from the channel slot, fillers included, so ``P`` spans the same
+LLR range as the channel slot and the channel slot and HARQ regions keep
+their units. ``Q = sat(r - L_old)`` and the write sum are formed in the
+write sum's width, which holds both exactly.
+
+The largest message register keeps only the bits that some α code sets
+and another clears. A constant function runs the normalization of ``M``
+for all 16 codes, and the other bits are restored as constants where the
+register is read. With the shipped values the largest message is
+``8 a - 6`` for codes 1 to 15 and 0 for code 0, so bits 0 and 2 are
+always clear and bits 1 and 3 to 6 are stored.
+
 Storage of soft values
 ----------------------
 
@@ -121,8 +158,8 @@ cycle   action
 ``I``   scoreboard check and read class, offset and written lookup,
         rotation, channel request
 ``I+1`` P RAM read, if a half reads P
-``I+2`` source select per half (P, forwarded value, channel value or
-        zero), P parity check, shifter input, record and sign RAM read
+``I+2`` source select per half (P, forwarded value, scaled channel value
+        or zero), P parity check, shifter input, record and sign RAM read
 ``I+3`` old message from the record and sign, checked against their
         parity, shifter output ``r``, ``Q = sat(r - L_old)``, ``|Q|``
         limited to the largest message, ``sgn(r)`` and the old message sign
@@ -213,10 +250,10 @@ Normalization and the first write use the check-node state of the last edge
 in the cycle of its update. To keep the multiplication off this path, each
 lane scales ``|Q|`` of the last edge and both registered minima by ``α``
 beside the compare, which then only selects two of the three scaled values.
-Because ``max(((m * a) >> 4) - 1, 0)`` is computed on the same operands,
-the record is the same as when the minima are selected first. The offset of
-one step is subtracted from the product before the shift (``(m * a - 16) >>
-4``, zero when negative), which gives the same value without a decrement
+Because ``max(((m * a) >> 4) - o, 0)`` is computed on the same operands,
+the record is the same as when the minima are selected first. The offset
+is subtracted from the product before the shift (``(m * a - 16 o) >> 4``,
+zero when negative), which gives the same value without a subtraction
 after the multiplier. The new message is added to ``Q + D`` as its ones'
 complement with a carry in, so no negation precedes the adder. Each lane's
 share of the P parity is taken from the sum beside the saturation, so the
@@ -234,6 +271,18 @@ into the source select of a forwarded read, the record and sign reads into
 the ``Q`` registers, and the parity checks through the fault flush.
 ``Q + D`` is added beside the new message, so the residue adds one adder to
 the P path, not two.
+
+The adders of these paths are written out as prefix trees, and the
+normalization's product as a carry-save sum of its four partial products
+and the offset ahead of one prefix adder, because synthesis builds ripple
+adders where its estimate of the layout sees time to spare. Synthesis
+still remaps much of them (see the implementation chapter). ``|Q|`` is
+limited from the unsaturated difference, which gives the same magnitude
+because ``M`` is below ``V_max``, so the saturation stays off its path,
+and the parity bit of ``Q`` is taken from the difference beside the
+saturation as the P parity is. The residue of a write is the ones'
+complement of the new message plus the negated old message and a carry,
+so it needs no negation after the normalization either.
 
 Every write of a half that has stopped, or of a layer inactive for the
 half, is masked: P, sign and record RAM, offset table, written and record
@@ -459,8 +508,9 @@ The row parity and the settled bits are kept in two copies
 tree to the path from the new sign. The copies are compared over the used
 lanes in every cycle after a write, which includes the cycle in which the
 failed lanes are added. The largest message of each half is registered at
-the normalization with a parity bit, which is checked at every write of an
-extension-parity column after the layer's first write.
+the normalization, without its constant bits (see the value widths above),
+with a parity bit over the stored bits, which is checked at every write of
+an extension-parity column after the layer's first write.
 
 At the core decision the half converged when its core failure and core
 flip are clear and the extension results of the previous iteration were
@@ -524,18 +574,24 @@ bit per half.
 ================= ======= ================================ ================
 memory            words   word                             protection
 ================= ======= ================================ ================
-P RAM             68      2 × (192 × 8 + 24 parity)        parity per 8
+P RAM             68      2 × (192 × 10 + 24 parity)       parity per 8
                                                            lanes
-record RAM        46      2 × (192 × 15 + 48 parity)       parity per 4
+record RAM        46      2 × (192 × 19 + 48 parity)       parity per 4
                           (``n1``, ``n2``, ``idx``)        lanes
 sign RAM          316     2 × (192 + 12 parity)            parity per 16
                                                            lanes
-Q FIFO RAM        32      384 × 10 + 48 parity             parity per 8
+Q FIFO RAM        32      384 × 12 + 48 parity             parity per 8
                           (``Q``, old sign, ``sgn(r)``)    lanes
-residue RAM       32      2 × (192 × 8 + 24 parity)        parity per 8
-                                                           lanes
+residue RAM       32      2 × (192 × 10 + 24 parity)       parity per 8
+                          (``D`` and the written sign)     lanes
 offset tables     2 × 68  written bit and 9-bit offset     parity per entry
 ================= ======= ================================ ================
+
+The parity groups are counted in lanes, so a group covers every bit of
+its lanes at any width, and the number of check bits does not change with
+the widths. The lane sums of both shifters are as wide as a lane, so the
+sum check covers every bit of a lane. The decoder's memories carry parity
+and no SECDED code.
 
 The sign RAM is addressed by the edge's position in the iteration, and the
 residue RAM by the Q FIFO address of the residue read. A parity error in a
@@ -685,9 +741,9 @@ residue shifter control rank   one check bit, checked in the  block retried    `
                                shifter's second cycle
 row parity and settled bits    two copies (``mnc_dec_row``),  block retried    ``UpsetRowParity``,
                                compared after every write                      ``UpsetSettled``
-largest message of each half   one parity bit per half,       block retried    ``UpsetLargest``
-                               checked at extension-parity
-                               column writes
+largest message of each half   one parity bit per half over   block retried    ``UpsetLargest``
+                               its stored bits, checked at
+                               extension-parity column writes
 residue write enables          one parity bit, checked where  block retried    ``UpsetResidueHalves``
                                the residue is read
 read-out column counter,       one parity bit on the counter  block retried    ``UpsetReadoutColumn``

@@ -280,17 +280,85 @@ RAM                                 unit   macros  macro area  flop bank
                                                    (um2)
 =================================== ====== ======= =========== ==================
 channel slots (``u_buf``)           ratrec     216  11,366,110 24 x 2 x 266 bits
-check-node records (``u_rec_ram``)  dec        183   9,629,621
-Q FIFO (``u_q_ram``)                dec        122   6,419,747
-P RAM (``u_p_ram``)                 dec         98   5,156,846 4 x 3,120 bits
-residue RAM (``u_res_ram``)         dec         98   5,156,846
+check-node records (``u_rec_ram``)  dec        231  12,155,423
+Q FIFO (``u_q_ram``)                dec        146   7,682,648
+P RAM (``u_p_ram``)                 dec        122   6,419,747 4 x 3,888 bits
+residue RAM (``u_res_ram``)         dec        122   6,419,747
 hard-decision buffer                crc         13     684,071
 descriptor queues                   regs        11     578,830
 =================================== ====== ======= =========== ==================
 
 The 64-word macros take 39.0 mm2 of the 58.9 mm2. Such a macro holds 2,048
 bits in 52,621 um2, where the 512-word two-port macro holds 16,384 bits in
-150,650 um2.
+150,650 um2. The decoder rows give the wider words of the decoder
+arithmetic with fractional bits (see below), while the macro counts above
+are those of the whole build on commit 0a8f474, before that change.
+
+Decoder memories
+~~~~~~~~~~~~~~~~
+
+The decoder arithmetic with two fractional bits widens four of the
+decoder's memories. A lane's share of a word grows from 8 to 10 bits in
+the P RAM (``PWidth``), from 15 to 19 bits in the record RAM (two
+magnitudes of ``MsgMagWidth`` bits and the 5-bit index), from 10 to 12
+bits in the Q FIFO (``Q`` and two signs) and from 8 to 10 bits in the
+residue RAM (the 9-bit residue and a sign). The parity bits per word do
+not change, because the groups are counted in lanes. The sign RAM keeps
+its size. Each word maps onto 32-bit columns of 64-word macros, so a
+memory takes ``ceil(width / 32)`` macros, and the P RAM keeps its four
+words past 64 in a flop bank.
+
+============= ===== =================== ============= ================= ===========
+memory        words bits, 384 lanes     macros, 384   bits, 96 lanes    macros, 96
+============= ===== =================== ============= ================= ===========
+P RAM         68    212,160 to 264,384  98 to 122     53,040 to 66,096  25 to 31
+record RAM    46    269,376 to 340,032  183 to 231    67,344 to 85,008  46 to 58
+Q FIFO RAM    32    124,416 to 148,992  122 to 146    31,104 to 37,248  31 to 37
+residue RAM   32    99,840 to 124,416   98 to 122     24,960 to 31,104  25 to 31
+growth              172,032             120           43,008            30
+============= ===== =================== ============= ================= ===========
+
+The 120 macros add 6.31 mm2 of macro area to the 384-lane decoder, and the
+P RAM's flop bank grows from 4 x 3,120 to 4 x 3,888 bits. The 96-lane
+build gains 30 macros and 1.58 mm2, and its flop bank grows from 4 x 780
+to 4 x 972 bits. The 384-lane figures were counted by ``make synth
+SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after the change, on commits
+79c99a3 and 1971588: 501 and 621 macros of 64 words beside the sign RAM's
+13 macros of 512 words, 28.32 and 34.64 mm2 of macro area. The cells
+beside the macros grew from 11.32 to 13.98 mm2 and the registers from
+70,777 to 84,227 in the same runs. The 96-lane figures follow from the RAM
+wrapper's mapping rules, which the 384-lane runs confirm, and were not
+synthesized.
+
+The same two runs give the timing of the decoder alone, with ideal clocks
+before repair. The path groups are the paths between the registers and
+macros named, taken with ``report_checks -from -to`` after the synthesis,
+and each endpoint counts once, at its worst path within the group.
+
+=========================================== ============== ===============
+paths                                       79c99a3        1971588
+=========================================== ============== ===============
+``α`` and check-node registers into the P   -0.806 ns, 332 -1.836 ns, 3,415
+write (P RAM, flop bank, forward register)  failing,       failing,
+                                            -91.5 ns       -1,080.6 ns
+Q FIFO and residue RAM into the P write     +1.138 ns      +0.474 ns
+Q FIFO and residue RAM into the read        +1.699 ns      +1.141 ns
+shifter input (forwarded source select)
+record and sign RAM into the ``Q``          -0.920 ns, 76  -0.917 ns, 32
+registers                                   failing,       failing,
+                                            -23.1 ns       -15.0 ns
+whole decoder                               -3.045 ns, 476 -1.836 ns, 3,760
+                                            failing,       failing,
+                                            -170.1 ns      -1,192.7 ns
+=========================================== ============== ===============
+
+The widened normalization path into the first write fails by more, at
+more endpoints, than before the change, mostly at the P RAM's flop bank
+and at the forward register and the read shifter's input, which take the
+written value in the same cycle. Synthesis maps its product and sums as
+ripple adders, because its own estimate of the layout meets the clock
+(with 0.07 ns to spare after the change), and restructuring the RTL did
+not change that. The path is listed among the missed targets.
 
 Layout
 ------
@@ -355,6 +423,13 @@ size or unit by unit. The 96-lane build is still far above that size, and
 a run per unit is not set up. The equivalence check of the routed netlist,
 the gate-level test and the start from unknown values are not yet part of
 ``make pnr``.
+
+The run above was made before the decoder arithmetic with fractional bits.
+That change adds 30 macros of 64 words (1.58 mm2 of macro area, 43,008
+bits) to the 96-lane build, which then holds 236 macros, and 768 bits to
+the P RAM's flop bank. The next layout run must be budgeted for them. The flow sizes the die from the core utilization, so the
+floorplan grows with the macro area, and each added macro takes its 10 um
+halo as well.
 
 TMR survival
 ------------

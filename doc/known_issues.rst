@@ -67,6 +67,22 @@ Features not built
 Missed targets
 --------------
 
+* The decoder's path from ``α`` and the check-node registers through the
+  normalization and the new P value into the first write of a layer fails
+  by more after the arithmetic with fractional bits widened it. In
+  ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, with ideal clocks before
+  repair, the group went from -0.806 ns, 332 failing endpoints and
+  -91.5 ns total negative slack (commit 79c99a3) to -1.836 ns, 3,415
+  endpoints and -1,080.6 ns (commit 1971588), and the whole decoder from
+  476 failing endpoints and -170.1 ns to 3,760 and -1,192.7 ns, although
+  its worst slack went from -3.045 ns to -1.836 ns. Synthesis builds ripple
+  adders there because its layout estimate meets the clock. Writing the
+  sums as prefix trees and the product as a carry-save sum, limiting
+  ``|Q|`` before the saturation and scaling the running minima a cycle
+  ahead were tried, and none removed the rise. A register on the path
+  would move the first write of every layer one cycle later, which changes
+  the landing cycles that the read classification uses. The record path
+  into the ``Q`` registers and the Q FIFO and residue paths did not rise.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
   (``make synth``) after four attempts at its failing paths. The last
   run, on commit 0a8f474, gave a worst setup slack of -4.10 ns with ideal
@@ -375,10 +391,7 @@ Weaknesses
   100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
   as read, so a beat that had a corrected buffer error and then takes an
   upset while held becomes uncorrectable and costs a retry.
-* Bit 0 of the decoder's largest-message register (``top_q``) is constant
-  and removed by synthesis, but the flop list still holds it, and a flip of
-  it in simulation fails the register's parity and costs a retry. A flop
-  check that fails while the decoder's done record is presented changes
+* A flop check that fails while the decoder's done record is presented changes
   the record to a retry, which breaks the done stability rule under an
   upset. An upset in the second copy of a lockstep controller, of the row
   parity or of the settled bits, or in a check flop, costs a retry that
