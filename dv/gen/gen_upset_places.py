@@ -31,7 +31,7 @@ def elaborate(filelist, top, workdir):
     netlist = os.path.join(workdir, "design.json")
     script = os.path.join(workdir, "places.ys")
     with open(script, "w") as handle:
-        handle.write(f"read_slang -D SYNTHESIS --keep-hierarchy -f {filelist} --top {top}\n")
+        handle.write(f"read_slang -D SYNTHESIS --keep-hierarchy --unroll-limit=1000000 -f {filelist} --top {top}\n")
         handle.write(f"hierarchy -top {top}\n")
         handle.write("proc\n")
         # block-local temporaries of a clocked process come out of proc as flops that drive nothing
