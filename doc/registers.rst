@@ -70,8 +70,8 @@ offset name             access reset        description
 0x02C  SCHED_BASE_HI    RW     0x00000000   schedule image address, bits 39:32
 0x030  SCHED_LOAD       RW     0x00000000   schedule load start and state
 0x034  CFG_ERR          RO     0x00000000   descriptor staging words with a parity error
-0x040  ALPHA0           RW     0xEEEEEEEE   normalization codes, degree classes 0 and 1
-0x044  ALPHA1           RW     0xEEEEEEEE   normalization codes, degree classes 2 and 3
+0x040  ALPHA0           RW     0xCDEEDEFF   normalization codes, degree classes 0 and 1
+0x044  ALPHA1           RW     0xDEFFDEFF   normalization codes, degree classes 2 and 3
 0x050  THRESH           RW     0x00602008   normalization bin thresholds
 0x060  ECC_QUEUE        WC     0x00000000   descriptor queue RAM error counts
 0x064  ECC_RING         WC     0x00000000   completion ring RAM error counts
@@ -162,9 +162,20 @@ Dispatch is never held for the configuration registers. CFG_ERR bits 9:0
 read as zero and no fault log entry of kind CFG_PARITY is written, because
 a bitwise vote leaves no disagreement that it cannot mask.
 
-The reset values of ALPHA0 and ALPHA1 set every code to 14 (0.875), the
-value chosen by the error-rate study of the performance chapter. The reset
-thresholds are 8, 32 and 96 in units of 1/256.
+The reset values of ALPHA0 and ALPHA1 hold the codes chosen by the
+error-rate study of the performance chapter, by degree class (rows) and
+bin (columns):
+
+============ ===== ===== ===== =====
+degree class bin 0 bin 1 bin 2 bin 3
+============ ===== ===== ===== =====
+0            15    15    14    13
+1            14    14    13    12
+2            15    15    14    13
+3            15    15    14    13
+============ ===== ===== ===== =====
+
+The reset thresholds are 8, 32 and 96 in units of 1/256.
 
 Descriptors
 -----------

@@ -75,8 +75,8 @@ package mnc_regs_pkg;
 
   localparam logic [NumCfgRegs-1:0][31:0] CfgReset = {
     32'h0060_2008,
-    32'hEEEE_EEEE,
-    32'hEEEE_EEEE,
+    32'hDEFF_DEFF,
+    32'hCDEE_DEFF,
     32'h0000_0000,
     32'h0000_0000,
     32'h0010_0000,
