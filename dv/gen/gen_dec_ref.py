@@ -17,7 +17,8 @@ import numpy as np
 import mnc_vectors as mv
 
 NO_EXT_COL = 127
-DEFAULT_ALPHA = 0xEEEEEEEE
+DEFAULT_ALPHA0 = 0xCDEEDEFF
+DEFAULT_ALPHA1 = 0xDEFFDEFF
 DEFAULT_THRESH = 0x00602008
 
 
@@ -186,7 +187,7 @@ def stream_timing(stream, iterations, one_half=None, core_end=-1):
 
 # chapter arithmetic; the loss study varies these, and frac is the fractional bits that the decoder
 # adds to a channel-slot value as it reads it
-ARITHMETIC = dict(frac=2, mag=127, soft=511, offset=5, shift=4, codes=None, classes=None)
+ARITHMETIC = dict(frac=1, mag=63, soft=255, offset=2, shift=4, codes=None, classes=None)
 
 
 def decode(layers, ch, zc, alpha, thresh, max_iter, early_term):
@@ -394,7 +395,7 @@ def main():
         folder = os.path.join(args.cases, name)
         p = read_params(os.path.join(folder, "params.txt"))
         llr = read_hex_bytes(os.path.join(folder, "llr.hex"))
-        alpha = p.get("alpha0", DEFAULT_ALPHA) | (p.get("alpha1", DEFAULT_ALPHA) << 32)
+        alpha = p.get("alpha0", DEFAULT_ALPHA0) | (p.get("alpha1", DEFAULT_ALPHA1) << 32)
         thresh = p.get("thresh", DEFAULT_THRESH)
         lines = []
         hard_all = []

@@ -154,10 +154,8 @@ class mnc_model_case;
   // reset values of the normalization registers
   static function mnc_ctrl_t default_ctrl();
     mnc_ctrl_t value;
-    value = '0;
-    for (int d = 0; d < NumDegClasses; d++) begin
-      for (int b = 0; b < NumAlphaBins; b++) value.alpha[d][b] = 4'd14;
-    end
+    value       = '0;
+    value.alpha = ModelAlphaReset;
     value.thresh[0] = 8'd8;
     value.thresh[1] = 8'd32;
     value.thresh[2] = 8'd96;

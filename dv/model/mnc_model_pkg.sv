@@ -7,10 +7,13 @@ package mnc_model_pkg;
   localparam int ChSat = 127;
 
   // decoder arithmetic as shipped, which a decoder instance can be set away from
-  localparam int unsigned ModelFracBits = 2;
-  localparam int unsigned ModelPWidth = 10;
-  localparam int unsigned ModelMsgMagWidth = 7;
-  localparam int unsigned ModelMsgOffset = 5;
+  localparam int unsigned ModelFracBits = 1;
+  localparam int unsigned ModelPWidth = 9;
+  localparam int unsigned ModelMsgMagWidth = 6;
+  localparam int unsigned ModelMsgOffset = 2;
+
+  // reset values of ALPHA1 and ALPHA0, code a[d][b] at bit 4 (4 d + b)
+  localparam logic [63:0] ModelAlphaReset = 64'hDEFF_DEFF_CDEE_DEFF;
   localparam int unsigned MaxDegree = 32;
   localparam int unsigned HarqAlign = 16;
 
