@@ -51,7 +51,8 @@ package mnc_tb_pkg;
   localparam logic [31:0] SchedStart = 32'h1;
   localparam logic [31:0] SchedReady = 32'h2;
   localparam logic [31:0] SchedError = 32'h4;
-  localparam logic [31:0] AlphaReset = 32'hEEEE_EEEE;
+  localparam logic [31:0] Alpha0Reset = 32'hCDEE_DEFF;
+  localparam logic [31:0] Alpha1Reset = 32'hDEFF_DEFF;
   localparam logic [31:0] ThreshReset = 32'h0060_2008;
   localparam int unsigned RingPtrMod = 32;
   localparam int unsigned ClockHz = 64_000_000;
@@ -545,7 +546,7 @@ package mnc_tb_pkg;
       apb_write(RegIrqStatus, IrqSchedLoaded);
     endtask
 
-    task program_config(logic [31:0] alpha0 = AlphaReset, logic [31:0] alpha1 = AlphaReset,
+    task program_config(logic [31:0] alpha0 = Alpha0Reset, logic [31:0] alpha1 = Alpha1Reset,
                         logic [31:0] thresh = ThreshReset);
       apb_write(RegAlpha0, alpha0);
       apb_write(RegAlpha1, alpha1);
