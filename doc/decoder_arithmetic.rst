@@ -20,15 +20,15 @@ configuration struct. Every build ships with the values below.
 =========== ========================================== =============== =====
 constant    meaning                                    field           value
 =========== ========================================== =============== =====
-``f``       fractional bits added to received values   ``FracBits``    2
-``V_max``   limit of ``P`` and ``Q``                   ``PWidth``      511
-``M``       limit of a message magnitude               ``MsgMagWidth`` 127
-``o``       offset taken off a scaled minimum          ``MsgOffset``   5
+``f``       fractional bits added to received values   ``FracBits``    1
+``V_max``   limit of ``P`` and ``Q``                   ``PWidth``      255
+``M``       limit of a message magnitude               ``MsgMagWidth`` 63
+``o``       offset taken off a scaled minimum          ``MsgOffset``   2
 =========== ========================================== =============== =====
 
 ``V_max`` is ``2^(PWidth - 1) - 1`` and ``M`` is ``2^MsgMagWidth - 1``.
 The largest message magnitude that any α code gives is
-``L_max = max(((M * 15) >> 4) - o, 0)``, which is 114 with these values.
+``L_max = max(((M * 15) >> 4) - o, 0)``, which is 57 with these values.
 
 Inputs
 ------
@@ -36,7 +36,7 @@ Inputs
 The channel slot holds one int8 value ``ch[c][j]`` in ``[-127, 127]`` for
 every column ``2 <= c < C_bg`` and lane ``j < Zc``. Columns 0 and 1 are
 punctured and read as zero. The decoder takes every channel value scaled,
-as ``u[c][j] = ch[c][j] * 2^f``, which lies in ``[-508, 508]``, so ``P``
+as ``u[c][j] = ch[c][j] * 2^f``, which lies in ``[-254, 254]``, so ``P``
 covers the same range in LLR units as the channel slot. Rate recovery and
 the HARQ regions keep the channel-slot units.
 
@@ -102,7 +102,7 @@ order, and for every lane ``j < Zc`` (row ``j`` of the layer):
 7. ``V[c_e][(j + s_e) mod Zc] = sat(Q_e + L_new_e + D_e[j], V_max)`` and
    ``w[c_e]`` is set. ``D_e`` is zero except for an edge read by residue
    (below). The sum is formed exactly (it lies in
-   ``[-(V_max + 3 L_max), V_max + 3 L_max]``, which is ``[-853, 853]``) and
+   ``[-(V_max + 3 L_max), V_max + 3 L_max]``, which is ``[-426, 426]``) and
    saturated once. The record of the layer is replaced by ``n1``, ``n2``,
    ``idx`` and ``g``.
 
@@ -125,7 +125,7 @@ stream, write ``c`` with shift ``s_a``. Then:
    ``R[j] = L_new_a[j] - L_old_a[j]``, with ``L_old_a`` the old message of
    step 2 (zero while ``A`` has no record) and ``L_new_a`` its new message
    of step 6. ``R[j]`` lies in ``[-2 L_max, 2 L_max]``, which is
-   ``[-228, 228]``, and is not saturated. The limit is reached only with
+   ``[-114, 114]``, and is not saturated. The limit is reached only with
    the α code 15 in the layer's class and bin and a saturated message
    whose sign changes. It is zero in every lane when the
    write of ``A`` is masked for the half (the layer inactive for the half,
