@@ -539,6 +539,15 @@ test                     what it checks                                         
                          and 5 iterations. The residue and the sum are formed from
                          the model's records after iteration 1 and after iteration 2
                          and must reach ``±228`` and ``±853``
+``dec@limits``, α codes  every α code from 0 to 15 in every class and bin in turn,    pending
+                         with pairs of BG2 Zc 16 and BG1 Zc 24 and a strong BG2 Zc 52
+                         zero codeword with -127 in one lane of extension column 30.
+                         Code 0 makes every message and the largest message zero, so
+                         every extension lane is settled and the block must converge
+                         in iteration 1 in the model. Each bit of the largest-message
+                         register is sampled where an extension-parity column is
+                         written after the layer's first write, and the run fails if
+                         a bit holds the same value under every code
 ``fillers_limit``        BG2 Zc 20 (QPSK) and Zc 28 (256QAM, rv2, Ncb 1300) whose      pending
                          columns 6 to 9 hold fillers only, and BG1 Zc 48 (16QAM)
                          with 40 fillers, each received four to five times at high
