@@ -538,7 +538,8 @@ test                     what it checks                                         
                          written value. Zc 4, Zc 384 and a Zc 192 pair, each with 2
                          and 5 iterations. The residue and the sum are formed from
                          the model's records after iteration 1 and after iteration 2
-                         and must reach ``±228`` and ``±853``
+                         and must reach the limits of the arithmetic chapter, ``±2
+                         L_max`` and ``±(V_max + 3 L_max)``
 ``dec@limits``, α codes  every α code from 0 to 15 in every class and bin in turn,    pending
                          with pairs of BG2 Zc 16 and BG1 Zc 24 and a strong BG2 Zc 52
                          zero codeword with -127 in one lane of extension column 30.
@@ -554,16 +555,19 @@ test                     what it checks                                         
                          SNR, so that every other channel value is at or near ±127
                          and ``P`` saturates in the first iteration. BG2 Zc 13 has
                          the same filler columns beside noisy values (Es/N0 -1 dB),
-                         which take 10 iterations. Every filler reads as 508 in the
-                         decoder
+                         which take 8 to 10 iterations. Every filler reads as the
+                         largest scaled channel value, ``127 · 2^f``
 ======================== ============================================================ =======
 
 The row patterns of ``dec@limits`` were chosen with ``dv/gen/limit_lanes.py``,
 which traces one row of the nine layers by the rules of the arithmetic
-chapter and prints every residue read. With the residue stored in 8 bits
-instead of 9, or the write sum formed in 10 bits instead of 11, the traced
-rows end with a different sign in column 2, and with the 10-bit sum in six
-other information columns too, so such a fault shows in the hard decisions.
+chapter, with the model's constants or others given as options, and prints
+every residue read. The patterns reach both limits with two fractional bits
+(``V_max`` 511, ``M`` 127, offset 5) and with one (255, 63, 2). With the
+residue or the write sum held in one bit fewer than its range needs, the
+traced rows end with a different sign in column 2, and with the narrow sum in
+six other information columns too, so such a fault shows in the hard
+decisions.
 
 Codec build
 -----------

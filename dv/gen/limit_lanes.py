@@ -12,10 +12,11 @@ import argparse
 
 import gen_dec_ref as ref
 
-FRAC_BITS = 2
-V_MAX = 511
-M = 127
-OFFSET = 5
+# the arithmetic of the model, which the options can change
+FRAC_BITS = ref.ARITHMETIC["frac"]
+V_MAX = ref.ARITHMETIC["soft"]
+M = ref.ARITHMETIC["mag"]
+OFFSET = ref.ARITHMETIC["offset"]
 
 # (columns in processing order, extension column or None), core layers first
 LAYERS = [
@@ -107,7 +108,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--iterations", type=int, default=2)
     parser.add_argument("--code", type=int, default=15, help="alpha code of every class and bin")
+    parser.add_argument("--frac", type=int, default=FRAC_BITS)
+    parser.add_argument("--soft", type=int, default=V_MAX, help="limit of P and Q")
+    parser.add_argument("--mag", type=int, default=M, help="limit of a message magnitude")
+    parser.add_argument("--offset", type=int, default=OFFSET)
     args = parser.parse_args()
+    globals().update(FRAC_BITS=args.frac, V_MAX=args.soft, M=args.mag, OFFSET=args.offset)
+    print(f"{FRAC_BITS} fractional bits, V_max {V_MAX}, M {M}, offset {OFFSET}, alpha code {args.code}: "
+          f"limits residue {2 * scaled_min(M, args.code)}, sum {V_MAX + 3 * scaled_min(M, args.code)}")
     for name, spec in LANES.items():
         value, events, peak = trace(lane_channel(spec), args.iterations, args.code)
         print(f"{name}: largest residue {peak['residue']}, largest sum {peak['sum']}")
