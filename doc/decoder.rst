@@ -86,20 +86,20 @@ struct (``PWidth``, ``MsgMagWidth``, ``FracBits`` and ``MsgOffset``),
 which set ``V_max``, ``M``, ``f`` and ``o`` of the decoder arithmetic
 chapter, and from the 4-bit α code. ``L_max`` is the largest message
 magnitude that any α code gives. The table gives the widths of the
-shipped builds (``PWidth`` 10, ``MsgMagWidth`` 7, ``FracBits`` 2,
-``MsgOffset`` 5).
+shipped builds (``PWidth`` 9, ``MsgMagWidth`` 6, ``FracBits`` 1,
+``MsgOffset`` 2).
 
 =============================== ========================================= ====== ===============
 value                           range                                     bits   localparam
 =============================== ========================================= ====== ===============
-scaled channel value            ``ch * 2^f``, -508 to 508                 10     ``ValueWidth``
-``P``, ``Q``, ``r``             ``-V_max`` to ``V_max``, -511 to 511      10     ``ValueWidth``
-``|Q|``, minima, ``n1``, ``n2`` 0 to ``M``, 0 to 127                      7      ``MagWidth``
-scaled minimum                  ``m * a - 16 o``, -80 to 1,825            12     ``ScaledWidth``
-largest message                 ``max(((M * a) >> 4) - o, 0)``, 0 to 114  5 of 7 ``TopWidth``
-residue ``D``                   ``-2 L_max`` to ``2 L_max``, -228 to 228  9      ``ResWidth``
-write sum                       ``-(V_max + 3 L_max)`` to                 11     ``SumWidth``
-                                ``V_max + 3 L_max``, -853 to 853
+scaled channel value            ``ch * 2^f``, -254 to 254                 9      ``ValueWidth``
+``P``, ``Q``, ``r``             ``-V_max`` to ``V_max``, -255 to 255      9      ``ValueWidth``
+``|Q|``, minima, ``n1``, ``n2`` 0 to ``M``, 0 to 63                       6      ``MagWidth``
+scaled minimum                  ``m * a - 16 o``, -32 to 913              11     ``ScaledWidth``
+largest message                 ``max(((M * a) >> 4) - o, 0)``, 0 to 57   5 of 6 ``TopWidth``
+residue ``D``                   ``-2 L_max`` to ``2 L_max``, -114 to 114  8      ``ResWidth``
+write sum                       ``-(V_max + 3 L_max)`` to                 10     ``SumWidth``
+                                ``V_max + 3 L_max``, -426 to 426
 =============================== ========================================= ====== ===============
 
 A channel value is shifted left by ``f`` bits where the source select
@@ -112,8 +112,8 @@ The largest message register keeps only the bits that some α code sets
 and another clears. A constant function runs the normalization of ``M``
 for all 16 codes, and the other bits are restored as constants where the
 register is read. With the shipped values the largest message is
-``8 a - 6`` for codes 1 to 15 and 0 for code 0, so bits 0 and 2 are
-always clear and bits 1 and 3 to 6 are stored.
+``4 a - 3`` for codes 1 to 15 and 0 for code 0, so bit 1 is always clear
+and bits 0 and 2 to 5 are stored.
 
 Storage of soft values
 ----------------------
@@ -574,15 +574,15 @@ bit per half.
 ================= ======= ================================ ================
 memory            words   word                             protection
 ================= ======= ================================ ================
-P RAM             68      2 × (192 × 10 + 24 parity)       parity per 8
+P RAM             68      2 × (192 × 9 + 24 parity)        parity per 8
                                                            lanes
-record RAM        46      2 × (192 × 19 + 48 parity)       parity per 4
+record RAM        46      2 × (192 × 17 + 48 parity)       parity per 4
                           (``n1``, ``n2``, ``idx``)        lanes
 sign RAM          316     2 × (192 + 12 parity)            parity per 16
                                                            lanes
-Q FIFO RAM        32      384 × 12 + 48 parity             parity per 8
+Q FIFO RAM        32      384 × 11 + 48 parity             parity per 8
                           (``Q``, old sign, ``sgn(r)``)    lanes
-residue RAM       32      2 × (192 × 10 + 24 parity)       parity per 8
+residue RAM       32      2 × (192 × 9 + 24 parity)        parity per 8
                           (``D`` and the written sign)     lanes
 offset tables     2 × 68  written bit and 9-bit offset     parity per entry
 ================= ======= ================================ ================

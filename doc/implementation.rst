@@ -280,10 +280,10 @@ RAM                                 unit   macros  macro area  flop bank
                                                    (um2)
 =================================== ====== ======= =========== ==================
 channel slots (``u_buf``)           ratrec     216  11,366,110 24 x 2 x 266 bits
-check-node records (``u_rec_ram``)  dec        231  12,155,423
-Q FIFO (``u_q_ram``)                dec        146   7,682,648
-P RAM (``u_p_ram``)                 dec        122   6,419,747 4 x 3,888 bits
-residue RAM (``u_res_ram``)         dec        122   6,419,747
+check-node records (``u_rec_ram``)  dec        207  10,892,522
+Q FIFO (``u_q_ram``)                dec        134   7,051,198
+P RAM (``u_p_ram``)                 dec        110   5,788,297 4 x 3,504 bits
+residue RAM (``u_res_ram``)         dec        110   5,788,297
 hard-decision buffer                crc         13     684,071
 descriptor queues                   regs        11     578,830
 =================================== ====== ======= =========== ==================
@@ -297,12 +297,12 @@ are those of the whole build on commit 0a8f474, before that change.
 Decoder memories
 ~~~~~~~~~~~~~~~~
 
-The decoder arithmetic with two fractional bits widens four of the
-decoder's memories. A lane's share of a word grows from 8 to 10 bits in
-the P RAM (``PWidth``), from 15 to 19 bits in the record RAM (two
-magnitudes of ``MsgMagWidth`` bits and the 5-bit index), from 10 to 12
-bits in the Q FIFO (``Q`` and two signs) and from 8 to 10 bits in the
-residue RAM (the 9-bit residue and a sign). The parity bits per word do
+The decoder arithmetic with one fractional bit widens four of the
+decoder's memories. A lane's share of a word grows from 8 to 9 bits in
+the P RAM (``PWidth``), from 15 to 17 bits in the record RAM (two
+magnitudes of ``MsgMagWidth`` bits and the 5-bit index), from 10 to 11
+bits in the Q FIFO (``Q`` and two signs) and from 8 to 9 bits in the
+residue RAM (the 8-bit residue and a sign). The parity bits per word do
 not change, because the groups are counted in lanes. The sign RAM keeps
 its size. Each word maps onto 32-bit columns of 64-word macros, so a
 memory takes ``ceil(width / 32)`` macros, and the P RAM keeps its four
@@ -311,17 +311,18 @@ words past 64 in a flop bank.
 ============= ===== =================== ============= ================= ===========
 memory        words bits, 384 lanes     macros, 384   bits, 96 lanes    macros, 96
 ============= ===== =================== ============= ================= ===========
-P RAM         68    212,160 to 264,384  98 to 122     53,040 to 66,096  25 to 31
-record RAM    46    269,376 to 340,032  183 to 231    67,344 to 85,008  46 to 58
-Q FIFO RAM    32    124,416 to 148,992  122 to 146    31,104 to 37,248  31 to 37
-residue RAM   32    99,840 to 124,416   98 to 122     24,960 to 31,104  25 to 31
-growth              172,032             120           43,008            30
+P RAM         68    212,160 to 238,272  98 to 110     53,040 to 59,568  25 to 28
+record RAM    46    269,376 to 304,704  183 to 207    67,344 to 76,176  46 to 52
+Q FIFO RAM    32    124,416 to 136,704  122 to 134    31,104 to 34,176  31 to 34
+residue RAM   32    99,840 to 112,128   98 to 110     24,960 to 28,032  25 to 28
+growth              86,016              60            21,504            15
 ============= ===== =================== ============= ================= ===========
 
-The 120 macros add 6.31 mm2 of macro area to the 384-lane decoder, and the
-P RAM's flop bank grows from 4 x 3,120 to 4 x 3,888 bits. The 96-lane
-build gains 30 macros and 1.58 mm2, and its flop bank grows from 4 x 780
-to 4 x 972 bits. The 384-lane figures were counted by ``make synth
+The 60 macros add 3.16 mm2 of macro area to the 384-lane decoder, and the
+P RAM's flop bank grows from 4 x 3,120 to 4 x 3,504 bits. The 96-lane
+build gains 15 macros and 0.79 mm2, and its flop bank grows from 4 x 780
+to 4 x 876 bits. Two fractional bits (10-bit ``P``, 7-bit magnitudes)
+would have added 120 and 30 macros. The 384-lane figures were counted by ``make synth
 SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after the change, on commits
 79c99a3 and 1971588: 501 and 621 macros of 64 words beside the sign RAM's
 13 macros of 512 words, 28.32 and 34.64 mm2 of macro area. The cells
@@ -425,8 +426,8 @@ the gate-level test and the start from unknown values are not yet part of
 ``make pnr``.
 
 The run above was made before the decoder arithmetic with fractional bits.
-That change adds 30 macros of 64 words (1.58 mm2 of macro area, 43,008
-bits) to the 96-lane build, which then holds 236 macros, and 768 bits to
+That change adds 15 macros of 64 words (0.79 mm2 of macro area, 21,504
+bits) to the 96-lane build, which then holds 221 macros, and 384 bits to
 the P RAM's flop bank. The next layout run must be budgeted for them. The flow sizes the die from the core utilization, so the
 floorplan grows with the macro area, and each added macro takes its 10 um
 halo as well.

@@ -41,11 +41,11 @@ block uses, with a 40-bit AXI address and a 4-bit AXI ID.
 ``AxiIdWidth``          4         AXI ID bits, at least 3
 ``LlrWidth``            6         LLR bits after ingress saturation (±31)
 ``ChWidth``             8         channel-buffer and HARQ value bits
-``PWidth``              10        decoder soft-value bits
-``MsgMagWidth``         7         check-to-variable magnitude bits
-``FracBits``            2         fractional bits added to channel values in
+``PWidth``              9         decoder soft-value bits
+``MsgMagWidth``         6         check-to-variable magnitude bits
+``FracBits``            1         fractional bits added to channel values in
                                   the decoder
-``MsgOffset``           5         offset taken off a normalized minimum
+``MsgOffset``           2         offset taken off a normalized minimum
 ``QueueDepth``          16        descriptors per queue
 ``RingDepth``           16        completion-ring records
 ``FaultLogDepth``       16        fault-log entries
