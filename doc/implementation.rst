@@ -324,10 +324,10 @@ build gains 15 macros and 0.79 mm2, and its flop bank grows from 4 x 780
 to 4 x 876 bits. Two fractional bits (10-bit ``P``, 7-bit magnitudes)
 would have added 120 and 30 macros. The 384-lane figures were counted by ``make synth
 SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after the change, on commits
-79c99a3 and 1971588: 501 and 621 macros of 64 words beside the sign RAM's
-13 macros of 512 words, 28.32 and 34.64 mm2 of macro area. The cells
-beside the macros grew from 11.32 to 13.98 mm2 and the registers from
-70,777 to 84,227 in the same runs. The 96-lane figures follow from the RAM
+79c99a3 and 89dac28: 501 and 561 macros of 64 words beside the sign RAM's
+13 macros of 512 words, 28.32 and 31.48 mm2 of macro area. The cells
+beside the macros grew from 11.32 to 12.63 mm2 and the registers from
+70,777 to 77,503 in the same runs. The 96-lane figures follow from the RAM
 wrapper's mapping rules, which the 384-lane runs confirm, and were not
 synthesized.
 
@@ -337,29 +337,35 @@ macros named, taken with ``report_checks -from -to`` after the synthesis,
 and each endpoint counts once, at its worst path within the group.
 
 =========================================== ============== ===============
-paths                                       79c99a3        1971588
+paths                                       79c99a3        89dac28
 =========================================== ============== ===============
-``α`` and check-node registers into the P   -0.806 ns, 332 -1.836 ns, 3,415
+``α`` and check-node registers into the P   -0.806 ns, 332 -1.056 ns, 287
 write (P RAM, flop bank, forward register)  failing,       failing,
-                                            -91.5 ns       -1,080.6 ns
-Q FIFO and residue RAM into the P write     +1.138 ns      +0.474 ns
-Q FIFO and residue RAM into the read        +1.699 ns      +1.141 ns
+                                            -91.5 ns       -79.5 ns
+Q FIFO and residue RAM into the P write     +1.138 ns      -0.288 ns, 5
+                                                           failing,
+                                                           -1.3 ns
+Q FIFO and residue RAM into the read        +1.699 ns      +0.533 ns
 shifter input (forwarded source select)
-record and sign RAM into the ``Q``          -0.920 ns, 76  -0.917 ns, 32
-registers                                   failing,       failing,
-                                            -23.1 ns       -15.0 ns
-whole decoder                               -3.045 ns, 476 -1.836 ns, 3,760
+record and sign RAM into the ``Q``          -0.920 ns, 76  +0.593 ns
+registers                                   failing,
+                                            -23.1 ns
+whole decoder                               -3.045 ns, 476 -1.438 ns, 351
                                             failing,       failing,
-                                            -170.1 ns      -1,192.7 ns
+                                            -170.1 ns      -99.4 ns
 =========================================== ============== ===============
 
-The widened normalization path into the first write fails by more, at
-more endpoints, than before the change, mostly at the P RAM's flop bank
-and at the forward register and the read shifter's input, which take the
-written value in the same cycle. Synthesis maps its product and sums as
-ripple adders, because its own estimate of the layout meets the clock
-(with 0.07 ns to spare after the change), and restructuring the RTL did
-not change that. The path is listed among the missed targets.
+The decoder as a whole has fewer failing endpoints and less negative
+slack than before, and the record path now meets the clock. The widened
+normalization path into the first write fails by 0.25 ns more at its
+worst, at fewer endpoints, and the Q FIFO path into the P RAM's flop bank
+and the forward register's parity now fails at five endpoints. Synthesis
+maps the product and sums of these paths as ripple adders, because its
+own estimate of the layout meets the clock (with 0.03 ns to spare after
+the change). The two paths are listed among the missed targets. With two
+fractional bits (commit 1971588) the same run gave -1.836 ns with 3,415
+failing endpoints on the normalization path and 3,760 failing endpoints
+and -1,192.7 ns on the whole decoder.
 
 Layout
 ------

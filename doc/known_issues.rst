@@ -67,22 +67,22 @@ Features not built
 Missed targets
 --------------
 
-* The decoder's path from ``α`` and the check-node registers through the
-  normalization and the new P value into the first write of a layer fails
-  by more after the arithmetic with fractional bits widened it. In
-  ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, with ideal clocks before
-  repair, the group went from -0.806 ns, 332 failing endpoints and
-  -91.5 ns total negative slack (commit 79c99a3) to -1.836 ns, 3,415
-  endpoints and -1,080.6 ns (commit 1971588), and the whole decoder from
-  476 failing endpoints and -170.1 ns to 3,760 and -1,192.7 ns, although
-  its worst slack went from -3.045 ns to -1.836 ns. Synthesis builds ripple
-  adders there because its layout estimate meets the clock. Writing the
-  sums as prefix trees and the product as a carry-save sum, limiting
-  ``|Q|`` before the saturation and scaling the running minima a cycle
-  ahead were tried, and none removed the rise. A register on the path
-  would move the first write of every layer one cycle later, which changes
-  the landing cycles that the read classification uses. The record path
-  into the ``Q`` registers and the Q FIFO and residue paths did not rise.
+* Two decoder paths that the arithmetic with fractional bits widened fail
+  by more at their worst. In ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
+  with ideal clocks before repair, the path from ``α`` and the check-node
+  registers through the normalization and the new P value into the first
+  write of a layer went from -0.806 ns (332 failing endpoints, -91.5 ns)
+  on commit 79c99a3 to -1.056 ns (287 endpoints, -79.5 ns) on commit
+  89dac28, and the path from the Q FIFO read into the P RAM's flop bank
+  and the forward register's parity from +1.138 ns to -0.288 ns (5
+  endpoints). The whole decoder went from 476 failing endpoints and
+  -170.1 ns to 351 and -99.4 ns. Synthesis builds ripple adders there
+  because its layout estimate meets the clock. Writing the sums as prefix
+  trees and the product as a carry-save sum, and limiting ``|Q|`` before
+  the saturation, shortened the record path into the ``Q`` registers,
+  which now meets the clock, but not these two. A register on them would
+  move the first write of every layer one cycle later, which changes the
+  landing cycles that the read classification uses.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
   (``make synth``) after four attempts at its failing paths. The last
   run, on commit 0a8f474, gave a worst setup slack of -4.10 ns with ideal
