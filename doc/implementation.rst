@@ -411,17 +411,92 @@ RAM                                 unit   macros  macro area  flop bank
                                                    (um2)
 =================================== ====== ======= =========== ==================
 channel slots (``u_buf``)           ratrec     216  11,366,110 24 x 2 x 266 bits
-check-node records (``u_rec_ram``)  dec        183   9,629,621
-Q FIFO (``u_q_ram``)                dec        122   6,419,747
-P RAM (``u_p_ram``)                 dec         98   5,156,846 4 x 3,120 bits
-residue RAM (``u_res_ram``)         dec         98   5,156,846
+check-node records (``u_rec_ram``)  dec        207  10,892,522
+Q FIFO (``u_q_ram``)                dec        134   7,051,198
+P RAM (``u_p_ram``)                 dec        110   5,788,297 4 x 3,504 bits
+residue RAM (``u_res_ram``)         dec        110   5,788,297
 hard-decision buffer                crc         13     684,071
 descriptor queues                   regs        11     578,830
 =================================== ====== ======= =========== ==================
 
 The 64-word macros take 39.0 mm2 of the 58.9 mm2. Such a macro holds 2,048
 bits in 52,621 um2, where the 512-word two-port macro holds 16,384 bits in
-150,650 um2.
+150,650 um2. The decoder rows give the wider words of the decoder
+arithmetic with fractional bits (see below), while the macro counts above
+are those of the whole build on commit 0a8f474, before that change.
+
+Decoder memories
+~~~~~~~~~~~~~~~~
+
+The decoder arithmetic with one fractional bit widens four of the
+decoder's memories. A lane's share of a word grows from 8 to 9 bits in
+the P RAM (``PWidth``), from 15 to 17 bits in the record RAM (two
+magnitudes of ``MsgMagWidth`` bits and the 5-bit index), from 10 to 11
+bits in the Q FIFO (``Q`` and two signs) and from 8 to 9 bits in the
+residue RAM (the 8-bit residue and a sign). The parity bits per word do
+not change, because the groups are counted in lanes. The sign RAM keeps
+its size. Each word maps onto 32-bit columns of 64-word macros, so a
+memory takes ``ceil(width / 32)`` macros, and the P RAM keeps its four
+words past 64 in a flop bank.
+
+============= ===== =================== ============= ================= ===========
+memory        words bits, 384 lanes     macros, 384   bits, 96 lanes    macros, 96
+============= ===== =================== ============= ================= ===========
+P RAM         68    212,160 to 238,272  98 to 110     53,040 to 59,568  25 to 28
+record RAM    46    269,376 to 304,704  183 to 207    67,344 to 76,176  46 to 52
+Q FIFO RAM    32    124,416 to 136,704  122 to 134    31,104 to 34,176  31 to 34
+residue RAM   32    99,840 to 112,128   98 to 110     24,960 to 28,032  25 to 28
+growth              86,016              60            21,504            15
+============= ===== =================== ============= ================= ===========
+
+The 60 macros add 3.16 mm2 of macro area to the 384-lane decoder, and the
+P RAM's flop bank grows from 4 x 3,120 to 4 x 3,504 bits. The 96-lane
+build gains 15 macros and 0.79 mm2, and its flop bank grows from 4 x 780
+to 4 x 876 bits. Two fractional bits (10-bit ``P``, 7-bit magnitudes)
+would have added 120 and 30 macros. The 384-lane figures were counted by ``make synth
+SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after the change, on commits
+79c99a3 and 89dac28: 501 and 561 macros of 64 words beside the sign RAM's
+13 macros of 512 words, 28.32 and 31.48 mm2 of macro area. The cells
+beside the macros grew from 11.32 to 12.63 mm2 and the registers from
+70,777 to 77,503 in the same runs. The 96-lane figures follow from the RAM
+wrapper's mapping rules, which the 384-lane runs confirm, and were not
+synthesized.
+
+The same two runs give the timing of the decoder alone, with ideal clocks
+before repair. The path groups are the paths between the registers and
+macros named, taken with ``report_checks -from -to`` after the synthesis,
+and each endpoint counts once, at its worst path within the group.
+
+=========================================== ============== ===============
+paths                                       79c99a3        89dac28
+=========================================== ============== ===============
+``α`` and check-node registers into the P   -0.806 ns, 332 -1.056 ns, 287
+write (P RAM, flop bank, forward register)  failing,       failing,
+                                            -91.5 ns       -79.5 ns
+Q FIFO and residue RAM into the P write     +1.138 ns      -0.288 ns, 5
+                                                           failing,
+                                                           -1.3 ns
+Q FIFO and residue RAM into the read        +1.699 ns      +0.533 ns
+shifter input (forwarded source select)
+record and sign RAM into the ``Q``          -0.920 ns, 76  +0.593 ns
+registers                                   failing,
+                                            -23.1 ns
+whole decoder                               -3.045 ns, 476 -1.438 ns, 351
+                                            failing,       failing,
+                                            -170.1 ns      -99.4 ns
+=========================================== ============== ===============
+
+The decoder as a whole has fewer failing endpoints and less negative
+slack than before, and the record path now meets the clock. The widened
+normalization path into the first write fails by 0.25 ns more at its
+worst, at fewer endpoints, and the Q FIFO path into the P RAM's flop bank
+and the forward register's parity now fails at five endpoints. Synthesis
+maps the product and sums of these paths as ripple adders, because its
+own estimate of the layout meets the clock (with 0.03 ns to spare after
+the change). The two paths are listed among the missed targets. With two
+fractional bits (commit 1971588) the same run gave -1.836 ns with 3,415
+failing endpoints on the normalization path and 3,760 failing endpoints
+and -1,192.7 ns on the whole decoder.
 
 Layout
 ------
@@ -487,30 +562,6 @@ a run per unit is not set up. The equivalence check of the routed netlist,
 the gate-level test and the start from unknown values are not yet part of
 ``make pnr``.
 
-Gate-level checks
------------------
-
-The synthesized netlist of the 96-lane build is simulated in four states
-with the kit's cell models and the kit's behavioral models of the SRAM
-macros, without delays. Synthesis for this test uses the script,
-libraries and constraints of ``make synth`` and keeps no unit, so the
-netlist is flat apart from the TMR copies and the lockstep copies, which
-the RTL marks to be kept.
-
-.. code-block:: sh
-
-   make netlist-synth JOBS=2      # flat netlist in build/netlist/synth
-   make netlist-test              # smoke test on the netlist
-   make netlist-reset-x           # reset from unknown state
-   make netlist-test NETLIST_FILE=<netlist>
-
-The testbench top ``dv/tb/tb_netlist.sv`` (file list
-``dv/tb/tb_netlist.f``) uses the host, scoreboard, memory model and job
-helpers of the RTL testbench. The RTL testbench itself cannot run on the
-netlist, because its tests force and read internal signals by name, so the
-netlist top has two tests of its own:
-
-=========== ================================================================
 test        what it does
 =========== ================================================================
 ``smoke``   the RTL smoke test: bring-up, schedule load, one BG2 block at
@@ -656,7 +707,38 @@ synthesized ``mnc_dma`` above was proved in 52 s.
 A copy of the synthesized ``mnc_crc`` netlist with one NAND gate changed
 into an AND gate was found not equivalent (exit 1, 49 s), and the target
 failed.
+=======
+The run above was made before the decoder arithmetic with fractional bits.
+That change adds 15 macros of 64 words (0.79 mm2 of macro area, 21,504
+bits) to the 96-lane build, which then holds 221 macros, and 384 bits to
+the P RAM's flop bank. The next layout run must be budgeted for them. The flow sizes the die
+from the core utilization, so the floorplan grows with the macro area, and each added macro takes its 10 um
+halo as well.
 
+Gate-level checks
+-----------------
+
+The synthesized netlist of the 96-lane build is simulated in four states
+with the kit's cell models and the kit's behavioral models of the SRAM
+macros, without delays. Synthesis for this test uses the script,
+libraries and constraints of ``make synth`` and keeps no unit, so the
+netlist is flat apart from the TMR copies and the lockstep copies, which
+the RTL marks to be kept.
+
+.. code-block:: sh
+
+   make netlist-synth JOBS=2      # flat netlist in build/netlist/synth
+   make netlist-test              # smoke test on the netlist
+   make netlist-reset-x           # reset from unknown state
+   make netlist-test NETLIST_FILE=<netlist>
+
+The testbench top ``dv/tb/tb_netlist.sv`` (file list
+``dv/tb/tb_netlist.f``) uses the host, scoreboard, memory model and job
+helpers of the RTL testbench. The RTL testbench itself cannot run on the
+netlist, because its tests force and read internal signals by name, so the
+netlist top has two tests of its own:
+
+=========== =========================================================
 TMR survival
 ------------
 

@@ -67,6 +67,22 @@ Features not built
 Missed targets
 --------------
 
+* Two decoder paths that the arithmetic with fractional bits widened fail
+  by more at their worst. In ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
+  with ideal clocks before repair, the path from ``α`` and the check-node
+  registers through the normalization and the new P value into the first
+  write of a layer went from -0.806 ns (332 failing endpoints, -91.5 ns)
+  on commit 79c99a3 to -1.056 ns (287 endpoints, -79.5 ns) on commit
+  89dac28, and the path from the Q FIFO read into the P RAM's flop bank
+  and the forward register's parity from +1.138 ns to -0.288 ns (5
+  endpoints). The whole decoder went from 476 failing endpoints and
+  -170.1 ns to 351 and -99.4 ns. Synthesis builds ripple adders there
+  because its layout estimate meets the clock. Writing the sums as prefix
+  trees and the product as a carry-save sum, and limiting ``|Q|`` before
+  the saturation, shortened the record path into the ``Q`` registers,
+  which now meets the clock, but not these two. A register on them would
+  move the first write of every layer one cycle later, which changes the
+  landing cycles that the read classification uses.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
   (``make synth``) after four attempts at its failing paths. The last
   run, on commit 0a8f474, gave a worst setup slack of -4.10 ns with ideal
@@ -404,10 +420,7 @@ Weaknesses
   100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
   as read, so a beat that had a corrected buffer error and then takes an
   upset while held becomes uncorrectable and costs a retry.
-* Bit 0 of the decoder's largest-message register (``top_q``) is constant
-  and removed by synthesis, but the flop list still holds it, and a flip of
-  it in simulation fails the register's parity and costs a retry. A flop
-  check that fails while the decoder's done record is presented changes
+* A flop check that fails while the decoder's done record is presented changes
   the record to a retry, which breaks the done stability rule under an
   upset. An upset in the second copy of a lockstep controller, of the row
   parity or of the settled bits, or in a check flop, costs a retry that
