@@ -8,10 +8,14 @@ PERF_RTL_ARGS ?=
 PERF_RTL_JOBS ?= 2
 PERF_SCHED   := ../tests/cases/sched/sched_image.hex
 
-.PHONY: perf perf-rtl
+.PHONY: perf perf-study perf-rtl
 
 # block error rate study, outside the regression
 perf: perf-rtl
+	$(MAKE) perf-study
+
+# the study alone, for training runs of arithmetic variants
+perf-study:
 	mkdir -p $(PERF_OUT)
 	cd dv/gen && nice -n 10 $(PYTHON) perf_study.py --sched $(PERF_SCHED) \
 		--out $(abspath $(PERF_OUT)) --blocks $(PERF_BLOCKS) --batch $(PERF_BATCH) \

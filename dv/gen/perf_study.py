@@ -74,11 +74,16 @@ LADDER = [
 def variant(spec):
     """Arithmetic of a spec such as "mag=63,soft=255,offset=2,frac=1,code=14,deg4=13".
 
-    code sets every α code, degN gives rows of degree N a class of their own with that code,
-    shift is the α resolution in bits, scale and channel the LLR steps per unit and the
-    channel limit, frac the fractional bits added to the received values after rate recovery.
+    Terms left out take the chapter's values (mag 31, soft 127, offset 1, shift 4), not the
+    reference's defaults, so that a spec means the same arithmetic whatever the reference
+    is built for. code sets every α code, alpha and thresh give the whole α table and the
+    bin thresholds in the layout of --alpha and --thresh, degN gives rows of degree N a
+    class of their own with that code, shift is the α resolution in bits, scale and channel
+    the LLR steps per unit and the channel limit, frac the fractional bits added to the
+    received values after rate recovery.
     """
-    out = dict(REFERENCE, arith={}, scale=None, channel=31, frac=0, spec=spec)
+    out = dict(REFERENCE, arith=dict(mag=31, soft=127, offset=1, shift=4, frac=0), scale=None, channel=31, frac=0,
+               spec=spec)
     codes = [[None] * 4 for _ in range(4)]
     degrees = {}
     for item in (v for v in spec.split(",") if v):
@@ -89,6 +94,8 @@ def variant(spec):
             out["scale"] = float(value)
         elif key in ("channel", "frac"):
             out[key] = int(value)
+        elif key in ("alpha", "thresh"):
+            out[key] = int(value, 0)
         elif key == "code":
             codes = [[int(value)] * 4 for _ in range(4)]
         elif key.startswith("deg"):
@@ -102,7 +109,10 @@ def variant(spec):
 
 
 def variant_arith(setting, alpha):
-    """The reference's arithmetic options of a setting, α codes in a table of classes."""
+    """The reference's arithmetic options of a setting, α codes in a table of classes.
+
+    A variant scales its received values itself, so the reference gets no fractional bits.
+    """
     arith = dict(setting.get("arith", {}))
     if "codes" in setting:
         base = [[(alpha >> (4 * (4 * d + b))) & 0xF for b in range(4)] for d in range(4)]
@@ -430,7 +440,7 @@ def run_batch(job):
         raise RuntimeError(f"{name}: batched rate recovery differs from gen_dec_ref.py")
 
     out = dict(curve=name, esn0=esn0, seed=seed, blocks=blocks, channel_limit=int(np.count_nonzero(np.abs(quant) > 31)),
-               results={})
+               results={}, failed={})
     ref_bits = info.astype(bool)
     for label, setting in opts["settings"]:
         counts = dict(message_limit=0, q_limit=0, p_limit=0)
@@ -440,8 +450,10 @@ def run_batch(job):
                 scaled = np.clip(np.rint(llr * setting["scale"]), -127, 127).astype(np.int64)
                 ch = recover_batch(scaled, target, cols, zc, setting["channel"], 127)
             ch = ch << setting.get("frac", 0)
-            iters, conv, _, hard = ref.decode_batch(layers, ch, zc, opts["ref_alpha"], opts["ref_thresh"],
-                                                    opts["max_iter"], True, variant_arith(setting, opts["ref_alpha"]))
+            alpha = setting.get("alpha", opts["ref_alpha"])
+            thresh = setting.get("thresh", opts["ref_thresh"])
+            iters, conv, _, hard = ref.decode_batch(layers, ch, zc, alpha, thresh, opts["max_iter"], True,
+                                                    variant_arith(setting, alpha))
         else:
             if setting["kind"] == "spa":
                 ch = ch_float
@@ -450,6 +462,7 @@ def run_batch(job):
             iters, conv, final, counts = decode(tables, ch, setting, opts["alpha"], opts["thresh"], opts["max_iter"])
             hard = final[:mv.INFO_COLS[bg]].reshape(k_bits, blocks) < 0
         err = np.any(hard != ref_bits, axis=0)
+        out["failed"][label] = [int(b) for b in np.flatnonzero(err)]
         out["results"][label] = dict(blocks=blocks, errors=int(err.sum()), iters=int(iters.sum()),
                                      converged=int(conv.sum()), wrong_converged=int((conv & err).sum()),
                                      right_unconverged=int((~conv & ~err).sum()), **counts)
@@ -588,6 +601,7 @@ def summarize(results, grids, labels, reference, lines):
                 lines.append(f"  {label:13s}  {p['esn0']:8.3f}  {p['blocks']:6d}  {p['errors']:6d}  "
                              f"{p['iters'] / p['blocks']:10.2f}  {p.get('work', p['iters']) / p['blocks']:4.2f}  {p['converged']:9d}  {p['right_unconverged']:20d}  "
                              f"{p['message_limit']:13d}  {p['q_limit']:7d}  {p['p_limit']:7d}")
+        lines += paired(rows, [label for label in labels if label in summary["decoders"]])
         base = summary["decoders"].get(reference)
         for label, dec in summary["decoders"].items():
             def show(v):
@@ -618,6 +632,30 @@ def summarize(results, grids, labels, reference, lines):
                                  + f", target 0.3 dB, {verdict}")
         curves[name] = summary
     return curves
+
+
+def paired(rows, labels):
+    """Blocks in error under one setting and not under the first, on the blocks that both decoded."""
+    lines = []
+    if len(labels) < 2:
+        return lines
+    first = labels[0]
+    for esn0 in sorted({r["esn0"] for r in rows}):
+        counts = {label: [0, 0] for label in labels[1:]}
+        for r in rows:
+            failed = r.get("failed", {})
+            if r["esn0"] != esn0 or first not in failed:
+                continue
+            base = set(failed[first])
+            for label in labels[1:]:
+                if label in failed:
+                    counts[label][0] += len(set(failed[label]) - base)
+                    counts[label][1] += len(base - set(failed[label]))
+        shown = [(label, c) for label, c in counts.items() if sum(c)]
+        if shown:
+            lines.append(f"  at {esn0} dB, blocks in error only under the setting and only under {first}:")
+            lines += [f"    {label}: {c[0]} and {c[1]}" for label, c in shown]
+    return lines
 
 
 def plan_round(results, grids, labels, args):
