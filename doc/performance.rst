@@ -536,8 +536,8 @@ arithmetic were not changed.
 Running the study
 -----------------
 
-``make perf`` first runs ``make perf-rtl`` (see above) and then the study.
-It writes ``batches.jsonl`` (one line per batch), ``perf.txt`` and
+``make perf`` first runs ``make perf-rtl`` (see above) and then the study,
+which ``make perf-study`` runs alone. It writes ``batches.jsonl`` (one line per batch), ``perf.txt`` and
 ``perf.json`` to ``PERF_OUT`` (default ``build/perf``) and fails when a
 curve of a decoder in the run does not bracket BLER 10^-2. The variables
 are:
@@ -569,8 +569,11 @@ option                 meaning
 ``--bg1-esn0``,        the Es/N0 grids, in dB
 ``--bg2-esn0``
 ``--seed``             seed of the run, every point and batch has its own
-``--summary-only``,    summarize the batches already written, adding other
-``--merge``            runs' batch files
+``--summary-only``     summarize the batches already written
+``--merge``            batch files of other runs, with other seeds, which
+                       count toward the errors of their points (so the run
+                       starts with its bracketing points) and join the
+                       summary
 ``--alpha``,           α codes and thresholds instead of the reset values
 ``--thresh``
 ``--rtl-cases``,       write the decode cases of the decoder check, and with
@@ -582,11 +585,20 @@ option                 meaning
 
 A variant spec lists terms ``key=value``, separated by commas:
 ``mag`` (message magnitude limit, 31), ``soft`` (limit of ``Q`` and ``P``,
-127), ``offset`` (1), ``shift`` (α resolution in bits, 4), ``code`` (every
-α code), ``degN`` (rows of degree ``N`` in a class of their own with this
+127), ``offset`` (1), ``shift`` (α resolution in bits, 4), ``alpha`` and
+``thresh`` (the α table and the bin thresholds, in the layout of
+``--alpha`` and ``--thresh``, which they replace), ``code`` (every α
+code), ``degN`` (rows of degree ``N`` in a class of their own with this
 code), ``frac`` (fractional bits added to the received values after rate
 recovery), and ``scale`` and ``channel`` (LLR steps per unit and channel
-limit before rate recovery).
+limit before rate recovery). A term left out takes the value in
+parentheses, which is the arithmetic chapter's, whatever the reference's
+own defaults are. The study scales the received values of a variant
+itself and gives the reference no fractional bits. In ``--alpha`` code
+``a[d][b]`` takes bits ``4 (4 d + b)`` to ``4 (4 d + b) + 3``, and in
+``--thresh`` threshold ``Tb`` takes bits ``8 b`` to ``8 b + 7``. With
+variants, the summary also gives, for every point, the blocks in error
+under each variant and not under the first, and the reverse.
 
 Decoder cycles
 --------------

@@ -797,7 +797,8 @@ def main():
                         help="trace the stop rule per block for the --rows settings on the grids")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--summary-only", action="store_true", help="summarize the batches already written")
-    parser.add_argument("--merge", nargs="*", default=[], help="batch files of other runs to add to the summary")
+    parser.add_argument("--merge", nargs="*", default=[],
+                        help="batch files of other runs, with other seeds, to add to the planning and the summary")
     parser.add_argument("--rtl-cases", default="", help="write decode cases of --rtl-blocks blocks per curve here")
     parser.add_argument("--rtl-blocks", type=int, default=3)
     parser.add_argument("--rtl-esn0", default="bg1_z384_r13=-0.8,bg1_z384_r13=-0.56,bg2_z52_r15=-2.95,bg2_z52_r15=-2.6")
@@ -863,7 +864,11 @@ def main():
     start = time.time()
     jobs = 0
     if not args.summary_only:
+        # batches of other runs (other seeds) count toward the errors of the points, and replace the first round
         results = []
+        for path in args.merge:
+            with open(path) as handle:
+                results += [json.loads(line) for line in handle if line.strip()]
         index = {(name, esn0): 7919 * (100 * c + i) for c, (name, grid) in enumerate(grids.items())
                  for i, esn0 in enumerate(grid)}
         done = {key: 0 for key in index}
