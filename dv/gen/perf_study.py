@@ -797,6 +797,9 @@ def main():
                         help="trace the stop rule per block for the --rows settings on the grids")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--summary-only", action="store_true", help="summarize the batches already written")
+    parser.add_argument("--float-points", default="",
+                        help="floating-point points of another run for the summary, as "
+                             "curve=esn0:errors/blocks,... with curves separated by ;")
     parser.add_argument("--merge", nargs="*", default=[],
                         help="batch files of other runs, with other seeds, to add to the planning and the summary")
     parser.add_argument("--rtl-cases", default="", help="write decode cases of --rtl-blocks blocks per curve here")
@@ -900,6 +903,14 @@ def main():
     for path in [batches] + args.merge:
         with open(path) as handle:
             results += [json.loads(line) for line in handle if line.strip()]
+    for item in (v for v in args.float_points.split(";") if v):
+        name, points = item.split("=")
+        for point in points.split(","):
+            esn0, counts = point.split(":")
+            errors, blocks = (int(v) for v in counts.split("/"))
+            results.append(dict(curve=name, esn0=float(esn0), blocks=blocks, results={"float": dict(
+                blocks=blocks, errors=errors, iters=0, converged=0, wrong_converged=0, right_unconverged=0,
+                message_limit=0, q_limit=0, p_limit=0)}))
     for r in results:
         for label in r["results"]:
             if label not in labels:
