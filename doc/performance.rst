@@ -347,6 +347,294 @@ already short of 64 MHz (see the known issues). The 7-bit channel
 (``scale=8,channel=63``) gave the same gain as one fractional bit but needs
 a wider channel saturation than the 6 bits of the specification.
 
+Search with fractional bits
+---------------------------
+
+The α table, its thresholds and the offset were then searched on BG2
+training blocks around the two arithmetics with fractional bits that
+gained above, ``frac=2,mag=127,soft=511,offset=5`` (two fractional bits,
+7-bit message magnitudes, 10-bit ``P`` and ``Q``) and
+``frac=1,mag=63,soft=255,offset=2`` (one fractional bit, 6-bit
+magnitudes, 9-bit ``P`` and ``Q``). In BG2, degree class 0 holds the rows
+of degree 3 and 4, class 1 those of degree 5 and 6 and class 2 the core
+rows of degree 8 and 10. Class 3 holds only the core rows of BG1 (degree
+19), whose class 2 holds its rows of degree 7 to 10. The bin of an
+iteration is 3 in the first iteration and afterwards counts the
+thresholds that the failed lanes of the iteration before reach, so bins 0
+and 1 serve the iterations close to convergence.
+
+Every variant of a round decoded the same blocks. A variant's spec gives
+``frac``, ``mag``, ``soft`` and ``offset``, and an ``alpha`` or ``thresh``
+term where its table or thresholds differ from the ``--alpha
+0xEEEEEEEEEEEEEEEE --thresh 0x602008`` of the command (code 14 everywhere,
+thresholds 8, 32 and 96). The tables give both in the layout of these
+options, and their rows with ``frac`` 2 have ``mag=127,soft=511`` and
+those with ``frac`` 1 have ``mag=63,soft=255``. The last two columns give the blocks in error under the variant
+and not under the first row of its arithmetic, and the reverse. When two
+settings fail at the same rate, the difference of these two counts has a
+spread of the square root of their sum, and a change was taken only when
+the difference was about three times that or more.
+
+The first round changed one class or one bin by one code (seed 7101,
+6,000 blocks at each of -2.7 and -2.6 dB):
+
+.. code-block:: sh
+
+   make perf-study PERF_OUT=build/perf_r1 PERF_BLOCKS=6000 PERF_BATCH=200 PERF_WORKERS=3 \
+     PERF_ARGS='--seed 7101 --decoders= --alpha 0xEEEEEEEEEEEEEEEE --thresh 0x602008 \
+     --bg1-esn0= --bg2-esn0=-2.7,-2.6 --max-blocks 6000 --variants "..."'
+
+==== ====== ====================== ============ ==== ==== ===== ==== =========
+frac offset α table                thresholds   -2.7 -2.6 total only only in
+                                                                here the first
+==== ====== ====================== ============ ==== ==== ===== ==== =========
+2    5      ``0xEEEEEEEEEEEEEEEE`` ``0x602008`` 117  59   176   0    0
+2    5      ``0xEEEEEEEEEEEEDDDD`` ``0x602008`` 170  81   251   111  36
+2    5      ``0xEEEEEEEEEEEEFFFF`` ``0x602008`` 119  53   172   49   53
+2    5      ``0xEEEEEEEEDDDDEEEE`` ``0x602008`` 113  58   171   44   49
+2    5      ``0xEEEEEEEEFFFFEEEE`` ``0x602008`` 138  77   215   74   35
+2    5      ``0xEEEEDDDDEEEEEEEE`` ``0x602008`` 133  67   200   55   31
+2    5      ``0xEEEEFFFFEEEEEEEE`` ``0x602008`` 134  65   199   52   29
+2    5      ``0xEEEDEEEDEEEDEEED`` ``0x602008`` 135  74   209   35   2
+2    5      ``0xEEEFEEEFEEEFEEEF`` ``0x602008`` 106  53   159   1    18
+2    5      ``0xEEDEEEDEEEDEEEDE`` ``0x602008`` 182  89   271   95   0
+2    5      ``0xEEFEEEFEEEFEEEFE`` ``0x602008`` 106  52   158   6    24
+2    5      ``0xEDEEEDEEEDEEEDEE`` ``0x602008`` 122  58   180   47   43
+2    5      ``0xEFEEEFEEEFEEEFEE`` ``0x602008`` 161  85   246   91   21
+2    5      ``0xDEEEDEEEDEEEDEEE`` ``0x602008`` 105  56   161   46   61
+2    5      ``0xFEEEFEEEFEEEFEEE`` ``0x602008`` 127  65   192   63   47
+1    2      ``0xEEEEEEEEEEEEEEEE`` ``0x602008`` 133  61   194   0    0
+1    2      ``0xEEEEEEEEEEEEDDDD`` ``0x602008`` 163  83   246   101  49
+1    2      ``0xEEEEEEEEEEEEFFFF`` ``0x602008`` 153  79   232   89   51
+1    2      ``0xEEEEEEEEDDDDEEEE`` ``0x602008`` 120  55   175   49   68
+1    2      ``0xEEEEEEEEFFFFEEEE`` ``0x602008`` 182  96   278   126  42
+1    2      ``0xEEEEDDDDEEEEEEEE`` ``0x602008`` 137  72   209   62   47
+1    2      ``0xEEEEFFFFEEEEEEEE`` ``0x602008`` 146  78   224   69   39
+1    2      ``0xEEEDEEEDEEEDEEED`` ``0x602008`` 152  74   226   32   0
+1    2      ``0xEEEFEEEFEEEFEEEF`` ``0x602008`` 125  55   180   1    15
+1    2      ``0xEEDEEEDEEEDEEEDE`` ``0x602008`` 179  88   267   77   4
+1    2      ``0xEEFEEEFEEEFEEEFE`` ``0x602008`` 129  62   191   11   14
+1    2      ``0xEDEEEDEEEDEEEDEE`` ``0x602008`` 118  53   171   45   68
+1    2      ``0xEFEEEFEEEFEEEFEE`` ``0x602008`` 198  108  306   140  28
+1    2      ``0xDEEEDEEEDEEEDEEE`` ``0x602008`` 107  53   160   38   72
+1    2      ``0xFEEEFEEEFEEEFEEE`` ``0x602008`` 154  77   231   88   51
+==== ====== ====================== ============ ==== ==== ===== ==== =========
+
+In the first round the bin thresholds could not act, because every bin
+held the same code. Their twelve variants (``T0`` of 4 or 16, ``T1`` of 24
+or 48, ``T2`` of 64 or 128) decoded every block as the first row and are
+left out of the table. Class 0 at code 13, bin 1 at 13 and bin 2 at 15
+lose with both arithmetics. Bin 0 at 15 gains with both (18 and 15 blocks
+against 1), bin 1 at 15 with two fractional bits (24 against 6), and bin 3
+at 13 with one fractional bit (72 against 38). The other changes are
+within the spread or lose.
+
+The second round combined these gains (seed 7102, 6,000 blocks at -2.7 dB,
+with ``--bg2-esn0=-2.7`` in the same command and the variants of the
+table). Its run was stopped for time after the point at -2.7 dB. Bins 0
+and 1 at 15 with bin 3 at 13 give table ``0xDEFFDEFFDEFFDEFF``, and the
+rows after it change that table:
+
+==== ====== ====================== ============ ==== ==== =========
+frac offset α table                thresholds   -2.7 only only in
+                                                     here the first
+==== ====== ====================== ============ ==== ==== =========
+2    5      ``0xEEEEEEEEEEEEEEEE`` ``0x602008`` 108  0    0
+2    5      ``0xEEFFEEFFEEFFEEFF`` ``0x602008`` 97   4    15
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x602008`` 95   27   40
+2    5      ``0xDDFFDDFFDDFFDDFF`` ``0x602008`` 95   24   37
+2    5      ``0xCEFFCEFFCEFFCEFF`` ``0x602008`` 77   18   49
+2    5      ``0xDEEFDEEFDEEFDEEF`` ``0x602008`` 108  32   32
+2    5      ``0xDEFFDEFFCDEEDEFF`` ``0x602008`` 80   15   43
+2    4      ``0xDEFFDEFFDEFFDEFF`` ``0x602008`` 115  41   34
+2    6      ``0xDEFFDEFFDEFFDEFF`` ``0x602008`` 106  33   35
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x602004`` 95   27   40
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x602010`` 95   27   40
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x601808`` 100  29   37
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x603008`` 99   31   40
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x402008`` 80   19   47
+2    5      ``0xDEFFDEFFDEFFDEFF`` ``0x802008`` 95   27   40
+1    2      ``0xEEEEEEEEEEEEEEEE`` ``0x602008`` 138  0    0
+1    2      ``0xEEFFEEFFEEFFEEFF`` ``0x602008`` 123  5    20
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x602008`` 111  33   60
+1    2      ``0xDDFFDDFFDDFFDDFF`` ``0x602008`` 88   24   74
+1    2      ``0xCEFFCEFFCEFFCEFF`` ``0x602008`` 99   24   63
+1    2      ``0xDEEFDEEFDEEFDEEF`` ``0x602008`` 120  34   52
+1    2      ``0xDEFFDEFFCDEEDEFF`` ``0x602008`` 79   19   78
+1    1      ``0xDEFFDEFFDEFFDEFF`` ``0x602008`` 301  181  18
+1    3      ``0xDEFFDEFFDEFFDEFF`` ``0x602008`` 139  54   53
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x602004`` 111  33   60
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x602010`` 111  33   60
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x601808`` 112  33   59
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x603008`` 125  37   50
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x402008`` 90   25   73
+1    2      ``0xDEFFDEFFDEFFDEFF`` ``0x802008`` 111  33   60
+==== ====== ====================== ============ ==== ==== =========
+
+Three tables gain well beyond the spread with two fractional bits: bin 3
+at 12 (``0xCEFFCEFFCEFFCEFF``, 49 blocks against 18), class 1 one code
+lower in every bin (``0xDEFFDEFFCDEEDEFF``, 43 against 15) and ``T2`` at
+64 with table ``0xDEFFDEFFDEFFDEFF`` (47 against 19). With one fractional
+bit the same class 1 table gains most (78 against 19), and with it one
+fractional bit fails as few blocks as two (79 and 80 errors on the same
+blocks, against 138 and 108 with code 14 everywhere). ``T0`` cannot act
+while bins 0 and 1 share a code, ``T1`` at 24 or 48 and ``T2`` at 128 gain
+nothing, and the offsets one step either side of 5 and of 2 lose or stay
+within the spread, so thresholds 8, 32 and 96 and offsets 5 and 2 stay.
+
+α in steps of 1/32 (``shift=5``) was not searched by class or bin. With
+one code in every bin it gained nothing with two fractional bits (the
+tables above), and it changes the register format. Bins 0 and 1 now hold
+the largest 4-bit code, so a finer or larger α there is the one change
+that this search leaves open.
+
+Crossings on training blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The crossing of the best tables was measured on other training blocks,
+with rounds of 2,000 blocks on BG2 and at least 100 block errors at both
+bracketing points. The gap is taken against the floating-point crossing of
+the results above (seed 1), whose bracketing points (110 errors in 9,000
+blocks at -2.95 dB and 103 in 18,000 at -2.85 dB for BG2, 109 in 10,000 at
+-0.84 dB and 102 in 25,000 at -0.80 dB for BG1) enter the summary with
+``--float-points``. Its interval from these two points alone is -2.945 to
+-2.908 dB for BG2 and -0.840 to -0.831 dB for BG1, close to the intervals
+of the full curves.
+
+BG2 ran with seed 7202 on six variants (stopped after the first round and
+part of the second, for time) and then with seed 7204 on the three best
+ones, counting the blocks of the first run:
+
+.. code-block:: sh
+
+   make perf-study PERF_OUT=build/perf_x2 PERF_BLOCKS=2000 PERF_BATCH=200 PERF_WORKERS=1 \
+     PERF_ARGS='--seed 7202 --decoders= --bg1-esn0= --bg2-esn0=-2.8,-2.75,-2.7,-2.65,-2.6,-2.55 \
+     --variants "..."'
+   make perf-study PERF_OUT=build/perf_z2 PERF_BLOCKS=2000 PERF_BATCH=200 PERF_WORKERS=1 \
+     PERF_ARGS='--seed 7204 --decoders= --bg1-esn0= --bg2-esn0=-2.8,-2.75,-2.7,-2.65,-2.6,-2.55 \
+     --merge build/perf_x2/batches.jsonl --variants "..."'
+   make perf-study PERF_OUT=build/perf_z2 PERF_ARGS='--summary-only --decoders= --bg1-esn0= \
+     --bg2-esn0=-2.8,-2.75,-2.7,-2.65,-2.6,-2.55 --merge build/perf_x2/batches.jsonl \
+     --float-points "bg2_z52_r15=-2.95:110/9000,-2.85:103/18000"'
+
+BG1 ran one variant, the one chosen below. A first run (seed 7201, 1,000
+blocks at each of -0.70 to -0.54 dB in steps of 0.04 dB, stopped after the
+first round) placed the crossing between -0.62 and -0.54 dB. The crossing
+was then measured with seed 7203 on a grid of -0.60, -0.58 and -0.56 dB in
+rounds of 2,000 blocks, and, to finish in time, with seed 7205 in rounds
+of 1,000 blocks at the same points beside it, each run counting the blocks
+of the other that it had read at its start:
+
+.. code-block:: sh
+
+   make perf-study PERF_OUT=build/perf_y1 PERF_BLOCKS=2000 PERF_BATCH=100 PERF_WORKERS=2 \
+     PERF_ARGS='--seed 7203 --decoders= --bg2-esn0= --bg1-esn0=-0.6,-0.58,-0.56 --variants "..."'
+   make perf-study PERF_OUT=build/perf_y2 PERF_BLOCKS=1000 PERF_BATCH=100 PERF_WORKERS=1 \
+     PERF_ARGS='--seed 7205 --decoders= --bg2-esn0= --bg1-esn0=-0.6,-0.58,-0.56 \
+     --merge build/perf_y1/batches.jsonl --variants "..."'
+   make perf-study PERF_OUT=build/perf_y1 PERF_ARGS='--summary-only --decoders= --bg2-esn0= \
+     --bg1-esn0=-0.6,-0.58,-0.56 --merge build/perf_y2/batches.jsonl \
+     --float-points "bg1_z384_r13=-0.84:109/10000,-0.8:102/25000"'
+
+All specs of the table have thresholds ``0x602008``:
+
+===== ============================================================= =========== ================ ================ =================
+curve spec                                                          fixed point interval         gap and 95 %     errors at the
+                                                                    Es/N0 dB    dB               interval, dB     bracketing points
+===== ============================================================= =========== ================ ================ =================
+BG2   ``frac=2,mag=127,soft=511,offset=5,alpha=0xEEEEEEEEEEEEEEEE`` -2.609      -2.634 to -2.584 0.315            42 in 2600,
+                                                                                                 (0.284 to 0.347) 18 in 2000
+BG2   ``frac=2,mag=127,soft=511,offset=5,alpha=0xCEFFCEFFCEFFCEFF`` -2.661      -2.702 to -2.641 0.263            119 in 10000,
+                                                                                                 (0.221 to 0.294) 101 in 10600
+BG2   ``frac=2,mag=127,soft=511,offset=5,alpha=0xDEFFDEFFCDEEDEFF`` -2.662      -2.677 to -2.646 0.261            114 in 8000,
+                                                                                                 (0.239 to 0.288) 112 in 12600
+BG2   ``frac=1,mag=63,soft=255,offset=2,alpha=0xDEFFDEFFCDEEDEFF``  -2.659      -2.670 to -2.646 0.265            103 in 6000,
+                                                                                                 (0.244 to 0.290) 112 in 12600
+BG1   ``frac=1,mag=63,soft=255,offset=2,alpha=0xDEFFDEFFCDEEDEFF``  -0.586      -0.590 to -0.580 0.251            159 in 10000,
+                                                                                                 (0.244 to 0.257) 104 in 12500
+===== ============================================================= =========== ================ ================ =================
+
+The first row, code 14 everywhere, stopped short of 100 errors and is
+given for comparison. Its interval holds the 0.300 dB of the same
+arithmetic on the blocks of seed 301. Each tuned table gains about 0.05 dB on it, and
+the three tuned BG2 rows lie within 0.004 dB of each other, so one
+fractional bit with the tuned table does as well as two. ``T2`` at 64 with
+table ``0xDEFFDEFFCDEEDEFF`` gave 0.274 dB with both arithmetics, but on
+the 2,000 to 2,600 blocks of the first run only.
+
+No setting with two fractional bits was run on BG1 in this search, for
+time. With code 14 everywhere, two fractional bits failed fewer BG1 blocks
+than one (the section above). At its lower bracketing point on BG1 the
+chosen arithmetic still runs to 7.99 iterations on average, and 4,380 of
+its 10,000 blocks end correct without converging, much as the chapter's
+arithmetic does at its own crossing (see the results).
+
+Memory cost
+~~~~~~~~~~~
+
+The decoder's four memories grow with the widths of the arithmetic. The
+table gives bits per lane: a ``P`` value, a Q FIFO entry (the value and
+two bits), a check-node record (two magnitudes and a 5-bit index) and a
+residue element (a magnitude and three bits).
+
+==================================== ====== ============ ====== ======= ===== =====
+arithmetic                           ``P``  Q FIFO entry record residue sum   added
+==================================== ====== ============ ====== ======= ===== =====
+chapter (``mag=31,soft=127``)        8      10           15     8       41    0
+``frac=1,mag=63,soft=255``           9      11           17     9       46    5
+``frac=2,mag=127,soft=511``          10     12           19     10      51    10
+==================================== ====== ============ ====== ======= ===== =====
+
+Choice
+~~~~~~
+
+The proposed arithmetic is one fractional bit with 6-bit message
+magnitudes, 9-bit ``P`` and ``Q``, an offset of 2, α table
+``0xDEFFDEFFCDEEDEFF`` and thresholds 8, 32 and 96
+(``frac=1,mag=63,soft=255,offset=2,alpha=0xDEFFDEFFCDEEDEFF,thresh=0x602008``).
+It is the smallest arithmetic of the search whose training gap lies
+clearly below 0.3 dB: 0.265 dB on BG2, with the upper end of its interval
+0.010 dB below the target, and 0.251 dB on BG1 (0.244 to 0.257 dB). Two
+fractional bits gain no more with the tuned tables and cost twice the bits.
+In every class except class 1 the codes are 15 in bins 0 and 1, 14 in bin
+2 and 13 in bin 3, and class 1 holds 14, 14, 13 and 12. The registers
+hold classes 0 and 1 in ``0xCDEEDEFF`` and classes 2 and 3 in
+``0xDEFFDEFF``. Note that BG1 shares the table, and its class 1 (rows of
+degree 5 and 6) holds 26 of its 46 rows.
+
+Acceptance run
+~~~~~~~~~~~~~~
+
+The acceptance run will be run once on the decoder as built with this
+arithmetic, on seeds used by no training run, and no run on further seeds
+will replace it. It measures the floating-point curve again on the same
+blocks, as the results above did:
+
+.. code-block:: sh
+
+   make perf PERF_WORKERS=3 PERF_BATCH=100 PERF_ARGS='--seed 8801 \
+     --alpha 0xDEFFDEFFCDEEDEFF --thresh 0x602008 \
+     --bg1-esn0=-0.88,-0.84,-0.8,-0.64,-0.62,-0.6,-0.58,-0.56 \
+     --bg2-esn0=-3.05,-2.95,-2.85,-2.8,-2.75,-2.7,-2.65,-2.6'
+
+Both decoders decode 1,000 blocks at every point in the first round, and
+then rounds of 1,000 blocks at each decoder's bracketing points until both
+hold at least 100 block errors (``--errors 100``, at most 40,000 blocks a
+point). The ``fixed`` decoder is the reference with its own arithmetic,
+which must be the proposed one, and the α table and thresholds given
+above, which must equal the registers' reset values (``make perf-rtl``,
+which ``make perf`` runs first, checks the RTL against the reference with
+these reset values). The run reports the
+crossing, its 95 % interval and the gap with its interval for both
+graphs. Timed in one process at light load (batches of 50 BG1 and 200
+BG2 blocks), a block took about 50 ms of CPU time per decoder for BG1 and
+4 ms for BG2, and the making of a block 16 and 2 ms.
+With the block counts of the results run for the floating-point curves
+and of the training runs for the fixed-point ones (about 41,000 and
+26,000 BG1 blocks, 33,000 and 24,000 BG2 blocks), the run takes about
+4,600 s of CPU time, 26 minutes with three processes on an unloaded
+machine and two to three times that on a shared one.
+
 Sources of the loss
 -------------------
 
