@@ -562,9 +562,13 @@ fractional bit with the tuned table does as well as two. ``T2`` at 64 with
 table ``0xDEFFDEFFCDEEDEFF`` gave 0.274 dB with both arithmetics, but on
 the 2,000 to 2,600 blocks of the first run only.
 
-No setting with two fractional bits was run on BG1 in this search, for
-time. With code 14 everywhere, two fractional bits failed fewer BG1 blocks
-than one (the section above). At its lower bracketing point on BG1 the
+On BG1, two fractional bits with the same table were only compared on the
+same blocks (seed 7206, 2,000 blocks at each of -0.60 and -0.58 dB, ``make
+perf-study PERF_OUT=build/perf_c1 PERF_BLOCKS=2000 PERF_BATCH=100
+PERF_ARGS='--seed 7206 --decoders= --bg2-esn0= --bg1-esn0=-0.6,-0.58
+--max-blocks 2000 --variants "..."'``). One fractional bit failed 29 and 10
+blocks, two failed 34 and 9, and 19 blocks failed under two alone against
+15 under one alone, which is within the spread. At its lower bracketing point on BG1 the
 chosen arithmetic still runs to 7.99 iterations on average, and 4,380 of
 its 10,000 blocks end correct without converging, much as the chapter's
 arithmetic does at its own crossing (see the results).
