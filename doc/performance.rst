@@ -601,9 +601,9 @@ clearly below 0.3 dB: 0.265 dB on BG2, with the upper end of its interval
 0.010 dB below the target, and 0.251 dB on BG1 (0.244 to 0.257 dB). Two
 fractional bits gain no more with the tuned tables and cost twice the bits.
 In every class except class 1 the codes are 15 in bins 0 and 1, 14 in bin
-2 and 13 in bin 3, and class 1 holds 14, 14, 13 and 12. The registers
-hold classes 0 and 1 in ``0xCDEEDEFF`` and classes 2 and 3 in
-``0xDEFFDEFF``. Note that BG1 shares the table, and its class 1 (rows of
+2 and 13 in bin 3, and class 1 holds 14, 14, 13 and 12. As reset values
+this is ``0xCDEEDEFF`` in ALPHA0 (classes 0 and 1) and ``0xDEFFDEFF`` in
+ALPHA1 (classes 2 and 3), with THRESH unchanged. Note that BG1 shares the table, and its class 1 (rows of
 degree 5 and 6) holds 26 of its 46 rows.
 
 Acceptance run
