@@ -809,7 +809,7 @@ def main():
     parser.add_argument("--bg1-esn0", default="-0.88,-0.84,-0.8,-0.6,-0.56,-0.52,-0.48")
     parser.add_argument("--bg2-esn0", default="-3.05,-2.95,-2.85,-2.7,-2.6,-2.5,-2.4")
     args = parser.parse_args()
-    reset_alpha = ref.DEFAULT_ALPHA | ref.DEFAULT_ALPHA << 32
+    reset_alpha = ref.DEFAULT_ALPHA0 | ref.DEFAULT_ALPHA1 << 32
     opts = dict(sched=args.sched, scale=args.scale, max_iter=args.max_iter,
                 alpha=LADDER_ALPHA if args.alpha is None else args.alpha,
                 thresh=LADDER_THRESH if args.thresh is None else args.thresh,
