@@ -74,6 +74,16 @@ package mnc_pkg;
     SchedWords:    512
   };
 
+  // codec build with 96 lanes, whose encode units the layout flow runs
+  function automatic mnc_cfg_t mnc_cfg_lanes(mnc_cfg_t cfg, int unsigned lanes);
+    mnc_cfg_t resized;
+    resized      = cfg;
+    resized.ZMax = lanes;
+    return resized;
+  endfunction
+
+  localparam mnc_cfg_t MncCfgCodec96 = mnc_cfg_lanes(MncCfgCodec, 96);
+
   // base graph geometry
   localparam int unsigned NumColsMax    = 68;
   localparam int unsigned NumLayersMax  = 46;

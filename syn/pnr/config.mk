@@ -1,11 +1,13 @@
-# layout of the 96-lane decode-only build on the stock flow, read as its DESIGN_CONFIG
+# layout of one unit of the 96-lane build on the stock flow, read as its DESIGN_CONFIG
 MNC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-export DESIGN_NAME     ?= mnc_top_zmax96
-export DESIGN_NICKNAME ?= mnc_zmax96
-export PLATFORM         = ihp-sg13g2
+PNR_UNIT ?= mnc_crc
 
-export SDC_FILE = $(MNC_ROOT)/syn/mnc.sdc
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export PLATFORM        = ihp-sg13g2
+
+export SDC_FILE = $(MNC_ROOT)/syn/pnr/unit.sdc
 export CORNERS  = slow fast
 
 # sram macros that the ram wrappers may map to
@@ -21,9 +23,12 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 
-# floorplan and placement
-export CORE_UTILIZATION ?= 35
-export PLACE_DENSITY    ?= 0.55
+# floorplan and placement, per unit where the default does not route
+MNC_UTILIZATION = 40
+MNC_DENSITY     = 0.60
+
+export CORE_UTILIZATION ?= $(MNC_UTILIZATION)
+export PLACE_DENSITY    ?= $(MNC_DENSITY)
 export MACRO_PLACE_HALO  = 10 10
 export PDN_TCL           = $(MNC_ROOT)/syn/pnr/pdn.tcl
 
@@ -34,3 +39,4 @@ export TNS_END_PERCENT   = 100
 # decap cells break the kit's metal-1 spacing rule, so only fillers are inserted
 export USE_FILL   = 1
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export POST_FINAL_REPORT_TCL = $(MNC_ROOT)/syn/pnr/final.tcl
