@@ -32,6 +32,10 @@ export PLACE_DENSITY    ?= $(MNC_DENSITY)
 export MACRO_PLACE_HALO  = 10 10
 export PDN_TCL           = $(MNC_ROOT)/syn/pnr/pdn.tcl
 
+# the timing repair after the clock tree runs in the hook, once the port clock has its latency
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(MNC_ROOT)/syn/pnr/cts.tcl
+
 # hold is repaired with a margin at the fast corner
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
