@@ -15,6 +15,11 @@ set latency [expr {$total / $count}]
 puts "port clock source latency $latency ns over $count register clock pins"
 set_clock_latency -source $latency [get_clocks clk_port]
 
+# A maximum delay ends at the port without the capture clock's latency, so the budget of a
+# path straight through the unit grows by the latency that its start now has.
+set period [get_property [get_clocks clk_port] period]
+set_max_delay [expr {1.15 * $period + $latency}] -from [all_inputs -no_clocks] -to [all_outputs]
+
 # the flow's own repair is skipped in this step, so that it runs with the latency set
 estimate_parasitics -placement
 repair_timing_helper
