@@ -295,11 +295,60 @@ bits in 52,621 um2, where the 512-word two-port macro holds 16,384 bits in
 Layout
 ------
 
-``make pnr`` takes the 96-lane build to a layout. Synthesis writes a flat
-netlist of ``mnc_top_zmax96`` with the same script, libraries and
-constraints as ``make synth``, and the stock OpenROAD flow for IHP SG13G2
-then starts from that netlist. The flow settings are in
-``syn/pnr/config.mk``:
+``make pnr`` lays out the block one unit at a time, because the 96-lane
+build is far larger than a layout run allows. Each unit is synthesized
+alone in a 96-lane configuration and taken through the stock OpenROAD flow
+for IHP SG13G2 from that netlist. ``PNR_UNIT`` selects one unit
+(``make pnr-unit PNR_UNIT=mnc_dma``), and ``make pnr`` runs them all.
+
+================== ================= ======================= ===============================
+unit               configuration     file list               contents
+================== ================= ======================= ===============================
+``mnc_regs``       ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` registers and descriptor queues
+``mnc_fault``      ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` job control
+``mnc_dma``        ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` DMA
+``mnc_ratrec``     ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` rate recovery
+``mnc_sched``      ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` schedule unit
+``mnc_dec``        ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` decoder with its shifter
+``mnc_crc``        ``MncCfgZMax96``  ``rtl/mnc_decoder96.f`` CRC check and output stage
+``mnc_crc_attach`` ``MncCfgCodec96`` ``rtl/mnc_codec.f``     CRC attach stage
+``mnc_enc``        ``MncCfgCodec96`` ``rtl/mnc_codec.f``     encoder
+``mnc_ratmatch``   ``MncCfgCodec96`` ``rtl/mnc_codec.f``     rate matcher
+================== ================= ======================= ===============================
+
+``MncCfgCodec96`` is the codec configuration with ``ZMax`` = 96. Job
+control, the schedule unit and the DMA are laid out in the decode-only
+configuration, without the encode parts that the codec build adds to them.
+
+Every unit is timed against ``syn/pnr/unit.sdc`` at 15.625 ns. Its ports
+meet other units through the top, so the period is split at the unit
+boundary:
+
+============================== =================== =============
+ports                          maximum delay       minimum delay
+============================== =================== =============
+inputs                         45 % of the period  0.2 ns
+reset input ``rst_ni``         20 % of the period  0.2 ns
+outputs                        60 % of the period  0 ns
+an input straight to an output 115 % of the period
+============================== =================== =============
+
+A unit thus has 40 % of the period from a register to an output and 55 %
+from an input to a register, and 5 % is left on either side for the wires
+and gates of the top. A path straight through a unit has the remaining
+10 %. The input delay of the reset is shorter because it comes from the
+synchronizer's register with no logic after it. The minimum delays take
+the earliest change of a register at the fast corner.
+
+The delays are given against a port clock (``clk_port``), a copy of the
+clock that reaches no pin. The registers of the neighbouring units see the
+top's clock as late as the unit's own registers do, so once the clock tree
+is built, ``syn/pnr/cts.tcl`` sets the source latency of the port clock to
+the mean insertion delay at the unit's register clock pins and only then
+runs the flow's timing repair of that step. Against the bare clock pin, the
+insertion delay (up to 3.3 ns in rate recovery) counted against every
+output, and the hold repair delayed every input path by it. The flow
+settings are in ``syn/pnr/config.mk``:
 
 ========================== ====================================================
 setting                    value
@@ -307,9 +356,7 @@ setting                    value
 corners                    slow (1.08 V, 125 C) and fast (1.32 V, -40 C) for the
                            cells, the macros' slow (1.08 V, 125 C) and fast
                            (1.32 V, -55 C) Liberty with them
-constraints                ``syn/mnc.sdc``, minimum and maximum delays on every
-                           port
-floorplan                  35 % core utilization, placement density 0.55
+floorplan                  40 % core utilization, placement density 0.60
 macros                     every SRAM macro the RAM wrappers may map to, placed
                            by the flow with a 10 um halo
 power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with
@@ -317,44 +364,101 @@ power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with
                            joined to VDD and VSS by Metal5 stripes over their
                            Metal4 pins
 hold                       repaired with a 0.2 ns margin
+clock uncertainty          0.3 ns for setup, 0.1 ns for hold
 fill                       filler cells only, because the decap cells break the
                            kit's Metal1 spacing rule
 ========================== ====================================================
 
+A unit passes when every net is routed, the router leaves no DRC violation
+and neither corner has negative setup or hold slack. After the flow's final
+extraction, ``syn/pnr/final.tcl`` writes the worst slacks of each corner and
+the count of unrouted signal nets, and ``scripts/pnr_report.py`` prints
+them per unit with the cells, area and macros of the flow's metrics and the
+router's violation count. A missing report or line fails it. The routed
+netlist of a unit is ``build/pnr/<unit>/results/ihp-sg13g2/<unit>/base/6_final.v``.
+
 .. code-block:: sh
 
-   make pnr PNR_CORES=2
+   make pnr PNR_CORES=3
+   make pnr-report
 
-The results are written to ``build/pnr``. The run below is the only one so
-far. It used one thread on a shared machine and had not reached the end
-when these figures were taken from the flow's reports.
+Layout results
+~~~~~~~~~~~~~~
 
-=============================== ====================================================
-step                            result
-=============================== ====================================================
-synthesis                       438,575 cells, 55,857 registers, 206 SRAM macros,
-                                worst slack -11.748 ns with ideal clocks
-floorplan                       die of 7,262.5 um square, core area 52.2 mm2,
-                                worst slack -3.50 ns
-detailed placement              worst slack -6.97 ns, total negative slack
-                                -26,967 ns
-clock tree and its repair       setup: worst slack -2.34 ns and total negative
-                                slack -2,706.89 ns at the slow corner (shortest
-                                period 17.96 ns); hold: worst slack 0.01 ns at
-                                the fast corner
-global routing                  the incremental route after the first repair left
-                                13 gcell edges with more wires than free tracks,
-                                and the timing repair after routing was still
-                                running when this was written
-=============================== ====================================================
+The figures are those of ``scripts/pnr_report.py`` after ``make pnr-unit``
+on each unit (``PNR_CORES=1``), with the layout scripts of commit 64b3482
+(rate recovery: 4b553ed) and the RTL of this branch. Cells are the
+standard cells after the flow, without fill, and the area includes the
+macros. Slacks are in ns and DRC counts the router's violations.
 
-The design does not meet the clock at this size either, so the layout
-cannot pass until the long paths of the synthesis results are mended. The
-requirement allows a block of over 40,000 cells to be laid out at reduced
-size or unit by unit. The 96-lane build is still far above that size, and
-a run per unit is not set up. The equivalence check of the routed netlist,
-the gate-level test and the start from unknown values are not yet part of
-``make pnr``.
+================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
+unit                 cells area (um2) macros setup slow setup fast hold slow hold fast DRC unrouted result
+================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
+``mnc_regs``        40,849  1,207,630     11     -0.062      0.743     0.528     0.060   0        0 fail
+``mnc_fault``       62,603    969,724      0      0.651      4.311     0.370     0.082   0        0 pass
+``mnc_dma``         96,197  2,521,750     10      0.099      0.780     0.596     0.022   0        0 pass
+``mnc_ratrec``     312,362  8,025,480     72     -4.046      3.621     0.343    -0.477   0        0 fail
+``mnc_sched``       45,533  1,126,480      3      0.765      4.212     0.439     0.165   0        0 pass
+``mnc_crc``         21,570    519,501      4      0.282      0.841     0.471     0.162   0        0 pass
+``mnc_crc_attach``  32,730    711,132      5      0.762      4.446     0.352     0.128   0        0 pass
+``mnc_enc``         25,068    777,551      8     -0.012      0.734     0.476     0.147   0        0 fail
+``mnc_ratmatch``   122,118  1,771,290      0      0.056      0.760     0.416     0.116   0        0 pass
+================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
+
+Six units pass. The port clock's latency was 0.70 ns (CRC) to 1.47 ns
+(DMA) and 3.63 ns in rate recovery. The three misses are paths of the RTL:
+
+============== ========== =============================================== =====================
+unit           slack (ns) start                                           end
+============== ========== =============================================== =====================
+``mnc_regs``   -0.062     descriptor queue SRAM macro (``u_queue.u_ram``) ``desc_o[154]``
+``mnc_enc``    -0.012     ``cmd_i[242]``                                  ``cmd_ready_o``
+``mnc_ratrec`` -4.046     channel read request (``u_buf.u_ch_req``)       ``ch_rd_data_o[331]``
+============== ========== =============================================== =====================
+
+The register unit sends the queue's read data from the macro (5.3 ns from
+clock to data at the slow corner) to its port without a register. The
+encoder's command ready depends on the command offered and takes 1.27 ns
+of the 10 % left for such a path. Rate recovery decodes the SECDED words of
+its channel slots between the macro and the decoder's read port, so the
+read data leaves the unit late in the cycle. Rate recovery also fails hold
+at the fast corner by 0.477 ns, at its outputs.
+
+These runs gave the port clock one latency for both corners, the mean of
+the latest arrivals, so at the fast corner the port clock was later than
+most registers and the outputs' hold checks were too strict. Rate recovery,
+with the largest clock tree, is the one unit where that failed. Its run
+also predates the wider budget of a path straight through a unit.
+``syn/pnr/cts.tcl`` now takes the mean of the earliest arrivals for hold.
+With that change the CRC unit gave 0.024 ns setup slack at the slow corner
+and 0.153 ns hold slack at the fast corner (``make pnr-unit
+PNR_UNIT=mnc_crc``). The other units have not been run again with it.
+
+The first run timed the ports against the bare clock pin, before the port
+clock was added. Its figures show how the insertion delay moved the
+failures onto the outputs and, through the hold repair of the inputs,
+onto register paths of rate recovery (-1.09 ns from a stream state into
+the LLR skid buffer, behind eleven delay cells):
+
+================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
+unit                 cells area (um2) macros setup slow setup fast hold slow hold fast DRC unrouted result
+================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
+``mnc_regs``        40,468  1,201,850     11     -1.910      0.654     0.475     0.184   0        0 fail
+``mnc_fault``       61,697    956,735      0      1.730      4.170     0.522     0.178   0        0 pass
+``mnc_dma``         96,147  2,524,610     10     -0.651      0.824     0.537     0.185   0        0 fail
+``mnc_ratrec``     310,072  8,058,630     72     -6.511      0.660     0.449     0.141   0        0 fail
+``mnc_sched``       45,822  1,132,640      3      0.901      3.814     0.552     0.184   0        0 pass
+``mnc_crc``         21,183    517,841      4      0.739      1.042     0.486     0.184   0        0 pass
+``mnc_crc_attach``  31,801    706,471      5      2.577      4.517     0.385     0.123   0        0 pass
+``mnc_enc``         25,450    777,230      8      0.171      0.808     0.394     0.185   0        0 pass
+``mnc_ratmatch``   120,657  1,765,080      0      0.355      0.887     0.398     0.170   0        0 pass
+================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
+
+The decoder has not been laid out. A trial run on the RTL of this branch
+(278,851 cells and -3.40 ns in its synthesis, worst from ``ctrl_i`` into the
+iteration scaling register) was stopped in global placement, with 300,596
+cells and 131 macros on a die of 27.8 mm2, to free the cores for the
+other units. Its final run follows the change of the decoder's arithmetic.
 
 TMR survival
 ------------

@@ -17,11 +17,14 @@ Features not built
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
   slot held until the unload is done.
-* ``make pnr`` has not completed. Its only run of the 96-lane build
-  (438,575 cells, 206 macros) reached global routing after the clock tree,
-  with -2.34 ns setup slack at the slow corner and +0.01 ns hold slack at
-  the fast corner. The routed-netlist equivalence check, the gate-level test
-  and the start from X are not yet part of ``make pnr``.
+* The decoder has not been laid out (``make pnr-unit PNR_UNIT=mnc_dec``).
+  Its trial run on the RTL before the change of its arithmetic was stopped
+  in global placement to free the cores for the other units. ``make pnr``
+  does not yet prove the routed netlists equal to their RTL, and the
+  gate-level test and the start from X are not part of it.
+* Job control, the schedule unit and the DMA are laid out in the
+  decode-only configuration only, without the encode parts of the codec
+  build.
 * The TMR survival proof (``make formal-tmr-kept`` and
   ``make formal-tmr-merged`` per unit, outside CI) passes on every
   job-control controller, each check run on its own, including
@@ -67,6 +70,18 @@ Features not built
 Missed targets
 --------------
 
+* Three of the nine units laid out miss 64 MHz in ``make pnr`` at the slow
+  corner, on paths of their RTL: the register unit by 0.062 ns (descriptor
+  queue SRAM macro to ``desc_o``, with no register between), the encoder by
+  0.012 ns (``cmd_i`` to ``cmd_ready_o``, a ready that depends on the
+  command offered) and rate recovery by 4.046 ns (channel read request
+  through the SECDED decode to ``ch_rd_data_o``). Rate recovery also misses
+  hold at the fast corner by 0.477 ns at its outputs, in a run made before
+  the port clock got its own latency for hold. These are the better of two
+  runs of each. The first, with the ports timed against the bare clock pin,
+  gave -1.910 ns, -0.651 ns (DMA) and -6.511 ns, and the encoder passed.
+  Every unit routed with no DRC violation and no unrouted net. The figures
+  are in the implementation chapter.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
   (``make synth``) after four attempts at its failing paths. The last
   run, on commit 0a8f474, gave a worst setup slack of -4.10 ns with ideal
@@ -205,6 +220,19 @@ Other checks not met
 Weaknesses
 ----------
 
+* The layout's port budget is the same for every port of every unit, and
+  the feedthrough budget is 10 % of the period. Rate recovery's channel
+  read data and the register unit's descriptor leave their units late in
+  the cycle by design, and the decoder and job control may take them into
+  a register at once. A budget per port, taken from the paths of the whole
+  build, has not been made.
+* The port clock's latency is the mean insertion delay of the unit's own
+  registers, taken as that of the neighbouring units. The top's clock tree
+  is not built, so the real skew between units is unknown. Hold slack at
+  the fast corner ended below the 0.2 ns repair margin in every unit but
+  rate recovery, which failed (0.022 ns to 0.165 ns).
+* Each unit is synthesized alone against ``syn/pnr/unit.sdc`` for its
+  layout, not taken from the synthesis of the whole build.
 * The configuration registers are voted, so the register unit drives
   ``cfg_ok`` of ``mnc_ctrl_t`` constant high. The hold state of dispatch
   and its second sample of the settings in job control can no longer be

@@ -114,7 +114,9 @@ make mutants-equiv # equivalence proofs of the mutant rows that no test can kill
 make upset-places  # regenerate the testbenches' lists of flops of the three builds after an RTL change
 make synth         # synthesis and timing of the 384-lane build (outside CI)
 make synth-codec   # synthesis and timing of the codec build (outside CI)
-make pnr           # layout of the 96-lane build (outside CI, not yet completed)
+make pnr           # layout of every unit at 96 lanes, one unit at a time (outside CI)
+make pnr-unit      # layout of the unit named by PNR_UNIT, such as PNR_UNIT=mnc_dma (outside CI)
+make pnr-report    # cells, area, macros, slacks per corner, DRC and unrouted nets of the laid-out units
 make perf          # fixed-point against floating-point decoding loss (outside CI)
 make perf-rtl      # a few blocks of the loss study through the decoder testbench (outside CI)
 make seu           # 2,000 single upsets at random places and cycles (outside CI)
@@ -163,6 +165,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.361 dB (95 % interval 0.330 to 0.392 dB, fit 0.349 dB), missed; 104 and 103 fixed-point, 110 and 103 floating-point block errors at the bracketing points; two fractional bits in the datapath gave 0.300 dB on other blocks, not built | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) | `make synth-codec` |
+| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 6 of 9 units pass; the register unit (-0.062 ns), the encoder (-0.012 ns) and rate recovery (-4.046 ns, and -0.477 ns hold) miss on paths of their RTL; every unit routed with no DRC violation; the decoder not yet laid out | `make pnr` (runs in doc/implementation.rst) |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 18 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
@@ -185,6 +188,6 @@ Access, 2021), sections III.B (scheduling) and IV.B to IV.D
 | `dv/` | testbenches, the reference model, vector generators and test inputs |
 | `doc/` | the specification (`interface.rst`) and the design documents |
 | `sw/` | the register header `mnc_regs.h` |
-| `syn/` | clock and port constraints, layout settings of the 96-lane build |
+| `syn/` | clock and port constraints, and the layout's constraints, settings and scripts per unit |
 | `scripts/` | test runner, mutant tool, schedule image generator |
 | `tools/` | the team's tool commands and versions |
