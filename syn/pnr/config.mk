@@ -23,12 +23,9 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_TYP_LIBS  = $(foreach m,$(MNC_SRAM_MACROS),$(MNC_SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 
-# floorplan and placement, per unit where the default does not route
-MNC_UTILIZATION = 40
-MNC_DENSITY     = 0.60
-
-export CORE_UTILIZATION ?= $(MNC_UTILIZATION)
-export PLACE_DENSITY    ?= $(MNC_DENSITY)
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 10 10
 export PDN_TCL           = $(MNC_ROOT)/syn/pnr/pdn.tcl
 
@@ -43,4 +40,6 @@ export TNS_END_PERCENT   = 100
 # decap cells break the kit's metal-1 spacing rule, so only fillers are inserted
 export USE_FILL   = 1
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# slacks per corner and unrouted nets for the report script
 export POST_FINAL_REPORT_TCL = $(MNC_ROOT)/syn/pnr/final.tcl
