@@ -432,7 +432,11 @@ also predates the wider budget of a path straight through a unit.
 ``syn/pnr/cts.tcl`` now takes the mean of the earliest arrivals for hold.
 With that change the CRC unit gave 0.024 ns setup slack at the slow corner
 and 0.153 ns hold slack at the fast corner (``make pnr-unit
-PNR_UNIT=mnc_crc``). The other units have not been run again with it.
+PNR_UNIT=mnc_crc``), and rate recovery gave -5.351 ns setup slack at the
+slow corner (a bank hit register through the read select to
+``ch_rd_data_o[156]``) and -0.391 ns hold slack at the fast corner
+(``ch_active_o[48]``), with a port clock latency of 1.88 ns early and
+3.63 ns late. The other units have not been run again with it.
 
 The first run timed the ports against the bare clock pin, before the port
 clock was added. Its figures show how the insertion delay moved the

@@ -77,7 +77,11 @@ Missed targets
   command offered) and rate recovery by 4.046 ns (channel read request
   through the SECDED decode to ``ch_rd_data_o``). Rate recovery also misses
   hold at the fast corner by 0.477 ns at its outputs, in a run made before
-  the port clock got its own latency for hold. These are the better of two
+  the port clock got its own latency for hold. A third run of rate
+  recovery with that latency still missed hold, by 0.391 ns at
+  ``ch_active_o``, and setup by 5.351 ns, because the insertion delay of
+  its registers spreads over about 1.7 ns at the fast corner around the
+  one latency of the port clock. These are the better of two
   runs of each. The first, with the ports timed against the bare clock pin,
   gave -1.910 ns, -0.651 ns (DMA) and -6.511 ns, and the encoder passed.
   Every unit routed with no DRC violation and no unrouted net. The figures
