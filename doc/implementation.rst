@@ -436,7 +436,9 @@ PNR_UNIT=mnc_crc``), and rate recovery gave -5.351 ns setup slack at the
 slow corner (a bank hit register through the read select to
 ``ch_rd_data_o[156]``) and -0.391 ns hold slack at the fast corner
 (``ch_active_o[48]``), with a port clock latency of 1.88 ns early and
-3.63 ns late. The other units have not been run again with it.
+3.63 ns late. Its output hold check still took the late latency of the
+port clock, so the early one is not yet applied as intended (see the known
+issues). The other units have not been run again with it.
 
 The first run timed the ports against the bare clock pin, before the port
 clock was added. Its figures show how the insertion delay moved the

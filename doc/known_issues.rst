@@ -79,9 +79,13 @@ Missed targets
   hold at the fast corner by 0.477 ns at its outputs, in a run made before
   the port clock got its own latency for hold. A third run of rate
   recovery with that latency still missed hold, by 0.391 ns at
-  ``ch_active_o``, and setup by 5.351 ns, because the insertion delay of
-  its registers spreads over about 1.7 ns at the fast corner around the
-  one latency of the port clock. These are the better of two
+  ``ch_active_o``, and setup by 5.351 ns. In that hold check the port
+  clock still arrives at its late latency (3.63 ns, against 1.51 ns at the
+  launching register), so the early latency that ``syn/pnr/cts.tcl`` sets
+  with ``-min`` is not the one that the timer takes for a capture at a
+  port in a hold check. The hook must set the two latencies so that a hold
+  check at a port takes the early one (for example with ``-early`` and
+  ``-late``) before the units are run again. These are the better of two
   runs of each. The first, with the ports timed against the bare clock pin,
   gave -1.910 ns, -0.651 ns (DMA) and -6.511 ns, and the encoder passed.
   Every unit routed with no DRC violation and no unrouted net. The figures
