@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by working concrete
 cases through it: operations that meet on one state, full queues, errors
 and resets in mid-operation, and the budgets. A second review of the plan
-added cases S1 to S4. The table keeps each fault, its severity, the fix,
+added cases S1 to S4, and a review of the change of the decoder
+arithmetic to fractional bits of the received values added A1 to A5. The
+table keeps each fault, its severity, the fix,
 and the test or run that covers it. Where no test exists yet, the row says
 so.
 
@@ -153,3 +155,60 @@ so.
        requested without waiting for another DMA stream, so every slot
        drains, and one stream may use all eight slots.
      - ``dma@1`` to ``dma@3`` (one read stream reaches 0.994 to 0.997 beats a cycle at 100 cycles of latency, which a half-share limit would cap at 0.55)
+   * - A1
+     - Two fractional bits with an offset of 5 gave BG2 0.3003 dB with an
+       interval of 0.277 to 0.332 dB on test blocks, so one acceptance run
+       would pass or fail by chance, and no α or threshold search had been
+       run with fractional bits.
+     - high
+     - α by class and bin, the thresholds and the offset were searched
+       with one and two fractional bits on training blocks first, and the
+       RTL was changed only for an arithmetic whose training gap lay
+       below 0.3 dB (one fractional bit and a tuned α table: 0.265 and
+       0.251 dB). The acceptance run was written into the performance
+       chapter before it ran, on seeds of no training run, and ran once.
+     - ``make perf`` acceptance run: BG1 0.249 dB (0.240 to 0.260 dB),
+       BG2 0.262 dB (0.230 to 0.289 dB)
+   * - A2
+     - The decoder alone already failed by -3.05 ns on a path the change
+       does not touch, so a widened ``P`` write path could fail widely and
+       still leave the worst slack unchanged.
+     - high
+     - The widened path groups are judged by their own slack against the
+       decoder alone on commit 79c99a3, with the decoder's failing
+       endpoints and total negative slack not risen.
+     - ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after, per
+       path group in the implementation chapter. Failing endpoints fell
+       from 476 to 351 and the total from -170.1 to -99.4 ns, but the
+       normalization into the ``P`` write (-0.806 to -1.056 ns) and the Q
+       FIFO into ``P`` (+1.138 to -0.288 ns) are worse at their worst,
+       listed in the known issues
+   * - A3
+     - The largest-message register has bits that the arithmetic makes
+       constant. Synthesis removes them, the flop list keeps them, and a
+       flip of one costs a needless retry.
+     - low
+     - The register keeps only the bits that some α code changes, found by
+       a constant function over the 16 codes (5 of 6 bits per half with
+       one fractional bit).
+     - ``dec@limits`` sweeps every α code and fails on a stored bit that
+       never changes; a directed run of 40 upsets in the register retried
+       only on live bits
+   * - A4
+     - With the reset α code the largest residue stays below the width's
+       limit, so a test with reset registers never reaches it.
+     - low
+     - A directed test with the largest α code and a saturated message
+       whose sign changes at a residue read.
+     - ``dec@limits`` (residue ±114 and write-by-residue sum ±426 reached
+       in both signs, ``P`` held at ±255), ``fillers_limit`` (fillers at
+       the largest channel value), bit-exact against the model
+   * - A5
+     - The study counted only ``P``, but four memories grow (``P``,
+       record, Q FIFO and residue), with macros and area to match.
+     - medium
+     - The growth of all four memories is given in the implementation
+       chapter, and the layout is budgeted from it.
+     - ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``: 501 to 561 macros of
+       64 words at 384 lanes (+86,016 bits, +3.16 mm2 of macro area), +15
+       macros at 96 lanes by the wrapper's mapping rules

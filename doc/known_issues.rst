@@ -141,21 +141,6 @@ Missed targets
   unit, rate recovery, the DMA and the register unit meet the clock. The
   run before the timing changes of the encode stages gave -5.39 ns with
   8,346 failing endpoints.
-* Fixed-point loss at BLER 10^-2 for BG2 Zc 52 at rate 1/5 is 0.36 dB
-  (95 % interval 0.33 to 0.39 dB, 0.35 dB from the fit), target 0.3 dB
-  (``make perf``). It was measured on the decoder's reference with its
-  residue reads, which ``make perf-rtl`` found equal to the RTL decoder on
-  12 blocks of the study. α classes by row degree for the extension rows,
-  other offsets, α in steps of 1/32 and a wider message magnitude or
-  ``P`` gave no gain on training blocks, so no register value was
-  changed. Two fractional bits of the received values inside the decoder,
-  with 7-bit message magnitudes, 10-bit ``P`` and ``Q`` and an offset of
-  5, gave 0.300 dB on test blocks (0.3003 dB unrounded, interval 0.28 to
-  0.33 dB, so not below the target) and cut the BG1 block errors near its
-  crossing to about a third. That is a datapath change of the decoder and
-  was not made.
-  BG1 Zc 384 at rate 1/3 is 0.29 dB (interval 0.28 to 0.30 dB), within
-  the target by less than the accuracy of the crossing.
 * DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
   alone and 0.988 to 0.996 together with writes (target one beat a cycle,
   seeds 1 to 10 of the DMA unit testbench). ``make test ONLY=dma_rate@1``
@@ -348,15 +333,18 @@ Weaknesses
   sum-product, and the stop rule cannot accept a codeword that appears in
   the last iteration. With 10 iterations all 300 blocks converged. α code
   15 converged 1842 of 3000 blocks against 1686 with code 14, with 34
-  block errors against 42, a difference within the spread of the run. The
-  α table is one code (14) everywhere, and the search by degree class and
-  bin was not finished.
+  block errors against 42, a difference within the spread of the run.
+  These figures are of the arithmetic before the fractional bit. With the
+  fractional bit and the tuned α table the decoder still runs 7.99
+  iterations on average at its lower bracketing point, where 3,510 of
+  8,000 blocks end correct without converging (``make perf`` acceptance
+  run).
 * In an extension layer, a lane whose extension column receives the
   layer's largest message is taken as satisfied, because a degree-1
   extension bit with a strong wrong channel value could otherwise never
   settle. The hard-decision syndrome of such a lane can be nonzero in a
-  converged block. Its extension bit is not delivered. With an α code
-  below 2 every lane is settled.
+  converged block. Its extension bit is not delivered. With the α code 0
+  every lane is settled.
 * Early-terminated blocks always run the extension layers of iteration 1
   before they can stop. In the BG2 probe of the loss study the iterations
   processed rose by about 0.25.

@@ -118,16 +118,59 @@ The two tests took 20 s with two simulations at once.
 Results
 -------
 
+The decoder as built has one fractional bit, 9-bit ``P`` and ``Q``, 6-bit
+message magnitudes, an offset of 2 and the tuned α table of the search
+below. Its figures come from the acceptance run, which was written into
+this chapter before it ran and was run once, with seed 8801, which no
+training run used (see the acceptance run below). It decoded 1,140
+batches of 100 blocks in 2,485 s with three processes on a shared machine.
+The floating-point curves were measured again in the same run, on the same
+blocks at every point where both decoders ran. Both decoders stop after at
+most 8 iterations.
+
+=========================== =================== =================== =================== ===========
+curve                       floating point      fixed point         gap                 gap (fit)
+                            Es/N0 (Eb/N0) dB    Es/N0 (Eb/N0) dB    and 95 % interval
+=========================== =================== =================== =================== ===========
+BG1 Zc = 384, rate 1/3      -0.833 (0.928)      -0.585 (1.176)      0.249 dB            0.255 dB
+                            -0.842 to -0.828    -0.591 to -0.577    0.240 to 0.260
+BG2 Zc = 52, rate 1/5       -2.909 (1.070)      -2.647 (1.333)      0.262 dB            0.275 dB
+                            -2.931 to -2.893    -2.671 to -2.632    0.230 to 0.289
+=========================== =================== =================== =================== ===========
+
+The target of 0.3 dB is met on both graphs, and the upper ends of both
+intervals lie below it. The points that bracket each crossing are these:
+
+====== ========== ======== ======= ======== ========== ========== ==========
+curve  decoder    Es/N0    blocks  errors   mean       converged  right, not
+                  dB                        iterations            converged
+====== ========== ======== ======= ======== ========== ========== ==========
+BG1    float      -0.84    9000    106      7.42       8841       53
+BG1    float      -0.80    23000   103      7.26       22839      58
+BG1    fixed      -0.60    8000    115      7.99       4375       3510
+BG1    fixed      -0.58    12000   108      7.98       7367       4525
+BG2    float      -2.95    8000    110      5.81       7874       16
+BG2    float      -2.85    16000   101      5.59       15882      17
+BG2    fixed      -2.65    11000   113      6.66       10553      334
+BG2    fixed      -2.60    15000   101      6.55       14566      333
+====== ========== ======== ======= ======== ========== ========== ==========
+
+Near its crossing the BG1 fixed-point decoder still runs to the maximum
+iteration count in nearly every block, and over a third of its correct
+blocks end without converging, as before the fractional bit. The
+floating-point crossings lie within 0.02 dB of those of the run before.
+
+Before the fractional bit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The figures below are from one run of the study with the options of
 ``make perf PERF_WORKERS=2`` (seed 1, grids -0.88 to -0.48 dB for BG1 and
--3.05 to -2.4 dB for BG2). It decoded 2,480 batches of 50 blocks in
-3,003 s (50 minutes) with two processes on a shared machine. The decoder
-check of ``make perf-rtl`` that ``make perf`` runs first took 20 s. The fixed-point figures are those of the
-decoder's reference with its residue reads and the reset values of the
-registers (α code 14 in every class and bin, thresholds 8, 32 and 96).
-The floating-point curves were measured again in the same run and on the
-same blocks at every point where both decoders ran. Both decoders stop
-after at most 8 iterations.
+-3.05 to -2.4 dB for BG2) on the decoder before the fractional bit: 8-bit
+``P``, 5-bit message magnitudes, an offset of 1 and α code 14 in every
+class and bin, with thresholds 8, 32 and 96. It decoded 2,480 batches of
+50 blocks in 3,003 s with two processes on a shared machine. The training
+runs of the sections below take their gaps against its floating-point
+crossings.
 
 =========================== =================== =================== =================== ===========
 curve                       floating point      fixed point         gap                 gap (fit)
@@ -139,9 +182,8 @@ BG2 Zc = 52, rate 1/5       -2.924 (1.056)      -2.563 (1.417)      0.361 dB    
                             -2.950 to -2.907    -2.589 to -2.545    0.330 to 0.392
 =========================== =================== =================== =================== ===========
 
-The target of 0.3 dB is met on BG1, with the upper end of the interval at
-0.299 dB, and missed on BG2 by 0.06 dB. The second line of each row gives
-the 95 % intervals. The points that bracket each crossing are these:
+The target was met on BG1 and missed on BG2 by 0.06 dB. The points that
+bracketed each crossing were these:
 
 ====== ========== ======== ======= ======== ========== ========== ==========
 curve  decoder    Es/N0    blocks  errors   mean       converged  right, not
@@ -157,13 +199,7 @@ BG2    fixed      -2.60    8000    104      6.81       7524       372
 BG2    fixed      -2.50    16000   103      6.60       15516      381
 ====== ========== ======== ======= ======== ========== ========== ==========
 
-No block of either decoder converged with errors. Near its crossing the
-BG1 fixed-point decoder nearly always runs to the maximum iteration count,
-and a third to a half of its correct blocks end without converging (see
-below). Against the figures of the study's sequential decoder on other
-blocks (0.28 dB on BG1 and 0.35 dB on BG2, floating-point crossings of
--0.83 and -2.92 dB), the fixed-point crossings moved by less than the
-intervals.
+No block of either decoder converged with errors in that run.
 
 Closing the BG2 gap
 -------------------
@@ -609,10 +645,10 @@ degree 5 and 6) holds 26 of its 46 rows.
 Acceptance run
 ~~~~~~~~~~~~~~
 
-The acceptance run will be run once on the decoder as built with this
-arithmetic, on seeds used by no training run, and no run on further seeds
-will replace it. It measures the floating-point curve again on the same
-blocks, as the results above did:
+The acceptance run was written here before it ran, and was run once on
+the decoder as built with this arithmetic, on seeds used by no training
+run. No run on further seeds replaces it. It measures the floating-point
+curve again on the same blocks. The plan was this command:
 
 .. code-block:: sh
 
@@ -638,6 +674,16 @@ and of the training runs for the fixed-point ones (about 41,000 and
 26,000 BG1 blocks, 33,000 and 24,000 BG2 blocks), the run takes about
 4,600 s of CPU time, 26 minutes with three processes on an unloaded
 machine and two to three times that on a shared one.
+
+The run was made as planned, with two differences that change no result.
+The study ran on its own (``make perf -o perf-rtl
+PERF_OUT=build/perf_accept`` with the options above), on a tree with the
+reference's arithmetic already set to the proposed one, because the RTL
+was being changed at the same time. ``make perf-rtl`` was run afterwards
+on the merged RTL (see the decoder as built above). The study also had
+to take the reset α table from both register words of the reference,
+which the planned command overrides with ``--alpha`` in any case. The
+results are at the head of the results section.
 
 Sources of the loss
 -------------------
@@ -951,5 +997,5 @@ The stages overlap across blocks except that the rate matcher takes one
 block at a time, so a block costs at most the sum of the three rows, which
 is within the budget. No top-level encode throughput has been measured.
 The decoder's cycles per iteration with encode jobs running beside it are
-given by ``make test ONLY=codec_mixed`` (349.16 against 349.91 alone for BG1
+given by ``make test ONLY=codec_mixed`` (349.72 against 349.91 alone for BG1
 ``Zc = 384``).

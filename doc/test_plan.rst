@@ -766,7 +766,7 @@ UNCORRECTABLE 1. The tests took 12 s to 101 s each (18 s to 147 s of
 CPU) on a loaded machine.
 
 ``make test ONLY=codec_mixed`` measured 349.91 cycles per iteration for
-BG1 Zc 384 alone and 349.16 with encode jobs. The spans contain the load,
+BG1 Zc 384 alone and 349.72 with encode jobs. The spans contain the load,
 decode and unload of the decode job. The decode stage (``dec_cmd`` to
 ``dec_done``) took 1,462 cycles at 4 iterations and 12,662 at 36, alone
 and with encode jobs, in traced runs of the revisions before and after

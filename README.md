@@ -63,9 +63,10 @@ manager.
 - Schedule memory loaded at run time from an image made by
   `scripts/gen_schedule.py`, with SECDED, a scrubber, automatic reload,
   edge streams run as lockstep pairs, and an edge port for the encoder.
-- Layered min-sum decoder with rotated P storage, a ZMax-wide shifter that
-  splits into two halves, adaptive normalization by degree class and
-  failed-check proportion, early termination decided after the core layers
+- Layered offset min-sum decoder with rotated P storage, one fractional
+  bit of the received values (9-bit P and Q, 6-bit messages), a ZMax-wide
+  shifter that splits into two halves, adaptive normalization by degree
+  class and failed-check proportion, early termination decided after the core layers
   and inert-layer skipping. Pipeline conflicts are resolved by forwarding
   from the write stage or its register, then by residue update, and by a
   stall only as a last resort.
@@ -158,11 +159,11 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | decoded throughput, BG1 Zc 384, 8 iterations, latency 100, overlap on | at least 160 Mb/s | 207.0 Mb/s in steady state over 8 blocks; 187.3 Mb/s from the first push, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
 | the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
-| decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.16 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
+| decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 444 of the correct ones counted; 300 of 300 with flops only, and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`); on e72fb36 | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (the RTL of this release); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
-| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.290 dB (95 % interval 0.280 to 0.299 dB, fit 0.288 dB) on the decoder's reference with residue reads, floating point measured on the same run; 108 and 103 fixed-point, 109 and 102 floating-point block errors at the bracketing points; 12 blocks equal in the RTL (`make perf-rtl`) | `make perf` (runs in doc/performance.rst) |
-| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.361 dB (95 % interval 0.330 to 0.392 dB, fit 0.349 dB), missed; 104 and 103 fixed-point, 110 and 103 floating-point block errors at the bracketing points; two fractional bits in the datapath gave 0.300 dB on other blocks, not built | `make perf` (runs in doc/performance.rst) |
+| fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
+| fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) | `make synth-codec` |
 | layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 6 of 9 units pass; the register unit (-0.062 ns), the encoder (-0.012 ns) and rate recovery (-4.046 ns, and -0.477 ns hold) miss on paths of their RTL; every unit routed with no DRC violation; the decoder not yet laid out | `make pnr` (runs in doc/implementation.rst) |
