@@ -105,15 +105,17 @@ failed test stops the target. The cases are low-SNR stress cases
 curve  Es/N0    blocks iterations  converged  blocks in equal in
        dB                                     error     the RTL
 ====== ======== ====== =========== ========== ========= ===========
-BG1    -0.80    3      8, 8, 8     0 of 3     3         yes
-BG1    -0.56    3      8, 8, 8     1 of 3     0         yes
-BG2    -2.95    3      8, 8, 8     1 of 3     1         yes
-BG2    -2.60    3      6, 8, 7     3 of 3     0         yes
+BG1    -0.80    3      8, 8, 8     0 of 3     1         yes
+BG1    -0.56    3      8, 8, 8     2 of 3     0         yes
+BG2    -2.95    3      8, 8, 8     2 of 3     1         yes
+BG2    -2.60    3      6, 8, 6     3 of 3     0         yes
 ====== ======== ====== =========== ========== ========= ===========
 
-Every layer of these blocks is active, so every iteration takes the
+The table is of the decoder with one fractional bit and the tuned α
+table. Every layer of these blocks is active, so every iteration takes the
 residue reads of the decoder cycle table below (13 for BG1, 5 for BG2).
-The two tests took 20 s with two simulations at once.
+The decoder testbench took 348 s of wall time and 68 s of CPU time on a
+loaded machine.
 
 Results
 -------
