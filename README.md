@@ -118,8 +118,13 @@ make synth-codec   # synthesis and timing of the codec build (outside CI)
 make pnr           # layout of every unit at 96 lanes, one unit at a time (outside CI)
 make pnr-unit      # layout of the unit named by PNR_UNIT, such as PNR_UNIT=mnc_dma (outside CI)
 make pnr-report    # cells, area, macros, slacks per corner, DRC and unrouted nets of the laid-out units
+make netlist-test  # one top-level test on the synthesized 96-lane netlist (outside CI)
+make netlist-reset-x # the 96-lane netlist from unknown values: control outputs known after reset (outside CI)
+make equiv-units   # each unit's synthesized netlist proved equal to its RTL (outside CI)
+make equiv-routed  # each unit's routed netlist of make pnr proved equal to its RTL (outside CI)
 make perf          # fixed-point against floating-point decoding loss (outside CI)
 make perf-rtl      # a few blocks of the loss study through the decoder testbench (outside CI)
+make perf-study    # the loss study alone, without the decoder check first (outside CI)
 make seu           # 2,000 single upsets at random places and cycles (outside CI)
 make seu-flops     # 300 single upsets in flops only (outside CI)
 make seu-codec     # 2,000 single upsets in the codec build, encode and decode jobs (outside CI)
@@ -167,6 +172,8 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -4.10 ns with ideal clocks before repair, 2,278 failing endpoints, total -1,219 ns, in the decoder (schedule edge into the scoreboard entry) and job control (its voted job state); every other unit meets the clock; the layout estimate meets the clock by 0.04 ns; on 0a8f474 (-4.71 ns and 9,190 endpoints before the last timing changes) | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) | `make synth-codec` |
 | layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 6 of 9 units pass; the register unit (-0.062 ns), the encoder (-0.012 ns) and rate recovery (-4.046 ns, and -0.477 ns hold) miss on paths of their RTL; every unit routed with no DRC violation; the decoder not yet laid out | `make pnr` (runs in doc/implementation.rst) |
+| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (702,900 cells, 231 macros); from unknown values no control output is unknown in reset or the 262 cycles after | `make netlist-test`, `make netlist-reset-x` |
+| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes proved equal (10 of 10); routed netlists of the earlier layouts: 8 proved, the DMA without an answer, the decoder not laid out | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 18 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
