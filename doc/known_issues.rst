@@ -109,30 +109,27 @@ Missed targets
   of the macro wrapper below, so the units with SRAM macros were laid out
   with disabled macros, and every unit must be laid out again.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``) after four attempts at its failing paths. The last
-  run, on commit 0a8f474, gave a worst setup slack of -4.10 ns with ideal
-  clocks before repair, 2,278 failing endpoints and a total negative
-  slack of -1,219 ns (the run before this release's last timing changes
-  gave -4.71 ns, 9,190 endpoints and -9,975 ns). The layout estimate of
-  synthesis meets the clock by 0.04 ns. Two units fail. The decoder gives
-  -4.10 ns with 1,090 failing endpoints, worst from the schedule unit's
-  edge output, which arrives about 7 ns into the cycle, into the
-  decoder's registered scoreboard entry. A register on the edge input
-  would take that path away but add a cycle before every issue. Job
-  control gives -3.10 ns with 1,188 failing endpoints, from one voted
-  copy of its job state into the next job state. Alone, job control meets
-  the clock by 0.68 ns and the decoder gives -0.94 ns with 488 failing
-  endpoints (``make synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``, the same for
-  ``mnc_dec``), so most of the whole-build loss of job control comes from
-  its place in the build. The decoder gave -2.41 ns in a whole build of
-  its own branch and -4.10 ns here on the same decoder RTL. With the
-  read-out FIFO's error taken into the read-out check, the decoder alone
-  gave -1.75 ns (690 failing endpoints) before and -3.05 ns (476 failing,
-  total -170 ns) after the change, worst from the block state into the
-  iteration scaling register, a path the change does not touch. The
-  read-out FIFO's own endpoints keep at least 2.04 ns. Rate
-  recovery alone fails only at its decoder read ports, by 0.95 ns against
-  their 6 ns output delay, and meets the clock in the build.
+  (``make synth``). The run on commit 238dbc6, after the timing changes of
+  the decoder's control and of job control and with the decoder arithmetic
+  of one fractional bit, gave a worst setup slack of -1.45 ns with ideal
+  clocks before repair, 220 failing endpoints and a total negative slack
+  of -129.4 ns, against -4.10 ns, 2,278 endpoints and -1,219 ns on commit
+  0a8f474. The register unit gives -1.45 ns (118 endpoints), from
+  ``apb_req_i`` with its 6 ns input delay into the queue's push count,
+  the decoder -0.73 ns (84 endpoints), from its block state into the
+  P RAM's flop bank, and job control -0.12 ns (18 endpoints), a unit that
+  met the clock by +0.38 ns in an earlier whole build of its own RTL.
+  Whole builds move a unit's slack by a nanosecond or more between runs
+  of the same RTL. The decoder alone (``make synth SYNTH_TOP=mnc_dec
+  SYNTH_KEEP=``) still fails on its datapath, where the normalization into
+  the first ``P`` write of a layer and the sign flip of each half into the
+  iteration state are the longest paths (see the entry on the widened
+  paths). Rate recovery, the DMA, the schedule unit and the output stage
+  meet the clock in the build.
+* The hand-written prefix adders and carry-save sums of the decoder's
+  datapath are mapped by synthesis to ripple adders where its own layout
+  estimate meets the clock, so they do not shorten the paths with ideal
+  clocks that the figures above give.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. Its
   last run, on commit 0a8f474, gave -2.68 ns with 1,340 failing endpoints
   and a total negative slack of -1,003 ns, in the decoder (-2.68 ns, the
@@ -202,6 +199,12 @@ Other checks not met
   ``codec_upset_flops_encode``, ``upset_dec_shifter`` and
   ``codec_rm_refill`` do not run in the coverage build, because they need
   the flop table that the build leaves out.
+* The cover point ``c_slot_write_held_preload`` of rate recovery is no
+  longer reached by the CI coverage step and is waived. A preload's chunk
+  write held by the slot clear was reached only by ``harq_zc384_qm8``,
+  and the timing changes of job control and of the decoder's edge buffer
+  moved the preload away from the clear. No directed test for it has been
+  written.
 * ``make ci`` takes about 39 minutes on two cores, above the half hour
   that CI aims at and within the 60 minutes that it allows. ``.ci/run`` on
   a fresh clone of commit 531997f with an empty HOME and a bare PATH, held

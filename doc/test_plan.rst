@@ -1553,7 +1553,7 @@ cover property                                         count    tests of the CI 
 ``u_fault.g_enc.u_enc.c_rm_held``                      0        none, waived
 ``u_fault.g_enc.u_enc.c_tbin_held``                    0        none, waived
 ``u_ratrec.c_slot_write_held_load``                    49       codec_abort codec_random codec_random_top and 8 more
-``u_ratrec.c_slot_write_held_preload``                 8        harq_zc384_qm8
+``u_ratrec.c_slot_write_held_preload``                 0        none, waived
 ``u_ratrec.c_wb_data_held``                            21068    cover_bins_decode cover_dec_channel cover_withdraw_wb and 4 more
 ``u_ratrec.u_wb.c_data_held``                          19364    cover_withdraw_wb harq_fault harq_zc384_qm8 and 1 more
 ``u_ratrec.u_wb.c_data_held_aborted``                  1696     cover_dec_channel cover_withdraw_wb
@@ -1574,7 +1574,69 @@ of its upsets, rounded up, unless it is marked ``whole``. ``make test`` and
 ``make campaigns`` run every test at full size. The runner refuses a CI
 share that lacks the test that catches a mutant of ``dv/mutants.tsv``.
 
-================================= ========================================== ===================================Known issues
+================================= ========================================== ==========================================
+group                             in ``make ci``                             only outside ``make ci``
+================================= ========================================== ==========================================
+unit testbenches, model check,    every test and seed                        none
+``formal/sim/common.f``
+top-level directed tests of the   every test, the corner cases of the        ``smoke``, ``queue_full``,
+three builds                      requirements (``fillers``, ``ncb_rv3``,    ``queue_full_dispatch``, ``priority``,
+                                  ``dual_early``, ``upset_sched_double``,    ``back_to_back``, ``reset_traffic``,
+                                  ``harq_slverr``) and the measurements of   ``irq_jobs`` and ``dual``, each of which
+                                  targets included                           runs in CI as its ``@sva`` copy
+``@sva`` copies                   every test                                 none
+random start state                the unit testbenches' tests, the 96-lane   ``cases``, ``lift_sizes``,
+                                  smoke test, ``codec_random_top`` and 22    ``crc_single``, ``multi_cb``,
+                                  ``_random`` copies of the decode-only      ``back_to_back``, ``priority``,
+                                  build, among them reset under traffic,     ``priority_late``, ``harq``, ``dual``,
+                                  the first access after reset, bus errors,  ``upset_tmr`` and ``upset_hold``
+                                  the watchdog, the queue and ring limits    (``_random``), ``codec_random`` (the
+                                  and the corner cases                       test of ``codec_random_top`` at seed 3),
+                                                                             ``upset_xbits_ratrec``,
+                                                                             ``upset_xbits_dma``
+``seu`` and the codec campaign    ``seu`` 20 of 100 upsets, ``codec_upset``  none
+                                  8 of 40, ``codec_upset_flops_encode`` 6
+                                  of 30
+flop upsets by unit               ``upset_flops_UNIT``, 4 of 20 upsets each  none
+campaigns on named places         ``upset_rst_sync`` 3 of 6,                 ``upset_stream_pair``, ``upset_wb_fifo``,
+                                  ``upset_sched_word`` 4 of 10,              ``upset_wb_bytes``, ``upset_hd_fifo``,
+                                  ``upset_dec_resync`` 4 of 12,              ``upset_crc_fifo``, ``upset_ratrec_tmr``,
+                                  ``upset_sched_state``,                     ``upset_ratrec_dup``,
+                                  ``upset_ratrec_data``,                     ``upset_dma_deliver``, ``upset_dma_tmr``,
+                                  ``upset_ratrec_rmw``,                      ``upset_dec_look``, ``upset_dec_block``
+                                  ``upset_dec_lockstep`` and
+                                  ``upset_dec_registers`` 4 of 20 each
+protected classes                 every ``upset_class_KEY``, 4 of 8 draws,   ``upset_class_crc_input_limit0``
+                                  the live classes ``ratrec_engines``,
+                                  ``ratrec_slices``, ``dma_deliver`` and
+                                  ``dma_wout`` 2, ``ratrec_wb`` all 16
+other upset and cover tests       every test of the decode-only build and    the codec copies ``codec_upset_wout_harq``,
+                                  the codec build's own tests                ``codec_upset_wout_harq_slverr``,
+                                                                             ``codec_upset_fifo_readout``,
+                                                                             ``codec_upset_fifo_crc_out`` and
+                                                                             ``codec_upset_fifo_sched``
+================================= ========================================== ==========================================
+
+A test is left out only where a CI test runs the same stimulus, the same
+test at another seed, or upsets in the same protected class. An ``@sva`` copy is the same test with
+the formal checkers bound in, a ``_random`` copy is its directed test from
+another start state, a codec copy is its decode-only test in the build that
+adds the encode units, and every campaign on named places that is left out
+draws from places of a class whose class test runs in CI. The flop-upset
+tests keep a test for every unit and every protected class, with fewer
+draws. This choice was made from the file lists, the class table and the
+test descriptions, not from coverage data, because no coverage run of
+this release has ranked the tests (``make coverage-rank``).
+
+Held to two cores that other runs shared (``taskset -c 0,1 make test
+CI_SHARE=1 UPSETS_DIVIDE=2 JOBS=2`` from an empty build folder), the 226
+tests of the share passed in 2,031 CPU seconds, the builds of the
+testbenches included, and 2,974 s of wall time. The upset tests took 971
+of those CPU seconds, and the longest test was ``upset_tmr_all`` with 66
+CPU seconds.
+
+
+Known issues
 ------------
 
 ``cover_sched_bg2_ranges`` is marked ``known`` in ``dv/tests.list``,
