@@ -55,29 +55,34 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       29,634    1,082,684     11      578,830      0.314         0
-mnc_fault      56,565      971,079      0            0      0.381         0
-mnc_dma        68,762    2,254,029     10      962,666      1.185         0
-mnc_ratrec    343,412   16,442,815    216   11,366,111      0.238         0
-mnc_sched      35,458    1,023,213      3      450,307      1.092         0
-mnc_dec       894,103   39,685,892    514   28,321,514     -4.096     1,090
-mnc_crc        27,978    1,098,446     13      684,071      0.208         0
-ports                                                       0.768         0
-total       1,451,909   62,461,258    767   42,363,499     -4.096     2,278
+mnc_regs       29,547    1,082,245     11      578,830     -1.454       118
+mnc_fault      56,381      959,283      0            0     -0.121        18
+mnc_dma        69,022    2,260,347     10      962,666      1.266         0
+mnc_ratrec    346,036   16,455,462    216   11,366,111      0.340         0
+mnc_sched      35,538    1,024,076      3      450,307      0.598         0
+mnc_dec     1,003,702   44,125,026    574   31,478,767     -0.731        84
+mnc_crc        28,363    1,100,349     13      684,071      0.207         0
+ports                                                       1.067         0
+total       1,568,867   67,009,422    827   45,520,752     -1.454       220
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on commit 0a8f474, after the
-timing changes of job control, rate recovery and the decoder and with every
-upset check of this release. The build holds 158,771 registers. The
-timing does not close with ideal clocks before repair, and the failing
-endpoints add up to a total negative slack of -1,219 ns. The estimate of
-the layout (wires, clock tree and port buffers) meets the 15.62 ns clock
-with 0.04 ns to spare, on a path from the decoder's block control into the
-iteration state of its lockstep sequencer. The run took 9.6 CPU minutes
-and 5.1 GB of memory. The run before these changes gave -4.711 ns with
-9,190 failing endpoints and -9,975 ns, and earlier runs gave -4.415 ns,
--4.649 ns, -4.742 ns and -13.09 ns. The codec build is given in its own
-section below.
+The table records one run of ``make synth`` on commit 238dbc6, after the
+timing changes of the decoder's control and of job control described
+below and with the decoder arithmetic of one fractional bit. The build
+holds 167,042 registers. The timing does not close with ideal clocks
+before repair, and the failing endpoints add up to a total negative slack
+of -129.4 ns. The worst path is in the register unit, from ``apb_req_i``
+with its 6 ns input delay into the push count of the descriptor queues,
+which met the clock by 0.31 ns in the run on 0a8f474 with the same
+register-unit RTL. The decoder's worst path runs from its block state into
+the P RAM's flop bank, and job control's (-0.12 ns) from one voted copy of
+its job state into another field of it. The run took 6.0 CPU minutes and
+4.4 GB of memory on a loaded machine. The run on commit 0a8f474, before
+these changes, gave -4.096 ns with 2,278 failing endpoints and -1,219 ns,
+and earlier runs gave -4.711 ns, -4.415 ns, -4.649 ns, -4.742 ns and
+-13.09 ns. The worst paths below are those of the run on 0a8f474. The
+codec build is given in its own section below and was not run again on
+this commit.
 
 Worst paths
 -----------
@@ -672,6 +677,40 @@ iteration scaling register) was stopped in global placement, with 300,596
 cells and 131 macros on a die of 27.8 mm2, to free the cores for the
 other units. Its final run follows the change of the decoder's arithmetic.
 
+The layout runs above were made before the fix of the RAM wrapper given in
+the gate-level checks below, so the units with macros were laid out with
+some macros disabled, and before the decoder arithmetic with fractional
+bits. That change adds 15 macros of 64 words (0.79 mm2 of macro area,
+21,504 bits) to the 96-lane build, which then holds 221 macros, and 384
+bits to the P RAM's flop bank. The next layout run must be budgeted for
+them. The flow sizes the die from the core utilization, so the floorplan
+grows with the macro area, and each added macro takes its 10 um halo as
+well.
+
+Gate-level checks
+-----------------
+
+The synthesized netlist of the 96-lane build is simulated in four states
+with the kit's cell models and the kit's behavioral models of the SRAM
+macros, without delays. Synthesis for this test uses the script,
+libraries and constraints of ``make synth`` and keeps no unit, so the
+netlist is flat apart from the TMR copies and the lockstep copies, which
+the RTL marks to be kept.
+
+.. code-block:: sh
+
+   make netlist-synth JOBS=2      # flat netlist in build/netlist/synth
+   make netlist-test              # smoke test on the netlist
+   make netlist-reset-x           # reset from unknown state
+   make netlist-test NETLIST_FILE=<netlist>
+
+The testbench top ``dv/tb/tb_netlist.sv`` (file list
+``dv/tb/tb_netlist.f``) uses the host, scoreboard, memory model and job
+helpers of the RTL testbench. The RTL testbench itself cannot run on the
+netlist, because its tests force and read internal signals by name, so the
+netlist top has two tests of its own:
+
+=========== ================================================================
 test        what it does
 =========== ================================================================
 ``smoke``   the RTL smoke test: bring-up, schedule load, one BG2 block at
@@ -817,38 +856,7 @@ synthesized ``mnc_dma`` above was proved in 52 s.
 A copy of the synthesized ``mnc_crc`` netlist with one NAND gate changed
 into an AND gate was found not equivalent (exit 1, 49 s), and the target
 failed.
-=======
-The run above was made before the decoder arithmetic with fractional bits.
-That change adds 15 macros of 64 words (0.79 mm2 of macro area, 21,504
-bits) to the 96-lane build, which then holds 221 macros, and 384 bits to
-the P RAM's flop bank. The next layout run must be budgeted for them. The flow sizes the die
-from the core utilization, so the floorplan grows with the macro area, and each added macro takes its 10 um
-halo as well.
 
-Gate-level checks
------------------
-
-The synthesized netlist of the 96-lane build is simulated in four states
-with the kit's cell models and the kit's behavioral models of the SRAM
-macros, without delays. Synthesis for this test uses the script,
-libraries and constraints of ``make synth`` and keeps no unit, so the
-netlist is flat apart from the TMR copies and the lockstep copies, which
-the RTL marks to be kept.
-
-.. code-block:: sh
-
-   make netlist-synth JOBS=2      # flat netlist in build/netlist/synth
-   make netlist-test              # smoke test on the netlist
-   make netlist-reset-x           # reset from unknown state
-   make netlist-test NETLIST_FILE=<netlist>
-
-The testbench top ``dv/tb/tb_netlist.sv`` (file list
-``dv/tb/tb_netlist.f``) uses the host, scoreboard, memory model and job
-helpers of the RTL testbench. The RTL testbench itself cannot run on the
-netlist, because its tests force and read internal signals by name, so the
-netlist top has two tests of its own:
-
-=========== =========================================================
 TMR survival
 ------------
 
