@@ -79,7 +79,7 @@ APB4 subordinate
 Every APB transfer, read or write, takes one wait state and completes in
 its second access cycle. PSLVERR and PRDATA are driven from registers in
 that cycle. A write takes effect in its first access cycle. PREADY is
-low in every setup cycle and in the first access cycle.
+low in the first access cycle and high in every other cycle out of reset.
 
 AXI4 manager
 ------------
@@ -201,7 +201,8 @@ word bits    field            meaning
                               TB check of the single block)
 2    7:0     corrected        corrected memory errors during the job
 2    15:8    uncorrectable    uncorrectable memory errors during the job
-2    23:16   retries          block and stage retries
+2    23:16   retries          retry events of the job; a decode again of a
+                              dual slot counts one
 2    31:24   harq_incomplete  first block whose HARQ region is incomplete,
                               255 when none
 3    7:0     unconverged      blocks that ended without convergence
