@@ -37,8 +37,8 @@ with PSLVERR changes no state:
 * a write to a read-only register (access RO),
 * a write whose PSTRB is not 4'b1111,
 * a push to a full queue, or while a staging word has a parity error,
-* a write of RING_TAIL that moves the tail past RING_HEAD,
-* a write of THRESH whose thresholds are not in ascending order,
+* a write of RING_TAIL that the completion ring refuses (see below),
+* a write of THRESH unless ``T0 <= T1 <= T2``,
 * a write of 1 to SCHED_LOAD.START while a load is running,
 * a ring or log read that meets an uncorrectable error. That read also
   sets STATUS.RECORD_LOST and IRQ_STATUS.RECORD_LOST, and returns zero.
@@ -103,7 +103,8 @@ VERSION              31      ENCODER          1 in the codec build, 0 in the dec
 CTRL                 0       ENABLE           dispatch descriptors from the queues
 CTRL                 1       OVERLAP          run load, decode and unload on consecutive blocks at once
 CTRL                 2       DUAL_EN          allow dual-block decoding
-STATUS               0       BUSY             a job is in flight or a descriptor is queued (RO)
+STATUS               0       BUSY             a job has not yet posted its record, or a descriptor
+                                              is queued (RO)
 STATUS               1       HALTED           a job has faulted and the halt is not cleared (RO)
 STATUS               2       RECORD_LOST      a ring or log read met an uncorrectable error (W1C)
 STATUS               3       CFG_PARITY       a descriptor staging word has a parity error (RO)
@@ -234,9 +235,10 @@ chapter. Word 0 holds the least significant bits of
 ``mnc_pkg::mnc_record_t``.
 
 To read records, software reads RING_HEAD, reads the records from the
-tail up to the head, and then writes the new tail to RING_TAIL. A tail write that would pass the head
-ends with PSLVERR. While the ring holds 16 records, job control waits to
-post and drops nothing.
+tail up to the head, and then writes the new tail to RING_TAIL. A
+RING_TAIL write is accepted when ``(new - old) mod 32`` is at most
+``(RING_HEAD - old) mod 32``, and otherwise ends with PSLVERR. While the
+ring holds 16 records, job control waits to post and drops nothing.
 
 A record becomes readable in the cycle after RING_HEAD counts it. A read
 of the entry that is being posted in the same cycle returns its previous
@@ -348,8 +350,8 @@ from the APB request into the fault log RAM. LOG_COUNT is cleared by any
 full aligned write, because it refuses none, so the decode of refused
 writes does not reach the write address of the log RAM. For the same
 reason the configuration registers and the staging words are written on
-a full aligned write to their address alone, with the rising order of the
-three thresholds for THRESH. These are exactly the writes that PSLVERR
+a full aligned write to their address alone, and THRESH only with its
+thresholds in the order given above. These are exactly the writes that PSLVERR
 accepts at those addresses, and the assertions ``a_cfg_strobe_accepted``,
 ``a_cfg_strobe_taken`` and ``a_stage_strobe_taken`` check it in
 simulation. The paths into the staging words and the configuration
