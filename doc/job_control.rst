@@ -474,14 +474,20 @@ Records are posted in dispatch order. Status OK requires that every block
 converged, that every CB CRC passed and that the TB CRC passed
 (``tb_crc_ok`` of the last ``unload_done``). Otherwise a job that ran to
 the end has status FAIL. The counts are taken from the final decode of
-each block. CORRECTED and UNCORRECTABLE count the memory errors that the
-``err_i`` events name for the job. An event carries one error of a kind in
+each block. FIRST_FAIL_CB is the first block that failed its CRC or did not
+converge. The counts and FIRST_FAIL_CB of a decode job that ends FAULT
+cover the blocks committed before the fault, and FIRST_FAIL_CB is 255 when
+none of them failed. For a job that completes as INVALID, DESC_LOST or
+ABORTED at dispatch, the counts and TB_CRC_OK are zero and FIRST_FAIL_CB
+is 255.
+
+CORRECTED and UNCORRECTABLE count the memory errors that the ``err_i``
+events name for the job. An event carries one error of a kind in
 ``corrected`` or ``uncorrectable`` and the further errors of that cycle in
 ``more_corrected`` and ``more_uncorrectable``, and every source is counted
 in the same cycle, so the counts are exact up to saturation. CORRECTED also
 counts masked upsets of the job-control state while the job is the oldest
-in flight, one per cycle with a mismatch. FIRST_FAIL_CB is the first
-block that failed its CRC or did not converge.
+in flight, one per cycle with a mismatch.
 
 HARQ_INCOMPLETE names the first block of a job with HARQ_STORE that has
 no ``wb_done`` with status OK when the record is posted. It is 255 when
@@ -515,6 +521,9 @@ no idle report within the abort bound     FAULT        WATCHDOG            255
 watchdog trip, ``tbin``, ``enc``, ``rm``  CRC, ENC,    WATCHDOG            the block
                                           RATMATCH
 ========================================= ============ =================== ==========
+
+A bus error is logged with kind SLVERR, whether the response was SLVERR or
+DECERR.
 
 Events wait in one entry per stage (load, decode, unload and write-back),
 one for the job events (retry limit, lost descriptor and upsets), one
