@@ -120,7 +120,7 @@ module mnc_crc_extract
   // after a word then equals the low bits of the registered level, so the
   // shifter takes those directly and stays off the subtractor.
   assign consume = lanes_valid_q && (count_q < CountWidth'(WordWidth) ||
-                                     (emit && count_q < CountWidth'(2 * WordWidth)));
+                                     (emit && 32'(count_q) < 2 * WordWidth));
   assign read_advance = read_valid_q && (!lanes_valid_q || consume);
 
   // column read
