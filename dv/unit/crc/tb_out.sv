@@ -1,7 +1,11 @@
 module tb;
   import mnc_pkg::*;
 
+`ifdef MNC_TB_ZMAX96
+  localparam mnc_cfg_t Cfg = MncCfgZMax96;
+`else
   localparam mnc_cfg_t Cfg = MncCfgDefault;
+`endif
   localparam int unsigned ZMax = Cfg.ZMax;
   localparam int unsigned WordBytes = AxiDataWidth / 8;
   localparam logic [23:0] PolyCrc24A = 24'h864cfb;
@@ -293,6 +297,20 @@ module tb;
     endcase
   endfunction
 
+  // column appends of the check pass, whose receiver is always ready
+  int unsigned     appends;
+  longint unsigned append_first;
+  longint unsigned append_last;
+  int unsigned     paced_passes;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.block_q.state == StCheck && u_dut.u_extract.consume) begin
+      if (appends == 0) append_first = cycle;
+      append_last = cycle;
+      appends++;
+    end
+  end
+
   always @(negedge clk) begin
     if (armed && arm_phase != PhaseIdle && phase_reached(arm_phase)) begin
       armed = 1'b0;
@@ -306,8 +324,11 @@ module tb;
                            int unsigned kprime, bit buf_sel, longint out_addr, bit flip_here,
                            output int unsigned repeats);
     mnc_unload_done_t record;
+    int unsigned      cols;
     repeats = 0;
+    cols    = (kprime + zc - 1) / zc;
     write_block(buf_sel, zc, block_bits[cb]);
+    appends = 0;
 
     if (flip_here) begin
       if (arm_phase == PhaseIdle) begin
@@ -351,6 +372,14 @@ module tb;
     end
     @(negedge clk);
     verdict_ready = 1'b0;
+
+    // Below Zc = 128 the check pass appends one column a cycle.
+    if (appends != cols || (zc < 128 && append_last - append_first + 1 != cols)) begin
+      $error("%s block %0d: check pass appended %0d of %0d columns in %0d cycles", label, cb,
+             appends, cols, appends == 0 ? 0 : append_last - append_first + 1);
+      errors++;
+    end
+    if (zc < 128) paced_passes++;
 
     commit_valid   = 1'b1;
     commit.job     = 1'b0;
@@ -430,7 +459,11 @@ module tb;
     armed = 1'b0;
   endtask
 
+`ifdef MNC_TB_ZMAX96
+  int unsigned zcs[] = '{24, 64, 96};
+`else
   int unsigned zcs[] = '{24, 64, 104, 208, 384};
+`endif
 
   initial begin
     int unsigned repeats;
@@ -443,6 +476,7 @@ module tb;
     data_ready_pct = 60;
     armed          = 1'b0;
     beats_seen     = 0;
+    paced_passes   = 0;
     runs           = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -495,13 +529,18 @@ module tb;
 
     // a clean job after the flips
     data_ready_pct = 60;
-    run_job("clean job after the flips", 3, 384, 8448, -1, repeats);
+    run_job("clean job after the flips", 3, ZMax, 22 * ZMax, -1, repeats);
     if (repeats != 0) begin
       $error("clean job after the flips: %0d repeated emit passes", repeats);
       errors++;
     end
 
     $display("output FIFO: %0d flips, %0d beats", runs, beats_seen);
+    $display("check passes below Zc = 128: %0d", paced_passes);
+    if (paced_passes == 0) begin
+      $error("no check pass below Zc = 128");
+      errors++;
+    end
     if (errors == 0) $display("PASS crc");
     else $fatal(1, "%0d errors", errors);
     $finish;
