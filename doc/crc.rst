@@ -514,6 +514,12 @@ a copy of the unit as it was before the FIFO error was connected, the
 test failed at the first emit-phase flip, where the pass ended with fewer
 beats than its request (assertion ``a_last_beat``).
 
+``crc@zmax96`` runs the same testbench at 96 lanes, with ``Zc`` of 24, 64
+or 96 and a final clean job at ``Zc`` = 96. In both runs every check pass
+must append exactly one column per column of its block, and below
+``Zc = 128`` in as many consecutive cycles. The run fails if no pass was
+judged.
+
 The top-level run ``upset_crc_fifo`` draws 10 upsets in the FIFO's count
 and pointers at random cycles of random jobs. All 10 ended correct without
 a repeated pass, because none of them met an emit pass. The generated flop
