@@ -87,6 +87,8 @@ OP                                decode, or encode in the codec build only
 ZC                                of the form ``a 2^j`` of TS 38.212 table
                                   5.3.2-1, and at most ``Cfg.ZMax``
 KPRIME, FILLER                    ``K' + F = K``
+KPRIME                            above 24 when NUM_CB is above 1, otherwise
+                                  above 0
 NCB                               ``K - 2 Zc <= Ncb <= N``
 QM                                1, 2, 4, 6 or 8
 E0                                a multiple of ``Qm``, and at least ``Qm``

@@ -50,6 +50,7 @@ module mnc_fault_check
   logic                      zc_ok;
   logic                      op_ok;
   logic                      k_ok;
+  logic                      kprime_ok;
   logic                      ncb_ok;
   logic                      e0_ok;
   logic                      e1_ok;
@@ -59,6 +60,8 @@ module mnc_fault_check
   logic                      encode;
   logic                      harq_ok;
   logic                      tb_ok;
+  logic                      multi;
+  logic      [   KWidth-1:0] crc_cb;
 
   assign zc = SizeWidth'(desc_i.zc);
   assign k_size = (desc_i.bg == 1'b0) ? zc * SizeWidth'(InfoColsBg1) : zc * SizeWidth'(InfoColsBg2);
@@ -73,6 +76,9 @@ module mnc_fault_check
   assign zc_ok = zc_valid(desc_i.zc) && desc_i.zc <= ZcWidth'(Cfg.ZMax);
   assign op_ok = desc_i.op == OpDecode || Cfg.HasEncoder;
   assign k_ok = k_total == k_size;
+  assign multi = desc_i.num_cb > CbWidth'(1);
+  assign crc_cb = multi ? KWidth'(24) : '0;
+  assign kprime_ok = desc_i.kprime > crc_cb;
   assign ncb_ok = ncb + (zc << 1) >= k_size && ncb <= n_size;
   assign qm_ok = desc_i.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
   assign e0_ok = length_ok(desc_i.e0, desc_i.qm);
@@ -86,22 +92,18 @@ module mnc_fault_check
   // transport block of an encode job, A = C (K' - L_CB) - L_TB bits
   localparam int unsigned TbWidth = CbWidth + KWidth;
 
-  logic               multi;
-  logic [ KWidth-1:0] crc_cb;
   logic [ KWidth-1:0] crc_tb;
   logic [ KWidth-1:0] payload;
   logic [TbWidth-1:0] tb_total;
 
-  assign multi    = desc_i.num_cb > CbWidth'(1);
-  assign crc_cb   = multi ? KWidth'(24) : '0;
   assign crc_tb   = desc_i.crc16 ? KWidth'(16) : KWidth'(24);
   assign payload  = desc_i.kprime - crc_cb;
   assign tb_total = TbWidth'(desc_i.num_cb) * TbWidth'(payload);
   assign harq_ok  = !desc_i.harq_combine && !desc_i.harq_store;
-  assign tb_ok    = desc_i.kprime > crc_cb && tb_total > TbWidth'(crc_tb)
+  assign tb_ok    = tb_total > TbWidth'(crc_tb)
                  && tb_total[2:0] == 3'd0 && !(desc_i.crc16 && multi);
 
-  assign valid_o = zc_ok && op_ok && k_ok && ncb_ok && qm_ok && e0_ok && e1_ok && count_ok
-                && align_ok && range_ok && (!encode || (harq_ok && tb_ok));
+  assign valid_o = zc_ok && op_ok && k_ok && kprime_ok && ncb_ok && qm_ok && e0_ok && e1_ok
+                && count_ok && align_ok && range_ok && (!encode || (harq_ok && tb_ok));
 
 endmodule
