@@ -373,7 +373,9 @@ any FATAL status                       fault the job
 Every row except FATAL counts one retry of the block (for a decode, of
 every block in the slot) and of the job. The block's count beyond
 RETRY_LIMIT, or the job's count of unload-stage retries beyond
-RETRY_LIMIT, faults the job.
+RETRY_LIMIT, faults the job. These counts are compared before they
+saturate, so a RETRY_LIMIT of 255 faults the job at the 256th retry,
+while the record's RETRIES stops at 255.
 
 A slot is not loaded again while a write-back reads it, and a combining
 job must not add its LLRs twice to a region that it has already written.

@@ -605,11 +605,6 @@ Weaknesses
 * The ``codec_mixed`` figures come from whole job spans, so they include
   the decode job's load and unload, whose length depends on the DMA's
   traffic and the memory's return order, and not the decode stage alone.
-* Job control saturates the retry counts of a block, of an unload trip
-  and of an encode block at 255, and faults a job when a count exceeds
-  RETRY_LIMIT. With RETRY_LIMIT at 255 a block that fails on every attempt
-  would be retried without end instead of ending FAULT after 256 retries.
-  This was found by reading the RTL and has not been run.
 * Arms that no input seems to reach were found by reading the RTL during
   coverage closure and have not been confirmed by a proof: the FATAL
   status of the decoder's done record and of the CRC unit's verdict in

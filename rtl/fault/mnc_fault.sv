@@ -478,15 +478,17 @@ module mnc_fault
   // The retries of a cycle are added to the block counts in the next cycle, which keeps the
   // adders off the report path. A block that retried is not committed in the next cycle, so its
   // slot is neither released nor allocated then, and a slot that an abort frees takes no count.
-  logic [NumSlots-1:0][NumHalves-1:0][StatWidth-1:0] block_retries;
+  // The sum keeps its carry for the limit compare, because a count saturated at 255 would never
+  // pass a RETRY_LIMIT of 255.
+  logic [NumSlots-1:0][NumHalves-1:0][StatWidth:0] block_retries;
 
   always_comb begin
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
-        block_retries[ss][hh] = q.slot[ss].block[hh].retries;
+        block_retries[ss][hh] = {1'b0, q.slot[ss].block[hh].retries};
         if (q.slot[ss].phase != SlotFree && q.slot[ss].block[hh].valid) begin
-          block_retries[ss][hh] = add_retries(q.slot[ss].block[hh].retries,
-                                              q.retry_pend[ss][hh]);
+          block_retries[ss][hh] = {1'b0, q.slot[ss].block[hh].retries}
+                               + (StatWidth + 1)'(q.retry_pend[ss][hh]);
         end
       end
     end
@@ -560,7 +562,7 @@ module mnc_fault
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
         if (!slot_new[ss]) begin
-          d.slot[ss].block[hh].retries = block_retries[ss][hh];
+          d.slot[ss].block[hh].retries = saturate_count(block_retries[ss][hh]);
         end
       end
     end
@@ -572,7 +574,7 @@ module mnc_fault
       h  = 1'(k % NumHalves);
       j  = q.slot[sl].block[h].job;
       if (q.slot[sl].phase != SlotFree && q.slot[sl].block[h].valid
-          && block_retries[sl][h] > q.job[j].retry_limit
+          && block_retries[sl][h] > {1'b0, q.job[j].retry_limit}
           && q.job[j].phase == JobRun && !q.fault_pend[j]) begin
         fault_req[j] = 1'b1;
         log_req[LogJob] =

@@ -146,13 +146,6 @@ module mnc_fault_enc
     .tmr_mismatch_o(wdog_mismatch)
   );
 
-  function automatic logic [StatWidth-1:0] add_retries(logic [StatWidth-1:0] value,
-                                                       logic [2:0] amount);
-    logic [StatWidth:0] sum;
-    sum = {1'b0, value} + (StatWidth + 1)'(amount);
-    return sum[StatWidth] ? '1 : sum[StatWidth-1:0];
-  endfunction
-
   // a stage report that does not match the waiting command belongs to an aborted job
   logic tbin_match;
   logic enc_match;
@@ -170,6 +163,7 @@ module mnc_fault_enc
   always_comb begin
     logic                    faulted;
     logic      [        2:0] retry_count;
+    logic      [StatWidth:0] retry_sum;
     logic      [CbWidth-1:0] retry_cb;
     logic                    start_ok;
     int unsigned             trip_stage;
@@ -300,11 +294,13 @@ module mnc_fault_enc
                                    FaultWatchdog);
     end
 
-    d.retries = add_retries(q.retries, retry_count);
+    // the sum is compared before it saturates, so that a RETRY_LIMIT of 255 can be passed
+    retry_sum = {1'b0, q.retries} + (StatWidth + 1)'(retry_count);
+    d.retries = saturate_count(retry_sum);
     if (running) begin
       retry_o[q.job] = retry_count;
     end
-    if (running && retry_count != '0 && d.retries > job.retry_limit && !faulted) begin
+    if (running && retry_count != '0 && retry_sum > {1'b0, job.retry_limit} && !faulted) begin
       faulted   = 1'b1;
       fail_cb_o = retry_cb;
       job_log_o = make_log(job.tag, retry_cb, UnitFault, FaultRetries);

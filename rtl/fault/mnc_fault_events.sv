@@ -52,13 +52,13 @@ module mnc_fault_events
   assign verdict_take = verdict_valid_i && !q.commit_valid;
 
   // The unload retry count of a job moves at most once a cycle, because a trip needs a cycle
-  // without unload reports, so whether the next retry passes the limit is known from the voted
-  // count ahead of the report.
+  // without unload reports, so the next retry is judged from the voted count before its bump,
+  // where a count saturated at 255 still lets it pass a RETRY_LIMIT of 255.
   logic [NumJobs-1:0] unload_last;
 
   always_comb begin
     for (int jj = 0; jj < NumJobs; jj++) begin
-      unload_last[jj] = bump(q.job[jj].unload_trips) > q.job[jj].retry_limit;
+      unload_last[jj] = q.job[jj].unload_trips >= q.job[jj].retry_limit;
     end
   end
 

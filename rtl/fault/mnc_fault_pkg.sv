@@ -200,10 +200,7 @@ package mnc_fault_pkg;
     return (value == '1) ? value : value + 1'b1;
   endfunction
 
-  function automatic logic [StatWidth-1:0] add_retries(logic [StatWidth-1:0] value,
-                                                       logic [1:0] amount);
-    logic [StatWidth:0] sum;
-    sum = {1'b0, value} + (StatWidth + 1)'(amount);
+  function automatic logic [StatWidth-1:0] saturate_count(logic [StatWidth:0] sum);
     return sum[StatWidth] ? '1 : sum[StatWidth-1:0];
   endfunction
 
