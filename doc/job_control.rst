@@ -305,14 +305,14 @@ checks this bound for one stalled job of three blocks.
 
 The encode sequencer alone, synthesized at the slow corner with
 ``make synth SYNTH_TOP=mnc_fault_enc SYNTH_KEEP= FILELIST=rtl/mnc_codec.f``,
-has 3,713 cells and a worst slack of +0.22 ns, on a path from its state to
-the failing block output, with the ports' 6 ns budget of the SDC. Job
-control of the decode-only build alone (``make synth SYNTH_TOP=mnc_fault
-SYNTH_KEEP=``) has 57,336 cells, 10,863 of them registers, and meets the
-clock with a worst slack of +2.79 ns, from a job's next input address into
-the input addresses summed for its next allocation. The worst paths into
-the statistics, the fault log and the dispatch state have +3.06 ns,
-+4.30 ns and +3.68 ns. Before the changes for the whole build (see the
+has 3,721 cells and a worst slack of +0.32 ns, on a path from its state to
+the failing job output (``fail_valid_o``), with the ports' 6 ns budget of
+the SDC. Job control of the decode-only build alone (``make synth
+SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 57,714 cells, 10,863 of them
+registers, and meets the clock with a worst slack of +2.79 ns, from a job's
+next input address into the input addresses summed for its next
+allocation. The worst paths into the statistics, the fault log and the
+dispatch state have +3.40 ns, +3.42 ns and +3.42 ns. Before the changes for the whole build (see the
 implementation chapter) the same run gave +0.68 ns with 52,445 cells and
 9,522 registers, and an earlier one -0.82 ns with 144 failing endpoints.
 Job control of the codec build has not been synthesized alone.
