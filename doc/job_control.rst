@@ -87,6 +87,8 @@ OP                                decode, or encode in the codec build only
 ZC                                of the form ``a 2^j`` of TS 38.212 table
                                   5.3.2-1, and at most ``Cfg.ZMax``
 KPRIME, FILLER                    ``K' + F = K``
+KPRIME                            above 24 when NUM_CB is above 1, otherwise
+                                  above 0
 NCB                               ``K - 2 Zc <= Ncb <= N``
 QM                                1, 2, 4, 6 or 8
 E0                                a multiple of ``Qm``, and at least ``Qm``
@@ -303,14 +305,14 @@ checks this bound for one stalled job of three blocks.
 
 The encode sequencer alone, synthesized at the slow corner with
 ``make synth SYNTH_TOP=mnc_fault_enc SYNTH_KEEP= FILELIST=rtl/mnc_codec.f``,
-has 3,713 cells and a worst slack of +0.22 ns, on a path from its state to
-the failing block output, with the ports' 6 ns budget of the SDC. Job
-control of the decode-only build alone (``make synth SYNTH_TOP=mnc_fault
-SYNTH_KEEP=``) has 57,336 cells, 10,863 of them registers, and meets the
-clock with a worst slack of +2.79 ns, from a job's next input address into
-the input addresses summed for its next allocation. The worst paths into
-the statistics, the fault log and the dispatch state have +3.06 ns,
-+4.30 ns and +3.68 ns. Before the changes for the whole build (see the
+has 3,721 cells and a worst slack of +0.32 ns, on a path from its state to
+the failing job output (``fail_valid_o``), with the ports' 6 ns budget of
+the SDC. Job control of the decode-only build alone (``make synth
+SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 57,714 cells, 10,863 of them
+registers, and meets the clock with a worst slack of +2.79 ns, from a job's
+next input address into the input addresses summed for its next
+allocation. The worst paths into the statistics, the fault log and the
+dispatch state have +3.40 ns, +3.42 ns and +3.42 ns. Before the changes for the whole build (see the
 implementation chapter) the same run gave +0.68 ns with 52,445 cells and
 9,522 registers, and an earlier one -0.82 ns with 144 failing endpoints.
 Job control of the codec build has not been synthesized alone.
@@ -371,7 +373,9 @@ any FATAL status                       fault the job
 Every row except FATAL counts one retry of the block (for a decode, of
 every block in the slot) and of the job. The block's count beyond
 RETRY_LIMIT, or the job's count of unload-stage retries beyond
-RETRY_LIMIT, faults the job.
+RETRY_LIMIT, faults the job. These counts are compared before they
+saturate, so a RETRY_LIMIT of 255 faults the job at the 256th retry,
+while the record's RETRIES stops at 255.
 
 A slot is not loaded again while a write-back reads it, and a combining
 job must not add its LLRs twice to a region that it has already written.
