@@ -88,7 +88,7 @@ ZC                                of the form ``a 2^j`` of TS 38.212 table
                                   5.3.2-1, and at most ``Cfg.ZMax``
 KPRIME, FILLER                    ``K' + F = K``
 KPRIME                            above 24 when NUM_CB is above 1, otherwise
-                                  above 0
+                                  above 0, and at least ``2 Zc``
 NCB                               ``K - 2 Zc <= Ncb <= N``
 QM                                1, 2, 4, 6 or 8
 E0                                a multiple of ``Qm``, and at least ``Qm``

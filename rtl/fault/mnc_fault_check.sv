@@ -51,6 +51,7 @@ module mnc_fault_check
   logic                      op_ok;
   logic                      k_ok;
   logic                      kprime_ok;
+  logic                      punct_ok;
   logic                      ncb_ok;
   logic                      e0_ok;
   logic                      e1_ok;
@@ -79,6 +80,7 @@ module mnc_fault_check
   assign multi = desc_i.num_cb > CbWidth'(1);
   assign crc_cb = multi ? KWidth'(24) : '0;
   assign kprime_ok = desc_i.kprime > crc_cb;
+  assign punct_ok = SizeWidth'(desc_i.kprime) >= (zc << 1);
   assign ncb_ok = ncb + (zc << 1) >= k_size && ncb <= n_size;
   assign qm_ok = desc_i.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
   assign e0_ok = length_ok(desc_i.e0, desc_i.qm);
@@ -103,7 +105,7 @@ module mnc_fault_check
   assign tb_ok    = tb_total > TbWidth'(crc_tb)
                  && tb_total[2:0] == 3'd0 && !(desc_i.crc16 && multi);
 
-  assign valid_o = zc_ok && op_ok && k_ok && kprime_ok && ncb_ok && qm_ok && e0_ok && e1_ok
-                && count_ok && align_ok && range_ok && (!encode || (harq_ok && tb_ok));
+  assign valid_o = zc_ok && op_ok && k_ok && kprime_ok && punct_ok && ncb_ok && qm_ok && e0_ok
+                && e1_ok && count_ok && align_ok && range_ok && (!encode || (harq_ok && tb_ok));
 
 endmodule
