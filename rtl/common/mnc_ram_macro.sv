@@ -19,9 +19,36 @@ module mnc_ram_macro #(
   localparam int unsigned CellWidth  = OnePort ? 64 : 32;
   localparam int unsigned MacroDepth = (Depth <= 79) ? 64 : (Depth <= 256) ? 256 : (Depth <= 512) ? 512 : 1024;
   localparam int unsigned MacroAddr  = $clog2(MacroDepth);
-  localparam int unsigned Columns    = (Width + CellWidth - 1) / CellWidth;
   localparam int unsigned BankWords  = (Depth > MacroDepth) ? Depth - MacroDepth : 0;
   localparam bit          UseMacros  = (Width * Depth > 4096) && (Depth <= 1024);
+  localparam bit          WholeWords = !OnePort && MacroDepth == 64;
+
+  // The 64-word two-port macro has no bit mask, so each mask segment gets columns of its own
+  // there and is padded to a whole column. Elsewhere the segments are packed back to back.
+  localparam int unsigned SegColumns = (SegWidth + CellWidth - 1) / CellWidth;
+  localparam int unsigned SegStride  = (WholeWords && MaskWidth > 1) ? SegColumns * CellWidth : SegWidth;
+  localparam int unsigned Columns    = (MaskWidth * SegStride + CellWidth - 1) / CellWidth;
+  localparam int unsigned MacroWidth = Columns * CellWidth;
+
+  // macro bit of a word bit
+  function automatic int unsigned macro_bit(int unsigned word_bit);
+    return (word_bit / SegWidth) * SegStride + word_bit % SegWidth;
+  endfunction
+
+  // padding bits take the mask of the segment they follow
+  function automatic int unsigned mask_segment(int unsigned position);
+    return (position / SegStride < MaskWidth) ? position / SegStride : MaskWidth - 1;
+  endfunction
+
+  // the segments are in order, so a column is whole if its end bits share a segment
+  function automatic bit columns_whole();
+    for (int unsigned c = 0; c < Columns; c++) begin
+      if (mask_segment(c * CellWidth) != mask_segment(c * CellWidth + CellWidth - 1)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   logic [Width-1:0] bit_mask;
 
@@ -32,15 +59,31 @@ module mnc_ram_macro #(
   end
 
   if (UseMacros) begin : g_macro
-    logic [Columns*CellWidth-1:0] macro_rdata;
-    logic [Columns*CellWidth-1:0] macro_wdata;
-    logic [Columns*CellWidth-1:0] macro_wmask;
-    logic                         macro_wr;
-    logic                         macro_rd;
-    logic                         bank_hit_q;
+    logic [MacroWidth-1:0] macro_rdata;
+    logic [MacroWidth-1:0] macro_wdata;
+    logic [MacroWidth-1:0] macro_wmask;
+    logic [Width-1:0]      macro_word;
+    logic                  macro_wr;
+    logic                  macro_rd;
+    logic                  bank_hit_q;
 
-    assign macro_wdata = (Columns * CellWidth)'(wr_data_i);
-    assign macro_wmask = (Columns * CellWidth)'(bit_mask);
+    // word to macro columns and back
+    always_comb begin
+      macro_wdata = '0;
+      for (int unsigned b = 0; b < Width; b++) begin
+        macro_wdata[macro_bit(b)] = wr_data_i[b];
+      end
+      for (int unsigned p = 0; p < MacroWidth; p++) begin
+        macro_wmask[p] = wr_mask_i[mask_segment(p)];
+      end
+    end
+
+    always_comb begin
+      for (int unsigned b = 0; b < Width; b++) begin
+        macro_word[b] = macro_rdata[macro_bit(b)];
+      end
+    end
+
     // without a bank the address fits the macro, and AddrWidth'(MacroDepth) would be 0
     assign macro_wr    = wr_en_i && (BankWords == 0 || wr_addr_i < AddrWidth'(MacroDepth));
     assign macro_rd    = rd_en_i && (BankWords == 0 || rd_addr_i < AddrWidth'(MacroDepth));
@@ -82,10 +125,10 @@ module mnc_ram_macro #(
         end
       end
 
-      assign rd_data_o = bank_hit_q ? bank_rdata_q : macro_rdata[Width-1:0];
+      assign rd_data_o = bank_hit_q ? bank_rdata_q : macro_word;
     end else begin : g_no_bank
       assign bank_hit_q = 1'b0;
-      assign rd_data_o  = macro_rdata[Width-1:0];
+      assign rd_data_o  = macro_word;
     end
   end else begin : g_flops
     logic [Width-1:0] mem [Depth];
@@ -104,11 +147,12 @@ module mnc_ram_macro #(
     end
   end
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (OnePort || !UseMacros || MacroDepth != 64 || MaskWidth == 1 || SegWidth % CellWidth == 0)
-    else $fatal(1, "write mask segments must cover whole 64-word macro columns");
+  // elaboration checks
+  if (Width % MaskWidth != 0) begin : g_mask_check
+    $error("the mask must divide the width");
   end
-`endif
+  if (UseMacros && WholeWords && !columns_whole()) begin : g_column_check
+    $error("%m: every column of a 64-word two-port macro must take its mask from one segment");
+  end
 
 endmodule
