@@ -28,11 +28,11 @@ export SIM_TEMPLATE SIM_RANDOM SIM_LINT_TEMPLATE
 -include $(wildcard tools/synth.mk tools/pnr.mk mk/*.mk)
 include tools/equiv.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-zmax96 lint-codec lint-codec-units elab elab-build elab-zmax96 elab-codec test test-times campaigns vectors mutants mutants-equiv $(addprefix mutants-equiv-,$(EQUIV_ROWS)) ci clean
+.PHONY: all lint lint-verilator lint-slang lint-zmax96 lint-codec lint-codec-units lint-macros elab elab-build elab-zmax96 elab-codec test test-times campaigns vectors mutants mutants-equiv $(addprefix mutants-equiv-,$(EQUIV_ROWS)) ci clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-zmax96 lint-codec lint-codec-units
+lint: lint-verilator lint-slang lint-zmax96 lint-codec lint-codec-units lint-macros
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST) --top-module $(TOP)
@@ -61,6 +61,20 @@ lint-codec-units:
 
 elab-codec:
 	$(MAKE) --no-print-directory elab-build FILELIST=$(CODEC_FILELIST) TOP=$(CODEC_TOP)
+
+# the builds as synthesis and layout read them, with the RAM wrappers on the kit's SRAM models.
+# One model sets a time scale, so slang is given one for every other file.
+SRAM_MODEL_DIR ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_MODELS     = $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_*.v)
+lint_macros     = @echo "slang -f $(1) -f rtl/common/macros.f --top $(2) $(3)"; \
+                  slang -q --timescale 1ns/1ps -f $(1) -f rtl/common/macros.f $(SRAM_MODELS) --top $(2) $(3)
+
+lint-macros:
+	@test -n "$(SRAM_MODELS)" || { echo "no SRAM models in $(SRAM_MODEL_DIR)"; exit 1; }
+	$(call lint_macros,$(FILELIST),$(TOP))
+	$(call lint_macros,$(ZMAX96_FILELIST),$(ZMAX96_TOP))
+	$(call lint_macros,$(CODEC_FILELIST),$(CODEC_TOP))
+	$(call lint_macros,$(CODEC_FILELIST),mnc_top,-G Cfg=mnc_pkg::MncCfgCodec96)
 
 vectors:
 	mkdir -p $(BUILD)
