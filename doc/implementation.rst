@@ -395,9 +395,22 @@ RAM macros
 ----------
 
 Every RAM wrapper above 4,096 bits maps onto the two-port and one-port SRAM
-macros. Arrays of up to 79 words use 64-word macros, and the words past 64
-are kept in a flop bank beside the macros. The table counts the macros of
-the whole build.
+macros. A two-port RAM is split into 32-bit columns and a one-port RAM into
+64-bit columns, one macro each. Arrays of up to 79 words use 64-word macros,
+and the words past 64 are kept in a flop bank beside the macros.
+
+The 64-word two-port macro (``RM_IHPSG13_2P_64x32_c2``) has no bit mask and
+writes whole words, while the other macros have one. In that macro every
+segment of a RAM's write mask is given columns of its own, so the P RAM and
+the record RAM, which are written one half at a time, take
+``2 × ceil(width / 64)`` macros. The bits that fill up the last column of a
+segment are written as zero under the mask bit of that segment, so a column
+of the 64-word macro is written whole or not at all. The wrapper fails
+elaboration on any other layout, and ``make lint-macros`` (part of
+``make lint``) elaborates the three builds, and the codec build in
+``MncCfgCodec96``, with ``rtl/common/macros.f`` and the kit's SRAM models.
+
+The table counts the macros of the whole build.
 
 =================================== ====== =========== =============
 macro                               count  area (um2)  total (um2)
@@ -416,7 +429,7 @@ RAM                                 unit   macros  macro area  flop bank
                                                    (um2)
 =================================== ====== ======= =========== ==================
 channel slots (``u_buf``)           ratrec     216  11,366,110 24 x 2 x 266 bits
-check-node records (``u_rec_ram``)  dec        207  10,892,522
+check-node records (``u_rec_ram``)  dec        208  10,945,143
 Q FIFO (``u_q_ram``)                dec        134   7,051,198
 P RAM (``u_p_ram``)                 dec        110   5,788,297 4 x 3,504 bits
 residue RAM (``u_res_ram``)         dec        110   5,788,297
@@ -440,32 +453,35 @@ magnitudes of ``MsgMagWidth`` bits and the 5-bit index), from 10 to 11
 bits in the Q FIFO (``Q`` and two signs) and from 8 to 9 bits in the
 residue RAM (the 8-bit residue and a sign). The parity bits per word do
 not change, because the groups are counted in lanes. The sign RAM keeps
-its size. Each word maps onto 32-bit columns of 64-word macros, so a
-memory takes ``ceil(width / 32)`` macros, and the P RAM keeps its four
+its size. Each memory maps onto 64-word macros as given under RAM macros,
+so the Q FIFO and residue RAMs take ``ceil(width / 32)`` macros and the
+P RAM and record RAM ``2 × ceil(width / 64)``, and the P RAM keeps its four
 words past 64 in a flop bank.
 
 ============= ===== =================== ============= ================= ===========
 memory        words bits, 384 lanes     macros, 384   bits, 96 lanes    macros, 96
 ============= ===== =================== ============= ================= ===========
-P RAM         68    212,160 to 238,272  98 to 110     53,040 to 59,568  25 to 28
-record RAM    46    269,376 to 304,704  183 to 207    67,344 to 76,176  46 to 52
+P RAM         68    212,160 to 238,272  98 to 110     53,040 to 59,568  26 to 28
+record RAM    46    269,376 to 304,704  184 to 208    67,344 to 76,176  46 to 52
 Q FIFO RAM    32    124,416 to 136,704  122 to 134    31,104 to 34,176  31 to 34
 residue RAM   32    99,840 to 112,128   98 to 110     24,960 to 28,032  25 to 28
-growth              86,016              60            21,504            15
+growth              86,016              60            21,504            14
 ============= ===== =================== ============= ================= ===========
 
 The 60 macros add 3.16 mm2 of macro area to the 384-lane decoder, and the
 P RAM's flop bank grows from 4 x 3,120 to 4 x 3,504 bits. The 96-lane
-build gains 15 macros and 0.79 mm2, and its flop bank grows from 4 x 780
+build gains 14 macros and 0.74 mm2, and its flop bank grows from 4 x 780
 to 4 x 876 bits. Two fractional bits (10-bit ``P``, 7-bit magnitudes)
 would have added 120 and 30 macros. The 384-lane figures were counted by ``make synth
 SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after the change, on commits
 79c99a3 and 89dac28: 501 and 561 macros of 64 words beside the sign RAM's
 13 macros of 512 words, 28.32 and 31.48 mm2 of macro area. The cells
 beside the macros grew from 11.32 to 12.63 mm2 and the registers from
-70,777 to 77,503 in the same runs. The 96-lane figures follow from the RAM
-wrapper's mapping rules, which the 384-lane runs confirm, and were not
-synthesized.
+70,777 to 77,503 in the same runs. Both runs packed the record RAM's
+halves into shared columns, one macro fewer than the table gives. The same
+run on commit 848deeb gives 562 macros of 64 words and 31.53 mm2 of macro
+area. The 96-lane figures follow from the RAM wrapper's mapping rules,
+which the 384-lane runs confirm, and were not synthesized.
 
 The same two runs give the timing of the decoder alone, with ideal clocks
 before repair. The path groups are the paths between the registers and
