@@ -152,7 +152,8 @@ module mnc_ram_macro #(
     $error("the mask must divide the width");
   end
   if (UseMacros && WholeWords && !columns_whole()) begin : g_column_check
-    $error("%m: every column of a 64-word two-port macro must take its mask from one segment");
+    $error("%0d-bit words of mask width %0d leave a 64-word two-port macro column partly written",
+           Width, MaskWidth);
   end
 
 endmodule
