@@ -100,7 +100,7 @@ open point is listed in `doc/known_issues.rst`.
 
 ```
 make ci            # lint, elab, formal, coverage, the CI share of the tests and mutants, as CI runs them
-make lint          # Verilator -Wall and slang on the three builds and the encode units
+make lint          # Verilator -Wall and slang on the three builds and the encode units, and slang on the builds with the SRAM macros
 make elab          # synthesis read of the three builds: no latch, loop, undriven or multiply driven net
 make test          # every test of dv/tests.list, ONLY=name selects some, CI_SHARE=1 the share of make ci
 make campaigns     # the upset campaigns of dv/tests.list alone, at full size
