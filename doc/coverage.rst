@@ -215,7 +215,56 @@ Measured with ``taskset -c 6,7 nice -n 5 make coverage-ci COV_CI_JOBS=2
 JOBS=2`` from an empty ``build/cov-ci``, on two cores of a machine with 8
 cores that other work loaded to 8 to 20:
 
-=============== =========== ============ =========== ======= ===
+=============== =========== ============ =========== ======= ==========
+step            translation compile wall compile CPU peak    tests CPU
+=============== =========== ============ =========== ======= ==========
+codec build     206 s       396 s        590 s       6.9 GB
+schedule unit   2 s         27 s         43 s        0.3 GB
+38 tests                                                     192 s
+=============== =========== ============ =========== ======= ==========
+
+The whole step took 12.2 minutes of wall time and 17.4 CPU minutes, of
+which the builds took 10.5 minutes of wall time and the tests about 100 s.
+A second run of the same command, from the committed sources, took 13.2
+minutes and 18.8 CPU minutes (225 s of translation, 434 s of compile wall
+time and 637 CPU seconds for the codec build, 3.4 CPU minutes of tests),
+and passed with the same figures.
+
+The compile of the codec testbench takes as long as its largest file,
+which compiled in about 390 s on one core while the other core finished
+the other files. The same command without ``dv/coverage.vlt`` and
+with the large file started in make's own order, over ``smoke`` alone,
+took 129 s to translate and 469 s of wall time and 670 CPU seconds to
+compile, at a lower load. Under a load of 35 to 95 the translation took
+409 s, so the translation time depends on the load of the machine more
+than on these settings.
+
+Every test passed, all 7 user cover points of the build were hit, every
+exclusion rule matched, and the step passed with:
+
+======== =============== ======= =============== =======
+unit     lines           %       branches        %
+======== =============== ======= =============== =======
+common   63 of 63        100.0   28 of 29        96.6
+crc      684 of 716      95.5    319 of 343      93.0
+dec      931 of 942      98.8    373 of 380      98.2
+dma      516 of 548      94.2    199 of 217      91.7
+enc      346 of 374      92.5    165 of 188      87.8
+fault    908 of 968      93.8    354 of 394      89.8
+ratmatch 510 of 532      95.9    206 of 231      89.2
+ratrec   1075 of 1113    96.6    470 of 492      95.5
+regs     239 of 253      94.5    94 of 101       93.1
+sched    599 of 620      96.6    188 of 204      92.2
+shift    50 of 50        100.0   28 of 28        100.0
+top      18 of 18        100.0   0 of 0          n/a
+total    5939 of 6197    95.8    2424 of 2607    93.0
+======== =============== ======= =============== =======
+
+The ranking run over the 130 tests, made in a build with ``-fno-inline``
+(see Build) and without the schedule tests above, reached 95.0 % of the
+lines and 92.3 % of the branches, which the 34 tests of the list reach
+alone.
+
 ``dual_fail`` follows the schedule RAM tests, because it reads by
 forwarding from the forward register in a BG1 dual-block decode, which no
 other test of the list does. That read class is a cover point of the
@@ -596,8 +645,6 @@ descriptor request                                 holds one, and only dispatch 
 ``mnc_fault_dispatch`` 89, 97, 98, 107,     none   ``cfg_ok`` is tied high by this block's
 ``cfg_ok`` low and the default state               register unit, and the default arm needs a
                                                    state code outside the enumeration
-``mnc_fault_enc`` 142, saturated retry      none   see the case for RETRY_LIMIT 255 below
-count of an encode job
 ``mnc_fault_enc`` 214, ``tbin_done`` RETRY  none   the CRC attach stage reports a bus error only
 of kind SLVERR                                     with StageFatal
 ``mnc_fault_enc`` 253, ``rm_done`` RETRY    flop   the rate matcher's self-check of its voted
@@ -687,10 +734,3 @@ for the schedule port                              in which the check pass is pr
 default states
 =========================================== ====== ==============================================
 
-RETRY_LIMIT is eight bits wide, and the retry counts of a block, of a
-job's unload trips and of an encode job saturate at 255. A job faults
-when such a count is above RETRY_LIMIT, which a count of 255 never is
-when RETRY_LIMIT is 255. A block that fails on every attempt is then
-retried without end, and its job neither completes nor faults within the
-watchdog bound of the job control chapter. This was found by reading the
-RTL and was not run.

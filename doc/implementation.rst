@@ -210,7 +210,7 @@ compare into the retry counts and the     cycle's limit of both jobs, and the tr
 statistics                                registered flag
 retries of the stage reports through the  the retries of a cycle wait in a register and are added
 8-bit saturating add into a block's       in the next cycle, and the retry limit is compared with
-retry count                               the count and the waiting retries
+retry count                               the unsaturated sum of the count and the waiting retries
 job select and region end adder into the  each block keeps the end of its HARQ region from its
 HARQ holds                                allocation
 final commit and retries into the job     the statistics count them a cycle later from a register
