@@ -228,7 +228,7 @@ task automatic test_cover_sched_ram();
     "table": begin
       word = Bg2Table;
       wait_scrub_at(0, 20_000);
-      saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+      saved = ram_word(RamSched, word);
       ram_flip(RamSched, word, 6);
       ram_flip(RamSched, word, width - 6);
       desc = job_at(small_bg2(16'hd000), 0);
@@ -243,7 +243,7 @@ task automatic test_cover_sched_ram();
     "idle": begin
       word = 3;
       wait_scrub_at(0, 20_000);
-      saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+      saved = ram_word(RamSched, word);
       ram_flip(RamSched, word, 6);
       ram_flip(RamSched, word, width - 6);
       wait_scrub_at(word, 2000);
@@ -258,7 +258,7 @@ task automatic test_cover_sched_ram();
       wait (u_dut.u_sched.enc_active === 1'b1);
       @(negedge clk);
       word = int'(u_dut.u_sched.scrub_addr_q) + 1;
-      saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+      saved = ram_word(RamSched, word);
       ram_flip(RamSched, word, 6);
       ram_flip(RamSched, word, width - 6);
       host.drain(1_000_000);
@@ -278,7 +278,7 @@ task automatic test_cover_sched_ram();
     host.idle(16);
   end
   host.apb_check(RegIrqStatus, IrqSchedLoaded, IrqSchedLoaded);
-  if (MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]) !== saved)
+  if (ram_word(RamSched, word) !== saved)
     sb.fail($sformatf("schedule word %0d still differs from the image after the reload", word));
 
   run_job(small_bg2(16'hd002), 1, 0);

@@ -114,7 +114,7 @@ task automatic test_upset_sched_double();
     end
   end
   @(negedge clk);
-  saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+  saved = ram_word(RamSched, word);
   ram_flip(RamSched, word, 5);
   ram_flip(RamSched, word, width - 7);
   $display("upset_sched_double: bits 5 and %0d of schedule word %0d flipped at cycle %0d, %0d cycles after the push",
@@ -160,7 +160,7 @@ task automatic test_upset_sched_double();
   log_holds(desc.tag, FaultSchedErr, UnitDec, logged);
   if (!logged) sb.fail("no DEC log entry of kind SCHED_ERR for the aborted decode");
   if (reload_writes < 16) sb.fail("the schedule image was not reloaded");
-  if (MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]) !== saved)
+  if (ram_word(RamSched, word) !== saved)
     sb.fail($sformatf("schedule word %0d still differs from the image after the job", word));
   finish_test();
 endtask

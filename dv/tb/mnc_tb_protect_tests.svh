@@ -102,7 +102,7 @@ task automatic test_upset_sched_repair();
   desc = job_at(upset_job(0, 16'h7f20), 0);
   stage_input(desc, 0);
   word  = 3;
-  saved = MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]);
+  saved = ram_word(RamSched, word);
   ram_flip(RamSched, word, 21);
   host.push_job(desc, 0, 1'b1, job);
   job.corrected_free = 1'b1;
@@ -126,10 +126,10 @@ task automatic test_upset_sched_repair();
   if (job.record.status != StatusOk) sb.fail("the job did not end OK");
   if (job.record.retries != 0) sb.fail($sformatf("retries %0d, expected 0", job.record.retries));
   for (int unsigned c = 0; c < 30_000; c++) begin
-    if (MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]) === saved) break;
+    if (ram_word(RamSched, word) === saved) break;
     @(negedge clk);
   end
-  if (MaxTmrWidth'(u_dut.u_sched.u_ram.mem[word]) !== saved)
+  if (ram_word(RamSched, word) !== saved)
     sb.fail($sformatf("schedule word %0d was not repaired by the scrubber", word));
   finish_test();
 endtask

@@ -116,6 +116,12 @@ endtask
     width = $bits(path.mem[0]); \
   end
 
+`define MNC_TB_RAM_READ(index, path) \
+  index: begin \
+    if ($bits(path.mem[0]) > MaxTmrWidth) $fatal(1, "RAM model %0d is too wide to read", index); \
+    value = MaxTmrWidth'(path.mem[word]); \
+  end
+
 `define MNC_TB_CHANNEL(macro, slot, bank) \
   `macro(RamChannel + slot * ChannelBanks + bank, u_dut.u_ratrec.u_buf.g_slot[slot].g_bank[bank].u_ram)
 
@@ -142,6 +148,11 @@ endtask
 `define MNC_TB_CODEC_RAMS(macro)
 `endif
 
+// The macro build has no RAM models in its hierarchy, because the RAMs are the kit's SRAM models
+// there. Its RAM upsets and reads stop the test.
+`ifdef MNC_TB_MACROS
+`define MNC_TB_RAM_CASES(macro)
+`else
 `define MNC_TB_RAM_CASES(macro) \
   `macro(RamQueue, u_dut.u_regs.u_queue.u_ram) \
   `macro(RamRing, u_dut.u_regs.u_ring.u_ram) \
@@ -158,6 +169,7 @@ endtask
   `macro(RamResidue, u_dut.u_dec.u_dp.u_res_ram) \
   `macro(RamHardDecision, u_dut.u_crc.u_hd_buf.u_ram) \
   `MNC_TB_CODEC_RAMS(macro)
+`endif
 
 function automatic void ram_size(input int unsigned index, output int unsigned words,
                                  output int unsigned width);
@@ -175,6 +187,17 @@ function automatic void ram_flip(input int unsigned index, input int unsigned wo
     `MNC_TB_RAM_CASES(MNC_TB_RAM_FLIP)
     default: $fatal(1, "no RAM model %0d", index);
   endcase
+endfunction
+
+function automatic logic [MaxTmrWidth-1:0] ram_word(input int unsigned index,
+                                                     input int unsigned word);
+  logic [MaxTmrWidth-1:0] value;
+  value = '0;
+  case (index)
+    `MNC_TB_RAM_CASES(MNC_TB_RAM_READ)
+    default: $fatal(1, "no RAM model %0d", index);
+  endcase
+  return value;
 endfunction
 
 // a copy is forced to the flipped value and released at once, so it holds that value until
@@ -230,6 +253,7 @@ endtask
 
 `undef MNC_TB_RAM_FLIP
 `undef MNC_TB_RAM_SIZE
+`undef MNC_TB_RAM_READ
 `undef MNC_TB_CHANNEL
 `undef MNC_TB_CHANNEL_SLOT
 `undef MNC_TB_RAM_CASES

@@ -911,6 +911,8 @@ task automatic test_upset_readout();
   int unsigned   words;
   int unsigned   flipped;
   bit            done;
+  logic [MaxTmrWidth-1:0] source_word;
+  logic [MaxTmrWidth-1:0] target_word;
   bring_up();
   ram_size(RamHardDecision, words, width);
   desc = place_case("bg2_z52_r15", 0, 16'h7701, item);
@@ -927,9 +929,10 @@ task automatic test_upset_readout();
       source = hd_writes[0];
       target = hd_writes[1];
       @(negedge clk);
+      source_word = ram_word(RamHardDecision, source);
+      target_word = ram_word(RamHardDecision, target);
       for (int unsigned b = 0; b < width; b++) begin
-        if (u_dut.u_crc.u_hd_buf.u_ram.mem[target][b] != u_dut.u_crc.u_hd_buf.u_ram.mem[source][b])
-        begin
+        if (target_word[b] != source_word[b]) begin
           ram_flip(RamHardDecision, target, b);
           flipped++;
         end
