@@ -498,6 +498,8 @@ upset_fifo_crc_out     the same for the output FIFO of the CRC unit             
 upset_fifo_sched       the same for the FIFOs of both copies of the decoder's schedule  pass
                        stream (``u_sched.u_stream.g_copy[0]`` and ``[1]``,
                        ``+fifo=sched``), detected rule
+macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's SRAM   fail
+                       models (``dv/tb/tb_macros_zmax96.f``)
 ====================== ================================================================ ======
 
 The throughput and iteration tests fail when a figure misses its target
