@@ -500,6 +500,8 @@ upset_fifo_sched       the same for the FIFOs of both copies of the decoder's sc
                        ``+fifo=sched``), detected rule
 macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's SRAM   fail
                        models (``dv/tb/tb_macros_zmax96.f``)
+macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             fail
+                       (``dv/tb/tb_macros.f``)
 ====================== ================================================================ ======
 
 The throughput and iteration tests fail when a figure misses its target
