@@ -498,6 +498,10 @@ upset_fifo_crc_out     the same for the output FIFO of the CRC unit             
 upset_fifo_sched       the same for the FIFOs of both copies of the decoder's schedule  pass
                        stream (``u_sched.u_stream.g_copy[0]`` and ``[1]``,
                        ``+fifo=sched``), detected rule
+dual_split             dual-block pairs at BG2 Zc 8, BG1 Zc 24 and BG2 Zc 48, E0 2000   pass
+                       and E1 about 1,250, from noisy zero codewords whose mean is
+                       raised until the model stops the two blocks in different
+                       iterations: records and output equal to the model
 macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's SRAM   fail
                        models (``dv/tb/tb_macros_zmax96.f``)
 macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             fail

@@ -257,3 +257,42 @@ endtask
 function automatic int unsigned sched_layers(input bit bg);
   return sb.sched.num_layers(bg);
 endfunction
+
+// One dual-mode pair of two blocks of different lengths from noisy zero codewords. The channel
+// mean is raised until the model has the two blocks stop in different iterations, so the
+// decoder writes one half of its RAM words while the other half holds a stopped block.
+task automatic dual_split_job(input bit bg, input int unsigned zc, input int unsigned e0,
+                              input int unsigned e1, input int unsigned slot,
+                              input logic [15:0] tag);
+  mnc_desc_t    desc;
+  mnc_model_job trial;
+  bit           split;
+  desc = make_desc(bg, zc, (bg_k(bg, zc) - 48) / 8 * 8 + 24, 2, e0, 2, 0, 0, 8, tag);
+  desc.dual_allowed = 1'b1;
+  desc.e1_first = 8'd1;
+  desc.e1 = EWidth'(e1);
+  desc = job_at(desc, slot);
+  split = 1'b0;
+  for (int mean = 1; mean <= 12 && !split; mean++) begin
+    stage_zero_codeword(in_addr_of(desc), total_e(desc), mean, 14);
+    trial = new();
+    trial.run(desc, sb.ctrl, sb.sched, sb.exp_mem);
+    split = trial.blks[0].iters != trial.blks[1].iters;
+    if (split) begin
+      $display("dual_split tag %h: Zc %0d, channel mean %0d, blocks stop after %0d and %0d",
+               tag, zc, mean, trial.blks[0].iters, trial.blks[1].iters);
+    end
+  end
+  if (!split) $fatal(1, "tag %h: no channel mean gave blocks that stop apart", tag);
+  if (!trial.pairs_blocks()) $fatal(1, "tag %h: the model does not pair the blocks", tag);
+  host.push(desc);
+endtask
+
+task automatic test_dual_split();
+  bring_up(1'b1, 1'b1);
+  dual_split_job(ModelBg2, 8, 2000, 1250, 0, 16'h1e01);
+  dual_split_job(ModelBg1, 24, 2000, 1248, 1, 16'h1e02);
+  dual_split_job(ModelBg2, 48, 2000, 1250, 2, 16'h1e03);
+  host.drain(2_000_000);
+  finish_test();
+endtask

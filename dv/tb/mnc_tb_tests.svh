@@ -993,6 +993,7 @@ task automatic run_test(input string name);
     "queue_full":        test_queue_full();
     "ring_full":         test_ring_full();
     "invalid":           test_invalid();
+    "dual_split":        test_dual_split();
     "slverr_single":     test_slverr_single();
     "bus_fault":         test_bus_fault();
     "reset_traffic":     test_reset_traffic();
