@@ -506,6 +506,7 @@ macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's
                        models (``dv/tb/tb_macros_zmax96.f``)
 macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             fail
                        (``dv/tb/tb_macros.f``)
+macros_dual            ``dual_split`` in the 384-lane build with the SRAM models        fail
 ====================== ================================================================ ======
 
 The throughput and iteration tests fail when a figure misses its target
