@@ -498,6 +498,10 @@ upset_fifo_crc_out     the same for the output FIFO of the CRC unit             
 upset_fifo_sched       the same for the FIFOs of both copies of the decoder's schedule  pass
                        stream (``u_sched.u_stream.g_copy[0]`` and ``[1]``,
                        ``+fifo=sched``), detected rule
+invalid_short_kprime   decode descriptors with C = 2 and K' of 24 or less (BG2 Zc 2 K'  fail
+                       20, Zc 3 K' 24): INVALID with no AXI transfer and the record of
+                       a MAX_ITER 0 descriptor of the same shape, which runs first. K'
+                       25 at Zc 3 is accepted and equals the model
 dual_split             dual-block pairs at BG2 Zc 8, BG1 Zc 24 and BG2 Zc 48, E0 2000   pass
                        and E1 about 1,250, from noisy zero codewords whose mean is
                        raised until the model stops the two blocks in different

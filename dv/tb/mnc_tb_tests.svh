@@ -371,6 +371,60 @@ task automatic test_invalid();
   finish_test();
 endtask
 
+// Decode descriptors of two or more blocks whose K' leaves no payload beside the block CRC, each
+// INVALID with no memory access, between a descriptor with MAX_ITER 0 of the same shape and K' 25,
+// which is accepted.
+function automatic mnc_desc_t short_kprime(input int unsigned zc, input int unsigned kprime,
+                                           input logic [15:0] tag);
+  mnc_desc_t desc;
+  desc = make_desc(ModelBg2, zc, kprime, 2, 100, 1, 0, 100, 2, tag);
+  return job_at(desc, 0);
+endfunction
+
+task automatic push_refused(input mnc_desc_t desc, input string what);
+  mnc_tb_job job;
+  int unsigned reads;
+  int unsigned writes;
+  reads  = u_mem.ar_count;
+  writes = u_mem.aw_count;
+  host.push_job(desc, 0, 1'b0, job);
+  job.has_expected             = 1'b1;
+  job.check_fields             = 1'b1;
+  job.expected                 = '0;
+  job.expected.tag             = desc.tag;
+  job.expected.op              = desc.op;
+  job.expected.status          = StatusInvalid;
+  job.expected.first_fail_cb   = CbNone;
+  job.expected.harq_incomplete = CbNone;
+  host.drain(100_000);
+  $display("invalid_short_kprime: %s, %s", what, record_text(job.record));
+  if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
+    sb.fail($sformatf("%s made %0d reads and %0d writes", what, u_mem.ar_count - reads,
+                      u_mem.aw_count - writes));
+  end
+endtask
+
+task automatic test_invalid_short_kprime();
+  mnc_desc_t desc;
+  mnc_tb_job job;
+  bring_up();
+  desc = short_kprime(2, 20, 16'hb100);
+  desc.max_iter = '0;
+  stage_input(desc, 1);
+  push_refused(desc, "K' 20 at Zc 2 with MAX_ITER 0");
+  push_refused(short_kprime(2, 20, 16'hb101), "K' 20 at Zc 2");
+  push_refused(short_kprime(3, 24, 16'hb102), "K' 24 at Zc 3");
+
+  desc = short_kprime(3, 25, 16'hb103);
+  stage_input(desc, 1);
+  host.push_job(desc, 0, 1'b1, job);
+  host.drain(200_000);
+  $display("invalid_short_kprime: K' 25 at Zc 3, %s, %0d reads", record_text(job.record),
+           u_mem.ar_count);
+  if (u_mem.ar_count == 0) sb.fail("K' 25 at Zc 3 made no read");
+  finish_test();
+endtask
+
 // the largest lifting size of the build decodes on both base graphs, the next size up is refused
 function automatic int unsigned lift_size_above(input int unsigned zc);
   for (int unsigned next = zc + 1; next <= 384; next++) begin
@@ -993,6 +1047,7 @@ task automatic run_test(input string name);
     "queue_full":        test_queue_full();
     "ring_full":         test_ring_full();
     "invalid":           test_invalid();
+    "invalid_short_kprime": test_invalid_short_kprime();
     "dual_split":        test_dual_split();
     "slverr_single":     test_slverr_single();
     "bus_fault":         test_bus_fault();
