@@ -502,6 +502,13 @@ invalid_short_kprime   decode descriptors with C = 2 and K' of 24 or less (BG2 Z
                        20, Zc 3 K' 24): INVALID with no AXI transfer and the record of
                        a MAX_ITER 0 descriptor of the same shape, which runs first. K'
                        25 at Zc 3 is accepted and equals the model
+retry_limit_small      96-lane build, RETRY_LIMIT 2, WDOG_LIMIT 450, a BG2 Zc 6 job     pass
+                       whose input read is answered after 3.5 WDOG_LIMIT: FAULT with
+                       RETRIES 3, LOG_COUNT 4, the newest entry FAULT/RETRIES of block
+                       0 and the others RATREC/WATCHDOG, then a job at normal limits
+retry_limit_max        the same with RETRY_LIMIT 255 and the answer after 256.5         fail
+                       WDOG_LIMIT: FAULT with RETRIES 255 after the 256th trip,
+                       LOG_COUNT 257
 dual_split             dual-block pairs at BG2 Zc 8, BG1 Zc 24 and BG2 Zc 48, E0 2000   pass
                        and E1 about 1,250, from noisy zero codewords whose mean is
                        raised until the model stops the two blocks in different

@@ -811,3 +811,78 @@ task automatic test_error_count_halves();
   finish_test();
 endtask
 
+
+// The input read of a one-block job is answered (RETRY_LIMIT + 1.5) WDOG_LIMIT cycles after its
+// request, so the load watchdog trips RETRY_LIMIT + 1 times and the last trip passes the limit.
+// The job must end FAULT with a RETRIES entry after the WATCHDOG entries. The data land within
+// the abort's wait, so the abort adds no entry. +retry_limit sets the limit, 2 by default.
+task automatic test_retry_limit();
+  localparam int unsigned WdogLimit = 450;
+  mnc_desc_t   desc;
+  mnc_tb_job   job;
+  int unsigned limit;
+  int unsigned trips;
+  int unsigned newest;
+  int unsigned reads;
+  logic [31:0] count;
+  logic [31:0] entry;
+  if (!$value$plusargs("retry_limit=%d", limit)) limit = 2;
+  trips = limit + 1;
+  bring_up();
+  host.apb_write(RegWdogLimit, WdogLimit);
+  host.apb_write(RegRetryLimit, limit);
+  host.apb_write(RegLogCount, 32'h0);
+  sb.wdog_limit  = WdogLimit;
+  sb.retry_limit = limit;
+  u_mem.set_fixed_latency(trips * WdogLimit + WdogLimit / 2);
+
+  desc = job_at(make_desc(ModelBg2, 6, 60, 1, 180, 2, 0, 0, 1, 16'h1f01), 0);
+  stage_input(desc, 0);
+  reads = u_mem.ar_count;
+  host.push_job(desc, 0, 1'b1, job);
+  job.status = StatusFault;
+  job.check_fields = 1'b0;
+  sb.release_data(job);
+
+  // only the input read is slow, so a job that wrongly runs on ends soon after its data
+  while (u_mem.ar_count == reads) begin
+    @(negedge clk);
+    if (cycle - job.push_cycle > 10_000) $fatal(1, "the job made no read");
+  end
+  u_mem.set_latency(1, 128);
+  host.drain(2 * trips * WdogLimit + 20_000);
+  $display("retry_limit: RETRY_LIMIT %0d, %s", limit, record_text(job.record));
+  if (job.seen == 1 && int'(job.record.retries) != (trips > 255 ? 255 : trips))
+    sb.fail($sformatf("retries %0d, expected %0d trips", job.record.retries, trips));
+
+  // the newest entry is the retry limit, every older one a load trip of the block
+  host.apb_read(RegLogCount, count);
+  $display("retry_limit: LOG_COUNT %0d, NEXT %0d", count[15:0], count[19:16]);
+  if (int'(count[15:0]) != trips + 1)
+    sb.fail($sformatf("LOG_COUNT %0d, expected %0d", count[15:0], trips + 1));
+  newest = (int'(count[19:16]) + Cfg.FaultLogDepth - 1) % Cfg.FaultLogDepth;
+  for (int unsigned i = 0; i < count[15:0] && i < Cfg.FaultLogDepth; i++) begin
+    int unsigned index;
+    index = (newest + Cfg.FaultLogDepth - i) % Cfg.FaultLogDepth;
+    host.apb_read(RegLogEntry + 12'(4 * index), entry);
+    if (i < 3) begin
+      $display("retry_limit: log %0d kind %0d unit %0d cb %0d tag %h", index, entry[3:0],
+               entry[7:4], entry[15:8], entry[31:16]);
+    end
+    if (i == 0 && entry != {16'h1f01, 8'd0, 4'(UnitFault), 4'(FaultRetries)})
+      sb.fail($sformatf("newest log entry 0x%08h, expected RETRIES of FAULT for block 0", entry));
+    if (i != 0 && entry != {16'h1f01, 8'd0, 4'(UnitRatrec), 4'(FaultWatchdog)})
+      sb.fail($sformatf("log entry %0d 0x%08h, expected WATCHDOG of RATREC for block 0", index,
+                        entry));
+  end
+
+  // normal limits, the next job runs
+  host.apb_write(RegWdogLimit, 32'h0010_0000);
+  host.apb_write(RegRetryLimit, 32'd2);
+  sb.wdog_limit  = 32'h0010_0000;
+  sb.retry_limit = 2;
+  host.apb_write(RegHaltClear, 32'h1);
+  run_job(small_bg2(16'h1f02), 1, 0);
+  host.drain(300_000);
+  finish_test();
+endtask

@@ -1049,6 +1049,7 @@ task automatic run_test(input string name);
     "invalid":           test_invalid();
     "invalid_short_kprime": test_invalid_short_kprime();
     "dual_split":        test_dual_split();
+    "retry_limit":       test_retry_limit();
     "slverr_single":     test_slverr_single();
     "bus_fault":         test_bus_fault();
     "reset_traffic":     test_reset_traffic();
