@@ -498,6 +498,26 @@ upset_fifo_crc_out     the same for the output FIFO of the CRC unit             
 upset_fifo_sched       the same for the FIFOs of both copies of the decoder's schedule  pass
                        stream (``u_sched.u_stream.g_copy[0]`` and ``[1]``,
                        ``+fifo=sched``), detected rule
+invalid_short_kprime   decode descriptors with C = 2 and K' of 24 or less (BG2 Zc 2 K'  fail
+                       20, Zc 3 K' 24): INVALID with no AXI transfer and the record of
+                       a MAX_ITER 0 descriptor of the same shape, which runs first. K'
+                       25 at Zc 3 is accepted and equals the model
+retry_limit_small      96-lane build, RETRY_LIMIT 2, WDOG_LIMIT 450, a BG2 Zc 6 job     pass
+                       whose input read is answered after 3.5 WDOG_LIMIT: FAULT with
+                       RETRIES 3, LOG_COUNT 4, the newest entry FAULT/RETRIES of block
+                       0 and the others RATREC/WATCHDOG, then a job at normal limits
+retry_limit_max        the same with RETRY_LIMIT 255 and the answer after 256.5         fail
+                       WDOG_LIMIT: FAULT with RETRIES 255 after the 256th trip,
+                       LOG_COUNT 257
+dual_split             dual-block pairs at BG2 Zc 8, BG1 Zc 24 and BG2 Zc 48, E0 2000   pass
+                       and E1 about 1,250, from noisy zero codewords whose mean is
+                       raised until the model stops the two blocks in different
+                       iterations: records and output equal to the model
+macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's SRAM   fail
+                       models (``dv/tb/tb_macros_zmax96.f``)
+macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             fail
+                       (``dv/tb/tb_macros.f``)
+macros_dual            ``dual_split`` in the 384-lane build with the SRAM models        fail
 ====================== ================================================================ ======
 
 The throughput and iteration tests fail when a figure misses its target
