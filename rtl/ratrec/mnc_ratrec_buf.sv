@@ -324,7 +324,9 @@ module mnc_ratrec_buf
   logic                 r_uncorrectable;
   logic                 r_hits_write;
 
-  assign r_word = (r_bank_q < BankWidth'(NumBanks)) ? rd_word[slot_i][r_bank_q] : '0;
+  localparam int unsigned BankCountWidth = BankWidth + 1;
+
+  assign r_word = ({1'b0, r_bank_q} < BankCountWidth'(NumBanks)) ? rd_word[slot_i][r_bank_q] : '0;
 
   mnc_secded_dec #(
     .DataWidth(GranBits)
@@ -483,7 +485,8 @@ module mnc_ratrec_buf
     end
   end
 
-  assign wb_word = (wb_bank_q < BankWidth'(NumBanks)) ? rd_word[wb_slot_q][wb_bank_q] : '0;
+  assign wb_word = ({1'b0, wb_bank_q} < BankCountWidth'(NumBanks)) ?
+                   rd_word[wb_slot_q][wb_bank_q] : '0;
 
   mnc_secded_dec #(
     .DataWidth(GranBits)
@@ -865,7 +868,7 @@ module mnc_ratrec_buf
     |wr_en[slot_i] |-> !(ch_en_q && ch_slot_q == slot_i));
   a_wb_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_grant |-> wb_rd_col_i >= ColWidth'(2) && wb_rd_col_i < ColWidth'(NumColsMax) &&
-                 wb_rd_bank_i < BankWidth'(NumBanks));
+                 {1'b0, wb_rd_bank_i} < BankCountWidth'(NumBanks));
   a_wb_not_written: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_grant && wb_rd_slot_i == slot_i |-> !wr_en[slot_i][wb_rd_bank_i]);
 `endif
