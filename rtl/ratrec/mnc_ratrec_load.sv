@@ -204,6 +204,11 @@ module mnc_ratrec_load
                         !harq_open_q &&
                         !harq_pending_q && !abort_job_i[job_q];
 
+  // two positions below Ncb can add up past the position width, so the sum keeps its carry
+  logic [NcbWidth:0] v_step;
+
+  assign v_step = {1'b0, v_cur_q} + {1'b0, step_q};
+
   // next block control
   always_comb begin
     ctl_d = ctl_q;
@@ -319,7 +324,8 @@ module mnc_ratrec_load
           ctl_d.state = StDrain;
           ctl_d.retry = 1'b1;
         end else begin
-          ctl_d.v_cur = (v_cur_q + step_q >= len_q) ? v_cur_q + step_q - len_q : v_cur_q + step_q;
+          ctl_d.v_cur = (v_step >= {1'b0, len_q}) ? NcbWidth'(v_step - {1'b0, len_q}) :
+                                                    NcbWidth'(v_step);
           ctl_d.sidx  = sidx_q + 1'b1;
           if (sidx_q == 3'(NumStreams - 1)) begin
             ctl_d.state = StRun;
