@@ -512,8 +512,6 @@ module mnc_ratrec
 
   // harq write-back
   logic [1:0] wb_idle_job;
-  logic       wb_busy;
-  logic       wb_busy_slot;
   logic       wb_busy_dual;
   logic       wb_busy_half;
 
@@ -555,8 +553,6 @@ module mnc_ratrec
     .rd_data_i         (wb_rd_data),
     .rd_uncorrectable_i(wb_rd_uncorrectable),
     .beat_perr_i       (wb_data_valid_o && wb_data_ready_i && wb_beat_perr),
-    .busy_o            (wb_busy),
-    .busy_slot_o       (wb_busy_slot),
     .busy_dual_o       (wb_busy_dual),
     .busy_half_o       (wb_busy_half),
     .abort_job_i       (abort_job_i),
@@ -631,9 +627,10 @@ module mnc_ratrec
     beat_take |-> stream_open_q);
   a_harq_in_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
     harq_take |-> harq_open_q);
-  // job control never loads the half of a slot that a write-back still reads
+  // A write-back never reads the half of a slot that is being loaded. The busy flag is not
+  // enough, because an aborted write-back stays busy for its zero beats after its last read.
   a_wb_not_loading: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wb_busy && state_q != StIdle && state_q != StDone && wb_busy_slot == slot_q |->
+    wb_rd_valid && state_q != StIdle && state_q != StDone && wb_rd_slot == slot_q |->
     dual_q && wb_busy_dual && wb_busy_half != half_q);
   a_qm_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_start |-> load_cmd_i.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});

@@ -37,8 +37,6 @@ module mnc_ratrec_wb
   input  logic           [ChunkLanes-1:0][ChW-1:0] rd_data_i,
   input  logic                                     rd_uncorrectable_i,
   input  logic                                     beat_perr_i,
-  output logic                                     busy_o,
-  output logic                                     busy_slot_o,
   output logic                                     busy_dual_o,
   output logic                                     busy_half_o,
   input  logic           [           1:0]          abort_job_i,
@@ -575,8 +573,6 @@ module mnc_ratrec_wb
     end
   end
 
-  assign busy_o      = active_q;
-  assign busy_slot_o = slot_q;
   assign busy_dual_o = dual_q;
   assign busy_half_o = half_q;
 
