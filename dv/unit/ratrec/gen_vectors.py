@@ -166,6 +166,8 @@ CASES = [
     (2, 52, 500, 20, 2000, 1300, 3, 8, 0, 0, 24, MODE_NORMAL, "near_sat", True),
     (2, 16, 150, 10, 1200, 300, 1, 4, 0, 0, 25, MODE_NORMAL, "near_sat", True),
     (2, 104, 1000, 40, 2000, None, 0, 2, 1, 1, 26, MODE_NORMAL, "full", True),
+    # rv 3 at the largest Ncb, where stream 1 starts from 21504 + 11272, past 2^15, less Ncb
+    (1, 384, 8448, 0, 22544, None, 3, 2, 0, 0, 27, MODE_NORMAL, "full"),
 ]
 
 NUM_FIELDS = 16
