@@ -168,6 +168,11 @@ CASES = [
     (2, 104, 1000, 40, 2000, None, 0, 2, 1, 1, 26, MODE_NORMAL, "full", True),
     # rv 3 at the largest Ncb, where stream 1 starts from 21504 + 11272, past 2^15, less Ncb
     (1, 384, 8448, 0, 22544, None, 3, 2, 0, 0, 27, MODE_NORMAL, "full"),
+    # both halves of a slot at Zc 48 or less, which the 96-lane build also takes
+    (2, 40, 380, 20, 1200, None, 0, 2, 1, 0, 28, MODE_NORMAL, "full"),
+    (2, 40, 390, 10, 1600, None, 3, 4, 1, 1, 28, MODE_NORMAL, "full"),
+    # two streams that meet in one bank word at Zc 8
+    (1, 8, 176, 0, 220, None, 0, 2, 0, 0, 29, MODE_NORMAL, "full"),
 ]
 
 NUM_FIELDS = 16

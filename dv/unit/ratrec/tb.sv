@@ -1,11 +1,16 @@
 module tb;
   import mnc_pkg::*;
 
+`ifdef MNC_TB_ZMAX96
+  localparam mnc_cfg_t Cfg = MncCfgZMax96;
+`else
   localparam mnc_cfg_t Cfg = MncCfgDefault;
+`endif
   localparam int unsigned ChBits = Cfg.ZMax * Cfg.ChWidth;
   localparam int unsigned HalfBits = ChBits / 2;
+  localparam int unsigned NumBanks = 2 * ((Cfg.ZMax / 2 + 31) / 32);
   localparam int unsigned NumFields = 16;
-  localparam int unsigned MaxCases = 32;
+  localparam int unsigned MaxCases = 40;
   localparam int unsigned MaxBeats = 2048;
   localparam int unsigned MaxCols = NumColsMax - 2;
   localparam longint unsigned WatchdogCycles = 800_000;
@@ -152,6 +157,11 @@ module tb;
     return (field(index, FBg) == 1) ? ColsBg1 - 2 : ColsBg2 - 2;
   endfunction
 
+  // cases above the build's lanes are left out
+  function automatic bit fits(int unsigned index);
+    return field(index, FZc) <= ((field(index, FDual) != 0) ? Cfg.ZMax / 2 : Cfg.ZMax);
+  endfunction
+
   task automatic read_vectors();
     logic [     127:0] beats[MaxBeats];
     logic [ChBits-1:0] cols [ MaxCols];
@@ -165,7 +175,11 @@ module tb;
     if (num_cases == 0) begin
       $fatal(1, "no cases read from %s", CaseDir);
     end
+    if (num_cases == MaxCases) begin
+      $fatal(1, "%s holds more than %0d cases", CaseDir, MaxCases - 1);
+    end
     for (int unsigned i = 0; i < num_cases; i++) begin
+      if (!fits(i)) continue;
       foreach (beats[b]) beats[b] = '0;
       $readmemh($sformatf("%s/llr_%02d.hex", CaseDir, i), beats);
       foreach (beats[b]) llr_mem[i][b] = beats[b];
@@ -581,23 +595,31 @@ module tb;
     end
   endtask
 
-  // flip a bit of one slot word, bank 0 or 3
+  // flip a bit of one slot word
+  bit          flip_slot;
+  int unsigned flip_bank;
+  int unsigned flip_addr;
+  int unsigned flip_bit;
+  event        flip_now;
+
+  for (genvar s = 0; s < 2; s++) begin : g_flip_slot
+    for (genvar b = 0; b < NumBanks; b++) begin : g_flip_bank
+      always @(flip_now) begin
+        if (flip_slot == s && flip_bank == b) begin
+          u_dut.u_buf.g_slot[s].g_bank[b].u_ram.flip_bit(flip_addr, flip_bit);
+        end
+      end
+    end
+  end
+
   task automatic flip(bit slot, int unsigned bank, int unsigned addr, int unsigned bit_index);
-    if (bank > 5) $fatal(1, "flip reaches banks 0 to 5 only");
-    case ({slot, 3'(bank)})
-      4'h0:    u_dut.u_buf.g_slot[0].g_bank[0].u_ram.flip_bit(addr, bit_index);
-      4'h1:    u_dut.u_buf.g_slot[0].g_bank[1].u_ram.flip_bit(addr, bit_index);
-      4'h2:    u_dut.u_buf.g_slot[0].g_bank[2].u_ram.flip_bit(addr, bit_index);
-      4'h3:    u_dut.u_buf.g_slot[0].g_bank[3].u_ram.flip_bit(addr, bit_index);
-      4'h4:    u_dut.u_buf.g_slot[0].g_bank[4].u_ram.flip_bit(addr, bit_index);
-      4'h5:    u_dut.u_buf.g_slot[0].g_bank[5].u_ram.flip_bit(addr, bit_index);
-      4'h8:    u_dut.u_buf.g_slot[1].g_bank[0].u_ram.flip_bit(addr, bit_index);
-      4'h9:    u_dut.u_buf.g_slot[1].g_bank[1].u_ram.flip_bit(addr, bit_index);
-      4'ha:    u_dut.u_buf.g_slot[1].g_bank[2].u_ram.flip_bit(addr, bit_index);
-      4'hb:    u_dut.u_buf.g_slot[1].g_bank[3].u_ram.flip_bit(addr, bit_index);
-      4'hc:    u_dut.u_buf.g_slot[1].g_bank[4].u_ram.flip_bit(addr, bit_index);
-      default: u_dut.u_buf.g_slot[1].g_bank[5].u_ram.flip_bit(addr, bit_index);
-    endcase
+    if (bank >= NumBanks) $fatal(1, "flip reaches banks 0 to %0d only", NumBanks - 1);
+    flip_slot = slot;
+    flip_bank = bank;
+    flip_addr = addr;
+    flip_bit  = bit_index;
+    ->flip_now;
+    #0;
   endtask
 
   task automatic read_one(bit slot, int unsigned col, logic [ChBits-1:0] want, bit with_err);
@@ -1127,7 +1149,7 @@ module tb;
         groups.push_back(empty);
         group_ids.push_back(g);
       end
-      groups[g].push_back(i);
+      if (fits(i)) groups[g].push_back(i);
     end
 
     repeat (5) @(negedge clk);
@@ -1136,7 +1158,9 @@ module tb;
 
     // every group with random gaps and backpressure, each written back after its check
     wb_on = 1'b1;
-    foreach (groups[g]) ids.push_back(g);
+    foreach (groups[g]) begin
+      if (groups[g].size() != 0) ids.push_back(g);
+    end
     run_groups(ids, 0);
     wb_on = 1'b0;
 
@@ -1181,21 +1205,23 @@ module tb;
       end
     end
 
-    // One decoder read with words of six banks corrected, more than one event carries, then one
-    // with three corrected and three uncorrectable. Every word must be counted.
+    // One decoder read with words of six banks (four at 96 lanes) corrected, more than one event
+    // carries, then one with three of them uncorrectable. Every word must be counted.
     begin
       int unsigned words_corrected;
       int unsigned words_uncorrectable;
+      int unsigned flipped;
+      flipped             = (NumBanks < 6) ? NumBanks : 6;
       words_corrected     = corrected_events + more_corrected_seen;
       words_uncorrectable = uncorrectable_events + more_uncorrectable_seen;
-      for (int unsigned bank = 0; bank < 6; bank++) flip(1'b0, bank, 6, 11 + bank);
+      for (int unsigned bank = 0; bank < flipped; bank++) flip(1'b0, bank, 6, 11 + bank);
       read_one(1'b0, 8, want_column(last_index, 8), 1'b0);
       repeat (4) @(negedge clk);
-      if (corrected_events + more_corrected_seen - words_corrected != 6 ||
+      if (corrected_events + more_corrected_seen - words_corrected != flipped ||
           uncorrectable_events + more_uncorrectable_seen != words_uncorrectable) begin
         errors++;
-        $error("six corrected words in one read: %0d corrected and %0d uncorrectable counted",
-               corrected_events + more_corrected_seen - words_corrected,
+        $error("%0d corrected words in one read: %0d corrected and %0d uncorrectable counted",
+               flipped, corrected_events + more_corrected_seen - words_corrected,
                uncorrectable_events + more_uncorrectable_seen - words_uncorrectable);
       end
       words_corrected     = corrected_events + more_corrected_seen;
@@ -1203,11 +1229,11 @@ module tb;
       for (int unsigned bank = 1; bank < 4; bank++) flip(1'b0, bank, 6, 100 + bank);
       read_one(1'b0, 8, want_column(last_index, 8), 1'b1);
       repeat (4) @(negedge clk);
-      if (corrected_events + more_corrected_seen - words_corrected != 3 ||
+      if (corrected_events + more_corrected_seen - words_corrected != flipped - 3 ||
           uncorrectable_events + more_uncorrectable_seen - words_uncorrectable != 3) begin
         errors++;
-        $error("three corrected and three uncorrectable words in one read: %0d and %0d counted",
-               corrected_events + more_corrected_seen - words_corrected,
+        $error("%0d corrected and three uncorrectable words in one read: %0d and %0d counted",
+               flipped - 3, corrected_events + more_corrected_seen - words_corrected,
                uncorrectable_events + more_uncorrectable_seen - words_uncorrectable);
       end
     end
@@ -1306,18 +1332,21 @@ module tb;
       wb_check(index, 1'b0, 1'b0, addr, StageOk, FaultNone);
     end
 
-    // write-back of the lower half while the upper half of the same slot loads
+    // write-back of the lower half while the upper half of the same slot loads, at Zc 104 or, in
+    // the 96-lane build, at Zc 40
     begin
-      mnc_addr_t addr;
-      load_case(groups[9][0], 1'b1, 1'b0);
+      mnc_addr_t   addr;
+      int unsigned g;
+      g = (groups[9].size() == 2) ? 9 : 28;
+      load_case(groups[g][0], 1'b1, 1'b0);
       fork
-        load_case(groups[9][1], 1'b1, 1'b0);
+        load_case(groups[g][1], 1'b1, 1'b0);
         begin
-          wb_start(groups[9][0], 1'b1, 1'b0, addr);
-          wb_check(groups[9][0], 1'b1, 1'b0, addr, StageOk, FaultNone);
+          wb_start(groups[g][0], 1'b1, 1'b0, addr);
+          wb_check(groups[g][0], 1'b1, 1'b0, addr, StageOk, FaultNone);
         end
       join
-      check_group(group_ids[9], 1'b1, groups[9]);
+      check_group(group_ids[g], 1'b1, groups[g]);
     end
 
     // directed register upsets
@@ -1340,6 +1369,7 @@ module tb;
     foreach (groups[g]) begin
       int unsigned index;
       bit          single;
+      if (groups[g].size() == 0) continue;
       index  = groups[g][0];
       single = groups[g].size() == 1 && field(index, FMode) == ModeNormal;
       if (single) begin
@@ -1386,6 +1416,7 @@ module tb;
       int unsigned beats_before;
       wb_ready_percent = 100;
       foreach (groups[g]) begin
+        if (groups[g].size() == 0) continue;
         index = groups[g][0];
         if (groups[g].size() == 1 && field(
             index, FMode

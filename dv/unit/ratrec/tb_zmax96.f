@@ -1,0 +1,2 @@
++define+MNC_TB_ZMAX96
+-f dv/unit/ratrec/tb.f
