@@ -1306,6 +1306,48 @@ module tb;
       wb_check(index, 1'b0, 1'b0, addr, StageOk, FaultNone);
     end
 
+    // A load of the slot that an aborted write-back gave up, while the write-back still sends its
+    // zero beats. The slot is free from the abort on, and its block must load as usual.
+    begin
+      mnc_addr_t   addr;
+      int unsigned index;
+      int unsigned beats_before;
+      bit          overlap;
+      index        = groups[4][0];
+      beats_before = wb_beats;
+      overlap      = 1'b0;
+      wb_start(index, 1'b0, 1'b1, addr);
+      while (wb_beats < beats_before + 20) @(negedge clk);
+      wb_ready_percent = 5;
+      abort_job[1]     = 1'b1;
+      @(negedge clk);
+      abort_job[1] = 1'b0;
+      fork
+        load_case(index, 1'b0, 1'b0);
+        while (!overlap && u_dut.u_wb.active_q) begin
+          @(negedge clk);
+          overlap = u_dut.u_wb.active_q && u_dut.state_q != mnc_ratrec_pkg::StIdle;
+        end
+      join
+      wb_ready_percent = 60;
+      if (!overlap) begin
+        errors++;
+        $error("the load did not start while the aborted write-back sent its beats");
+      end
+      #1;
+      while (!idle_job[1]) begin
+        @(negedge clk);
+        #1;
+      end
+      repeat (5) @(negedge clk);
+      if (wreqs.size() != 0 || wresps.size() != 0 || wb_dones.size() != 0) begin
+        errors++;
+        $error("aborted write-back: %0d requests open and %0d wb_done", wreqs.size() +
+               wresps.size(), wb_dones.size());
+      end
+      check_group(group_ids[4], 1'b0, groups[4]);
+    end
+
     // reset in the middle of a write-back, then the same block from the first cycle after it
     begin
       mnc_addr_t   addr;
