@@ -550,8 +550,8 @@ copy of the stage flags, the clear counter and the activity flags (load
 OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
 and ``acc_q`` (write-back RETRY, then written again correctly). It also
 makes chunk-write events meet a full register and checks the count, and
-reads one column whose words in six banks are all corrected, then three
-corrected and three uncorrectable, and checks both counts. In
+reads one column whose words in six banks (four in the 96-lane build) are
+all corrected, then three of them uncorrectable, and checks both counts. In
 two more loads it flips a split value together with its parity as the
 split register takes it, and one bit of ``split_copy_q`` while it waits
 for the engines (load RETRY each). The top-level upset tests draw upsets
