@@ -65,6 +65,14 @@ def segment(a_bits, bg):
     }
 
 
+def with_lift_size(seg, zc):
+    """The same blocks at another lifting size than TS 38.212 picks, with K' unchanged."""
+    k_bits = INFO_COLS[seg["bg"]] * zc
+    if zc not in getZlist() or k_bits < seg["kprime"]:
+        raise ValueError(f"Zc {zc} does not hold K' = {seg['kprime']}")
+    return dict(seg, zc=zc, k=k_bits, filler=k_bits - seg["kprime"], n=COLS[seg["bg"]] * zc)
+
+
 def crc_attach(bits, kind):
     return nrCRCEncode(np.asarray(bits, dtype=int), kind)[:, 0].astype(np.int8)
 
@@ -159,6 +167,8 @@ def build_job(case, rng):
     """All vectors of one decode job described by a case dictionary."""
     bg = case["bg"]
     seg = segment(case["a"], bg)
+    if "zc" in case:
+        seg = with_lift_size(seg, case["zc"])
     zc, kprime, filler, num_cb = seg["zc"], seg["kprime"], seg["filler"], seg["num_cb"]
     qm, rv = case["qm"], case["rv"]
     ncb = case.get("ncb", seg["n"])
@@ -184,7 +194,10 @@ def build_job(case, rng):
         bits = rate_match(coded[:, r], bg, zc, e_list[r], rv, qm, ncb)
         if len(bits) != e_list[r]:
             raise RuntimeError("rate matcher returned a wrong length")
-        stream.append(llrs(bits, qm, case["snr_db"], case.get("scale", 2.0), rng))
+        if "amplitude" in case:
+            stream.append(np.where(bits == 0, case["amplitude"], -case["amplitude"]).astype(np.int8))
+        else:
+            stream.append(llrs(bits, qm, case["snr_db"], case.get("scale", 2.0), rng))
 
     info = np.where(cbs < 0, 0, cbs)
     params = {
@@ -192,6 +205,7 @@ def build_job(case, rng):
         "e0": e_list[0], "e1": e_list[-1], "e1_first": e1_first, "rv": rv, "qm": qm,
         "ncb": ncb, "k0": k0_of(bg, rv, ncb, zc), "crc16": seg["crc16"], "a": seg["a"],
         "max_iter": case.get("max_iter", 8), "early_term": case.get("early_term", 1),
-        "snr_db": case["snr_db"], "llr_bytes": int(sum(e_list)), "out_bytes": (len(tb) + 7) // 8,
+        **({"amplitude": case["amplitude"]} if "amplitude" in case else {"snr_db": case["snr_db"]}),
+        "llr_bytes": int(sum(e_list)), "out_bytes": (len(tb) + 7) // 8,
     }
     return params, np.concatenate(stream), tb, info
