@@ -378,6 +378,9 @@ harq_zc384_qm8         BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and 
 dual_fail              dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
                        1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
                        has a failing block, output and records equal to the model
+zmax96_bank_rmw        BG1 Zc 8 (K' 176, E 220) in the 96-lane build with clean LLRs    fail
+                       (±20) of a py3gpp codeword: record, iteration count and output
+                       equal to the model, output equal to the transmitted block
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and

@@ -1037,6 +1037,7 @@ task automatic run_test(input string name);
     "harq_after_fail":   test_harq_after_fail();
     "dual_fail":         test_dual_fail();
     "harq_zc384_qm8":    test_harq_zc384_qm8();
+    "zmax96_bank_rmw":   test_zmax96_bank_rmw();
     "throughput_steady": test_throughput_steady();
     "codec_smoke":       test_codec_smoke();
     "codec_cases":       test_codec_cases();
@@ -1252,3 +1253,4 @@ task automatic test_harq_fault();
 endtask
 
 `include "mnc_tb_spec_tests.svh"
+`include "mnc_tb_ratrec_tests.svh"

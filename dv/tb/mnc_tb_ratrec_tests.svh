@@ -1,0 +1,56 @@
+// directed cases
+
+localparam string DirectedCases = "dv/tests/cases/directed";
+
+// a clean case of the directed folder at a job slot, with its LLRs in memory
+function automatic mnc_desc_t stage_directed(input string name, input int unsigned slot,
+                                             input logic [15:0] tag, output mnc_model_case item);
+  mnc_desc_t desc;
+  item = new();
+  if (item.load(DirectedCases, name) != 0)
+    $fatal(1, "cannot read case %s in %s", name, DirectedCases);
+  desc = item.desc(InAddr + 64'(slot) * JobStride, OutAddr + 64'(slot) * JobStride,
+                   HarqAddr + 64'(slot) * JobStride);
+  desc.tag = tag;
+  for (int unsigned b = 0; b < item.get("llr_bytes"); b++)
+    poke(in_addr_of(desc) + 64'(b), item.llr[b]);
+  return desc;
+endfunction
+
+// a clean case must decode in the model, and the output must be the transmitted block
+function automatic void check_transmitted(input mnc_model_case item, input mnc_tb_job job);
+  int unsigned wrong;
+  $display("%s: model %s, output %s", item.name, record_text(job.model.record),
+           job.seen != 0 ? record_text(job.record) : "no record");
+  if (job.model.record.status != StatusOk) begin
+    sb.fail($sformatf("the model does not decode the clean case %s", item.name));
+    return;
+  end
+  wrong = 0;
+  for (int unsigned b = 0; b < item.get("out_bytes"); b++) begin
+    if (u_mem.read_byte(out_addr_of(job.desc) + 64'(b)) != item.tb[b]) wrong++;
+  end
+  if (wrong != 0) begin
+    sb.fail($sformatf("%s: %0d output bytes differ from the transmitted block", item.name,
+                      wrong));
+  end
+endfunction
+
+function automatic void require_zmax96(input string name);
+  if (Cfg.ZMax != 96)
+    $fatal(1, "%s runs in the 96-lane build only, this build has ZMax %0d", name, Cfg.ZMax);
+endfunction
+
+// BG1 at Zc 8, so positions 110 and 111 share a bank word with lanes 0 to 5 of column 15
+task automatic test_zmax96_bank_rmw();
+  mnc_model_case item;
+  mnc_desc_t     desc;
+  mnc_tb_job     job;
+  require_zmax96("zmax96_bank_rmw");
+  bring_up();
+  desc = stage_directed("bg1_z8_clean", 0, 16'h9601, item);
+  host.push_job(desc, 0, 1'b1, job);
+  host.drain(200_000);
+  check_transmitted(item, job);
+  finish_test();
+endtask
