@@ -381,6 +381,10 @@ dual_fail              dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in bl
 zmax96_bank_rmw        BG1 Zc 8 (K' 176, E 220) in the 96-lane build with clean LLRs    fail
                        (±20) of a py3gpp codeword: record, iteration count and output
                        equal to the model, output equal to the transmitted block
+zmax96_harq_store      BG2 Zc 8 (K' 80, E 160) with HARQ_STORE in the 96-lane build:    fail
+                       region equal to the model and to the combining rule worked out
+                       in the test, so the 160 received positions hold ±20 and the rest
+                       zero
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and

@@ -54,3 +54,58 @@ task automatic test_zmax96_bank_rmw();
   check_transmitted(item, job);
   finish_test();
 endtask
+
+// Region 0 against the combining rule worked out here for rv 0 without fillers or repetition,
+// where input value p lands on position n of the deinterleaver
+function automatic void check_rv0_region(input mnc_desc_t desc, input byte unsigned start[$]);
+  int unsigned e;
+  int unsigned qm;
+  int unsigned ncb;
+  int unsigned wrong;
+  int          value[$];
+  e   = int'(desc.e0);
+  qm  = int'(desc.qm);
+  ncb = int'(desc.ncb);
+  if (desc.rv != 0 || desc.filler != 0 || e > ncb || start.size() != ncb)
+    $fatal(1, "check_rv0_region takes rv 0, no fillers, E up to Ncb and Ncb start values");
+  foreach (start[k]) value.push_back(int'($signed(start[k])));
+  for (int unsigned p = 0; p < e; p++) begin
+    int unsigned n;
+    int          llr;
+    n = (p % qm) * (e / qm) + p / qm;
+    llr = int'($signed(u_mem.read_byte(in_addr_of(desc) + 64'(p))));
+    value[n] = sat(value[n] + sat(llr, 31), 127);
+  end
+  wrong = 0;
+  for (int unsigned k = 0; k < ncb; k++) begin
+    byte unsigned seen;
+    seen = u_mem.read_byte(harq_addr_of(desc) + 64'(k));
+    if (int'($signed(seen)) != value[k]) begin
+      wrong++;
+      if (wrong <= MaxMismatches) begin
+        sb.fail($sformatf("HARQ position %0d holds %0d, the combining rule gives %0d", k,
+                          $signed(seen), value[k]));
+      end
+    end
+  end
+  if (wrong != 0)
+    sb.fail($sformatf("%0d of %0d HARQ positions differ from the combining rule", wrong, ncb));
+endfunction
+
+// a BG2 block at Zc 8 with HARQ_STORE, the 160 received positions stored and the rest zero
+task automatic test_zmax96_harq_store();
+  mnc_model_case item;
+  mnc_desc_t     desc;
+  mnc_tb_job     job;
+  byte unsigned  zeros[$];
+  require_zmax96("zmax96_harq_store");
+  bring_up();
+  desc = stage_directed("bg2_z8_clean", 0, 16'h9602, item);
+  desc.harq_store = 1'b1;
+  host.push_job(desc, 0, 1'b1, job);
+  host.drain(200_000);
+  check_transmitted(item, job);
+  for (int unsigned k = 0; k < int'(desc.ncb); k++) zeros.push_back(8'h00);
+  check_rv0_region(desc, zeros);
+  finish_test();
+endtask

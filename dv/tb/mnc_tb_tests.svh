@@ -1038,6 +1038,7 @@ task automatic run_test(input string name);
     "dual_fail":         test_dual_fail();
     "harq_zc384_qm8":    test_harq_zc384_qm8();
     "zmax96_bank_rmw":   test_zmax96_bank_rmw();
+    "zmax96_harq_store": test_zmax96_harq_store();
     "throughput_steady": test_throughput_steady();
     "codec_smoke":       test_codec_smoke();
     "codec_cases":       test_codec_cases();
