@@ -385,6 +385,9 @@ zmax96_harq_store      BG2 Zc 8 (K' 80, E 160) with HARQ_STORE in the 96-lane bu
                        region equal to the model and to the combining rule worked out
                        in the test, so the 160 received positions hold ±20 and the rest
                        zero
+zmax96_harq_combine    the same block combined onto a preloaded region near saturation  fail
+                       and stored: region equal to the model's saturating sum and to
+                       the combining rule worked out in the test
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and

@@ -109,3 +109,25 @@ task automatic test_zmax96_harq_store();
   check_rv0_region(desc, zeros);
   finish_test();
 endtask
+
+// the same block combined onto a preloaded region near saturation, and the sum stored
+task automatic test_zmax96_harq_combine();
+  mnc_model_case item;
+  mnc_desc_t     desc;
+  mnc_tb_job     job;
+  byte unsigned  start[$];
+  require_zmax96("zmax96_harq_combine");
+  bring_up();
+  desc = stage_directed("bg2_z8_clean", 0, 16'h9603, item);
+  desc.harq_combine = 1'b1;
+  desc.harq_store = 1'b1;
+  stage_harq_regions(desc);
+  for (int unsigned k = 0; k < int'(desc.ncb); k++)
+    start.push_back(u_mem.read_byte(harq_addr_of(desc) + 64'(k)));
+  host.push_job(desc, 0, 1'b1, job);
+  host.drain(200_000);
+  $display("zmax96_harq_combine: model %s, output %s", record_text(job.model.record),
+           job.seen != 0 ? record_text(job.record) : "no record");
+  check_rv0_region(desc, start);
+  finish_test();
+endtask

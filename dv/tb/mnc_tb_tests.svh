@@ -1039,6 +1039,7 @@ task automatic run_test(input string name);
     "harq_zc384_qm8":    test_harq_zc384_qm8();
     "zmax96_bank_rmw":   test_zmax96_bank_rmw();
     "zmax96_harq_store": test_zmax96_harq_store();
+    "zmax96_harq_combine": test_zmax96_harq_combine();
     "throughput_steady": test_throughput_steady();
     "codec_smoke":       test_codec_smoke();
     "codec_cases":       test_codec_cases();
