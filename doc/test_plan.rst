@@ -388,6 +388,10 @@ zmax96_harq_store      BG2 Zc 8 (K' 80, E 160) with HARQ_STORE in the 96-lane bu
 zmax96_harq_combine    the same block combined onto a preloaded region near saturation  fail
                        and stored: region equal to the model's saturating sum and to
                        the combining rule worked out in the test
+ncb_rv3_z384_wrap      BG1 Zc 384 store jobs whose second deinterleaver stream starts   fail
+                       at k0 + E / Qm of 32768 or more (rv3 with Qm 2 and E 22544, rv3
+                       with Qm 4, rv2 with Qm 2), clean LLRs: record, region and output
+                       equal to the model, output equal to the transmitted block
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and

@@ -131,3 +131,21 @@ task automatic test_zmax96_harq_combine();
   check_rv0_region(desc, start);
   finish_test();
 endtask
+
+// Zc 384 blocks with HARQ_STORE whose second deinterleaver stream starts at k0 + E / Qm of
+// 32768 or more: rv 3 with Qm 2 and Qm 4, and rv 2
+task automatic test_ncb_rv3_z384_wrap();
+  string         names[3] = '{"bg1_z384_rv3_qm2", "bg1_z384_rv3_qm4", "bg1_z384_rv2_qm2"};
+  mnc_model_case item[3];
+  mnc_tb_job     job[3];
+  mnc_desc_t     desc;
+  bring_up(1'b1);
+  foreach (names[i]) begin
+    desc = stage_directed(names[i], i, 16'(16'h3840 + i), item[i]);
+    desc.harq_store = 1'b1;
+    host.push_job(desc, 0, 1'b1, job[i]);
+  end
+  host.drain(4_000_000);
+  foreach (job[i]) check_transmitted(item[i], job[i]);
+  finish_test();
+endtask
