@@ -392,6 +392,11 @@ ncb_rv3_z384_wrap      BG1 Zc 384 store jobs whose second deinterleaver stream s
                        at k0 + E / Qm of 32768 or more (rv3 with Qm 2 and E 22544, rv3
                        with Qm 4, rv2 with Qm 2), clean LLRs: record, region and output
                        equal to the model, output equal to the transmitted block
+harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    fail
+                       LLR read while block 0 is written back, as seen on the write
+                       channel, and a BG2 job pushed behind it loads into the released
+                       slot: FAULT with HARQ_INCOMPLETE 0, the second job equal to the
+                       model, no assertion
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and

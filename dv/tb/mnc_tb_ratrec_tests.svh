@@ -149,3 +149,87 @@ task automatic test_ncb_rv3_z384_wrap();
   foreach (job[i]) check_transmitted(item[i], job[i]);
   finish_test();
 endtask
+
+// Job A (HARQ_STORE, three blocks) faults on a DECERR of block 1's LLR read while block 0 is
+// written back, and job B, pushed right after, loads into the slot that A released. Reads take
+// 40 cycles (+abort_latency=N), which puts the error a few bursts into block 0's write-back. The
+// window is checked on the write channel: the region's first AW comes before the error and its
+// last AW after it.
+task automatic test_harq_abort_reload();
+  mnc_desc_t       first;
+  mnc_desc_t       second;
+  mnc_tb_job       faulted;
+  mnc_tb_job       job;
+  longint unsigned block_e;
+  int unsigned     latency;
+  // static, because a Verilator build stops at its start on a null pointer where a wait in a
+  // fork reads an automatic variable
+  static longint unsigned region_low;
+  static longint unsigned region_high;
+  static longint unsigned second_low;
+  static longint unsigned second_high;
+  static longint unsigned first_aw;
+  static longint unsigned last_aw;
+  static longint unsigned error_cycle;
+  static longint unsigned load_cycle;
+  latency = 40;
+  void'($value$plusargs("abort_latency=%d", latency));
+  bring_up(1'b1);
+  u_mem.set_fixed_latency(latency);
+
+  block_e = 704;
+  first = job_at(make_desc(ModelBg1, 16, 352, 3, int'(block_e), 2, 0, 0, 3, 16'h5a00), 0);
+  first.harq_store = 1'b1;
+  stage_input(first, 0);
+  second = job_at(make_desc(ModelBg2, 8, 80, 2, 200, 2, 0, 0, 8, 16'h5a01), 1);
+  stage_input(second, 0);
+  u_mem.inject_error(in_addr_of(first) + block_e, in_addr_of(first) + block_e + 15, 1, 1'b1, 1'b0,
+                     AxiRespDecErr);
+
+  // write-back of region 0, the error and B's first read, seen on the ports
+  region_low  = harq_addr_of(first);
+  region_high = region_low + harq_stride(int'(first.ncb)) - 1;
+  second_low  = in_addr_of(second);
+  second_high = second_low + total_e(second) - 1;
+  first_aw    = 0;
+  last_aw     = 0;
+  error_cycle = 0;
+  load_cycle  = 0;
+  fork
+    forever begin
+      @(posedge clk);
+      if (axi_req.aw_valid === 1'b1 && axi_resp.aw_ready === 1'b1 &&
+          longint'(axi_req.aw.addr) >= region_low && longint'(axi_req.aw.addr) <= region_high) begin
+        if (first_aw == 0) first_aw = cycle;
+        last_aw = cycle;
+      end
+      if (error_cycle == 0 && axi_resp.r_valid === 1'b1 && axi_req.r_ready === 1'b1 &&
+          axi_resp.r.resp === AxiRespDecErr)
+        error_cycle = cycle;
+      if (load_cycle == 0 && axi_req.ar_valid === 1'b1 && axi_resp.ar_ready === 1'b1 &&
+          longint'(axi_req.ar.addr) >= second_low && longint'(axi_req.ar.addr) <= second_high)
+        load_cycle = cycle;
+    end
+  join_none
+
+  host.push_job(first, 0, 1'b1, faulted);
+  faulted.status = StatusFault;
+  faulted.check_fields = 1'b0;
+  sb.release_data(faulted);
+  host.push_job(second, 0, 1'b1, job);
+  host.drain(1_000_000);
+  $display("harq_abort_reload: region 0 AW from %0d to %0d, DECERR at %0d, B's first read at %0d",
+           first_aw, last_aw, error_cycle, load_cycle);
+
+  if (error_cycle == 0) sb.fail("block 1's LLR read was never answered with DECERR");
+  else if (first_aw == 0 || first_aw > error_cycle || last_aw < error_cycle)
+    sb.fail("the DECERR did not fall within block 0's write-back on the write channel");
+  if (faulted.seen != 0) begin
+    $display("harq_abort_reload: A %s", record_text(faulted.record));
+    if (faulted.record.harq_incomplete != 0)
+      sb.fail($sformatf("HARQ_INCOMPLETE %0d, expected 0 as block 0 had no write-back done",
+                        faulted.record.harq_incomplete));
+  end
+  if (u_mem.errors_pending() != 0) sb.fail("the injected DECERR was never taken");
+  finish_test();
+endtask

@@ -1041,6 +1041,7 @@ task automatic run_test(input string name);
     "zmax96_harq_store": test_zmax96_harq_store();
     "zmax96_harq_combine": test_zmax96_harq_combine();
     "ncb_rv3_z384_wrap": test_ncb_rv3_z384_wrap();
+    "harq_abort_reload": test_harq_abort_reload();
     "throughput_steady": test_throughput_steady();
     "codec_smoke":       test_codec_smoke();
     "codec_cases":       test_codec_cases();
