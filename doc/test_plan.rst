@@ -378,6 +378,25 @@ harq_zc384_qm8         BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and 
 dual_fail              dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
                        1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
                        has a failing block, output and records equal to the model
+zmax96_bank_rmw        BG1 Zc 8 (K' 176, E 220) in the 96-lane build with clean LLRs    fail
+                       (±20) of a py3gpp codeword: record, iteration count and output
+                       equal to the model, output equal to the transmitted block
+zmax96_harq_store      BG2 Zc 8 (K' 80, E 160) with HARQ_STORE in the 96-lane build:    fail
+                       region equal to the model and to the combining rule worked out
+                       in the test, so the 160 received positions hold ±20 and the rest
+                       zero
+zmax96_harq_combine    the same block combined onto a preloaded region near saturation  fail
+                       and stored: region equal to the model's saturating sum and to
+                       the combining rule worked out in the test
+ncb_rv3_z384_wrap      BG1 Zc 384 store jobs whose second deinterleaver stream starts   fail
+                       at k0 + E / Qm of 32768 or more (rv3 with Qm 2 and E 22544, rv3
+                       with Qm 4, rv2 with Qm 2), clean LLRs: record, region and output
+                       equal to the model, output equal to the transmitted block
+harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    fail
+                       LLR read while block 0 is written back, as seen on the write
+                       channel, and a BG2 job pushed behind it loads into the released
+                       slot: FAULT with HARQ_INCOMPLETE 0, the second job equal to the
+                       model, no assertion
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and
