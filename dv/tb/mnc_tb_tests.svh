@@ -287,7 +287,7 @@ task automatic test_ring_full();
 endtask
 
 // one descriptor per validation rule, each INVALID with no memory access
-localparam int unsigned NumRules = 20;
+localparam int unsigned NumRules = 21;
 
 function automatic mnc_desc_t break_rule(input mnc_desc_t base, input int unsigned rule);
   mnc_desc_t bad;
@@ -327,7 +327,11 @@ function automatic mnc_desc_t break_rule(input mnc_desc_t base, input int unsign
       bad.e1_first = 8'd255;
     end
     18: bad.out_addr_lo = bad.out_addr_lo + 32'd8;
-    default: bad.harq_addr_lo = bad.harq_addr_lo + 32'd4;
+    19: bad.harq_addr_lo = bad.harq_addr_lo + 32'd4;
+    default: begin
+      bad.kprime = KWidth'(2 * 16 - 1);
+      bad.filler = KWidth'(10 * 16 - 2 * 16 + 1);
+    end
   endcase
   return bad;
 endfunction
