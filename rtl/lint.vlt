@@ -6,7 +6,3 @@ lint_off -rule SYMRSVDWORD -file "*/mnc_pkg.sv"
 // assertions disable on the asynchronous reset, and the reset synchronizer's output is the block's
 // asynchronous reset, both of which the lint counts as mixed synchronous and asynchronous use
 lint_off -rule SYNCASYNCNET
-// at ZMax 96 the channel bank count and the extractor's fill level use their whole widths, so the
-// range checks that guard the 384-lane build are constant there
-lint_off -rule UNSIGNED -file "*/mnc_ratrec_buf.sv"
-lint_off -rule UNSIGNED -file "*/mnc_crc_extract.sv"
