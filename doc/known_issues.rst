@@ -155,7 +155,7 @@ Missed targets
   only below 0.5 beats a cycle.
 * Rate recovery misses 16 LLRs a cycle by 1.1 % at Zc 36 and Qm 1 (185
   beats in 187 cycles, ``make test ONLY=ratrec_rate@1``, which fails on
-  it). The other 18 cases at Zc 16 and above take one beat a cycle. Below
+  it). The other 19 cases at Zc 16 and above take one beat a cycle. Below
   Zc 16 the rate is about Zc LLRs a cycle, which the specification allows.
 
 Failing tests

@@ -378,21 +378,21 @@ harq_zc384_qm8         BG1 Zc 384 at Qm 8: an rv0 store job, an rv2 combine and 
 dual_fail              dual-block jobs (BG2 Zc 64, C = 3) with random LLRs in block 0,  pass
                        1 or 2, and a BG1 Zc 48 pair whose second block fails: every job
                        has a failing block, output and records equal to the model
-zmax96_bank_rmw        BG1 Zc 8 (K' 176, E 220) in the 96-lane build with clean LLRs    fail
+zmax96_bank_rmw        BG1 Zc 8 (K' 176, E 220) in the 96-lane build with clean LLRs    pass
                        (±20) of a py3gpp codeword: record, iteration count and output
                        equal to the model, output equal to the transmitted block
-zmax96_harq_store      BG2 Zc 8 (K' 80, E 160) with HARQ_STORE in the 96-lane build:    fail
+zmax96_harq_store      BG2 Zc 8 (K' 80, E 160) with HARQ_STORE in the 96-lane build:    pass
                        region equal to the model and to the combining rule worked out
                        in the test, so the 160 received positions hold ±20 and the rest
                        zero
-zmax96_harq_combine    the same block combined onto a preloaded region near saturation  fail
+zmax96_harq_combine    the same block combined onto a preloaded region near saturation  pass
                        and stored: region equal to the model's saturating sum and to
                        the combining rule worked out in the test
-ncb_rv3_z384_wrap      BG1 Zc 384 store jobs whose second deinterleaver stream starts   fail
+ncb_rv3_z384_wrap      BG1 Zc 384 store jobs whose second deinterleaver stream starts   pass
                        at k0 + E / Qm of 32768 or more (rv3 with Qm 2 and E 22544, rv3
                        with Qm 4, rv2 with Qm 2), clean LLRs: record, region and output
                        equal to the model, output equal to the transmitted block
-harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    fail
+harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    pass
                        LLR read while block 0 is written back, as seen on the write
                        channel, and a BG2 job pushed behind it loads into the released
                        slot: FAULT with HARQ_INCOMPLETE 0, the second job equal to the
@@ -517,7 +517,7 @@ upset_fifo_crc_out     the same for the output FIFO of the CRC unit             
 upset_fifo_sched       the same for the FIFOs of both copies of the decoder's schedule  pass
                        stream (``u_sched.u_stream.g_copy[0]`` and ``[1]``,
                        ``+fifo=sched``), detected rule
-invalid_short_kprime   decode descriptors with C = 2 and K' of 24 or less (BG2 Zc 2 K'  fail
+invalid_short_kprime   decode descriptors with C = 2 and K' of 24 or less (BG2 Zc 2 K'  pass
                        20, Zc 3 K' 24): INVALID with no AXI transfer and the record of
                        a MAX_ITER 0 descriptor of the same shape, which runs first. K'
                        25 at Zc 3 is accepted and equals the model
@@ -525,18 +525,18 @@ retry_limit_small      96-lane build, RETRY_LIMIT 2, WDOG_LIMIT 450, a BG2 Zc 6 
                        whose input read is answered after 3.5 WDOG_LIMIT: FAULT with
                        RETRIES 3, LOG_COUNT 4, the newest entry FAULT/RETRIES of block
                        0 and the others RATREC/WATCHDOG, then a job at normal limits
-retry_limit_max        the same with RETRY_LIMIT 255 and the answer after 256.5         fail
+retry_limit_max        the same with RETRY_LIMIT 255 and the answer after 256.5         pass
                        WDOG_LIMIT: FAULT with RETRIES 255 after the 256th trip,
                        LOG_COUNT 257
 dual_split             dual-block pairs at BG2 Zc 8, BG1 Zc 24 and BG2 Zc 48, E0 2000   pass
                        and E1 about 1,250, from noisy zero codewords whose mean is
                        raised until the model stops the two blocks in different
                        iterations: records and output equal to the model
-macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's SRAM   fail
+macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's SRAM   pass
                        models (``dv/tb/tb_macros_zmax96.f``)
-macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             fail
+macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             pass
                        (``dv/tb/tb_macros.f``)
-macros_dual            ``dual_split`` in the 384-lane build with the SRAM models        fail
+macros_dual            ``dual_split`` in the 384-lane build with the SRAM models        pass
 ====================== ================================================================ ======
 
 The throughput and iteration tests fail when a figure misses its target
@@ -1256,7 +1256,7 @@ DMA read rate at latency 100, ``dma_rate@1``              0.996 alone, 0.988  1 
                                                           with writes
 rate recovery input at Zc 16 and above,                   15.83 LLRs a cycle  16 LLRs a cycle
 ``ratrec_rate@1``                                         at Zc 36 and Qm 1,
-                                                          16.00 in 18 cases
+                                                          16.00 in 19 cases
 single upsets ending correct, or flagged and retried,     2,000 of 2,000,     99 %
 ``make seu SEU_RUNS=4 SEU_JOBS=4`` (seeds 1 to 4, 500     100.00 %
 each)

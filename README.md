@@ -141,8 +141,8 @@ formal one after another beside them, and the mutants last. It ends with
 the tally of every step and fails when any step fails. Its tests are the
 CI share of `dv/tests.list`: a test marked `noci` runs only outside CI, a
 campaign marked `ci:N` runs N upsets, and every other campaign runs half
-of its upsets, rounded up, unless it is marked `whole`. CI runs 239 of the
-278 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
+of its upsets, rounded up, unless it is marked `whole`. CI runs 255 of the
+294 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
 copies, the codec copies of five decode-only upset tests, `codec_random`,
 `upset_class_crc_input_limit0` and the campaigns whose places a CI class
 test also draws from run only outside it, and the campaigns run 2 to 20
@@ -176,7 +176,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes proved equal (10 of 10); routed netlists of the earlier layouts (before the RAM wrapper fix): 8 proved, the DMA without an answer, the decoder not laid out | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
-| rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 18 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
+| rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | not run on this release; an earlier release gave 95.5 % lines and 93.1 % branches in a run that failed (see doc/coverage.rst) | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.7 % lines, 94.0 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench | `make coverage-ci` (a step of `make ci`) |
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 39 min 18 s, 280 passed, 0 failed (six cores: 17 min 17 s), on 531997f | `.ci/run` |
