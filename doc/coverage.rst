@@ -367,8 +367,9 @@ padding branch of ``lane_full`` and             padding lanes exist only where h
 =============================================== =========================================
 
 The SRAM macro mapping (``rtl/common/macros.f`` and the ```ifdef
-MNC_SRAM_MACROS`` arms of the RAM wrappers) is not in any simulation build,
-so it has no points and is neither counted nor excluded.
+MNC_SRAM_MACROS`` arms of the RAM wrappers) is not in the coverage build,
+so it has no points and is neither counted nor excluded. The tests of the
+macro builds run in the simulator only.
 
 Results
 -------

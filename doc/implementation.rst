@@ -765,10 +765,8 @@ including compilation. The first netlist run failed. ``ar_valid`` went
 unknown 43 cycles after the reset, because the read data of the DMA read
 buffer was unknown. The RAM wrapper compared each address with
 ``AddrWidth'(MacroDepth)``, which is 0 when the RAM is exactly as deep as
-its macro, so 134 of the 231 macros were never enabled. The RTL tests run
-the RAM wrappers' own models and never the macro build, which is why only
-the netlist showed it. The wrapper now enables the macro on every access
-when the RAM has no flop bank.
+its macro, so 134 of the 231 macros were never enabled. The wrapper now
+enables the macro on every access when the RAM has no flop bank.
 
 Each unit's netlist is proved equal to its RTL by the equivalence checker,
 in the configuration that the layout flow gives the unit:

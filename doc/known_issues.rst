@@ -249,12 +249,18 @@ Other checks not met
 Weaknesses
 ----------
 
-* The RTL tests run the RAM wrappers' own models, never the SRAM macros
-  behind ``rtl/common/macros.f``. The macro wrapper disabled every macro of
-  a RAM exactly as deep as its macro, 134 of the 231 macros of the
-  96-lane build, and only the first netlist test showed it. The wrapper is
-  fixed, but the layout runs made before the fix hold the disabled macros
-  and must be repeated.
+* Three tests run the builds with the RAM wrappers on the kit's SRAM
+  models (``macros_smoke_zmax96``, ``macros_smoke`` and ``macros_dual``).
+  Every other RTL test runs the wrappers' own flop models, and no upset
+  test can run with the macros, because the injector flips bits of those
+  models. ``make lint`` elaborates the three builds with the macros, so
+  the wrapper's elaboration checks run in CI.
+* The chunk key of a rate-recovery stream (``m_plus`` in
+  ``mnc_ratrec_stream.sv``) wraps at 2^24 when ``E / Qm`` comes close to
+  2^24, which needs ``Qm`` = 1. Only one stream runs at ``Qm`` = 1 and the
+  keys only order streams, so the wrap changes no value. It was found by
+  reading the RTL and has not been run. A wider sum on the arbiter's key
+  path missed the clock in synthesis.
 * The unit equivalence proofs leave out the top of the build (the reset
   synchronizer and the wiring between the units). Nine of the ten units are
   proved with the unknown values of their RTL free to take any value,
