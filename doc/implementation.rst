@@ -533,23 +533,39 @@ configuration, without the encode parts that the codec build adds to them.
 
 Every unit is timed against ``syn/pnr/unit.sdc`` at 15.625 ns. Its ports
 meet other units through the top, so the period is split at the unit
-boundary:
+boundary. A path from a register of one unit through a second unit into a
+register of a third takes the whole period, and a path between two
+neighbours takes 85 % of it:
 
-============================== =================== =============
-ports                          maximum delay       minimum delay
-============================== =================== =============
-inputs                         45 % of the period  0.2 ns
-reset input ``rst_ni``         20 % of the period  0.2 ns
-outputs                        60 % of the period  0 ns
-an input straight to an output 115 % of the period
-============================== =================== =============
+========================================= ===================
+part of a path                            share of the period
+========================================= ===================
+register to output in the driving unit    35 %
+wires and gates of the top, each crossing 5 %
+input straight to output in a unit        10 %
+input to register in the receiving unit   45 %
+========================================= ===================
 
-A unit thus has 40 % of the period from a register to an output and 55 %
-from an input to a register, and 5 % is left on either side for the wires
-and gates of the top. A path straight through a unit has the remaining
-10 %. The input delay of the reset is shorter because it comes from the
-synchronizer's register with no logic after it. The minimum delays take
-the earliest change of a register at the fast corner.
+A path may pass straight through one unit only. The constraints give the
+shares as port delays:
+
+============================== ====================== =============
+ports                          maximum delay          minimum delay
+============================== ====================== =============
+inputs                         55 % of the period     0.2 ns
+reset input ``rst_ni``         20 % of the period     0.2 ns
+outputs                        65 % of the period     -0.2 ns
+an input straight to an output 130 % of the period
+============================== ====================== =============
+
+The maximum delay from an input to an output is the sum of the input
+delay, the output delay and the 10 % of the unit, because the input delay
+counts in the arrival of such a path and the output delay in its
+requirement. It is checked without clock latency. The input delay of the
+reset is shorter because it comes from the synchronizer's register with no
+logic after it. A register changes its output no sooner than 0.2 ns after
+the edge at the fast corner, so the inputs assume that much hold, and
+every output is held for as long (a minimum output delay of -0.2 ns).
 
 The delays are given against a port clock (``clk_port``), a copy of the
 clock that reaches no pin. The registers of the neighbouring units see the

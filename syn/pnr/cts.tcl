@@ -22,11 +22,6 @@ puts "port clock source latency $early ns early and $late ns late over $count re
 set_clock_latency -source -max $late [get_clocks clk_port]
 set_clock_latency -source -min $early [get_clocks clk_port]
 
-# A maximum delay ends at the port without the capture clock's latency, so the budget of a
-# path straight through the unit grows by the latency that its start now has.
-set period [get_property [get_clocks clk_port] period]
-set_max_delay [expr {1.15 * $period + $late}] -from [all_inputs -no_clocks] -to [all_outputs]
-
 # the flow's own repair is skipped in this step, so that it runs with the latency set
 estimate_parasitics -placement
 repair_timing_helper

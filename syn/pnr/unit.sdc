@@ -13,19 +13,27 @@ set_clock_uncertainty -setup 0.3 [get_clocks {clk clk_port}]
 set_clock_uncertainty -hold 0.1 [get_clocks {clk clk_port}]
 
 # Every port of a unit meets another unit through the top, so the period is split at the
-# boundary. A unit settles its outputs within 40 % of the period and has 40 % for its
-# inputs, and 5 % is kept for the wires and gates of the top on either side of a unit.
-# A path straight through a unit, such as a ready that depends on the data offered,
-# gets the 10 % left over.
+# boundary. A unit has 35 % of the period from a register to an output and 45 % from an
+# input to a register, and the top keeps 5 % for its wires on each crossing. A path straight
+# through a unit, such as a ready that depends on the data offered, has 10 %, so a path from
+# a register of one unit through a second unit into a register of a third takes the whole
+# period and a path between two neighbours leaves 15 % unused.
 set unit_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk_port -max [expr {0.45 * $period}] $unit_inputs
-set_output_delay -clock clk_port -max [expr {0.6 * $period}] [all_outputs]
-set_max_delay [expr {1.15 * $period}] -from $unit_inputs -to [all_outputs]
+set input_delay [expr {0.55 * $period}]
+set output_delay [expr {0.65 * $period}]
+set_input_delay -clock clk_port -max $input_delay $unit_inputs
+set_output_delay -clock clk_port -max $output_delay [all_outputs]
 
-# A register of the driving unit changes its output no sooner than 0.2 ns after the edge
-# at the fast corner, and the receiving unit asks for no hold time beyond the edge.
+# A maximum delay from an input to an output counts the input delay in the arrival and the
+# output delay in the requirement, so it is given as their sum plus the through budget. The
+# port clock's latency appears at the start only, so it is ignored at both ends.
+set_max_delay -ignore_clock_latency [expr {$input_delay + $output_delay + 0.1 * $period}] \
+  -from $unit_inputs -to [all_outputs]
+
+# A register of the driving unit changes its output no sooner than 0.2 ns after the edge at
+# the fast corner, and every unit holds its outputs for as long.
 set_input_delay -clock clk_port -min 0.2 $unit_inputs
-set_output_delay -clock clk_port -min 0.0 [all_outputs]
+set_output_delay -clock clk_port -min -0.2 [all_outputs]
 
 # The reset comes from the synchronizer's register in the top with no logic after it, so
 # its release is given 20 % of the period to reach the unit and the rest for the unit's
