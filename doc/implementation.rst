@@ -570,12 +570,17 @@ every output is held for as long (a minimum output delay of -0.2 ns).
 The delays are given against a port clock (``clk_port``), a copy of the
 clock that reaches no pin. The registers of the neighbouring units see the
 top's clock as late as the unit's own registers do, so once the clock tree
-is built, ``syn/pnr/cts.tcl`` sets the source latency of the port clock to
-the mean insertion delay at the unit's register clock pins and only then
-runs the flow's timing repair of that step. Against the bare clock pin, the
-insertion delay (up to 3.3 ns in rate recovery) counted against every
-output, and the hold repair delayed every input path by it. The flow
-settings are in ``syn/pnr/config.mk``:
+is built, ``syn/pnr/cts.tcl`` defines the port clock anew as a propagated
+copy of the clock at one register clock pin, the one whose arrival is
+nearest the mean of all register clock pins at both corners, and only
+then runs the flow's timing repair of that step. The port clock thus
+arrives late at the slow corner and early at the fast one, and follows
+the tree through routing and the final extraction. Within one corner a
+setup check and a hold check at a port take the same arrival. A source
+latency on the copy can't do this, because one value serves both corners
+(the fast corner's insertion delay is about half the slow one's), and
+under on-chip variation a hold check at an output captures at the late
+value. The flow settings are in ``syn/pnr/config.mk``:
 
 ========================== ====================================================
 setting                    value
@@ -651,21 +656,11 @@ its channel slots between the macro and the decoder's read port, so the
 read data leaves the unit late in the cycle. Rate recovery also fails hold
 at the fast corner by 0.477 ns, at its outputs.
 
-These runs gave the port clock one latency for both corners, the mean of
-the latest arrivals, so at the fast corner the port clock was later than
-most registers and the outputs' hold checks were too strict. Rate recovery,
-with the largest clock tree, is the one unit where that failed. Its run
-also predates the wider budget of a path straight through a unit.
-``syn/pnr/cts.tcl`` now takes the mean of the earliest arrivals for hold.
-With that change the CRC unit gave 0.024 ns setup slack at the slow corner
-and 0.153 ns hold slack at the fast corner (``make pnr-unit
-PNR_UNIT=mnc_crc``), and rate recovery gave -5.351 ns setup slack at the
-slow corner (a bank hit register through the read select to
-``ch_rd_data_o[156]``) and -0.391 ns hold slack at the fast corner
-(``ch_active_o[48]``), with a port clock latency of 1.88 ns early and
-3.63 ns late. Its output hold check still took the late latency of the
-port clock, so the early one is not yet applied as intended (see the known
-issues). The other units have not been run again with it.
+These runs predate the present budget and hook. They gave the outputs
+40 % of the period, the inputs 55 % and a path straight through a unit
+115 %, held the outputs to 0 ns, and timed both setup and hold at the
+ports against the mean of the latest arrivals, so every unit must be laid
+out again.
 
 The first run timed the ports against the bare clock pin, before the port
 clock was added. Its figures show how the insertion delay moved the

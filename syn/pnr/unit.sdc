@@ -3,8 +3,8 @@ create_clock -name clk -period 15.625 [get_ports clk_i]
 set period [get_property [get_clocks clk] period]
 
 # The ports are timed against a copy of the clock that reaches no pin. The clock tree step
-# gives it the unit's mean insertion delay as source latency, because the registers of the
-# neighbouring units see the top's clock as late as this unit's registers do.
+# moves it onto a register clock pin at the unit's mean insertion delay, because the
+# registers of the neighbouring units see the top's clock as late as this unit's do.
 create_clock -name clk_port -period $period
 
 # Jitter shortens a cycle but leaves a hold check, which compares an edge with itself, so
