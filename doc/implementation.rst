@@ -589,6 +589,8 @@ corners                    slow (1.08 V, 125 C) and fast (1.32 V, -40 C) for the
                            cells, the macros' slow (1.08 V, 125 C) and fast
                            (1.32 V, -55 C) Liberty with them
 floorplan                  40 % core utilization, placement density 0.60
+                           (0.50 for ``mnc_regs``, whose global routing ended
+                           congested at the die edge at 0.60)
 macros                     every SRAM macro the RAM wrappers may map to, placed
                            by the flow with a 10 um halo
 power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with

@@ -29,7 +29,12 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 10 10
 export PDN_TCL           = $(MNC_ROOT)/syn/pnr/pdn.tcl
 
-# the timing repair after the clock tree runs in the hook, once the port clock has its latency
+# At a density of 0.60 the register unit's global routing ended congested at the die edge.
+ifeq ($(PNR_UNIT),mnc_regs)
+export PLACE_DENSITY = 0.50
+endif
+
+# the timing repair after the clock tree runs in the hook, once the port clock is set
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(MNC_ROOT)/syn/pnr/cts.tcl
 
