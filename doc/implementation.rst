@@ -597,7 +597,9 @@ power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with
                            the macros' ``VDD!``, ``VDDARRAY!`` and ``VSS!``
                            joined to VDD and VSS by Metal5 stripes over their
                            Metal4 pins
-hold                       repaired with a 0.2 ns margin
+hold                       repaired with a 0.2 ns margin (0.3 ns for
+                           ``mnc_dec``, whose hold slack into its SRAM macros
+                           drops by up to 0.25 ns in detailed routing)
 clock uncertainty          0.3 ns for setup, 0.1 ns for hold
 fill                       filler cells only, because the decap cells break the
                            kit's Metal1 spacing rule
