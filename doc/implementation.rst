@@ -549,33 +549,54 @@ configuration, without the encode parts that the codec build adds to them.
 
 Every unit is timed against ``syn/pnr/unit.sdc`` at 15.625 ns. Its ports
 meet other units through the top, so the period is split at the unit
-boundary:
+boundary. A path from a register of one unit through a second unit into a
+register of a third takes the whole period, and a path between two
+neighbours takes 85 % of it:
 
-============================== =================== =============
-ports                          maximum delay       minimum delay
-============================== =================== =============
-inputs                         45 % of the period  0.2 ns
-reset input ``rst_ni``         20 % of the period  0.2 ns
-outputs                        60 % of the period  0 ns
-an input straight to an output 115 % of the period
-============================== =================== =============
+========================================= ===================
+part of a path                            share of the period
+========================================= ===================
+register to output in the driving unit    35 %
+wires and gates of the top, each crossing 5 %
+input straight to output in a unit        10 %
+input to register in the receiving unit   45 %
+========================================= ===================
 
-A unit thus has 40 % of the period from a register to an output and 55 %
-from an input to a register, and 5 % is left on either side for the wires
-and gates of the top. A path straight through a unit has the remaining
-10 %. The input delay of the reset is shorter because it comes from the
-synchronizer's register with no logic after it. The minimum delays take
-the earliest change of a register at the fast corner.
+A path may pass straight through one unit only. The constraints give the
+shares as port delays:
+
+============================== ====================== =============
+ports                          maximum delay          minimum delay
+============================== ====================== =============
+inputs                         55 % of the period     0.2 ns
+reset input ``rst_ni``         20 % of the period     0.2 ns
+outputs                        65 % of the period     -0.2 ns
+an input straight to an output 130 % of the period
+============================== ====================== =============
+
+The maximum delay from an input to an output is the sum of the input
+delay, the output delay and the 10 % of the unit, because the input delay
+counts in the arrival of such a path and the output delay in its
+requirement. It is checked without clock latency. The input delay of the
+reset is shorter because it comes from the synchronizer's register with no
+logic after it. A register changes its output no sooner than 0.2 ns after
+the edge at the fast corner, so the inputs assume that much hold, and
+every output is held for as long (a minimum output delay of -0.2 ns).
 
 The delays are given against a port clock (``clk_port``), a copy of the
 clock that reaches no pin. The registers of the neighbouring units see the
 top's clock as late as the unit's own registers do, so once the clock tree
-is built, ``syn/pnr/cts.tcl`` sets the source latency of the port clock to
-the mean insertion delay at the unit's register clock pins and only then
-runs the flow's timing repair of that step. Against the bare clock pin, the
-insertion delay (up to 3.3 ns in rate recovery) counted against every
-output, and the hold repair delayed every input path by it. The flow
-settings are in ``syn/pnr/config.mk``:
+is built, ``syn/pnr/cts.tcl`` defines the port clock anew as a propagated
+copy of the clock at one register clock pin, the one whose arrival is
+nearest the mean of all register clock pins at both corners, and only
+then runs the flow's timing repair of that step. The port clock thus
+arrives late at the slow corner and early at the fast one, and follows
+the tree through routing and the final extraction. Within one corner a
+setup check and a hold check at a port take the same arrival. A source
+latency on the copy can't do this, because one value serves both corners
+(the fast corner's insertion delay is about half the slow one's), and
+under on-chip variation a hold check at an output captures at the late
+value. The flow settings are in ``syn/pnr/config.mk``:
 
 ========================== ====================================================
 setting                    value
@@ -584,13 +605,17 @@ corners                    slow (1.08 V, 125 C) and fast (1.32 V, -40 C) for the
                            cells, the macros' slow (1.08 V, 125 C) and fast
                            (1.32 V, -55 C) Liberty with them
 floorplan                  40 % core utilization, placement density 0.60
+                           (0.50 for ``mnc_regs``, whose global routing ended
+                           congested at the die edge at 0.60)
 macros                     every SRAM macro the RAM wrappers may map to, placed
                            by the flow with a 10 um halo
 power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with
                            the macros' ``VDD!``, ``VDDARRAY!`` and ``VSS!``
                            joined to VDD and VSS by Metal5 stripes over their
                            Metal4 pins
-hold                       repaired with a 0.2 ns margin
+hold                       repaired with a 0.2 ns margin (0.3 ns for
+                           ``mnc_dec``, whose hold slack into its SRAM macros
+                           drops by up to 0.25 ns in detailed routing)
 clock uncertainty          0.3 ns for setup, 0.1 ns for hold
 fill                       filler cells only, because the decap cells break the
                            kit's Metal1 spacing rule
@@ -651,21 +676,11 @@ its channel slots between the macro and the decoder's read port, so the
 read data leaves the unit late in the cycle. Rate recovery also fails hold
 at the fast corner by 0.477 ns, at its outputs.
 
-These runs gave the port clock one latency for both corners, the mean of
-the latest arrivals, so at the fast corner the port clock was later than
-most registers and the outputs' hold checks were too strict. Rate recovery,
-with the largest clock tree, is the one unit where that failed. Its run
-also predates the wider budget of a path straight through a unit.
-``syn/pnr/cts.tcl`` now takes the mean of the earliest arrivals for hold.
-With that change the CRC unit gave 0.024 ns setup slack at the slow corner
-and 0.153 ns hold slack at the fast corner (``make pnr-unit
-PNR_UNIT=mnc_crc``), and rate recovery gave -5.351 ns setup slack at the
-slow corner (a bank hit register through the read select to
-``ch_rd_data_o[156]``) and -0.391 ns hold slack at the fast corner
-(``ch_active_o[48]``), with a port clock latency of 1.88 ns early and
-3.63 ns late. Its output hold check still took the late latency of the
-port clock, so the early one is not yet applied as intended (see the known
-issues). The other units have not been run again with it.
+These runs predate the present budget and hook. They gave the outputs
+40 % of the period, the inputs 55 % and a path straight through a unit
+115 %, held the outputs to 0 ns, and timed both setup and hold at the
+ports against the mean of the latest arrivals, so every unit must be laid
+out again.
 
 The first run timed the ports against the bare clock pin, before the port
 clock was added. Its figures show how the insertion delay moved the

@@ -29,12 +29,23 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 10 10
 export PDN_TCL           = $(MNC_ROOT)/syn/pnr/pdn.tcl
 
-# the timing repair after the clock tree runs in the hook, once the port clock has its latency
+# At a density of 0.60 the register unit's global routing ended congested at the die edge.
+ifeq ($(PNR_UNIT),mnc_regs)
+export PLACE_DENSITY = 0.50
+endif
+
+# the timing repair after the clock tree runs in the hook, once the port clock is set
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(MNC_ROOT)/syn/pnr/cts.tcl
 
 # hold is repaired with a margin at the fast corner
 export HOLD_SLACK_MARGIN = 0.2
+
+# The decoder's hold slack into its SRAM macros drops by up to 0.25 ns from global to
+# detailed routing, which has no repair of its own.
+ifeq ($(PNR_UNIT),mnc_dec)
+export HOLD_SLACK_MARGIN = 0.3
+endif
 export TNS_END_PERCENT   = 100
 
 # decap cells break the kit's metal-1 spacing rule, so only fillers are inserted
