@@ -763,25 +763,43 @@ the release. The run must end with the test's own ``PASS`` line, and the
 simulator must exit with 0.
 
 ========================== ============================================== ============
-target                     result                                         time
+target                     result on 7d9799d                              time
 ========================== ============================================== ============
-``make netlist-synth``     702,900 cells, 96,028 registers, 231 SRAM      93 s (130 s
+``make netlist-synth``     753,210 cells, 100,406 registers, 246 SRAM     111 s (151 s
                            macros                                         of CPU)
 ``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       4 s
                            before reset, none unknown in reset or in
                            the 262 cycles after it
-``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          12 s
-                           compared, no control output unknown in the
-                           1,960 cycles after reset
+``make netlist-test``      FAIL: the read of IRQ_STATUS after the         3 s
+                           schedule load returned unknown bits
+                           (``0000001X``)
 ========================== ============================================== ============
 
 The times are wall-clock times on a shared machine, the simulation times
-including compilation. The first netlist run failed. ``ar_valid`` went
-unknown 43 cycles after the reset, because the read data of the DMA read
-buffer was unknown. The RAM wrapper compared each address with
+including compilation. The macros are 229 two-port macros of 64 words, 10
+of 256 words and 4 of 512 words, and 3 single-port macros of 512 words.
+A RAM with a write mask on the 64-word two-port macro takes whole columns
+for each mask segment. The wrapper enables the macro on every access when
+the RAM has no flop bank. Before that fix it compared each address with
 ``AddrWidth'(MacroDepth)``, which is 0 when the RAM is exactly as deep as
-its macro, so 134 of the 231 macros were never enabled. The wrapper now
-enables the macro on every access when the RAM has no flop bank.
+its macro, so those macros were never enabled, and an earlier netlist run
+saw ``ar_valid`` go unknown.
+
+``smoke`` fails in the netlist, not in the RTL. After reset the read data
+of the rate recovery buffer is unknown, and ``wb_err`` in
+``mnc_ratrec_buf.sv`` takes its corrected, uncorrectable and kind fields
+from that data even while ``wb_valid_q`` is low. Both kept copies of the
+event register (``mnc_err_reg``) then hold the same unknown fields. Their
+comparison, which replaces a mismatching event by a parity event, is
+unknown in the netlist, while the RTL's ``if`` on the unknown comparison
+takes the branch without the event. The unknown event passes through the
+fault log and makes the fault bit of IRQ_STATUS unknown seven cycles after
+the reset is released. In silicon the two copies hold the same value, so
+no event is raised. A netlist synthesized from a copy of the RTL in which
+``wb_err`` stays zero while ``wb_valid_q`` is low passed ``smoke`` (44 AR
+and 1 AW bursts, 20 bytes compared, no control output unknown in the
+1,925 cycles after reset). The change belongs in the RTL, and the
+testbench and the netlist are not at fault.
 
 Each unit's netlist is proved equal to its RTL by the equivalence checker,
 in the configuration that the layout flow gives the unit:
@@ -824,30 +842,29 @@ The reference of every unit but job control names unknown values, from
 reads past the end of an array or a constant table (for example in the
 DMA's write side), so those units were proved with the unknown values of
 the RTL free to take any value that serves. The synthesized units were
-proved on this release's RTL (``make equiv-units``, the codec units with
-``EQUIV_CODEC_CFG=mnc_pkg::MncCfgZMax96``, because ``MncCfgCodec96``
-comes with the layout flow):
+proved on 7d9799d with ``make equiv-units``, the codec units in
+``MncCfgCodec96``. The target was run in three parts (``EQUIV_UNITS``), at
+the thread counts given:
 
-================== ========== ======= ============== ========= ========= ===========
-unit               cells      macros  unknown values synthesis total     result
-================== ========== ======= ============== ========= ========= ===========
-``mnc_regs``       29,359     11      any            5 s       15 s      equivalent
-``mnc_fault``      50,682     0       none           9 s       74 s      equivalent
-``mnc_dma``        70,250     10      any            14 s      52 s      equivalent
-``mnc_ratrec``     229,669    72      any            47 s      188 s     equivalent
-``mnc_sched``      35,851     3       any            6 s       25 s      equivalent
-``mnc_crc``        17,893     4       any            3 s       16 s      equivalent
-``mnc_dec``        278,793    131     any            45 s      277 s     equivalent
-``mnc_crc_attach`` 26,948     5       any            5 s       19 s      equivalent
-``mnc_enc``        19,292     8       any            3 s       15 s      equivalent
-``mnc_ratmatch``   101,177    0       any            16 s      57 s      equivalent
-================== ========== ======= ============== ========= ========= ===========
+================== ========== ======= ============== ======= ========= ======== ===========
+unit               cells      macros  unknown values threads synthesis total    result
+================== ========== ======= ============== ======= ========= ======== ===========
+``mnc_regs``       29,278     11      any            1       5 s       14 s     equivalent
+``mnc_fault``      53,819     0       none           1       11 s      89 s     equivalent
+``mnc_dma``        70,274     10      any            1       12 s      53 s     equivalent
+``mnc_ratrec``     244,819    72      any            2       40 s      130 s    equivalent
+``mnc_sched``      35,851     3       any            1       6 s       24 s     equivalent
+``mnc_crc``        17,870     4       any            1       3 s       17 s     equivalent
+``mnc_dec``        308,803    146     any            2       43 s      174 s    equivalent
+``mnc_crc_attach`` 26,948     5       any            1       4 s       18 s     equivalent
+``mnc_enc``        19,292     8       any            1       3 s       15 s     equivalent
+``mnc_ratmatch``   101,177    0       any            2       13 s      43 s     equivalent
+================== ========== ======= ============== ======= ========= ======== ===========
 
-The times are wall-clock times at two threads on a shared machine, the
-total including the reference and the proof. The same ten proofs had also
-passed on the RTL before the RAM wrapper fix. The three codec units were
-proved in ``MncCfgCodec96`` as well, on the layout flow's RTL with the RAM
-wrapper fix, with the same cell counts (22 s, 18 s and 56 s).
+The times are wall-clock times on a shared machine, the total including
+the reference and the proof. The first proof of ``mnc_dec`` ended without
+an answer (exit 2) because the disk was full, and the repeat gave the
+result above.
 
 The routed netlists of the layout flow (``6_final.v`` of each unit) were
 proved against the RTL that they were laid out from, with
@@ -880,11 +897,11 @@ same way after 230 s. The routed netlist is flat, with the TMR copies
 named ``u_copy0/value_q``, where the stages keep the copies as modules.
 With the reset named (``EQUIV_RESET="rst_ni: 0"``, held for two cycles)
 the check was stopped after more than 600 s without a verdict. The
-synthesized ``mnc_dma`` above was proved in 52 s.
+synthesized ``mnc_dma`` above was proved in 53 s.
 
-A copy of the synthesized ``mnc_crc`` netlist with one NAND gate changed
-into an AND gate was found not equivalent (exit 1, 49 s), and the target
-failed.
+A copy of the synthesized ``mnc_crc`` netlist of 7d9799d with one NAND
+gate changed into an AND gate was found not equivalent (exit 1, 5 s), and
+the target failed.
 
 TMR survival
 ------------

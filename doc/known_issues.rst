@@ -231,6 +231,12 @@ Other checks not met
   file lists, the class table and the test descriptions, not from coverage
   data.
 
+* ``make netlist-test`` fails on 7d9799d, because the fault bit of
+  IRQ_STATUS reads unknown after the schedule load. The unknown value comes
+  from the rate recovery's write-back event (``wb_err`` in
+  ``mnc_ratrec_buf.sv``), which takes its fields from unknown RAM data while
+  its valid bit is low, and the RTL must clear them (see the gate-level
+  checks in the implementation chapter). ``make netlist-reset-x`` passes.
 * The gate-level test runs two tests on the flat synthesized netlist of
   the 96-lane build (``make netlist-test`` and ``make netlist-reset-x``),
   one seed each, without delays. The tests of the RTL testbench do not run
@@ -265,9 +271,7 @@ Weaknesses
   synchronizer and the wiring between the units). Nine of the ten units are
   proved with the unknown values of their RTL free to take any value,
   because their references read past the end of an array or a constant
-  table. The proofs in ``MncCfgCodec96`` of the codec units' synthesized
-  netlists ran on a copy of the layout flow's RTL with the RAM wrapper fix,
-  not on a merged release.
+  table.
 
 * The layout's port budget is the same for every port of every unit, and
   the feedthrough budget is 10 % of the period. Rate recovery's channel
