@@ -62,7 +62,7 @@ lint-codec-units:
 elab-codec:
 	$(MAKE) --no-print-directory elab-build FILELIST=$(CODEC_FILELIST) TOP=$(CODEC_TOP)
 
-PDK_ROOT       ?= /opt/pdk
+export PDK_ROOT ?= /opt/pdk
 
 # the builds as synthesis and layout read them, with the RAM wrappers on the kit's SRAM models.
 # One model sets a time scale, so slang is given one for every other file.
