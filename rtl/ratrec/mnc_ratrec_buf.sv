@@ -577,10 +577,10 @@ module mnc_ratrec_buf
     load_err.kind          = load_uncorrectable_o ? FaultEccUncorr : FaultNone;
     wb_err                 = '0;
     wb_err.valid           = wb_valid_q && (wb_corrected || wb_uncorrectable);
-    wb_err.job             = wb_job_q;
-    wb_err.corrected       = wb_corrected && !wb_uncorrectable;
-    wb_err.uncorrectable   = wb_uncorrectable;
-    wb_err.kind            = wb_uncorrectable ? FaultEccUncorr : FaultNone;
+    wb_err.job             = wb_valid_q ? wb_job_q : '0;
+    wb_err.corrected       = wb_valid_q && wb_corrected && !wb_uncorrectable;
+    wb_err.uncorrectable   = wb_valid_q && wb_uncorrectable;
+    wb_err.kind            = (wb_valid_q && wb_uncorrectable) ? FaultEccUncorr : FaultNone;
   end
 
   // Chunk-write and write-back events wait in one triplicated register each behind the
