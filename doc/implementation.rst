@@ -763,16 +763,16 @@ the release. The run must end with the test's own ``PASS`` line, and the
 simulator must exit with 0.
 
 ========================== ============================================== ============
-target                     result on 7d9799d                              time
+target                     result on 70c56f6                              time
 ========================== ============================================== ============
-``make netlist-synth``     753,210 cells, 100,406 registers, 246 SRAM     111 s (151 s
-                           macros                                         of CPU)
-``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       4 s
+``make netlist-synth``     752,123 cells, 100,406 registers, 246 SRAM     about 110 s
+                           macros                                         (157 s of CPU)
+``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       1 s
                            before reset, none unknown in reset or in
                            the 262 cycles after it
-``make netlist-test``      FAIL: the read of IRQ_STATUS after the         3 s
-                           schedule load returned unknown bits
-                           (``0000001X``)
+``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          19 s
+                           compared, no control output unknown in the
+                           1,925 cycles after reset
 ========================== ============================================== ============
 
 The times are wall-clock times on a shared machine, the simulation times
@@ -780,26 +780,16 @@ including compilation. The macros are 229 two-port macros of 64 words, 10
 of 256 words and 4 of 512 words, and 3 single-port macros of 512 words.
 A RAM with a write mask on the 64-word two-port macro takes whole columns
 for each mask segment. The wrapper enables the macro on every access when
-the RAM has no flop bank. Before that fix it compared each address with
-``AddrWidth'(MacroDepth)``, which is 0 when the RAM is exactly as deep as
-its macro, so those macros were never enabled, and an earlier netlist run
-saw ``ar_valid`` go unknown.
+the RAM has no flop bank.
 
-``smoke`` fails in the netlist, not in the RTL. After reset the read data
-of the rate recovery buffer is unknown, and ``wb_err`` in
-``mnc_ratrec_buf.sv`` takes its corrected, uncorrectable and kind fields
-from that data even while ``wb_valid_q`` is low. Both kept copies of the
-event register (``mnc_err_reg``) then hold the same unknown fields. Their
-comparison, which replaces a mismatching event by a parity event, is
-unknown in the netlist, while the RTL's ``if`` on the unknown comparison
-takes the branch without the event. The unknown event passes through the
-fault log and makes the fault bit of IRQ_STATUS unknown seven cycles after
-the reset is released. In silicon the two copies hold the same value, so
-no event is raised. A netlist synthesized from a copy of the RTL in which
-``wb_err`` stays zero while ``wb_valid_q`` is low passed ``smoke`` (44 AR
-and 1 AW bursts, 20 bytes compared, no control output unknown in the
-1,925 cycles after reset). The change belongs in the RTL, and the
-testbench and the netlist are not at fault.
+The event registers of the units hold each event twice and replace a
+mismatching event by a parity event, so an event must carry no field that
+depends on unknown data while it is not valid. The write-back event of the
+rate recovery buffer clears its fields while no word is read, because its
+corrected and uncorrectable bits come from the channel RAM, whose words
+are unknown after power-up. Without that, the comparison of the two copies
+was unknown in the netlist, and the fault bit of IRQ_STATUS read unknown
+seven cycles after the reset was released.
 
 Each unit's netlist is proved equal to its RTL by the equivalence checker,
 in the configuration that the layout flow gives the unit:
@@ -843,8 +833,10 @@ reads past the end of an array or a constant table (for example in the
 DMA's write side), so those units were proved with the unknown values of
 the RTL free to take any value that serves. The synthesized units were
 proved on 7d9799d with ``make equiv-units``, the codec units in
-``MncCfgCodec96``. The target was run in three parts (``EQUIV_UNITS``), at
-the thread counts given:
+``MncCfgCodec96``, and ``mnc_ratrec`` again on 70c56f6, whose RTL differs
+from that of 7d9799d in that unit alone (equivalent, 204 s at two
+threads). The target was run in three parts (``EQUIV_UNITS``), at the
+thread counts given:
 
 ================== ========== ======= ============== ======= ========= ======== ===========
 unit               cells      macros  unknown values threads synthesis total    result

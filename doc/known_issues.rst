@@ -231,12 +231,6 @@ Other checks not met
   file lists, the class table and the test descriptions, not from coverage
   data.
 
-* ``make netlist-test`` fails on 7d9799d, because the fault bit of
-  IRQ_STATUS reads unknown after the schedule load. The unknown value comes
-  from the rate recovery's write-back event (``wb_err`` in
-  ``mnc_ratrec_buf.sv``), which takes its fields from unknown RAM data while
-  its valid bit is low, and the RTL must clear them (see the gate-level
-  checks in the implementation chapter). ``make netlist-reset-x`` passes.
 * The gate-level test runs two tests on the flat synthesized netlist of
   the 96-lane build (``make netlist-test`` and ``make netlist-reset-x``),
   one seed each, without delays. The tests of the RTL testbench do not run
