@@ -565,23 +565,50 @@ input to register in the receiving unit   45 %
 A path may pass straight through one unit only. The constraints give the
 shares as port delays:
 
-============================== ====================== =============
-ports                          maximum delay          minimum delay
-============================== ====================== =============
-inputs                         55 % of the period     0.2 ns
-reset input ``rst_ni``         20 % of the period     0.2 ns
-outputs                        65 % of the period     -0.2 ns
-an input straight to an output 130 % of the period
-============================== ====================== =============
+=================================== ====================== =============
+ports                               maximum delay          minimum delay
+=================================== ====================== =============
+inputs                              55 % of the period     0.2 ns
+reset input ``rst_ni``              20 % of the period     0.2 ns
+read data and descriptor inputs     65 % of the period     0.2 ns
+outputs                             65 % of the period     -0.2 ns
+read data and descriptor outputs    55 % of the period     -0.2 ns
+an input straight to an output      130 % of the period
+=================================== ====================== =============
+
+Two interfaces move 10 % of the period from the receiving to the sending
+unit, because the sending unit drives them from a queue or its SRAM macro
+with no register before the port:
+
+=============== ================= ================================================ ===============
+sending unit    outputs (45 %)    receiving units and inputs (35 %)                receiver's use
+=============== ================= ================================================ ===============
+``mnc_dma``     ``rd_data_o``     ``mnc_ratrec`` (``llr_data_i``,                  2.17 ns
+                                  ``harq_data_i``), ``mnc_sched``
+                                  (``img_data_i``), ``mnc_crc_attach``
+                                  (``rd_data_i``)
+``mnc_regs``    ``desc_o``        ``mnc_fault`` (``desc_i``)                       1.20 ns
+=============== ================= ================================================ ===============
+
+The receiver's use is the longest path from those inputs to a register,
+with setup and clock uncertainty, at the slow corner in the routed units
+of the run before the move (the receiving budget of 45 % is 7.03 ns). None
+of these inputs reaches an output of its unit. Rate recovery's channel
+read data (``ch_rd_data_o`` and ``ch_rd_err_o``) keeps the uniform split,
+because the decoder uses 5.74 ns from ``ch_rd_data_i`` to its registers
+and has too little of its budget to spare.
 
 The maximum delay from an input to an output is the sum of the input
 delay, the output delay and the 10 % of the unit, because the input delay
 counts in the arrival of such a path and the output delay in its
-requirement. It is checked without clock latency. The input delay of the
-reset is shorter because it comes from the synchronizer's register with no
-logic after it. A register changes its output no sooner than 0.2 ns after
-the edge at the fast corner, so the inputs assume that much hold, and
-every output is held for as long (a minimum output delay of -0.2 ns).
+requirement. It stays at 130 % on the ports whose budget is moved, so a
+path through a unit into a moved output gains the 10 % that its receiver
+gave up, and a path from a moved input out of its unit would have none. It
+is checked without clock latency. The input delay of the reset is shorter
+because it comes from the synchronizer's register with no logic after it.
+A register changes its output no sooner than 0.2 ns after the edge at the
+fast corner, so the inputs assume that much hold, and every output is held
+for as long (a minimum output delay of -0.2 ns).
 
 The delays are given against a port clock (``clk_port``), a copy of the
 clock that reaches no pin. The registers of the neighbouring units see the

@@ -24,9 +24,21 @@ set output_delay [expr {0.65 * $period}]
 set_input_delay -clock clk_port -max $input_delay $unit_inputs
 set_output_delay -clock clk_port -max $output_delay [all_outputs]
 
+# The DMA's read data and the register unit's descriptor leave their unit from a queue
+# or its SRAM macro with no register before the port, and their receivers register them
+# after a few gates, using at most 2.2 ns of their 45 % in the routed units. These ports
+# move 10 % of the period from the receiving to the sending side. The channel read data
+# of rate recovery keeps the uniform split, because the decoder uses 37 % of the period
+# from those inputs to its registers.
+set_output_delay -clock clk_port -max [expr {0.55 * $period}] [get_ports -quiet {rd_data_o desc_o}]
+set_input_delay -clock clk_port -max [expr {0.65 * $period}] \
+  [get_ports -quiet {llr_data_i harq_data_i img_data_i rd_data_i desc_i}]
+
 # A maximum delay from an input to an output counts the input delay in the arrival and the
 # output delay in the requirement, so it is given as their sum plus the through budget. The
-# port clock's latency appears at the start only, so it is ignored at both ends.
+# port clock's latency appears at the start only, so it is ignored at both ends. It stays at
+# 130 % on the ports above, so a path through a unit into a moved output gains the 10 % that
+# its receiver gave up, and a path from a moved input out of its unit has no budget left.
 set_max_delay -ignore_clock_latency [expr {$input_delay + $output_delay + 0.1 * $period}] \
   -from $unit_inputs -to [all_outputs]
 
