@@ -640,9 +640,12 @@ power grid                 ``syn/pnr/pdn.tcl``: the platform's core grid, with
                            the macros' ``VDD!``, ``VDDARRAY!`` and ``VSS!``
                            joined to VDD and VSS by Metal5 stripes over their
                            Metal4 pins
-hold                       repaired with a 0.2 ns margin (0.3 ns for
+setup                      repaired to 0 ns (to 0.3 ns in ``mnc_dec``, whose
+                           setup slack drops by up to 0.25 ns in detailed
+                           routing)
+hold                       repaired with a 0.2 ns margin (0.4 ns for
                            ``mnc_dec``, whose hold slack into its SRAM macros
-                           drops by up to 0.25 ns in detailed routing)
+                           drops by up to 0.35 ns in detailed routing)
 clock uncertainty          0.3 ns for setup, 0.1 ns for hold
 fill                       filler cells only, because the decap cells break the
                            kit's Metal1 spacing rule

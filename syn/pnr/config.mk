@@ -41,10 +41,12 @@ export POST_CTS_TCL           = $(MNC_ROOT)/syn/pnr/cts.tcl
 # hold is repaired with a margin at the fast corner
 export HOLD_SLACK_MARGIN = 0.2
 
-# The decoder's hold slack into its SRAM macros drops by up to 0.25 ns from global to
-# detailed routing, which has no repair of its own.
+# From global to detailed routing, which has no repair of its own, the decoder's hold slack
+# into its SRAM macros drops by up to 0.35 ns and its setup slack by up to 0.25 ns, so both
+# are repaired with a margin.
 ifeq ($(PNR_UNIT),mnc_dec)
-export HOLD_SLACK_MARGIN = 0.3
+export HOLD_SLACK_MARGIN  = 0.4
+export SETUP_SLACK_MARGIN = 0.3
 endif
 export TNS_END_PERCENT   = 100
 
