@@ -667,86 +667,51 @@ netlist of a unit is ``build/pnr/<unit>/results/ihp-sg13g2/<unit>/base/6_final.v
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures are those of ``scripts/pnr_report.py`` after ``make pnr-unit``
-on each unit (``PNR_CORES=1``), with the layout scripts of commit 64b3482
-(rate recovery: 4b553ed) and the RTL of this branch. Cells are the
+The figures are those of ``make pnr-report`` after
+``make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`` on each unit, up to three
+units at a time, with the RTL of commit 7d9799d and the layout scripts and
+constraints of commit 710fcd3, and for the decoder of commit e5dc314,
+which adds its setup margin and raises its hold margin. Cells are the
 standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 unit                 cells area (um2) macros setup slow setup fast hold slow hold fast DRC unrouted result
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
-``mnc_regs``        40,849  1,207,630     11     -0.062      0.743     0.528     0.060   0        0 fail
-``mnc_fault``       62,603    969,724      0      0.651      4.311     0.370     0.082   0        0 pass
-``mnc_dma``         96,197  2,521,750     10      0.099      0.780     0.596     0.022   0        0 pass
-``mnc_ratrec``     312,362  8,025,480     72     -4.046      3.621     0.343    -0.477   0        0 fail
-``mnc_sched``       45,533  1,126,480      3      0.765      4.212     0.439     0.165   0        0 pass
-``mnc_crc``         21,570    519,501      4      0.282      0.841     0.471     0.162   0        0 pass
-``mnc_crc_attach``  32,730    711,132      5      0.762      4.446     0.352     0.128   0        0 pass
-``mnc_enc``         25,068    777,551      8     -0.012      0.734     0.476     0.147   0        0 fail
-``mnc_ratmatch``   122,118  1,771,290      0      0.056      0.760     0.416     0.116   0        0 pass
+``mnc_regs``        38,425  1,181,290     11      0.119      0.949     0.348     0.142   0        0 pass
+``mnc_fault``       66,273  1,052,970      0      1.495      3.672     0.359     0.162   0        0 pass
+``mnc_dma``         91,503  2,471,430     10      0.239      1.002     0.389     0.151   0        0 pass
+``mnc_ratrec``     314,618  8,141,140     72     -3.491      1.833     0.372     0.147   0        0 fail
+``mnc_sched``       45,199  1,127,490      3      0.282      3.155     0.342     0.156   0        0 pass
+``mnc_dec``        408,527 13,147,500    146      0.169      0.970     0.294     0.154   0        0 pass
+``mnc_crc``         21,252    517,616      4      0.467      1.095     0.325     0.136   0        0 pass
+``mnc_crc_attach``  32,863    706,887      5      1.481      3.658     0.179     0.152   0        0 pass
+``mnc_enc``         24,705    769,969      8      0.127      0.966     0.448     0.184   0        0 pass
+``mnc_ratmatch``   122,355  1,769,230      0      0.122      0.960     0.379     0.184   0        0 pass
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 
-Six units pass. The port clock's latency was 0.70 ns (CRC) to 1.47 ns
-(DMA) and 3.63 ns in rate recovery. The three misses are paths of the RTL:
+Nine units pass, and every unit routed with no DRC violation and no
+unrouted net. Rate recovery misses on a path of its RTL, at 769 endpoints
+with a total of -2,435 ns:
 
-============== ========== =============================================== =====================
-unit           slack (ns) start                                           end
-============== ========== =============================================== =====================
-``mnc_regs``   -0.062     descriptor queue SRAM macro (``u_queue.u_ram``) ``desc_o[154]``
-``mnc_enc``    -0.012     ``cmd_i[242]``                                  ``cmd_ready_o``
-``mnc_ratrec`` -4.046     channel read request (``u_buf.u_ch_req``)       ``ch_rd_data_o[331]``
-============== ========== =============================================== =====================
+============== ========== ================================================ ===========================
+unit           slack (ns) start                                            end
+============== ========== ================================================ ===========================
+``mnc_ratrec`` -3.491     channel SRAM macro of a slot (``u_buf.g_slot``)  ``ch_rd_err_o``
+``mnc_ratrec`` -3.445     the same                                         ``ch_rd_data_o``, every bit
+============== ========== ================================================ ===========================
 
-The register unit sends the queue's read data from the macro (5.3 ns from
-clock to data at the slow corner) to its port without a register. The
-encoder's command ready depends on the command offered and takes 1.27 ns
-of the 10 % left for such a path. Rate recovery decodes the SECDED words of
-its channel slots between the macro and the decoder's read port, so the
-read data leaves the unit late in the cycle. Rate recovery also fails hold
-at the fast corner by 0.477 ns, at its outputs.
+The macro gives its read data 5.30 ns after the clock at the slow corner,
+and the SECDED decode of the channel word follows it to the port with no
+register. The decoder takes 5.74 ns of its 7.03 ns from these inputs to
+its registers, so the interface keeps the uniform split, and the path can
+only be mended by a register in the RTL on one side.
 
-These runs predate the present budget and hook. They gave the outputs
-40 % of the period, the inputs 55 % and a path straight through a unit
-115 %, held the outputs to 0 ns, and timed both setup and hold at the
-ports against the mean of the latest arrivals, so every unit must be laid
-out again.
-
-The first run timed the ports against the bare clock pin, before the port
-clock was added. Its figures show how the insertion delay moved the
-failures onto the outputs and, through the hold repair of the inputs,
-onto register paths of rate recovery (-1.09 ns from a stream state into
-the LLR skid buffer, behind eleven delay cells):
-
-================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
-unit                 cells area (um2) macros setup slow setup fast hold slow hold fast DRC unrouted result
-================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
-``mnc_regs``        40,468  1,201,850     11     -1.910      0.654     0.475     0.184   0        0 fail
-``mnc_fault``       61,697    956,735      0      1.730      4.170     0.522     0.178   0        0 pass
-``mnc_dma``         96,147  2,524,610     10     -0.651      0.824     0.537     0.185   0        0 fail
-``mnc_ratrec``     310,072  8,058,630     72     -6.511      0.660     0.449     0.141   0        0 fail
-``mnc_sched``       45,822  1,132,640      3      0.901      3.814     0.552     0.184   0        0 pass
-``mnc_crc``         21,183    517,841      4      0.739      1.042     0.486     0.184   0        0 pass
-``mnc_crc_attach``  31,801    706,471      5      2.577      4.517     0.385     0.123   0        0 pass
-``mnc_enc``         25,450    777,230      8      0.171      0.808     0.394     0.185   0        0 pass
-``mnc_ratmatch``   120,657  1,765,080      0      0.355      0.887     0.398     0.170   0        0 pass
-================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
-
-The decoder has not been laid out. A trial run on the RTL of this branch
-(278,851 cells and -3.40 ns in its synthesis, worst from ``ctrl_i`` into the
-iteration scaling register) was stopped in global placement, with 300,596
-cells and 131 macros on a die of 27.8 mm2, to free the cores for the
-other units. Its final run follows the change of the decoder's arithmetic.
-
-The layout runs above were made before the fix of the RAM wrapper given in
-the gate-level checks below, so the units with macros were laid out with
-some macros disabled, and before the decoder arithmetic with fractional
-bits. That change adds 15 macros of 64 words (0.79 mm2 of macro area,
-21,504 bits) to the 96-lane build, which then holds 221 macros, and 384
-bits to the P RAM's flop bank. The next layout run must be budgeted for
-them. The flow sizes the die from the core utilization, so the floorplan
-grows with the macro area, and each added macro takes its 10 um halo as
-well.
+With the margins of commit 710fcd3 the decoder failed by -0.244 ns of
+setup (residue RAM into the P RAM's flop bank) and -0.067 ns of hold (into
+the Q RAM macro), after detailed routing had taken 0.25 ns and 0.35 ns
+from the slacks that the repair after global routing left. The margins of
+the settings table are set for that loss.
 
 Gate-level checks
 -----------------
@@ -879,38 +844,44 @@ passed on the RTL before the RAM wrapper fix. The three codec units were
 proved in ``MncCfgCodec96`` as well, on the layout flow's RTL with the RAM
 wrapper fix, with the same cell counts (22 s, 18 s and 56 s).
 
-The routed netlists of the layout flow (``6_final.v`` of each unit) were
-proved against the RTL that they were laid out from, with
-``make equiv-routed EQUIV_RTL_ROOT=<checkout of the layout>
-EQUIV_PNR_DIR=<its build/pnr> EQUIV_WALL=600``, the codec units in
-``MncCfgCodec96``. These netlists were built before the RAM wrapper fix,
-and the decoder had no routed netlist when the checks were run:
+The routed netlists (``6_final.v`` of each unit in the layout results
+above) were proved against the RTL that they were laid out from, commit
+7d9799d, with ``make equiv-routed EQUIV_UNITS=<unit> EQUIV_THREADS=2``,
+one or two units at a time, the codec units in ``MncCfgCodec96`` and the
+wall budget of 1,200 s:
 
 ================== ========== ======= ============== ======= ==================
 unit               instances  macros  unknown values total   result
 ================== ========== ======= ============== ======= ==================
-``mnc_regs``       40,465     11      any            5 s     equivalent
-``mnc_fault``      61,652     0       none           75 s    equivalent
-``mnc_dma``        96,138     10      any            202 s   no answer (exit 2)
-``mnc_ratrec``     310,122    72      any            535 s   equivalent
-``mnc_sched``      45,819     3       any            39 s    equivalent
-``mnc_crc``        21,156     4       any            4 s     equivalent
-``mnc_dec``                                                  no routed netlist
-``mnc_crc_attach`` 31,802     5       any            12 s    equivalent
-``mnc_enc``        25,439     8       any            19 s    equivalent
-``mnc_ratmatch``   120,648    0       any            41 s    equivalent
+``mnc_regs``       38,415     11      any            19 s    equivalent
+``mnc_fault``      66,232     0       none           47 s    equivalent
+``mnc_dma``        91,452     10      any            330 s   no answer (exit 2)
+``mnc_ratrec``     314,642    72      any            1,190 s no answer (exit 2)
+``mnc_sched``      45,192     3       any            107 s   equivalent
+``mnc_crc``        21,231     4       any            4 s     equivalent
+``mnc_dec``        408,041    146     any                    not finished
+``mnc_crc_attach`` 32,816     5       any            23 s    equivalent
+``mnc_enc``        24,694     8       any            29 s    equivalent
+``mnc_ratmatch``   122,352    0       any            41 s    equivalent
 ================== ========== ======= ============== ======= ==================
 
-The instances include the fill and tap cells of the layout. For
-``mnc_dma`` the checker found no relation between the registers of the RTL
-and of the routed netlist and proposed naming the reset. With the stages
-of a repeated layout synthesis as hints (``make equiv-routed-hints``,
-whose netlist came out byte for byte equal to the layout's) it ended the
-same way after 230 s. The routed netlist is flat, with the TMR copies
-named ``u_copy0/value_q``, where the stages keep the copies as modules.
-With the reset named (``EQUIV_RESET="rst_ni: 0"``, held for two cycles)
-the check was stopped after more than 600 s without a verdict. The
-synthesized ``mnc_dma`` above was proved in 52 s.
+The instances are the cells and macros of the routed netlist, which the
+layout writes without its fill cells. For ``mnc_dma`` the checker found
+no relation between the registers of the RTL and of the routed netlist
+(288 registers of the RTL without a partner) and proposed naming the
+reset. The routed netlist is flat, with the TMR copies named
+``u_copy0/value_q``, where the stages of synthesis keep the copies as
+modules. ``make equiv-routed-hints`` repeated the layout synthesis byte
+for byte, and its proof was stopped after 120 s without a verdict. For
+``mnc_ratrec`` the budget ran out with 28,382 compare points undecided,
+among them bits of ``ch_rd_data_o``, and 1,976 registers of the RTL
+without a partner. The proof of ``mnc_dec`` had not finished when the
+table was written. On the netlist of the decoder's run with the margins of
+commit 710fcd3 the checker found no relation between the registers
+either (exit 2, 986 s), with 2,488 registers of the RTL left unknown.
+With the stages of its repeated layout synthesis as hints
+(``make equiv-routed-hints``, byte for byte the same netlist) it ended the
+same way after 1,190 s.
 
 A copy of the synthesized ``mnc_crc`` netlist with one NAND gate changed
 into an AND gate was found not equivalent (exit 1, 49 s), and the target

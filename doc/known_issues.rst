@@ -17,11 +17,10 @@ Features not built
   job with FAULT instead of decoding the block again, because job control
   releases the block's slot at its commit. A decode again would need the
   slot held until the unload is done.
-* The decoder has not been laid out (``make pnr-unit PNR_UNIT=mnc_dec``).
-  Its trial run on the RTL before the change of its arithmetic was stopped
-  in global placement to free the cores for the other units. ``make pnr``
-  does not yet prove the routed netlists equal to their RTL, and the
-  gate-level test and the start from X are not part of it.
+* ``make pnr`` does not prove the routed netlists equal to their RTL
+  (``make equiv-routed`` does), and the gate-level test and the start from
+  X are not part of it. It was not run as a whole. Every unit was laid out
+  on its own with ``make pnr-unit PNR_UNIT=<unit> PNR_CORES=2``.
 * Job control, the schedule unit and the DMA are laid out in the
   decode-only configuration only, without the encode parts of the codec
   build.
@@ -86,28 +85,13 @@ Missed targets
   which now meets the clock, but not these two. A register on them would
   move the first write of every layer one cycle later, which changes the
   landing cycles that the read classification uses.
-* Three of the nine units laid out miss 64 MHz in ``make pnr`` at the slow
-  corner, on paths of their RTL: the register unit by 0.062 ns (descriptor
-  queue SRAM macro to ``desc_o``, with no register between), the encoder by
-  0.012 ns (``cmd_i`` to ``cmd_ready_o``, a ready that depends on the
-  command offered) and rate recovery by 4.046 ns (channel read request
-  through the SECDED decode to ``ch_rd_data_o``). Rate recovery also misses
-  hold at the fast corner by 0.477 ns at its outputs, in a run made before
-  the port clock got its own latency for hold. A third run of rate
-  recovery with that latency still missed hold, by 0.391 ns at
-  ``ch_active_o``, and setup by 5.351 ns. In that hold check the port
-  clock still arrives at its late latency (3.63 ns, against 1.51 ns at the
-  launching register), so the early latency that ``syn/pnr/cts.tcl`` sets
-  with ``-min`` is not the one that the timer takes for a capture at a
-  port in a hold check. The hook must set the two latencies so that a hold
-  check at a port takes the early one (for example with ``-early`` and
-  ``-late``) before the units are run again. These are the better of two
-  runs of each. The first, with the ports timed against the bare clock pin,
-  gave -1.910 ns, -0.651 ns (DMA) and -6.511 ns, and the encoder passed.
-  Every unit routed with no DRC violation and no unrouted net. The figures
-  are in the implementation chapter. These runs were made before the fix
-  of the macro wrapper below, so the units with SRAM macros were laid out
-  with disabled macros, and every unit must be laid out again.
+* Rate recovery misses 64 MHz in its layout by 3.491 ns at the slow
+  corner (``make pnr-unit PNR_UNIT=mnc_ratrec``), at ``ch_rd_err_o`` and
+  every bit of ``ch_rd_data_o``, on a path of its RTL. The channel SRAM's
+  read data (5.30 ns after the clock) goes through the SECDED decode to
+  the port with no register. The decoder takes 5.74 ns of its 7.03 ns
+  from those inputs to its registers, so the budget of this interface
+  can't be moved, and a register is needed on one side of it.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
   (``make synth``). The run on commit 238dbc6, after the timing changes of
   the decoder's control and of job control and with the decoder arithmetic
@@ -237,14 +221,14 @@ Other checks not met
   on it, because they force and read internal signals by name. No netlist
   of the whole build has been laid out, so no routed netlist was
   simulated.
-* Eight of the ten routed netlists are proved equal to their RTL
-  (``make equiv-routed``). The decoder had no routed netlist when the check
-  was run. For the DMA the checker gave no answer (exit 2) without hints
-  (202 s) and with the stages of a repeated layout synthesis (230 s), and
-  with the reset named it was stopped after more than 600 s. Its
-  synthesized netlist is proved. The routed netlists predate the RAM
-  wrapper fix, so all of them are to be proved again after the next
-  layout.
+* Seven of the ten routed netlists are proved equal to their RTL
+  (``make equiv-routed``). The equivalence checker gave no answer (exit 2)
+  for the DMA (330 s), where it found no relation between the registers of
+  the RTL and of the netlist, and for rate recovery, whose budget of
+  1,200 s ran out with 28,382 compare points undecided, with and without
+  the stages of a repeated layout synthesis as hints. The decoder's
+  proof had not finished, and on the netlist of its earlier run the
+  checker found no relation between the registers (986 s).
 
 Weaknesses
 ----------
@@ -269,17 +253,17 @@ Weaknesses
   netlists ran on a copy of the layout flow's RTL with the RAM wrapper fix,
   not on a merged release.
 
-* The layout's port budget is the same for every port of every unit, and
-  the feedthrough budget is 10 % of the period. Rate recovery's channel
-  read data and the register unit's descriptor leave their units late in
-  the cycle by design, and the decoder and job control may take them into
-  a register at once. A budget per port, taken from the paths of the whole
-  build, has not been made.
-* The port clock's latency is the mean insertion delay of the unit's own
-  registers, taken as that of the neighbouring units. The top's clock tree
-  is not built, so the real skew between units is unknown. Hold slack at
-  the fast corner ended below the 0.2 ns repair margin in every unit but
-  rate recovery, which failed (0.022 ns to 0.165 ns).
+* The layout's port budget is uniform but for two interfaces, the DMA's
+  read data and the register unit's descriptor, which give the sending
+  unit 45 % of the period and the receiving units 35 %. The shares were
+  taken from the routed units, not from paths of a laid-out top, and the
+  feedthrough budget is 10 % of the period.
+* The port clock's latency is the insertion delay at the register clock
+  pin nearest the mean of the unit's own registers, taken as that of the
+  neighbouring units. The top's clock tree is not built, so the real skew
+  between units is unknown. Hold slack at the fast corner ended below the
+  0.2 ns repair margin in every unit (0.136 ns to 0.184 ns), because
+  detailed routing has no repair of its own.
 * Each unit is synthesized alone against ``syn/pnr/unit.sdc`` for its
   layout, not taken from the synthesis of the whole build.
 * The configuration registers are voted, so the register unit drives
