@@ -671,7 +671,9 @@ The figures are those of ``make pnr-report`` after
 ``make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`` on each unit, up to three
 units at a time, with the RTL of commit 7d9799d and the layout scripts and
 constraints of commit 710fcd3, and for the decoder of commit e5dc314,
-which adds its setup margin and raises its hold margin. Cells are the
+which adds its setup margin and raises its hold margin. Rate recovery was
+laid out again on the RTL of commit 70c56f6, the RTL of this release,
+which differs from 7d9799d in that unit alone. Cells are the
 standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
@@ -681,7 +683,7 @@ unit                 cells area (um2) macros setup slow setup fast hold slow hol
 ``mnc_regs``        38,425  1,181,290     11      0.119      0.949     0.348     0.142   0        0 pass
 ``mnc_fault``       66,273  1,052,970      0      1.495      3.672     0.359     0.162   0        0 pass
 ``mnc_dma``         91,503  2,471,430     10      0.239      1.002     0.389     0.151   0        0 pass
-``mnc_ratrec``     314,618  8,141,140     72     -3.491      1.833     0.372     0.147   0        0 fail
+``mnc_ratrec``     313,511  8,112,430     72     -3.538      1.716     0.270     0.060   0        0 fail
 ``mnc_sched``       45,199  1,127,490      3      0.282      3.155     0.342     0.156   0        0 pass
 ``mnc_dec``        408,527 13,147,500    146      0.169      0.970     0.294     0.154   0        0 pass
 ``mnc_crc``         21,252    517,616      4      0.467      1.095     0.325     0.136   0        0 pass
@@ -692,13 +694,13 @@ unit                 cells area (um2) macros setup slow setup fast hold slow hol
 
 Nine units pass, and every unit routed with no DRC violation and no
 unrouted net. Rate recovery misses on a path of its RTL, at 769 endpoints
-with a total of -2,435 ns:
+with a total of -2,376 ns:
 
 ============== ========== ================================================ ===========================
 unit           slack (ns) start                                            end
 ============== ========== ================================================ ===========================
-``mnc_ratrec`` -3.491     channel SRAM macro of a slot (``u_buf.g_slot``)  ``ch_rd_err_o``
-``mnc_ratrec`` -3.445     the same                                         ``ch_rd_data_o``, every bit
+``mnc_ratrec`` -3.538     channel SRAM macro of a slot (``u_buf.g_slot``)  ``ch_rd_data_o`` and
+                                                                            ``ch_rd_err_o``
 ============== ========== ================================================ ===========================
 
 The macro gives its read data 5.30 ns after the clock at the slow corner,
@@ -855,9 +857,10 @@ result above.
 
 The routed netlists (``6_final.v`` of each unit in the layout results
 above) were proved against the RTL that they were laid out from, commit
-7d9799d, with ``make equiv-routed EQUIV_UNITS=<unit> EQUIV_THREADS=2``,
-one or two units at a time, the codec units in ``MncCfgCodec96`` and the
-wall budget of 1,200 s:
+7d9799d (rate recovery 70c56f6), with ``make equiv-routed
+EQUIV_UNITS=<unit> EQUIV_THREADS=2``, one or two units at a time, the codec
+units in ``MncCfgCodec96`` and the wall budget of 1,200 s (1,500 s for
+rate recovery):
 
 ================== ========== ======= ============== ======= ==================
 unit               instances  macros  unknown values total   result
@@ -865,7 +868,7 @@ unit               instances  macros  unknown values total   result
 ``mnc_regs``       38,415     11      any            19 s    equivalent
 ``mnc_fault``      66,232     0       none           47 s    equivalent
 ``mnc_dma``        91,452     10      any            330 s   no answer (exit 2)
-``mnc_ratrec``     314,642    72      any            1,190 s no answer (exit 2)
+``mnc_ratrec``     313,571    72      any            1,489 s no answer (exit 2)
 ``mnc_sched``      45,192     3       any            107 s   equivalent
 ``mnc_crc``        21,231     4       any            4 s     equivalent
 ``mnc_dec``        408,041    146     any                    not finished
@@ -881,10 +884,11 @@ no relation between the registers of the RTL and of the routed netlist
 reset. The routed netlist is flat, with the TMR copies named
 ``u_copy0/value_q``, where the stages of synthesis keep the copies as
 modules. ``make equiv-routed-hints`` repeated the layout synthesis byte
-for byte, and its proof was stopped after 120 s without a verdict. For
-``mnc_ratrec`` the budget ran out with 28,382 compare points undecided,
-among them bits of ``ch_rd_data_o``, and 1,976 registers of the RTL
-without a partner. The proof of ``mnc_dec`` had not finished when the
+for byte, and its proof was stopped after 120 s without a verdict. The
+routed ``mnc_ratrec`` of commit 70c56f6 was checked with a budget of
+1,500 s, which ran out with 5 compare points undecided, all of them bits
+of ``ch_rd_data_o``. On the netlist of its run on 7d9799d the budget of
+1,200 s had left 28,382 compare points undecided, with and without hints. The proof of ``mnc_dec`` had not finished when the
 table was written. On the netlist of the decoder's run with the margins of
 commit 710fcd3 the checker found no relation between the registers
 either (exit 2, 986 s), with 2,488 registers of the RTL left unknown.

@@ -85,9 +85,11 @@ Missed targets
   which now meets the clock, but not these two. A register on them would
   move the first write of every layer one cycle later, which changes the
   landing cycles that the read classification uses.
-* Rate recovery misses 64 MHz in its layout by 3.491 ns at the slow
-  corner (``make pnr-unit PNR_UNIT=mnc_ratrec``), at ``ch_rd_err_o`` and
-  every bit of ``ch_rd_data_o``, on a path of its RTL. The channel SRAM's
+* Rate recovery misses 64 MHz in its layout by 3.538 ns at the slow
+  corner on commit 70c56f6 (``make pnr-unit PNR_UNIT=mnc_ratrec``), at
+  ``ch_rd_err_o`` and every bit of ``ch_rd_data_o``, on a path of its RTL.
+  It is the best of the layout runs of this unit (-3.491 ns on the RTL of
+  7d9799d, -4.046 ns and -6.511 ns before the present budget). The channel SRAM's
   read data (5.30 ns after the clock) goes through the SECDED decode to
   the port with no register. The decoder takes 5.74 ns of its 7.03 ns
   from those inputs to its registers, so the budget of this interface
@@ -224,9 +226,9 @@ Other checks not met
 * Seven of the ten routed netlists are proved equal to their RTL
   (``make equiv-routed``). The equivalence checker gave no answer (exit 2)
   for the DMA (330 s), where it found no relation between the registers of
-  the RTL and of the netlist, and for rate recovery, whose budget of
-  1,200 s ran out with 28,382 compare points undecided, with and without
-  the stages of a repeated layout synthesis as hints. The decoder's
+  the RTL and of the netlist, and for rate recovery on commit 70c56f6,
+  whose budget of 1,500 s ran out with 5 bits of ``ch_rd_data_o``
+  undecided. The decoder's
   proof had not finished, and on the netlist of its earlier run the
   checker found no relation between the registers (986 s).
 
