@@ -191,17 +191,20 @@ Other checks not met
   and the timing changes of job control and of the decoder's edge buffer
   moved the preload away from the clear. No directed test for it has been
   written.
-* ``make ci`` takes about 39 minutes on two cores, above the half hour
+* ``make ci`` takes about 54 minutes on two cores, above the half hour
   that CI aims at and within the 60 minutes that it allows. ``.ci/run`` on
-  a fresh clone of commit 531997f with an empty HOME and a bare PATH, held
-  to two cores (``taskset -c 0,1``, so ``JOBS`` was 2) while other work
-  used the other cores, passed (280 passed, 0 failed) in 39 min 18 s of
-  wall time and 78 CPU minutes. Its steps took 2,159 s (the CI share of 239
-  tests, 2,571 CPU seconds), 1,125 s (coverage), 593 s (lint), 28 s
-  (elab), 214 s (formal) and 191 s (mutants). The coverage step and the
-  tests share the two cores for its first 19 minutes, and the tests alone
-  need about 21 CPU minutes of the remaining time. On six cores
-  (``taskset -c 2-7``) the same run passed in 17 min 17 s.
+  a fresh clone of commit 70c56f6 with an empty HOME and a bare
+  environment, held to two cores (``taskset -c 0,1``, so ``JOBS`` was 2)
+  while layout runs and proofs loaded the other six cores, passed (296
+  passed, 0 failed) in 54 min 0 s of wall time. Its steps took 2,954 s
+  (the CI share of 255 tests, 5,552 CPU seconds), 1,313 s (coverage, 96.5 %
+  of the lines and 93.9 % of the branches), 198 s (lint), 27 s (elab),
+  203 s (formal) and 284 s (mutants). The coverage step and the tests share
+  the two cores for its first 22 minutes. The CPU time of the tests is
+  twice that of the run on commit 531997f (2,571 CPU seconds for 239
+  tests), more than the 16 added tests account for, so the load on the
+  other cores slowed these two. The run was not repeated on an idle
+  machine.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low

@@ -150,8 +150,9 @@ upsets there. The CI share section of `doc/test_plan.rst` gives each group
 and size. `make test` and `make campaigns` run the whole list at full
 size. Tests start longest first by `dv/tests.times`, and the simulator
 keeps compiled testbenches in `build/sim_cache`. On two cores `.ci/run`
-took 39 minutes (`taskset -c 0,1 bash .ci/run` on a fresh clone with an
-empty HOME) and on six cores 17 minutes, as the results table gives. The commands of the
+took 54 minutes (`taskset -c 0,1 bash .ci/run` on a fresh clone with an
+empty HOME, while other work loaded the other six cores), as the results
+table gives. The commands of the
 simulator, synthesis, the router and the equivalence checker are kept in
 `tools/` (see `tools/README.rst`).
 
@@ -178,9 +179,9 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | not run on this release; an earlier release gave 95.5 % lines and 93.1 % branches in a run that failed (see doc/coverage.rst) | `make coverage` |
-| line and branch coverage of rtl/, CI share | at least 90 % each | 96.7 % lines, 94.0 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench | `make coverage-ci` (a step of `make ci`) |
-| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 39 min 18 s, 280 passed, 0 failed (six cores: 17 min 17 s), on 531997f | `.ci/run` |
-| user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 202 of 220 hit, the other 18 waived in `dv/coverage_waivers.txt` | `make coverage-ci`, `make coverage-points` |
+| line and branch coverage of rtl/, CI share | at least 90 % each | 96.5 % lines, 93.9 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench, on 70c56f6 | `make coverage-ci` (a step of `make ci`) |
+| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 54 min 0 s, 296 passed, 0 failed, with the other six cores loaded by other work, on 70c56f6 | `.ci/run` |
+| user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on 70c56f6 | `make coverage-ci`, `make coverage-points` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes) | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
