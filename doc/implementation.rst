@@ -871,7 +871,7 @@ unit               instances  macros  unknown values total   result
 ``mnc_ratrec``     313,571    72      any            1,489 s no answer (exit 2)
 ``mnc_sched``      45,192     3       any            107 s   equivalent
 ``mnc_crc``        21,231     4       any            4 s     equivalent
-``mnc_dec``        408,041    146     any                    not finished
+``mnc_dec``        408,041    146     any            899 s   no answer (exit 2)
 ``mnc_crc_attach`` 32,816     5       any            23 s    equivalent
 ``mnc_enc``        24,694     8       any            29 s    equivalent
 ``mnc_ratmatch``   122,352    0       any            41 s    equivalent
@@ -888,10 +888,11 @@ for byte, and its proof was stopped after 120 s without a verdict. The
 routed ``mnc_ratrec`` of commit 70c56f6 was checked with a budget of
 1,500 s, which ran out with 5 compare points undecided, all of them bits
 of ``ch_rd_data_o``. On the netlist of its run on 7d9799d the budget of
-1,200 s had left 28,382 compare points undecided, with and without hints. The proof of ``mnc_dec`` had not finished when the
-table was written. On the netlist of the decoder's run with the margins of
-commit 710fcd3 the checker found no relation between the registers
-either (exit 2, 986 s), with 2,488 registers of the RTL left unknown.
+1,200 s had left 28,382 compare points undecided, with and without hints.
+For ``mnc_dec`` the checker found no relation between the registers of the
+RTL and of the routed netlist (exit 2 after 899 s). On the netlist of the
+decoder's run with the margins of commit 710fcd3 it ended the same way
+(exit 2, 986 s), with 2,488 registers of the RTL left unknown.
 With the stages of its repeated layout synthesis as hints
 (``make equiv-routed-hints``, byte for byte the same netlist) it ended the
 same way after 1,190 s.

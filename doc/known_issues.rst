@@ -231,9 +231,11 @@ Other checks not met
   for the DMA (330 s), where it found no relation between the registers of
   the RTL and of the netlist, and for rate recovery on commit 70c56f6,
   whose budget of 1,500 s ran out with 5 bits of ``ch_rd_data_o``
-  undecided. The decoder's
-  proof had not finished, and on the netlist of its earlier run the
-  checker found no relation between the registers (986 s).
+  undecided. For the decoder it found no relation between the registers
+  either (899 s), as on the netlist of its earlier run (986 s). The
+  synthesized netlists of all three units are proved equal
+  (``make equiv-units``), so these routed checks are undecided, not
+  failed.
 
 Weaknesses
 ----------

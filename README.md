@@ -174,7 +174,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) (not run on this release's RTL) | `make synth-codec` |
 | layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.538 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; RTL of 7d9799d (rate recovery 70c56f6, the RTL of this release, which differs in that unit alone), scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
 | synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (752,123 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 70c56f6 | `make netlist-test`, `make netlist-reset-x` |
-| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10) on 7d9799d, rate recovery again on 70c56f6, the RTL of this release; routed netlists of the earlier layouts (before the RAM wrapper fix): 8 proved, the DMA without an answer, the decoder not laid out | `make equiv-units`, `make equiv-routed` |
+| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10) on 7d9799d, rate recovery again on 70c56f6, the RTL of this release; routed netlists of the layouts above: 7 of 10 proved, no answer (exit 2) for the DMA, rate recovery and the decoder | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
