@@ -1051,9 +1051,10 @@ results of the table. ``mnc_fault`` with the port register was run again
 as well: the kept netlist proved equal (PASS, 64 minutes on a loaded
 machine, on the RTL before job control held encode input during a decode
 load, a change of a few gates) and the merged netlist failed on
-``u_ports.u_state.u_copy0`` (on the RTL of this release). The
+``u_ports.u_state.u_copy0``. The
 ``mnc_fault`` rows of the table are from the RTL before the port
-register. On job control's RTL of this release, ``mnc_fault`` passed its
+register. On job control's RTL before its retry-limit compare and
+descriptor checks of this release, ``mnc_fault`` passed its
 kept check in 1,561 seconds (two eqy jobs) and its merged check failed on
 ``u_log.u_state.u_copy0`` after 38 minutes, each run alone. After the
 timing changes for the whole build (commit 3beb68a), both checks of

@@ -45,11 +45,12 @@ Features not built
   timing changes that followed (unload choice from the voted slots, region
   stride in the job context, watchdog trip test, retry counts of the stage
   reports), ``mnc_fault_wdog`` and ``mnc_fault_dispatch`` passed both
-  checks again, and ``mnc_fault`` passed its merged check. On that RTL, which is job
-  control's RTL in this release, the kept check of ``mnc_fault`` then
-  passed in 28 minutes (two eqy jobs) and its merged check failed on
-  ``u_log.u_state.u_copy0`` as it must (38 minutes), each run alone beside
-  other work. ``make
+  checks again, and ``mnc_fault`` passed its merged check. On that RTL the
+  kept check of ``mnc_fault`` then passed in 28 minutes (two eqy jobs) and
+  its merged check failed on ``u_log.u_state.u_copy0`` as it must
+  (38 minutes), each run alone beside other work. Job control's retry-limit
+  compare (``mnc_fault``, ``mnc_fault_enc``) and its descriptor checks
+  changed after those runs, and no TMR check was run on that change. ``make
   formal-tmr`` has not been run as a whole, job control in the codec
   configuration is proved only through ``mnc_fault_enc`` on its own, and
   the voted registers of the other units (CRC attach stage, rate matcher,

@@ -167,7 +167,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 444 of the correct ones counted; 300 of 300 with flops only, and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`); on e72fb36 | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
-| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (the RTL of this release); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (not run on this release's RTL); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -1.45 ns with ideal clocks before repair, 220 failing endpoints, total -129.4 ns, in the register unit (APB input into the queue push count, -1.45 ns), the decoder (block state into the P RAM flop bank, -0.73 ns) and job control (-0.12 ns); every other unit meets the clock; on 238dbc6 (-4.10 ns and 2,278 endpoints on 0a8f474) | `make synth` |
@@ -182,7 +182,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.5 % lines, 93.9 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench, on 70c56f6 | `make coverage-ci` (a step of `make ci`) |
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 54 min 0 s, 296 passed, 0 failed, with the other six cores loaded by other work, on 70c56f6 | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on 70c56f6 | `make coverage-ci`, `make coverage-points` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on this release's job control the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes) | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on job control's RTL before this release's retry-limit compare and descriptor checks the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes); not run on this release's job control | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
