@@ -96,7 +96,7 @@ test-times:
 	$(PYTHON) scripts/run_tests.py --merge $(BUILD)/test/times.txt --times $(TEST_TIMES)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS) \
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units dv/mutants_units.txt --workdir $(BUILD)/mutants --jobs $(JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS)) \
 	  --elab "slang -q -f $(FILELIST) --top $(TOP)" --elab "$(ELAB_CMD) -f $(FILELIST)"
 
 # coverage and the tests share the cores, with lint, elab and formal one after another beside them.

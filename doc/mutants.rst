@@ -49,8 +49,10 @@ bank's lane 0 would show, gave the outputs of the original loop in the
 simulator, in Verilator, in Yosys through slang, and in synthesis checked
 by the equivalence checker. Rows 16 and 29 are now proved equivalent on the
 RTL with the equivalence passes of Yosys, as described below.
-Rows 32 and 56 are the two waivers, each with
-its reason in the table. The result of every other row is that of the last
+Row 56 is the one waiver, with its reason in the table. Row 32 (the
+scrubber's wrap compare inverted, so that it reads the last schedule word
+over and over) is caught by ``cover_sched_ram_idle``, which checks that
+the scrubber reads word 0 again. The result of every other row is that of the last
 ``make mutants`` run of CI.
 
 Row 57 (``valid_o`` of ``mnc_fault_check`` that accepts a descriptor whose

@@ -110,7 +110,7 @@ make formal-long   # the queue control proof without helper invariants and the d
 make coverage      # line and branch coverage of rtl/ in Verilator (outside CI)
 make coverage-ci   # the CI share of coverage: the codec build and dv/coverage_ci.list
 make coverage-rank # tests of the last make coverage ranked by the coverage they add per CPU second
-make mutants       # the mutants of dv/mutants.tsv against their tests
+make mutants       # the mutants of dv/mutants.tsv against their tests, MUTANT_IDS=32,56 some rows
 make mutants-equiv # equivalence proofs of the mutant rows that no test can kill (outside CI)
 make upset-places  # regenerate the testbenches' lists of flops of the three builds after an RTL change
 make synth         # synthesis and timing of the 384-lane build (outside CI)
