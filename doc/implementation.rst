@@ -231,9 +231,8 @@ state and the slot allocation             a cycle ahead into registers, so a job
 Every change keeps the job-level behaviour at the ports but two. A record
 follows one cycle later when a watchdog trip of the unload stage is charged
 to the job in the cycle before it, and a job takes a slot at most every
-second cycle. The throughput tests gave the figures of the known issues
-(207.0 Mb/s in steady state, 171.5 Mb/s with HARQ store, 150.1 Mb/s with
-HARQ combine and 187.3 Mb/s from the first push) after the last change.
+second cycle. The throughput figures of the test plan are measured with
+these changes.
 Each run below is ``make synth`` of the whole build, with the other units
 at the RTL of commit 093fce0.
 

@@ -580,14 +580,13 @@ Weaknesses
   last replaces what the others added.
 * The boundary registers of job control let each stage take at most one
   command every two cycles and the verdict port one verdict every two
-  cycles, and every stage report is seen a cycle later. The throughput
-  tests still give 207.0 Mb/s in steady state, 171.5 Mb/s with HARQ store
-  and 187.3 Mb/s from the first push (0.2 Mb/s less than before). With
-  HARQ combine they give 150.1 Mb/s, 0.5 Mb/s less than before job
-  control's decisions were taken from the voted state. The cycles added
-  there are the likely cause, not a measured one: a later job's load sees
-  the earlier job's held part move one cycle later, a new block's load
-  command comes two cycles later, and a job finishes one cycle later.
+  cycles, and every stage report is seen a cycle later: a later job's
+  load sees the earlier job's held part move one cycle later, a new
+  block's load command comes two cycles later, and a job finishes one
+  cycle later. With them the throughput tests give 188.2 Mb/s in steady
+  state, 171.6 Mb/s from the first push, 171.5 Mb/s with HARQ store and
+  150.1 Mb/s with HARQ combine, on blocks that do not converge. The share
+  of these cycles in the figures was not measured.
 * The watchdog bound ``T`` and the abort bound of the job control chapter
   were not derived again for the cycle that the boundary registers and the
   delayed fault add, nor for the cycles of the registered retry-limit

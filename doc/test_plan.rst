@@ -157,7 +157,9 @@ harq_fault             two SLVERRs on one write-back burst of block 1 of a C = 3
 dual                   dual-block mode with E0 and E1 in one pair, and C = 3            pass
 watchdog               a stage stalled by memory latency: WATCHDOG log entries, FAULT   pass
                        within the bound, the next job runs
-throughput             BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on     pass
+throughput             BG1 Zc 384, 46 layers, 8 iterations, latency 100, overlap on,    pass
+                       random LLRs: each rate counts only if every block ended
+                       unconverged after 8 iterations, status FAIL, no retry
 throughput_steady      ten one-block jobs of the same shape, each rate taken from the   pass
                        posting of the second record to that of the tenth
 throughput_store       the same with HARQ store (``+throughput_mode=2``)                pass
@@ -1236,14 +1238,16 @@ Measured figures
 ========================================================= =================== ==============
 figure                                                    measured            target
 ========================================================= =================== ==============
-BG1 Zc 384, two jobs of 4 blocks, first push to last      2,878.8 cycles a    160 Mb/s
-record, ``throughput``                                    block, 187.3 Mb/s
-the same, second record after the first, ``throughput``   2,602.5 cycles a    160 Mb/s
-                                                          block, 207.2 Mb/s
-BG1 Zc 384, ten one-block jobs, second to tenth record,   2,604.0 cycles a    160 Mb/s
-``throughput_steady``                                     block, 207.0 Mb/s
-the same with HARQ store, ``throughput_store``            3,144.2 cycles a    none
+BG1 Zc 384, two jobs of 4 unconverged blocks, first      3,141.2 cycles a    160 Mb/s
+push to last record, ``throughput``                       block, 171.6 Mb/s
+the same, second record after the first, ``throughput``   2,865.0 cycles a    160 Mb/s
+                                                          block, 188.2 Mb/s
+BG1 Zc 384, ten one-block jobs, unconverged, second to    2,864.0 cycles a    160 Mb/s
+tenth record, ``throughput_steady``                       block, 188.2 Mb/s
+the same with HARQ store, ``throughput_store``            3,143.9 cycles a    none
                                                           block, 171.5 Mb/s
+the same with HARQ combine, ``throughput_combine``        3,591.1 cycles a    none
+                                                          block, 150.1 Mb/s
 cycles per iteration, BG1 Zc 384, job spans,              350.0               395
 ``iteration_cycles``
 cycles per iteration, BG2 Zc 384, job spans,              223.1               246

@@ -298,9 +298,21 @@ always @(negedge clk) begin
   if (watch_posts && rst_n && u_dut.u_regs.u_ring.u_ram.wr_en_i === 1'b1) post_cycles.push_back(cycle);
 end
 
+// HARQ regions of random LLRs, which leave a combined block as far from a codeword as its channel
+function automatic void stage_harq_random(input mnc_desc_t desc);
+  for (int unsigned r = 0; r < int'(desc.num_cb); r++) begin
+    longint unsigned region;
+    region = harq_addr_of(desc) + 64'(r) * harq_stride(int'(desc.ncb));
+    for (int unsigned k = 0; k < int'(desc.ncb); k++) begin
+      poke(region + 64'(k), clip_llr($urandom_range(80, 0) - 40));
+    end
+  end
+endfunction
+
 // Steady-state rate of one-block jobs at BG1 Zc 384, taken from the posting of the second record
 // to that of the tenth, so the pipeline fill is left out. The same runs with HARQ combine and
-// with HARQ store, which add HARQ reads and writes to every block.
+// with HARQ store, which add HARQ reads and writes to every block. The LLRs are random, so no
+// block converges and each runs all 46 layers of its 8 iterations.
 task automatic test_throughput_steady();
   localparam int unsigned Jobs = 10;
   localparam int unsigned First = 1;
@@ -329,8 +341,8 @@ task automatic test_throughput_steady();
       desc = job_at(desc, j);
       desc.harq_combine = mode == 1;
       desc.harq_store = mode == 2;
-      stage_input(desc, 0);
-      if (desc.harq_combine) stage_harq(desc);
+      stage_input(desc, 1);
+      if (desc.harq_combine) stage_harq_random(desc);
       host.push_job(desc, 0, 1'b1, jobs[j]);
     end
     post_cycles.delete();
@@ -344,7 +356,7 @@ task automatic test_throughput_steady();
                post_cycles.size(), Jobs);
     end
     foreach (jobs[j]) begin
-      if (measured && (jobs[j].seen == 0 || !ran_iterations(jobs[j], 8))) measured = 1'b0;
+      if (measured && (jobs[j].seen == 0 || !ran_unconverged(jobs[j], 8))) measured = 1'b0;
     end
     span = measured ? post_cycles[First+Blocks] - post_cycles[First] : 0;
     rate = measured ? real'(Blocks * (22 * 384 - 24)) * real'(ClockHz) / real'(span) / 1.0e6 : 0.0;

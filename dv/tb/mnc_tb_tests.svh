@@ -802,7 +802,21 @@ function automatic bit ran_iterations(input mnc_tb_job job, input int unsigned i
   return 1'b0;
 endfunction
 
-// BG1, Zc 384, 46 layers, 8 iterations, no early termination, latency 100, overlap on
+// a block counts for a rate figure only if it never converged, so all 46 layers of all 8
+// iterations ran, the last included
+function automatic bit ran_unconverged(input mnc_tb_job job, input int unsigned iterations);
+  if (!ran_iterations(job, iterations)) return 1'b0;
+  if (job.record.unconverged == job.desc.num_cb && job.record.status == StatusFail &&
+      job.record.retries == 0) begin
+    return 1'b1;
+  end
+  $display("tag %h: %0d of %0d blocks unconverged, %s", job.desc.tag, job.record.unconverged,
+           job.desc.num_cb, record_text(job.record));
+  return 1'b0;
+endfunction
+
+// BG1, Zc 384, 46 layers, 8 iterations, no early termination, latency 100, overlap on,
+// with random LLRs, so no block converges and each runs its full 8 iterations
 task automatic test_throughput();
   mnc_desc_t desc;
   int unsigned blocks;
@@ -821,13 +835,13 @@ task automatic test_throughput();
   desc = make_desc(ModelBg1, 384, 22 * 384, blocks, 66 * 384, 2, 0, 0, 8, 16'h1301);
   desc.early_term = 1'b0;
   start = cycle;
-  run_job(desc, 0, 0);
+  run_job(desc, 0, 1);
   desc.tag = 16'h1302;
-  run_job(desc, 1, 0);
+  run_job(desc, 1, 1);
   host.drain(4_000_000);
 
   measured = sb.posted.size() == 2;
-  if (measured) measured = ran_iterations(sb.posted[0], 8) && ran_iterations(sb.posted[1], 8);
+  if (measured) measured = ran_unconverged(sb.posted[0], 8) && ran_unconverged(sb.posted[1], 8);
   first_done = measured ? sb.posted[0].record_cycle : cycle;
   seconds = real'(cycle - start) / real'(ClockHz);
   rate = real'(2 * blocks * (22 * 384 - 24)) / seconds / 1.0e6;
