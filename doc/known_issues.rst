@@ -25,45 +25,29 @@ Features not built
   decode-only configuration only, without the encode parts of the codec
   build.
 * The TMR survival proof (``make formal-tmr-kept`` and
-  ``make formal-tmr-merged`` per unit, outside CI) passes on every
-  job-control controller, each check run on its own, including
-  ``mnc_fault`` (kept run 1,667 s) and ``mnc_fault_enc``, on the RTL
-  before job control's port register (``mnc_fault_ports``) was added.
-  Since then ``mnc_fault_dispatch`` and ``mnc_fault_ports`` were run
-  (both checks of each pass), and ``mnc_fault`` with the port register
-  passed its kept check (64 minutes) on the RTL before job control held
-  encode input during a decode load, and its merged check on the RTL of
-  this release. The kept check of that last change of a few gates was not
-  run. ``mnc_fault_enc`` passed both checks again on this release's RTL,
-  with the retry of a block that the rate matcher has lost.
-  After job control's retry-limit, finish and HARQ ordering decisions
-  were taken from the voted state, ``mnc_fault_wdog`` passed both checks
-  and ``mnc_fault`` passed its merged check, but the kept check of
-  ``mnc_fault`` had not finished after 72 minutes (its output partition
-  ``abort_job_o`` timed out in the pdr strategy after 30 minutes and was
-  still in the sat strategy), so it is not proved on that RTL. After the
-  timing changes that followed (unload choice from the voted slots, region
-  stride in the job context, watchdog trip test, retry counts of the stage
-  reports), ``mnc_fault_wdog`` and ``mnc_fault_dispatch`` passed both
-  checks again, and ``mnc_fault`` passed its merged check. On that RTL the
-  kept check of ``mnc_fault`` then passed in 28 minutes (two eqy jobs) and
-  its merged check failed on ``u_log.u_state.u_copy0`` as it must
-  (38 minutes), each run alone beside other work. Job control's retry-limit
-  compare (``mnc_fault``, ``mnc_fault_enc``) and its descriptor checks
-  changed after those runs, and no TMR check was run on that change. ``make
-  formal-tmr`` has not been run as a whole, job control in the codec
-  configuration is proved only through ``mnc_fault_enc`` on its own, and
-  the voted registers of the other units (CRC attach stage, rate matcher,
-  DMA, register unit, decoder block state) are not in the proof. The CRC
-  attach stage cannot be read by the proof flow, because of its beat
-  buffer RAM.
+  ``make formal-tmr-merged`` per unit, outside CI) has not been run on
+  job control's present RTL, whose descriptor checks and retry-limit
+  compare (``mnc_fault``, ``mnc_fault_enc``) are newer than every run. On
+  job control's RTL of 3beb68a, ``mnc_fault_wdog``, ``mnc_fault_stats``,
+  ``mnc_fault_dispatch`` and ``mnc_fault_enc`` pass both checks and the
+  merged check of ``mnc_fault`` fails on ``u_log.u_state.u_copy0`` as it
+  must, but the kept check of ``mnc_fault`` was not run. That check last
+  passed on job control's RTL of c0e476f, in 28 minutes with two eqy jobs.
+  The other controllers were checked on older RTL, which the
+  implementation chapter gives per unit. Each check was run on its own,
+  and ``make formal-tmr`` has not been run as a whole. Job control in the
+  codec configuration is proved only through ``mnc_fault_enc`` on its own,
+  and the voted registers of the other units (CRC attach stage, rate
+  matcher, DMA, register unit, decoder block state) are not in the proof.
+  The CRC attach stage cannot be read by the proof flow, because of its
+  beat buffer RAM.
 * The DMA read delivery is proved to a bounded depth only, 13 cycles from
   reset in ``make formal`` and 14 in ``make formal-long``. The instance has
   two slots of four beats and order queues of four entries, a plain
   register stands in for each triplicated one, and the memory answers
   OKAY with no aborts and no upsets. Retries, parity rewinds, aborts and
   the wait for order queue space are not reached, and that every
-  requested beat is delivered in the end is not proved.
+  requested beat is delivered in the end is not proved (formal chapter).
 * The descriptor data through the queues is checked to a depth of 7 cycles
   only in ``make formal``, and of 8 in ``make formal-long``, outside CI.
 
@@ -71,114 +55,90 @@ Missed targets
 --------------
 
 * Two decoder paths that the arithmetic with fractional bits widened fail
-  by more at their worst. In ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``,
-  with ideal clocks before repair, the path from ``α`` and the check-node
-  registers through the normalization and the new P value into the first
-  write of a layer went from -0.806 ns (332 failing endpoints, -91.5 ns)
-  on commit 79c99a3 to -1.056 ns (287 endpoints, -79.5 ns) on commit
-  89dac28, and the path from the Q FIFO read into the P RAM's flop bank
-  and the forward register's parity from +1.138 ns to -0.288 ns (5
-  endpoints). The whole decoder went from 476 failing endpoints and
-  -170.1 ns to 351 and -99.4 ns. Synthesis builds ripple adders there
-  because its layout estimate meets the clock. Writing the sums as prefix
-  trees and the product as a carry-save sum, and limiting ``|Q|`` before
-  the saturation, shortened the record path into the ``Q`` registers,
-  which now meets the clock, but not these two. A register on them would
-  move the first write of every layer one cycle later, which changes the
-  landing cycles that the read classification uses.
+  in the decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, ideal
+  clocks, before repair): the path from ``α`` and the check-node registers
+  through the normalization and the new P value into the first write of a
+  layer, and the path from the Q FIFO read into the P RAM's flop bank and
+  the forward register's parity. The implementation chapter gives their
+  slacks on 89dac28. The sums are written as prefix trees and the product
+  as a carry-save sum, and ``|Q|`` is limited before the saturation, which
+  brings the record path into the ``Q`` registers within the clock but not
+  these two. Synthesis maps those adders to ripple adders wherever its own
+  layout estimate meets the clock, so they do not shorten the paths with
+  ideal clocks. A register on the two paths would move the first write of
+  every layer one cycle later, which changes the landing cycles that the
+  read classification uses.
 * Rate recovery misses 64 MHz in its layout by 3.538 ns at the slow
   corner on commit 70c56f6 (``make pnr-unit PNR_UNIT=mnc_ratrec``), at
   ``ch_rd_err_o`` and every bit of ``ch_rd_data_o``, on a path of its RTL.
-  It is the best of the layout runs of this unit (-3.491 ns on the RTL of
-  7d9799d, -4.046 ns and -6.511 ns before the present budget). The channel SRAM's
-  read data (5.30 ns after the clock) goes through the SECDED decode to
+  The channel SRAM's read data (5.30 ns after the clock) goes through the SECDED decode to
   the port with no register. The decoder takes 5.74 ns of its 7.03 ns
   from those inputs to its registers, so the budget of this interface
   can't be moved, and a register is needed on one side of it.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``). The run on commit 238dbc6, after the timing changes of
-  the decoder's control and of job control and with the decoder arithmetic
-  of one fractional bit, gave a worst setup slack of -1.45 ns with ideal
-  clocks before repair, 220 failing endpoints and a total negative slack
-  of -129.4 ns, against -4.10 ns, 2,278 endpoints and -1,219 ns on commit
-  0a8f474. The register unit gives -1.45 ns (118 endpoints), from
-  ``apb_req_i`` with its 6 ns input delay into the queue's push count,
-  the decoder -0.73 ns (84 endpoints), from its block state into the
-  P RAM's flop bank, and job control -0.12 ns (18 endpoints), a unit that
-  met the clock by +0.38 ns in an earlier whole build of its own RTL.
-  Whole builds move a unit's slack by a nanosecond or more between runs
-  of the same RTL. The decoder alone (``make synth SYNTH_TOP=mnc_dec
-  SYNTH_KEEP=``) still fails on its datapath, where the normalization into
-  the first ``P`` write of a layer and the sign flip of each half into the
-  iteration state are the longest paths (see the entry on the widened
-  paths). Rate recovery, the DMA, the schedule unit and the output stage
-  meet the clock in the build.
-* The hand-written prefix adders and carry-save sums of the decoder's
-  datapath are mapped by synthesis to ripple adders where its own layout
-  estimate meets the clock, so they do not shorten the paths with ideal
-  clocks that the figures above give.
-* The codec build (``make synth-codec``) does not meet 64 MHz either. Its
-  last run, on commit 0a8f474, gave -2.68 ns with 1,340 failing endpoints
-  and a total negative slack of -1,003 ns, in the decoder (-2.68 ns, the
+  (``make synth``, results table, on 238dbc6). The register unit fails on
+  118 endpoints, from ``apb_req_i`` with its 6 ns input delay into the
+  queue's push count, the decoder on 84, from its block state into the
+  P RAM's flop bank, and job control on 18. Job control met the clock by
+  +0.38 ns in another whole build of the same job-control RTL, because
+  whole builds move a unit's slack by a nanosecond or more between runs.
+  The decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
+  on its datapath, where the normalization into the first ``P`` write of
+  a layer and the sign flip of each half into the iteration state are the
+  longest paths (see the entry on the widened paths). Rate recovery, the
+  DMA, the schedule unit and the output stage meet the clock in the build.
+* The codec build (``make synth-codec``) does not meet 64 MHz either. On
+  commit 0a8f474 it gave -2.68 ns with 1,340 failing endpoints and a
+  total negative slack of -1,003 ns, in the decoder (-2.68 ns, the
   schedule unit's edge output into the scoreboard entry) and job control
   (-2.50 ns, its voted job state into the job statistics). Every encode
-  unit, rate recovery, the DMA and the register unit meet the clock. The
-  run before the timing changes of the encode stages gave -5.39 ns with
-  8,346 failing endpoints.
-* DMA read rate at 100 cycles of latency is 0.994 to 0.997 beats a cycle
-  alone and 0.988 to 0.996 together with writes (target one beat a cycle,
-  seeds 1 to 10 of the DMA unit testbench). ``make test ONLY=dma_rate@1``
-  judges it on seed 1 (0.996 alone, 0.988 with writes) and fails. A burst
-  that returns early waits in its slot until the earlier bursts of its
-  stream have been delivered.
-  Over the same seeds the mean read rate together with writes is 0.991,
-  against 0.993 before the buffer read data got its own register stage,
-  while a memory model that returns the oldest due burst first gives
-  1.000 with both designs.
+  unit, rate recovery, the DMA and the register unit meet the clock. It
+  has not been run on the present RTL.
+* DMA read rate at 100 cycles of latency misses one beat a cycle, alone
+  and together with writes (DMA chapter, seeds 1 to 10), and
+  ``dma_rate@1`` fails on it. A burst that returns early waits in its slot
+  until the earlier bursts of its stream have been delivered. Over seeds
+  1 to 10 the mean read rate together with writes is 0.991, and a memory
+  model that returns the oldest due burst first gives 1.000.
 * DMA write rate at 100 cycles of latency is 0.53 beats a cycle
-  (``make test ONLY=dma``). Four outstanding bursts of 16 beats cannot
+  (``make test ONLY=dma``, DMA chapter). Four outstanding bursts of 16 beats cannot
   cover the latency. The interface fixes four writes. No test of the list
   judges this figure against the target, and ``dma@1`` to ``dma@3`` fail
   only below 0.5 beats a cycle.
-* Rate recovery misses 16 LLRs a cycle by 1.1 % at Zc 36 and Qm 1 (185
-  beats in 187 cycles, ``make test ONLY=ratrec_rate@1``, which fails on
-  it). The other 19 cases at Zc 16 and above take one beat a cycle. Below
-  Zc 16 the rate is about Zc LLRs a cycle, which the specification allows.
+* Rate recovery misses 16 LLRs a cycle at Zc 36 and Qm 1 (results
+  table, ``make test ONLY=ratrec_rate@1``, which fails on it). The other
+  19 cases at Zc 16 and above take one beat a cycle. Below Zc 16 the rate
+  is about Zc LLRs a cycle, which the specification allows.
 
 Failing tests
 -------------
 
-* ``dma_rate@1`` fails because the DMA read rate at 100 cycles of latency is
-  0.996 beats a cycle alone and 0.988 together with writes, against one
-  beat a cycle. It runs the DMA unit testbench of ``dma@1`` with
+* ``dma_rate@1`` fails on the DMA read rate (see Missed targets). It runs
+  the DMA unit testbench of ``dma@1`` with ``+rate_target``.
+* ``ratrec_rate@1`` fails on the rate recovery input rate (see Missed
+  targets). It runs the rate recovery unit testbench of ``ratrec@1`` with
   ``+rate_target``.
-* ``ratrec_rate@1`` fails because rate recovery takes 187 cycles for 185
-  beats (15.83 LLRs a cycle) at Zc 36 and Qm 1, against 16 LLRs a cycle at
-  Zc 16 and above. It runs the rate recovery unit testbench of
-  ``ratrec@1`` with ``+rate_target``.
 
 Other checks not met
 --------------------
 
 * The abc pdr proof of the descriptor queue control without helper
-  invariants runs outside CI (``make formal-long``, 346 s alone on an idle
-  machine), because beside the tests it ran past its limit of 600 s. CI
-  proves the same properties by k-induction with the helper invariants.
-* ``make coverage`` over the whole test list was not run on this release.
-  Its last run, on an earlier release, gave 95.5 % of the lines and 93.1 %
-  of the branches of ``rtl/``, but failed. The faults that stopped it in
-  the schedule unit testbench, the decoder unit testbench and the codec
-  testbench are fixed, and the 96-lane and formal top-level testbenches
-  were not run in it.
-* In the CI coverage step every unit reaches 90 % of its own branches, the
-  rate matcher least with 90.5 % and job control with 92.4 %. The branches
-  that only a flop upset reaches, which the coverage build cannot inject,
-  and the arms that look unreachable are listed in the coverage chapter.
-* ``dec@1`` and ``dec@2`` stopped in the coverage build with a null
-  pointer in ``add_layer`` of the decoder unit testbench. The function and
-  ``degree_class`` are now static methods of a class, which Verilator does
-  not inline into the test, and both tests pass in a coverage build of
-  that testbench. The fault in the generated code itself was not found.
+  invariants runs outside CI (``make formal-long``), because beside the
+  tests it runs past its limit of 600 s. CI proves the same properties by
+  k-induction with the helper invariants (formal chapter).
+* ``make coverage`` over the whole test list has not passed. Its one run,
+  on earlier RTL, failed, and it has not been repeated on the present RTL
+  (coverage chapter). The 96-lane and formal top-level testbenches were
+  not run in it.
+* In the CI coverage step every unit reaches 90 % of its own branches
+  (results table). The branches that only a flop upset reaches, which the
+  coverage build cannot inject, and the arms that look unreachable are
+  listed in the coverage chapter.
+* The decoder unit testbench builds its directed schedule with static
+  methods of a class, because Verilator stopped ``dec@1`` and ``dec@2`` in
+  the coverage build with a null pointer in ``add_layer`` when those
+  functions were inlined into the test. The fault in the generated code
+  itself was not found.
 * The flop-upset tests, the ``upset_class_*`` runs, ``upset_cfg``,
   ``upset_desc_answer``, ``upset_regs_tmr``, ``upset_log_forward``,
   ``upset_output_retry``, the ``upset_wout_harq`` runs,
@@ -186,31 +146,25 @@ Other checks not met
   ``codec_upset_flops_encode``, ``upset_dec_shifter`` and
   ``codec_rm_refill`` do not run in the coverage build, because they need
   the flop table that the build leaves out.
-* The cover point ``c_slot_write_held_preload`` of rate recovery is no
-  longer reached by the CI coverage step and is waived. A preload's chunk
-  write held by the slot clear was reached only by ``harq_zc384_qm8``,
-  and the timing changes of job control and of the decoder's edge buffer
-  moved the preload away from the clear. No directed test for it has been
-  written.
-* ``make ci`` takes about 54 minutes on two cores, above the half hour
-  that CI aims at and within the 60 minutes that it allows. ``.ci/run`` on
-  a fresh clone of commit 70c56f6 with an empty HOME and a bare
-  environment, held to two cores (``taskset -c 0,1``, so ``JOBS`` was 2)
-  while layout runs and proofs loaded the other six cores, passed (296
-  passed, 0 failed) in 54 min 0 s of wall time. Its steps took 2,954 s
-  (the CI share of 255 tests, 5,552 CPU seconds), 1,313 s (coverage, 96.5 %
-  of the lines and 93.9 % of the branches), 198 s (lint), 27 s (elab),
-  203 s (formal) and 284 s (mutants). The coverage step and the tests share
-  the two cores for its first 22 minutes. The CPU time of the tests is
-  twice that of the run on commit 531997f (2,571 CPU seconds for 239
-  tests), more than the 16 added tests account for, so the load on the
-  other cores slowed these two. The run was not repeated on an idle
+* The cover point ``c_slot_write_held_preload`` of rate recovery (a
+  preload's chunk write held by the slot clear) is not reached by the CI
+  coverage step and is waived. No directed test for it has been written.
+* ``make ci`` on two cores (results table) is above the half hour that CI
+  aims at and within the 60 minutes that it allows. ``.ci/run`` ran on a
+  fresh clone of commit 70c56f6 with an empty HOME and a bare environment,
+  held to two cores (``taskset -c 0,1``, so ``JOBS`` was 2) while layout
+  runs and proofs loaded the other six cores. Its steps took 2,954 s (the
+  CI share of 255 tests, 5,552 CPU seconds), 1,313 s (coverage), 198 s
+  (lint), 27 s (elab), 203 s (formal) and 284 s (mutants). The coverage
+  step and the tests share the two cores for its first 22 minutes. The
+  CPU time of the tests is twice the 2,571 CPU seconds of 239 tests on
+  commit 531997f, more than the 16 more tests account for, so the load on
+  the other cores slowed these two. The run was not repeated on an idle
   machine.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
-  priority: 203 passed, 2 failed, the other one ``upset_class_dma_deliver``
-  before it took the live rule).
+  priority).
 * In CI the upset campaigns and class tests run fewer draws than in
   ``make test`` (``seu`` 20 of 100, ``codec_upset`` 8 of 40, the flop
   campaigns by unit and on named places 3 to 6, the class tests 4 of 8
@@ -233,7 +187,7 @@ Other checks not met
   the RTL and of the netlist, and for rate recovery on commit 70c56f6,
   whose budget of 1,500 s ran out with 5 bits of ``ch_rd_data_o``
   undecided. For the decoder it found no relation between the registers
-  either (899 s), as on the netlist of its earlier run (986 s). The
+  either (899 s). The
   synthesized netlists of all three units are proved equal
   (``make equiv-units``), so these routed checks are undecided, not
   failed.
@@ -251,8 +205,8 @@ Weaknesses
   ``mnc_ratrec_stream.sv``) wraps at 2^24 when ``E / Qm`` comes close to
   2^24, which needs ``Qm`` = 1. Only one stream runs at ``Qm`` = 1 and the
   keys only order streams, so the wrap changes no value. It was found by
-  reading the RTL and has not been run. A wider sum on the arbiter's key
-  path missed the clock in synthesis.
+  reading the RTL and has not been run. The sum is not widened, because a
+  wider sum on the arbiter's key path misses the clock in synthesis.
 * The unit equivalence proofs leave out the top of the build (the reset
   synchronizer and the wiring between the units). Nine of the ten units are
   proved with the unknown values of their RTL free to take any value,
@@ -274,10 +228,10 @@ Weaknesses
   layout, not taken from the synthesis of the whole build.
 * The configuration registers are voted, so the register unit drives
   ``cfg_ok`` of ``mnc_ctrl_t`` constant high. The hold state of dispatch
-  and its second sample of the settings in job control can no longer be
-  reached in this block. They stay in job control, whose TMR survival
-  proofs cover it as it is, and the fault
-  kind CFG_PARITY stays defined but is no longer written.
+  and its second sample of the settings in job control cannot be reached
+  in this block. They are kept in job control, whose TMR survival proofs
+  cover it as it is, and the fault kind CFG_PARITY is defined but never
+  written.
 * The queue answer register keeps one parity bit per 32-bit word, so an
   even number of wrong bits in one word is not seen and the entry is
   dispatched with them. The second read of the queue RAM costs one more
@@ -372,14 +326,14 @@ Weaknesses
   the copy for other state and showed later would be missed. At full size
   one run took 846 s on a loaded machine, near the runner's limit of
   1,200 s.
-* On the RTL before the W output queue was checked, ``make
-  seu-codec-flops`` (run 2, upset 115, a flip of
-  ``u_dma.u_wr.u_wout.g_plain_data.storage_q`` bit 92) ended a HARQ
-  combine job with FAULT, and the next job of the same kind without an
-  upset was also wrong until the block was reset. The cause of the wrong
-  second job was not found. That upset is now caught and its burst sent
-  again. The case itself (its cycle, job and memory state) was not run
-  again, but ``upset_wout_harq`` and ``codec_upset_wout_harq`` flip the
+* On RTL whose W output queue had no check, a flip of
+  ``u_dma.u_wr.u_wout.g_plain_data.storage_q`` bit 92 in ``make
+  seu-codec-flops`` (run 2, upset 115) ended a HARQ combine job with
+  FAULT, and the next job of the same kind without an upset was also
+  wrong until the block was reset. The cause of the wrong second job was
+  not found. The queue's parity catches that flip, and the burst is
+  sent again, but that draw (its cycle, job and memory state) has not been
+  repeated. ``upset_wout_harq`` and ``codec_upset_wout_harq`` flip the
   same bit in four runs of a HARQ combine job during its write-back and
   20 more bits of the queue in further runs, and
   ``upset_wout_harq_slverr`` and ``codec_upset_wout_harq_slverr`` end such
@@ -411,16 +365,14 @@ Weaknesses
   word's check bits and syndrome, not from the corrected bits, and only a
   simulation assertion (``a_read_parity``) compares the two. The tests
   that flip FIFO entries switch off the FIFO's ``a_out_stable`` assertion,
-  because a flipped entry at the head breaks it. The miss of ``make
-  seu-codec SEU_CODEC_RUNS=4`` on e72fb36 (a flip of bit 1 of the encoder's
-  output FIFO count while the encoder was idle, which left a lasting
-  fault) is now a directed test (``upset_enc_fifo_idle``).
-* On c9dd64e the campaigns missed four upsets: flips of the checking copy
-  of the rate matcher's fill that ended encode jobs with FAULT and no
-  retry (two in ``make seu-codec``, one in ``make seu-codec-flops``) and a
-  flip of ``u_dec.u_shift.in_range_q`` bit 23 in ``make seu-flops``. Both
-  places are now checked, and the campaigns on e72fb36 drew no miss there,
-  but no directed run repeats those four draws.
+  because a flipped entry at the head breaks it.
+* The four draws that missed in the campaigns on c9dd64e have not been
+  repeated: flips of the checking copy of the rate matcher's fill that
+  ended encode jobs with FAULT and no retry (two in ``make seu-codec``, one
+  in ``make seu-codec-flops``) and a flip of ``u_dec.u_shift.in_range_q``
+  bit 23 in ``make seu-flops``. Both places are checked in the present RTL
+  (``codec_rm_refill``, ``upset_dec_shifter``), and the campaigns on
+  e72fb36 drew no miss there.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
@@ -428,8 +380,8 @@ Weaknesses
   flags a block whose data were right and costs a retry (for the fill, a
   second delivery from the encoder), and a pair disagreement seen
   between blocks is charged to the last block's job. The duplication
-  doubles the rate matcher (83,377 cells, ``make synth SYNTH_TOP=mnc_ratmatch
-  SYNTH_KEEP= FILELIST=dv/unit/ratmatch/lint.f``). ``ratmatch@upset_state``
+  doubles the rate matcher's flops and cells (encoder chapter, Synthesis).
+  ``ratmatch@upset_state``
   requires each class to be flagged at least once, not every injection,
   and most classes are injected once a run. In one run a flip of the
   stream share was injected twice and flagged once. Its voted class flips
@@ -441,8 +393,8 @@ Weaknesses
   by the block parity. ``crcattach@upset`` turns off the assertions
   ``a_info_stable`` and ``a_column_lanes``, because a planted flip breaks
   them on purpose. The stage takes one block at a time, so the memory
-  latency adds to every block (183 cycles for a Zc 384 block at latency
-  100, ``make test ONLY=crcattach@latency``). The stage holds its low beat
+  latency adds to every block (``make test ONLY=crcattach@latency``,
+  output stage chapter, Performance). The stage holds its low beat
   as read, so a beat that had a corrected buffer error and then takes an
   upset while held becomes uncorrectable and costs a retry.
 * A flop check that fails while the decoder's done record is presented changes
@@ -479,15 +431,15 @@ Weaknesses
   accesses of the job when its job number is used again. This is logged as
   a watchdog fault only. The abort time-out log entry shares the job-event
   log slot, so it is dropped while a retry-limit entry waits in that slot.
-* Yosys's reading of an indexed write into a packed struct array did not
-  prove equal to its own synthesized netlist in ``mnc_fault_log`` (since
-  rewritten). ``mnc_fault``, ``mnc_fault_events`` and ``mnc_fault_issue``
-  still use such writes.
+* Yosys's reading of an indexed write into a packed struct array was not
+  proved equal to its own synthesized netlist in an earlier
+  ``mnc_fault_log``, which no longer has such writes. ``mnc_fault``,
+  ``mnc_fault_events`` and ``mnc_fault_issue`` use them.
 * Masked upsets in the TMR registers of the output stage leave no count in
   any record or register.
 * The upset campaign draws places by bit count, so only about 10 % of its
   upsets land in flops (192 of 2,000 in ``make seu SEU_RUNS=4`` on
-  e72fb36, 168 on c9dd64e). The flop-only run of 2,000 draws is not a
+  e72fb36). The flop-only run of 2,000 draws is not a
   make target of its own. Small places are seldom drawn at all, and that run drew one
   upset in the log RAM, two in the ring RAM and none in the reset
   synchronizer. The cycle is drawn without regard to whether the hit word
@@ -535,15 +487,15 @@ Weaknesses
   they have not been merged.
 * The record of an encode job with a single SLVERR on a burst counts
   nothing, because the DMA sends the burst again on its own.
-* Two encode-path cases still end the job with FAULT. An uncorrectable
+* Two encode-path cases end the job with FAULT. An uncorrectable
   read of an information column in the encoder needs two upsets in one
   codeword buffer word, and the block is not read again from the transport
   block. A ``tbin_done`` with ``StageFatal`` follows a read error response,
   not an upset.
 * The encoder keeps the last delivered codeword until its next command, so
-  a CRC stage delivery of the block after next waits longer for a free
-  buffer than before. ``enc_chain@perf`` is unchanged, but no top-level
-  encode throughput has been measured with it. A kept codeword of a
+  a CRC stage delivery of the block after next waits for that command.
+  ``enc_chain@perf`` gives the same figure with the kept buffer as without
+  it, but no top-level encode throughput has been measured. A kept codeword of a
   finished job stays in its buffer, left out of ``idle_job_o``, until any
   command of a later job frees it.
 * Mutant rows 16 and 29 are proved equivalent with Yosys's equivalence
@@ -583,15 +535,13 @@ Weaknesses
   cycles, and every stage report is seen a cycle later: a later job's
   load sees the earlier job's held part move one cycle later, a new
   block's load command comes two cycles later, and a job finishes one
-  cycle later. With them the throughput tests give 188.2 Mb/s in steady
-  state, 171.6 Mb/s from the first push, 171.5 Mb/s with HARQ store and
-  150.1 Mb/s with HARQ combine, on blocks that do not converge. The share
-  of these cycles in the figures was not measured.
+  cycle later. The throughput figures of the results table include these
+  cycles, and their share in the figures was not measured.
 * The watchdog bound ``T`` and the abort bound of the job control chapter
-  were not derived again for the cycle that the boundary registers and the
-  delayed fault add, nor for the cycles of the registered retry-limit
-  check, the registered HARQ ordering holds (a new block's load command
-  comes two cycles later) and the finish from the voted state. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
+  do not count the cycle that the boundary registers and the delayed fault
+  add, nor the cycles of the registered retry-limit check, the registered
+  HARQ ordering holds (a new block's load command comes two cycles later)
+  and the finish from the voted state. ``watchdog``, ``codec_watchdog`` and ``abort_idle``
   pass with them.
 * The TB input of an encode job waits while a decode block loads, so an
   encode job beside a stream of decode jobs runs slower. Its throughput in
@@ -610,11 +560,11 @@ Weaknesses
   The lines of ``trip_waiting`` and ``trip_log`` in ``mnc_fault`` show no
   hits in the coverage build although ``cover_load_trip`` runs their
   callers. The cause was not found.
-* Seventeen user cover points of the RTL are waived in CI
-  (``dv/coverage_waivers.txt``), each with its reason. ``c_stall_bg1`` and
+* The user cover points of the RTL that CI does not reach are waived in
+  ``dv/coverage_waivers.txt``, each with its reason (results table). ``c_stall_bg1`` and
   ``c_enc_edge_held_err`` were reached by no test at all, so whether a
   single-block BG1 read can stall, and whether an encoder pass can fail
-  while its edges are held off, is not shown. The reasons of seven
+  while its edges are held off, is not shown. The reasons of the
   handshake waivers (four coincidences of a request and an answer in one
   cycle, two load conditions and the three commands held behind an aborted
   encode job) come from reading the RTL, and those points may be
