@@ -149,10 +149,8 @@ test also draws from run only outside it, and the campaigns run 2 to 20
 upsets there. The CI share section of `doc/test_plan.rst` gives each group
 and size. `make test` and `make campaigns` run the whole list at full
 size. Tests start longest first by `dv/tests.times`, and the simulator
-keeps compiled testbenches in `build/sim_cache`. On two cores `.ci/run`
-took 54 minutes (`taskset -c 0,1 bash .ci/run` on a fresh clone with an
-empty HOME, while other work loaded the other six cores), as the results
-table gives. The commands of the
+keeps compiled testbenches in `build/sim_cache`. The results table gives
+the time of `.ci/run` on two cores. The commands of the
 simulator, synthesis, the router and the equivalence checker are kept in
 `tools/` (see `tools/README.rst`).
 
@@ -170,19 +168,19 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (not run on this release's RTL); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -1.45 ns with ideal clocks before repair, 220 failing endpoints, total -129.4 ns, in the register unit (APB input into the queue push count, -1.45 ns), the decoder (block state into the P RAM flop bank, -0.73 ns) and job control (-0.12 ns); every other unit meets the clock; on 238dbc6 (-4.10 ns and 2,278 endpoints on 0a8f474) | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474 (-5.39 ns and 8,346 endpoints before) (not run on this release's RTL) | `make synth-codec` |
-| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.538 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; RTL of 7d9799d (rate recovery 70c56f6, the RTL of this release, which differs in that unit alone), scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -1.45 ns with ideal clocks before repair, 220 failing endpoints, total -129.4 ns, in the register unit (APB input into the queue push count, -1.45 ns), the decoder (block state into the P RAM flop bank, -0.73 ns) and job control (-0.12 ns); every other unit meets the clock; on 238dbc6 | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474, not run on the present RTL | `make synth-codec` |
+| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.538 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; RTL of 7d9799d (rate recovery 70c56f6, the present RTL, which differs in that unit alone), scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
 | synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (752,123 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 70c56f6 | `make netlist-test`, `make netlist-reset-x` |
 | unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10) on 7d9799d, rate recovery again on 70c56f6, the RTL of this release; routed netlists of the layouts above: 7 of 10 proved, no answer (exit 2) for the DMA, rate recovery and the decoder | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
-| line and branch coverage of rtl/ | at least 90 % each | not run on this release; an earlier release gave 95.5 % lines and 93.1 % branches in a run that failed (see doc/coverage.rst) | `make coverage` |
+| line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines and 93.1 % branches on earlier RTL, in a run that failed (doc/coverage.rst); not run on the present RTL | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.5 % lines, 93.9 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench, on 70c56f6 | `make coverage-ci` (a step of `make ci`) |
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 54 min 0 s, 296 passed, 0 failed, with the other six cores loaded by other work, on 70c56f6 | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on 70c56f6 | `make coverage-ci`, `make coverage-points` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL; on job control's RTL before this release's retry-limit compare and descriptor checks the watchdog and dispatch controllers and `mnc_fault` pass both checks (the kept check of `mnc_fault` in 28 minutes); not run on this release's job control | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller, each run alone, on earlier RTL (doc/implementation.rst); on job control's RTL of 3beb68a the watchdog, statistics, dispatch and encode controllers pass both checks and `mnc_fault` its merged check, whose kept check last passed on c0e476f (28 minutes); not run on the present job control | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
