@@ -23,17 +23,16 @@ two rows may be waived, each with its reason in the ``note`` column.
 Results
 -------
 
-The table holds the first thirty rows and the rows added by later draws:
-four each for the encoder and rate matcher and for the decoder when their
-own tests first passed, and replacements for rows whose lines were gone
-after the rate recovery, job control and output stage were rewritten (rows
-48 to 59) and after the DMA control state was triplicated (rows 60 to 65,
-drawn with seed 60 in place of rows 14, 20, 21, 23, 27 and 30). Row 64
-left the table when the grant stage of the DMA delivery was rewritten,
-because its line is gone, and no replacement has been drawn for it yet.
-Rows 66 and 67 were written by hand, not drawn, for the count check of
-the shared FIFO (a wrap bit that never turns, and a mismatch that does not
-empty the FIFO), because ``rtl/common`` is in no unit of the draw. They run
+The table holds what is left of the first thirty rows, rows drawn for
+the encoder, the rate matcher and the decoder, rows 48 to 59, drawn for
+the rate recovery, job control and output stage in place of rows whose
+lines are gone, and rows 60 to 65, drawn with seed 60 for the triplicated
+DMA control state in place of rows 14, 20, 21, 23, 27 and 30. Row 64 is
+not in the table, because its line in the grant stage of the DMA delivery
+is gone, and no replacement has been drawn for it. Rows 66 and 67 are
+written by hand, not drawn, for the count check of the shared FIFO (a
+wrap bit that never turns, and a mismatch that does not empty the FIFO),
+because ``rtl/common`` is in no unit of the draw. They run
 as the unit ``common`` against ``common_blocks``. Row 51 (a
 widened pointer register) was proved equivalent with eqy, its widened nets
 left unmatched (``make mutants-equiv-51``). Row 16 (a wider slice on a
@@ -58,9 +57,7 @@ the scrubber reads word 0 again. The result of every other row is that of the la
 Row 57 (``valid_o`` of ``mnc_fault_check`` that accepts a descriptor whose
 Zc alone is valid) is caught by ``invalid``. That test stops at the first
 memory access after a refused descriptor, so the mutant fails at the first
-descriptor that it accepts. Before, the test looked at the access count only
-after waiting for the record, and an accepted descriptor held the queue
-until the job watchdog ended it.
+descriptor that it accepts, not at the job watchdog.
 
 Rows 16 and 29 are proved on the RTL with the equivalence passes of Yosys
 (``--checker yosys`` of ``scripts/mutants.py equiv``). Both copies are
@@ -127,8 +124,8 @@ run                      rows            result  wall clock      CPU
                                          38
 ======================== =============== ======= =============== ========
 
-The run was made on a machine with 8 cores under a load of about 30 to 55,
-so the wall-clock time is that of a heavily shared machine. On the RTL of
-this release the mutant step of ``make ci`` gave 38 passed, 0 failed in
-127 s. Before the simulator stopped at the first error,
-the first 11 rows took 10 minutes and row 14 ran to the wall-clock limit.
+The run was made on earlier RTL, on a machine with 8 cores under a load of
+about 30 to 55, so the wall-clock time is that of a heavily shared
+machine. The mutant step of ``make ci`` gave 38 passed, 0 failed in 127 s
+on cfaef81. Its time in the run of ``make ci`` on 70c56f6 is given in the
+known issues.
