@@ -47,8 +47,8 @@ final tally (``N passed, M failed``). CI runs this list. ``make
 formal-long`` runs ``formal/proofs_long.list`` in the same way, outside CI.
 It holds the second proof of the descriptor queue control, by abc pdr
 without helper invariants, which repeats the properties of the k-induction
-proof and took 346 s on an idle machine. In CI, beside the tests, it ran
-past its former limit of 600 s. It also holds the DMA read delivery to a
+proof. It is kept out of CI, because beside the tests it ran past a limit
+of 600 s. It also holds the DMA read delivery to a
 depth of 14 cycles, whose last step alone took about 200 s, and the
 descriptor data of the queues to a depth of 8. ``ONLY=regex``
 selects proofs by name. Results and logs are written to
@@ -451,8 +451,8 @@ none was attempted.
 
 The descriptor data path of the queues (a_tracked_intact, a_no_correction)
 is checked to 7 cycles from reset in ``make formal`` and to 8 in ``make
-formal-long`` only. Depth 8 had taken 178 seconds alone, and more than the
-900 seconds of its limit beside a CI test run, so CI runs depth 7. Both
+formal-long`` only. CI runs depth 7, because depth 8 ran past the 900
+seconds of its limit beside a CI test run. Both
 depths let a tracked entry wait behind another and leave while a higher
 priority queue holds an entry (the cover is reached at step 5), but
 filling every queue takes 10 steps, beyond them. A full proof needs an invariant over the queue RAM.
