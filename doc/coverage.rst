@@ -48,14 +48,13 @@ they start at once beside the other files instead of last. Verilator
 keeps the tasks of a module inlined: its ``no_inline_task`` needs tasks
 that touch no module variable, which the tests are not.
 
-Two other settings were tried on the codec testbench and dropped.
-``-fno-inline`` keeps modules apart instead of flattening them, and cut
-the C++ from 190 MB to 138 MB, but the translation took 451 s instead of
-129 s and the compile 1052 CPU seconds instead of 670, because the C++
-came in 1360 files instead of 407. ``-O0`` for all files was not tried,
-because the other files compile on the second core while the large file
-takes the first, so the wall time of the compile would stay the same and
-the tests would run slower.
+``-fno-inline`` is not used. It keeps modules apart instead of flattening
+them, and on the codec testbench it cut the C++ from 190 MB to 138 MB,
+but the translation took 451 s instead of 129 s and the compile 1052 CPU
+seconds instead of 670, because the C++ came in 1360 files instead of
+407. ``-O0`` is not used for all files, because the other files compile
+on the second core while the large file takes the first, so the wall time
+of the compile would stay the same and the tests would run slower.
 
 A build is kept with ``COV_REUSE=1`` when its commands are unchanged and no
 source file (``.sv``, ``.svh``, ``.v``, ``.vh``, ``.f`` and ``.vlt`` under
@@ -199,7 +198,7 @@ The step leaves out:
   fail in the codec build,
 * the tests of ``COV_FLOP_TESTS``, which flip flops of the table that the
   coverage build leaves out (``upset_dec_shifter`` and ``codec_rm_refill``
-  failed in the ranking run for this reason and were added to it),
+  among them),
 * the decode-only, 96-lane and formal top-level builds, which hold no
   unit that the codec build lacks,
 * every unit testbench except the schedule unit's. The decoder unit
@@ -211,7 +210,9 @@ The step leaves out:
   about six minutes of wall time on two cores. The other unit testbenches
   were not measured in the coverage build.
 
-Measured with ``taskset -c 6,7 nice -n 5 make coverage-ci COV_CI_JOBS=2
+The figures of the step on the present RTL are in the README's results
+table. The measurements below are of earlier RTL and an earlier list of
+38 tests, with ``taskset -c 6,7 nice -n 5 make coverage-ci COV_CI_JOBS=2
 JOBS=2`` from an empty ``build/cov-ci``, on two cores of a machine with 8
 cores that other work loaded to 8 to 20:
 
@@ -307,8 +308,6 @@ every test of the build, not only its own. Such variables of the
 top-level tests are therefore declared ``static`` (``abort_cycle`` of
 ``test_abort_idle_bound`` and ``test_abort_idle_unit`` among them). No two
 calls of these tasks overlap, so nothing else changes.
-``abort_idle_bound``, ``abort_idle_dma``, ``abort_idle_ratrec`` and
-``abort_idle_dec`` passed in the simulator with the change.
 
 Verilator 5.052 inlines a module's functions and tasks into the block
 that calls them. In the decoder unit testbench, built with line points in
@@ -317,9 +316,8 @@ layer handle of the testbench's ``add_layer`` after about 1,440,000
 cycles, when the directed schedule is built. Built without
 those points, the same code passed. The two functions that build the
 directed schedule are therefore static methods of a class in that
-testbench (``layer_builder``), which Verilator does not inline. With the
-change, ``dec@1`` passed in a build with line points in the testbench, and
-the four tests of the decoder unit passed in the simulator.
+testbench (``layer_builder``), which Verilator does not inline. The fault
+in Verilator's generated code was not found.
 
 Verilator also requires a type to be declared before a task that uses it,
 even across included files, so ``dv/tb/tb.sv`` includes the directed
@@ -327,20 +325,14 @@ upset tasks after the upset tests that declare their types.
 
 Verilator 5.052 cannot resolve an enumeration item that is declared inside
 a module and named through the hierarchy from the testbench (such as
-``u_dut.u_crc.StEmit``). It stopped the translation of the codec testbench
-with an internal error (``EnumItemRef can't deref back to an Enum``) at
-some source revisions and not at others. The schedule unit testbench,
-which names two such items, stopped the translation with an internal
-fault before the change below and builds after it, and the build without
-the change was not repeated. The testbenches therefore compare such a
-state with a local constant that holds the item's code, which must be
-changed with the RTL's enumeration. ``upset_tb_crc`` compares the CRC
-unit's state with the code of ``StEmit``, and the schedule unit testbench
-the loader's state with the codes of ``StHeadData`` and ``StBody``.
-``upset_tb_crc``, ``sched@1`` and ``sched@2`` passed in the simulator and
-in the coverage build with the change, and the three schedule RAM tests
-that had been left out for this fault (``cover_sched_ram_table``,
-``cover_sched_ram_idle`` and ``cover_sched_ram_encode``) are back.
+``u_dut.u_crc.StEmit``). A hierarchical reference to such an item stops
+the translation with an internal error (``EnumItemRef can't deref back to
+an Enum``) at some source revisions and not at others. The testbenches
+therefore compare such a state with a local constant that holds the
+item's code, which must be changed with the RTL's enumeration.
+``upset_tb_crc`` compares the CRC unit's state with the code of
+``StEmit``, and the schedule unit testbench the loader's state with the
+codes of ``StHeadData`` and ``StBody``.
 
 Exclusions
 ----------
@@ -374,9 +366,9 @@ macro builds run in the simulator only.
 Results
 -------
 
-The figures below come from ``make coverage`` over ``dv/tests.list`` on
-an earlier state of the RTL, which had 5876 lines and 2476 branches to
-count where the CI step now counts 6197 and 2607. It was run as three calls into one folder with ``JOBS=3``
+The figures below come from the one run of ``make coverage`` over
+``dv/tests.list``, on earlier RTL, which had 5876 lines and 2476 branches
+to count. It was run as three calls into one folder with ``JOBS=3``
 under ``nice`` on a machine with 8 cores under a load of 30 to 60. The
 first call took the lines whose file list is ``dv/tb/tb.f``. The second
 took the codec testbench's lines together with the ``cover_*`` tests,
@@ -419,13 +411,13 @@ tests                                   reason
 ======================================= ===========================================================
 the tests of ``COV_FLOP_TESTS``         flop upsets, left out by the build (see Build)
 ``upset_log_forward``,                  stopped at their start because they flip a named register of
-``upset_output_retry``,                 the flop table. They were added to ``COV_FLOP_TESTS`` after
-``codec_enc_retry``,                    this run
+``upset_output_retry``,                 the flop table. They are in ``COV_FLOP_TESTS`` of the
+``codec_enc_retry``,                    present list
 ``codec_tbin_retry``
-``sched@1``, ``sched@2``                the schedule unit testbench stops Verilator's translation
-                                        with an internal fault, so it was not built
-``cover_sched_bg2_ranges``              failed, as it did in the simulator on that RTL, before the
-                                        schedule load checked the ranges of each base graph
+``sched@1``, ``sched@2``                the schedule unit testbench was not built, because of the
+                                        enumeration fault of Verilator (see Counting)
+``cover_sched_bg2_ranges``              failed, as it did in the simulator on that RTL, whose
+                                        schedule load did not check the ranges of each base graph
 the 96-lane and formal top-level        not run for lack of time, because each of the three builds
 testbenches (``dv/tb/tb_zmax96.f``,     takes about 20 minutes under this load. The 96-lane build has
 ``formal/sim/top.f``) and the decoder   the RTL of the decode-only build at another ``ZMax``
@@ -491,20 +483,17 @@ loader's input register                                 loader takes a beat in e
                                                         never held while a second beat arrives
 ================================================ ====== ===========================================
 
-No exclusion was added for these lines, so the figures above count them
-as missed. The kinds of the two rows of the schedule unit that were
-marked ports before were found by reading the RTL, not by a test.
+No exclusion is made for these lines, so the figures above count them
+as missed. The kinds of the rows of the schedule unit were found by
+reading the RTL, not by a test.
 
-``cover_channel_retry`` was added after the run above. Its data from
-``make coverage-ci COV_CI_LIST`` set to its line alone, merged with the
-data of that run by ``verilator_coverage`` and reported by ``make
-coverage-report``, give 90.9 % of the lines and 87.3 % of the branches of
-job control and 95.7 % and 93.3 % in total. The other job-control tests
-named in the table were not run in a coverage build before the faults
-described under Counting were fixed, so which of the rows above they reach
-was found by reading the RTL and the tests. They ran in the ranking run of
-the CI step, where job control reached 89.1 % of its branches, and in the
-CI step, where it reached 89.8 %, but their rows were not checked again.
+The data of ``cover_channel_retry`` from ``make coverage-ci COV_CI_LIST``
+set to its line alone, merged with the data of that run by
+``verilator_coverage`` and reported by ``make coverage-report``, give
+90.9 % of the lines and 87.3 % of the branches of job control and 95.7 %
+and 93.3 % in total. Which of the rows above the other job-control tests
+named in the table reach was found by reading the RTL and the tests, and
+has not been checked in coverage data.
 
 Build and run time
 ------------------
@@ -531,16 +520,11 @@ The CI step is measured under CI step above.
 Known issues
 ------------
 
-* No single run of ``make coverage`` has passed over the whole test list,
-  and the full run was not repeated with the changes of the CI step. The
-  figures under Results come from before them.
+* No run of ``make coverage`` over the whole test list has passed, and
+  the figures under Results are of earlier RTL.
 * The tests that upset flops of the generated table run in the simulator
   only, so recovery from a flop upset outside the TMR registers is not
   counted.
-* In the CI step, job control (89.8 %), the encoder (87.8 %) and the rate
-  matcher (89.2 %) stay below 90 % of their branches on their own. The
-  requirement is met over all units together, with a margin of 3.0 % on
-  the branches.
 * The testbenches compare two internal states with local codes of their
   enumeration items (see Counting). A change of the order of those
   enumerations in the RTL must be made in the testbenches too, or the
@@ -554,9 +538,9 @@ Branches that CI does not reach
 -------------------------------
 
 The tables below give, per unit, the branches of job control, of the
-schedule unit and of the other units under 90 % that ``make
-coverage-ci`` leaves missed with the list of this release, and why. The
-kinds are:
+schedule unit and of the encoder that ``make coverage-ci`` left missed on
+earlier RTL with an earlier list, and why. They have not been checked
+against the present list (results table). The kinds are:
 
 * flop: only a flop upset reaches the branch, and the coverage build
   cannot inject one (see Build),
@@ -593,16 +577,16 @@ test                    what it checks                                          
                         1 and a record equal to the model apart from its retries
 ======================= ============================================================ =======
 
-``make coverage-ci COV_CI_JOBS=2`` with these tests in the list, held to
-two cores that other work shared, built the codec testbench in 42.3
-minutes of wall time (928 s of translation, 1609 s of compile wall time,
-20.5 CPU minutes), ran its 37 tests in 4.0 CPU minutes, all passing, and
-reported 95.8 % of the lines and 93.0 % of the branches. An earlier build,
-made the same way before these tests were added, ran the 32 tests of the
-earlier list:
+``make coverage-ci COV_CI_JOBS=2`` with these tests in a list of 37,
+held to two cores that other work shared, built the codec testbench in
+42.3 minutes of wall time (928 s of translation, 1609 s of compile wall
+time, 20.5 CPU minutes), ran its 37 tests in 4.0 CPU minutes, all
+passing, and reported 95.8 % of the lines and 93.0 % of the branches.
+Without the five tests, in a build made the same way, the other 32 tests
+gave:
 
 ======== ================== ==================
-unit     branches before    branches after
+unit     without the five   with them
 ======== ================== ==================
 enc      159 of 188, 84.6   172 of 188, 91.5
 fault    351 of 394, 89.1   363 of 394, 92.1
@@ -611,14 +595,14 @@ sched    172 of 204, 84.3   172 of 204, 84.3
 total    2391 of 2607, 91.7 2424 of 2607, 93.0
 ======== ================== ==================
 
-The earlier figures came from a build with two local changes that were
-not kept (a state compared by its code instead of ``StEmit``, and
+The figures without them come from a build with two local testbench
+changes (a state compared by its code instead of ``StEmit``, and
 ``abort_cycle`` declared ``static`` in both idle bound tests), which the
-committed testbench now makes in its own way. Run again on the same build
+committed testbench makes in its own way. On the same build
 (``COV_REUSE=1``) with the three rounds of ``cover_sched_ram`` and
 ``harq_order`` added to the list, the step gave 95.9 % and 93.1 %, with
-the schedule unit at 176 of 204 branches (86.3 %). ``harq_order`` added
-no branch and was left out of the list.
+the schedule unit at 176 of 204 branches (86.3 %). ``harq_order`` adds
+no branch and is not in the list.
 
 Job control:
 
@@ -639,8 +623,8 @@ with a job log entry
                                                    an abort, far beyond any test
 ``mnc_fault`` 615 and 624, withdrawal of a  ports  not reached by ``cover_withdraw_wb`` and
 presented write-back and of an accepted            ``cover_withdraw_unload``, whose faults come
-unload without verdict                             when no such command waits. No test of this
-                                                   release aims at them
+unload without verdict                             when no such command waits. No test aims
+                                                   at them
 ``mnc_fault_dispatch`` 83, no answer to a   none   a descriptor is requested only while a queue
 descriptor request                                 holds one, and only dispatch pops it
 ``mnc_fault_dispatch`` 89, 97, 98, 107,     none   ``cfg_ok`` is tied high by this block's
@@ -667,7 +651,7 @@ behind an earlier combining job                    overlap a block of an earlier
                                                    in the codec build for it, did not reach it
 ``mnc_fault_issue`` 329, both slots         ports  a HARQ_STORE job whose committed blocks wait
 committed and waiting for write-back               in both slots for slow write responses. No test
-                                                   of this release aims at it
+                                                   aims at it
 ``mnc_fault_stats`` 91, saturated           none   254 blocks of 63 iterations (16,002) fit in
 TOTAL_ITER                                         its 16 bits
 =========================================== ====== ==============================================
@@ -698,8 +682,8 @@ entry of the input register                        header and body states, and b
 past the layer list                                below the list length
 ``mnc_sched_stream`` 154, extension column  none   the load check refuses such a column, and the
 past the table                                     list entry carries parity
-``mnc_sched_stream`` 302, 449, 460, 513, a  ports  ``cover_sched_ram`` with ``+place=table``,
-table read that fails while the list is            which is not in the list of this release
+``mnc_sched_stream`` 302, 449, 460, 513, a  ports  ``cover_sched_ram`` with ``+place=table``
+table read that fails while the list is            (``cover_sched_ram_table``)
 built, and the err edge that ends it
 ``mnc_sched_stream`` 476, a stream that     window the failure must arrive in the one cycle
 fails as its first layer starts             flop   between the list build and the first layer,
