@@ -296,11 +296,10 @@ parity and the burst is sent again.
 Timing
 ------
 
-The reassembly buffer's read data is registered before its parity check.
-The macro's access time (5.3 ns at the slow corner) left too little of the
-cycle for the check, the rewind of the client and the arbiter that follows
-it, and a whole-build synthesis (``make synth``) missed the delivery state
-by 0.63 ns on that path before the register was added.
+The reassembly buffer's read data is registered before its parity check,
+because the macro's access time (5.3 ns at the slow corner) leaves too
+little of the cycle for the check, the rewind of the client and the
+arbiter that follows it.
 
 The delivery state loops through the arbiter every cycle, and the loop is
 kept short in three ways. The head entry of each order queue is held in the
@@ -320,17 +319,15 @@ residue through its decoder, the realign and the SECDED encoder of the
 output queue. Paths into the delivery state have 3.61 ns at worst, from the
 buffer read register through the parity check and the rewind, and paths
 into the read stage register have 4.41 ns. The unit has 16,397 flops and
-70,351 cells in that run. Before these changes the same target gave
-0.49 ns on the delivery loop, and the whole build (``make synth``) missed
-the clock on that loop by 2.56 ns and in a later run by 1.78 ns. The slack
-of one path varies by a nanosecond and more between runs of nearly the same
-RTL and between the unit alone and the whole build. The whole build has not
-been synthesized with these changes.
-The corrected and failed words of the output queues and the
-corrected residue are counted one cycle after their handshake, because
-counting them in the same cycle put the SECDED decoders on the paths into
-the delivery state and the event register (-1.07 ns for the corrected
-words, and -1.16 ns in a codec-build synthesis for the failed ones). The client handshakes of rate recovery and of
+70,351 cells in that run. The slack of one path varies by a nanosecond and
+more between runs of nearly the same RTL and between the unit alone and
+the whole build, whose figures are in the README's results table.
+
+The corrected and failed words of the output queues and the corrected
+residue are counted one cycle after their handshake, because counting them
+in the same cycle puts the SECDED decoders on the paths into the delivery
+state and the event register (-1.07 ns for the corrected words, and
+-1.16 ns in a codec-build synthesis for the failed ones). The client handshakes of rate recovery and of
 the schedule unit are registered on the client side, so no path runs from
 one unit into the other.
 
@@ -445,5 +442,5 @@ unwritten. A test passes with the line ``PASS dma``.
 
 The queue step was also run on two copies of the unit, one with the
 output-queue and residue correction removed and one that ends a burst with
-a spoilt W beat with ``err`` as before. Both failed ``dma@1`` (a read stream
+a spoilt W beat with ``err`` instead of sending it again. Both failed ``dma@1`` (a read stream
 with ``err``, and a write response with ``err``).
