@@ -598,38 +598,31 @@ unit             cells     flops     worst slack (ns)
 ``mnc_ratmatch`` 83,385    9,173     2.86
 ================ ========= ========= ================
 
-The rate matcher's row is a run after two timing changes. The fill's take
-of column 3 is formed one cycle behind the counts it starts from, and the
-fill loads the block geometry in three steps during the three cycles of
-the refill wait, so the fill takes no longer. The write request address is
-summed in two 20-bit halves, and the low half with its carry is registered
-with the geometry, which the divisions leave many cycles to settle. The
-run before them gave 0.87 ns in 83,377 cells with 9,110 flops, on the
-request address sum, and 1.54 ns on the fill's take. Those two paths now
-have 7.13 ns and 8.44 ns, and the worst path runs through the
+In the rate matcher the fill's take of column 3 is formed one cycle behind
+the counts it starts from, and the fill loads the block geometry in three
+steps during the three cycles of the refill wait, so the fill takes no
+longer. The write request address is summed in two 20-bit halves, and the
+low half with its carry is registered with the geometry, which the
+divisions leave many cycles to settle. In the run of the table those two
+paths have 7.13 ns and 8.44 ns, and the worst path runs through the
 stream reader's position update.
 
-The encoder's row is a run with the voted output stage, the parity of its
-FIFO beats and the voted control registers of the unit. The run without
-the last gave 3.14 ns in 71,462 cells with 9,615 flops, and the run before
-the output stage changes gave 3.18 ns in 70,402 cells with 9,499 flops. In
-all three the worst path runs from a codeword buffer macro
-through the SECDED decoder into the data of the output FIFO. A run that
-differed only in the check of a leaving beat gave 2.82 ns, on the header
-parity that the uncorrectable flag enters last, and a run with the segment
-parity taken over the corrected bits gave 1.23 ns. The header check lies
-between the FIFO and ``cw_valid_o``, whose slack against the 6 ns output
-delay went from 7.06 ns to 5.78 ns. With the bits checked there as well it
-was 4.82 ns.
+In the encoder the worst path runs from a codeword buffer macro through
+the SECDED decoder into the data of the output FIFO. The segment parity
+is not taken over the corrected bits, which gave 1.23 ns in a run that
+differed only in that. The header check lies between the FIFO and
+``cw_valid_o``, whose slack against the 6 ns output delay is 5.78 ns
+(7.06 ns without the check, and 4.82 ns with the bits checked there as
+well). A run with the check on the leaving beat gave 2.82 ns, on the
+header parity that the uncorrectable flag enters last.
 
-In the codec build (``make synth-codec``) the path from the output FIFO's
-read pointer into the rate matcher's fill had 1.93 ns before these checks,
--0.27 ns with the bits also checked in front of ``cw_valid_o``, and
-1.55 ns with the header check alone. In that last run the encoder gave
-1.47 ns and the rate matcher 1.43 ns, both without failing endpoints and
-on paths that the checks do not touch (the schedule unit's edge stream into
-the encoding engine, and the stream reader's position), against 2.30 ns
-and 1.01 ns in the run before the checks.
+In the codec build (``make synth-codec``) with the header check alone,
+the path from the output FIFO's read pointer into the rate matcher's fill
+has 1.55 ns (1.93 ns without the checks, and -0.27 ns with the bits also
+checked in front of ``cw_valid_o``). In that run the encoder gave 1.47 ns
+and the rate matcher 1.43 ns, both without failing endpoints and on paths
+that the checks do not touch (the schedule unit's edge stream into the
+encoding engine, and the stream reader's position).
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,
