@@ -435,13 +435,10 @@ Synthesis of the unit alone at the slow corner (``make synth
 SYNTH_TOP=mnc_crc SYNTH_KEEP=``) met the 15.625 ns clock with a worst
 slack of 0.91 ns, in 27,987 cells with 3,134 registers. The worst path
 runs from the buffer RAM through the SECDED correction into the parity of
-a column (``u_extract.lanes_parity_q``). The same target gave 1.01 ns,
-27,834 cells and 3,131 registers before the output FIFO's error was
-connected, with the worst path from the extractor's voted control into
-the FIFO's data. The filler beats of a lost pass are zeroed by the registered
-flag alone. Zeroing them also in the cycle of the error put the beat
-count compare in front of the CRC engines and left 0.10 ns
-(``u_block_tmr`` to ``u_check_shadow``).
+a column (``u_extract.lanes_parity_q``). The filler beats of a lost pass
+are zeroed by the registered flag alone, because zeroing them also in the
+cycle of the error puts the beat count compare in front of the CRC
+engines, which left 0.10 ns (``u_block_tmr`` to ``u_check_shadow``).
 
 Cover points
 ------------
@@ -510,7 +507,7 @@ emit pass with the FIFO empty while the extractor still has words to give
 flip. The first two phases must end without a repeated pass, and the two
 emit phases with exactly one ``StageRetry`` record of kind
 ``FaultSelfCheck``. A clean job of three blocks of 8,448 bits follows. On
-a copy of the unit as it was before the FIFO error was connected, the
+a copy of the unit with the FIFO's error output left unconnected, the
 test failed at the first emit-phase flip, where the pass ended with fewer
 beats than its request (assertion ``a_last_beat``).
 
@@ -522,9 +519,9 @@ judged.
 
 The top-level run ``upset_crc_fifo`` draws 10 upsets in the FIFO's count
 and pointers at random cycles of random jobs. All 10 ended correct without
-a repeated pass, because none of them met an emit pass. The generated flop
-list it draws from was made before the pointers had a wrap bit, so it
-draws bit 0 of each pointer but not the wrap bit.
+a repeated pass, because none of them met an emit pass. The flop list of
+that run held bit 0 of each pointer but not its wrap bit. The present list
+holds both bits of each pointer.
 
 The retry paths were run once
 each on a copy of the top-level testbench, with the ``multi_cb`` test and
@@ -758,9 +755,9 @@ cycle form one event, counted in ``corrected`` and ``more_corrected`` or
 The parity finds an odd number of wrong bits. A single upset in the word
 register reaches both CRC copies and the columns alike, so the appended
 CRC agrees with the wrong data and only the parity finds it. The
-protection therefore covers single upsets per block attempt. Until the
-encoder drops a delivery that carries ``err``, a flagged block can stay
-loaded in the encoder (see the known issues).
+protection therefore covers single upsets per block attempt. The encoder
+drops a delivery whose last column carries ``err``, and the unit sends the
+block again (encoder chapter).
 
 Abort
 -----
@@ -796,9 +793,7 @@ met the 15.625 ns clock with a worst slack of 2.00 ns, in 37,126 cells
 with 3,636 registers. The beat buffer became five 64-word RAM macros and
 four words of flops. The worst path runs from the
 buffer RAM through the SECDED correction and the funnel into the word
-parity. The same target gave 1.11 ns on this path, 36,493 cells and 3,371
-registers before the staged beat was added, although the path itself was
-not changed. The staged beat reaches the buffer with more than 10 ns of
+parity. The staged beat reaches the buffer with more than 10 ns of
 slack. The read data port is not timed in a synthesis of the unit alone,
 because the constraints give its inputs no delay, so the path from the
 DMA that the staged beat shortens shows only in the codec build.
