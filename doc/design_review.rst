@@ -1,14 +1,13 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete
-cases through it: operations that meet on one state, full queues, errors
-and resets in mid-operation, and the budgets. A second review of the plan
-added cases S1 to S4, and a review of the change of the decoder
-arithmetic to fractional bits of the received values added A1 to A5. The
-table keeps each fault, its severity, the fix,
-and the test or run that covers it. Where no test exists yet, the row says
-so.
+The architecture is reviewed by working concrete cases through it:
+operations that meet on one state, full queues, errors and resets in
+mid-operation, and the budgets. Cases R1 to R13 and S1 to S4 concern the
+architecture and the plan, and A1 to A5 the decoder arithmetic with
+fractional bits of the received values. The table gives each fault, its
+severity, the fix, and the test or run that covers it. Where no test
+exists, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +92,7 @@ so.
        PSLVERR and sets record lost.
      - ``upset_queue`` and ``upset_ring`` (double-bit upsets in the queue and ring RAMs)
    * - R10
-     - Every combining job waited for all earlier writes, which removed the
+     - Every combining job waits for all earlier writes, which removes the
        overlap between jobs.
      - medium
      - A HARQ read waits only for an overlapping store range of an earlier
@@ -154,7 +153,7 @@ so.
      - No per-stream limit. A client must consume every stream it
        requested without waiting for another DMA stream, so every slot
        drains, and one stream may use all eight slots.
-     - ``dma@1`` to ``dma@3`` (one read stream reaches 0.994 to 0.997 beats a cycle at 100 cycles of latency, which a half-share limit would cap at 0.55)
+     - ``dma@1`` to ``dma@3`` (one read stream at 100 cycles of latency, whose rate in the DMA chapter a half-share limit would cap at 0.55 beats a cycle)
    * - A1
      - Two fractional bits with an offset of 5 gave BG2 0.3003 dB with an
        interval of 0.277 to 0.332 dB on test blocks, so one acceptance run
@@ -167,8 +166,7 @@ so.
        below 0.3 dB (one fractional bit and a tuned α table: 0.265 and
        0.251 dB). The acceptance run was written into the performance
        chapter before it ran, on seeds of no training run, and ran once.
-     - ``make perf`` acceptance run: BG1 0.249 dB (0.240 to 0.260 dB),
-       BG2 0.262 dB (0.230 to 0.289 dB)
+     - ``make perf`` acceptance run (results table of the README)
    * - A2
      - The decoder alone already failed by -3.05 ns on a path the change
        does not touch, so a widened ``P`` write path could fail widely and
@@ -177,11 +175,10 @@ so.
      - The widened path groups are judged by their own slack against the
        decoder alone on commit 79c99a3, with the decoder's failing
        endpoints and total negative slack not risen.
-     - ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after, per
-       path group in the implementation chapter. Failing endpoints fell
-       from 476 to 351 and the total from -170.1 to -99.4 ns, but the
-       normalization into the ``P`` write (-0.806 to -1.056 ns) and the Q
-       FIFO into ``P`` (+1.138 to -0.288 ns) are worse at their worst,
+     - ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=`` on 79c99a3 and 89dac28,
+       per path group in the implementation chapter. The failing endpoints
+       and the total negative slack are lower, but the normalization into
+       the ``P`` write and the Q FIFO into ``P`` are worse at their worst,
        listed in the known issues
    * - A3
      - The largest-message register has bits that the arithmetic makes
@@ -209,6 +206,5 @@ so.
      - medium
      - The growth of all four memories is given in the implementation
        chapter, and the layout is budgeted from it.
-     - ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``: 501 to 561 macros of
-       64 words at 384 lanes (+86,016 bits, +3.16 mm2 of macro area), +15
-       macros at 96 lanes by the wrapper's mapping rules
+     - ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``, macros and area in
+       the implementation chapter
