@@ -66,32 +66,35 @@ ports                                                       1.067         0
 total       1,568,867   67,009,422    827   45,520,752     -1.454       220
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on commit 238dbc6, after the
-timing changes of the decoder's control and of job control described
-below and with the decoder arithmetic of one fractional bit. The build
-holds 167,042 registers. The timing does not close with ideal clocks
-before repair, and the failing endpoints add up to a total negative slack
-of -129.4 ns. The worst path is in the register unit, from ``apb_req_i``
-with its 6 ns input delay into the push count of the descriptor queues,
-which met the clock by 0.31 ns in the run on 0a8f474 with the same
-register-unit RTL. The decoder's worst path runs from its block state into
-the P RAM's flop bank, and job control's (-0.12 ns) from one voted copy of
-its job state into another field of it. The run took 6.0 CPU minutes and
-4.4 GB of memory on a loaded machine. The run on commit 0a8f474, before
-these changes, gave -4.096 ns with 2,278 failing endpoints and -1,219 ns,
-and earlier runs gave -4.711 ns, -4.415 ns, -4.649 ns, -4.742 ns and
--13.09 ns. The worst paths below are those of the run on 0a8f474. The
-codec build is given in its own section below and was not run again on
-this commit.
+The table records one run of ``make synth`` on commit 238dbc6, with the
+decoder arithmetic of one fractional bit. The RTL has changed since in job
+control, rate recovery, the CRC stage and the RAM wrapper, and the build
+was not run again. The build holds 167,042 registers. The timing does not
+close with ideal clocks before repair, and the failing endpoints add up to
+a total negative slack of -129.4 ns. The run took 6.0 CPU minutes and
+4.4 GB of memory on a loaded machine. The codec build is given in its own
+section below.
 
 Worst paths
 -----------
 
+The worst paths of the three failing units in the run on 238dbc6 are
+these:
+
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_dec         -4.096 edge output of the schedule unit               registered scoreboard entry (``u_ctl.u_look``)
-                       (``u_sched.u_stream``)
+mnc_regs        -1.454 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
+mnc_dec         -0.731 block state                                    the P RAM's flop bank
+mnc_fault       -0.121 one voted copy of the job state                another field of the job state
+=========== ========== ============================================== =====================================================
+
+The worst paths of the other units come from the run on commit 0a8f474.
+The register-unit RTL of that run is the same as on 238dbc6.
+
+=========== ========== ============================================== =====================================================
+unit        slack (ns) from                                           to
+=========== ========== ============================================== =====================================================
 mnc_crc          0.208 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
 mnc_ratrec       0.238 write-back control (``u_wb.u_ctl``)            write-back cursor (``u_wb.cur_q``)
 mnc_regs         0.314 ``apb_req_i``                                  read data register of the log RAM (``u_log``)
@@ -101,41 +104,38 @@ mnc_sched        1.092 read of the schedule RAM macro                 ``read_par
 mnc_dma          1.185 read realign residue (``u_rd.u_deliver``)      a client's output queue storage
 =========== ========== ============================================== =====================================================
 
-The decoder's worst path in this run starts in the schedule unit, whose
-edge output arrives about 7 ns into the cycle, and selects the registered
-scoreboard entry by that edge's column whenever the edge moves straight to
-the head of the edge buffer. It is mended in the RTL after this run (see
-the decoder's timing changes below). Job control chooses its next unload
-from the voted slots, keeps each job's HARQ region stride, sums its input
-addresses for every block size and counts stage retries after the
-reports. Its worst path in this run is the next state of its job
-contexts formed from one voted copy, which is mended in the RTL after this
-run as well (see job control in the whole build below). Rate recovery, the
-DMA and the register unit now meet the clock in the build.
-
-A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_fault
+A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_dec
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
-list for the encode units) gave these worst slacks on the unit's RTL of
-this commit: +0.68 ns for job control (-0.82 ns with 144
-failing endpoints before its changes), -0.94 ns for the decoder with 488
-failing endpoints (-2.41 ns and 5,555 before), -0.95 ns for rate recovery
-at its decoder read ports only, with +0.40 ns between registers (-1.04 ns
-before), and +0.73 ns for the DMA at its read data ports. A unit alone
-meets its ports with the constraints' default input and output delays, so
-a unit figure alone does not show that the build meets the clock. Whole
-builds of RTL that differs only in other units have moved a unit's slack
-by more than a nanosecond. The decoder gave -2.41 ns in a whole build of
-its branch before the job control and rate recovery changes were merged,
-and -4.10 ns here on the same decoder RTL.
+list for the encode units) gave these worst slacks on the RTL of 238dbc6:
+-0.94 ns for the decoder with 488 failing endpoints, -0.95 ns for rate
+recovery at its decoder read ports only, with +0.40 ns between registers,
+and +0.73 ns for the DMA at its read data ports. Job control alone is given
+in the job-control chapter. A unit alone meets its ports with the
+constraints' default input and output delays, so a unit figure alone does
+not show that the build meets the clock.
 
-Decoder timing changes
+Whole builds of RTL that differs only in other units can move a unit's
+slack by more than a nanosecond. The decoder RTL of 0a8f474 gave -4.10 ns
+in the whole build of 0a8f474 and -2.32 ns in the whole build of 093fce0,
+and rate recovery, whose RTL is the same in 093fce0 and f726775, gave
+-2.03 ns in the whole build of f726775.
+
+The paths of a unit also come out slower in the whole build than alone.
+Synthesis builds for its own estimate of the layout (wires, clock tree and
+port buffers), while the slacks above are taken with ideal clocks, with
+wires estimated from fan-out alone and before any repair, and these wires
+come out heavier in the whole build. A net of job control with one load
+had 6.4 fF alone and 8.0 fF in the build, so each cell of a path is slower
+there, and the paths of job control, of some 60 small cells from the voted
+state to the next state, took 1.17 to 1.30 times their delay alone.
+
+Decoder control timing
 ----------------------
 
-After the run of the tables above, the decoder's control was changed so
-that none of its paths in the worst-path table remains.
+The decoder's control keeps its paths short as follows.
 
 =================================== ===================================================
-path before the change              change
+path                                structure
 =================================== ===================================================
 edge output of the schedule unit    the edge buffer holds three entries, and an edge
 through the column select into the  from the schedule unit always waits in an entry
@@ -154,56 +154,38 @@ check
 =================================== ===================================================
 
 The runs below are of ``make synth`` and of the decoder alone (``make synth
-SYNTH_TOP=mnc_dec SYNTH_KEEP=``) on the commit before the changes and on
-the commit that completes them. The control columns count the endpoints
-inside ``mnc_dec_ctl`` (``u_ctl``), the decoder columns all endpoints of
+SYNTH_TOP=mnc_dec SYNTH_KEEP=``) on commit f726775, whose decoder control
+has this structure. The control columns count the endpoints inside
+``mnc_dec_ctl`` (``u_ctl``), the decoder columns all endpoints of
 ``mnc_dec``.
 
 ============== ======= ========== ========= ========== ========== ========= ==========
 run            commit  decoder    decoder   decoder    control    control   control
                        worst (ns) failing   total (ns) worst (ns) failing   total (ns)
 ============== ======= ========== ========= ========== ========== ========= ==========
-whole, before  093fce0     -2.323       604     -178.0     -2.323        61      -36.3
-whole, after   f726775     -1.388       675     -185.3     -0.671        11       -2.2
-alone, before  093fce0     -3.045       476     -170.1     -3.045        63      -54.8
-alone, after   f726775     -1.314       718     -189.1     -0.591         4       -2.0
+whole build    f726775     -1.388       675     -185.3     -0.671        11       -2.2
+decoder alone  f726775     -1.314       718     -189.1     -0.591         4       -2.0
 ============== ======= ========== ========= ========== ========== ========= ==========
 
-The worst decoder path before the changes was the schedule unit's edge
-output into the scoreboard entry in the whole build and the block state
-into the scaled thresholds alone. After them, the remaining failing
-endpoints of the decoder are in its datapath (the P RAM flop bank, the
-forward register and its parity, the shifter input and ``|Q|``), from the
-block state or the record RAM, and their number and total moved between
-runs by more than the control changes removed. The one control path left
-is the sign flip of each half (an OR over 192 lanes in the datapath) into
-its register in the iteration state (-0.67 ns in the whole build), which
-only a shorter flip in the datapath can mend. The whole build after the
-changes also shows seven endpoints at -0.03 ns from the channel-buffer
-read through the parity flush into the edge buffer head. The whole build
-on 093fce0 gave -2.32 ns for the decoder against -4.10 ns in the run of the
-tables above, on the same decoder RTL, and rate recovery gave -2.03 ns in
-the run after the changes, whose RTL was not changed.
+The failing endpoints of the decoder are in its datapath (the P RAM flop
+bank, the forward register and its parity, the shifter input and ``|Q|``),
+from the block state or the record RAM. The one control path that fails is
+the sign flip of each half (an OR over 192 lanes in the datapath) into its
+register in the iteration state (-0.67 ns in the whole build), which only a
+shorter flip in the datapath can mend. The whole build also shows seven
+endpoints at -0.03 ns from the channel-buffer read through the parity flush
+into the edge buffer head.
 
-Job control in the whole build
-------------------------------
+Job control timing
+------------------
 
-Job control met the clock alone by +0.68 ns and failed in the whole build
-by more than 3 ns, on paths of the same logic. Synthesis builds for its
-own estimate of the layout (wires, clock tree and port buffers), by which
-both runs met the clock, while the slacks above are taken with ideal
-clocks, with wires estimated from fan-out alone and before any repair, and
-these wires come out heavier in the whole build. A net of job control with one load had 6.4 fF alone and 8.0 fF in
-the build, so each cell of a path is slower there, and the paths of
-job control, of some 60 small cells from the voted state to the next
-state, took 1.17 to 1.30 times their delay alone. Neither the stage reports
-nor other units' outputs were on the failing paths, because the reports
-and handshakes are already registered at the boundary of job control. The
-paths were therefore shortened in the RTL until job control alone had
-+2.79 ns to spare (see the job-control chapter).
+The reports and handshakes are registered at the boundary of job control,
+so neither the stage reports nor other units' outputs reach its failing
+paths. Its paths from the voted state to the next state are kept short as
+follows.
 
 ========================================= =======================================================
-failing path in the build                 change
+path                                      structure
 ========================================= =======================================================
 oldest-job select and 24-bit watchdog     each timer is compared a cycle ahead with the next
 compare into the retry counts and the     cycle's limit of both jobs, and the trip selects a
@@ -228,28 +210,10 @@ state and the slot allocation             a cycle ahead into registers, so a job
                                           most every second cycle
 ========================================= =======================================================
 
-Every change keeps the job-level behaviour at the ports but two. A record
-follows one cycle later when a watchdog trip of the unload stage is charged
-to the job in the cycle before it, and a job takes a slot at most every
-second cycle. The throughput figures of the test plan are measured with
-these changes.
-Each run below is ``make synth`` of the whole build, with the other units
-at the RTL of commit 093fce0.
-
-=========== ========================== ============ ========= ============ ===================
-commit      job control after          job control  failing   job control  build worst slack
-                                       worst (ns)   endpoints TNS (ns)     (ns), unit
-=========== ========================== ============ ========= ============ ===================
-093fce0     (before the changes)       -3.472       1,122     -1,321.2     -3.472, job control
-88ca075     watchdog, retries, holds   -1.510       261       -151.7       -3.397, decoder
-c37faa1     statistics, command checks -1.023       186       -73.7        -1.901, decoder
-3beb68a     decode choice, addresses   +0.381       0         0            -3.523, decoder
-=========== ========================== ============ ========= ============ ===================
-
-Job control grew from 52,832 to 56,565 cells and from 874,284 to
-971,079 um2 in the build, and from 9,522 to 10,863 registers alone. The
-other units' figures moved between these runs on the same RTL, rate
-recovery from +0.47 ns to -1.84 ns and the DMA from +0.95 ns to -0.16 ns.
+Two of these are seen at the ports. A record follows one cycle later when
+a watchdog trip of the unload stage is charged to the job in the cycle
+before it, and a job takes a slot at most every second cycle. The
+throughput figures of the test plan are measured with this RTL.
 
 Codec build
 -----------
@@ -264,9 +228,10 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on commit 0a8f474, the RTL of the decode-only table above.
-Its columns are those of the decode-only table. The encode sequencer's
-figures are also counted in job control.
+records one run on commit 0a8f474, except for the rows of job control and
+the encode sequencer, which come from a run on commit 3beb68a. Its columns
+are those of the decode-only table. The encode sequencer's figures are also
+counted in job control.
 
 ================= ========= ============ ====== ============ ========== =========
 unit              cells     area (um2)   macros macro area   worst      failing
@@ -287,17 +252,19 @@ ports                                                             0.981         
 total             1,681,578   68,301,055    808   44,957,413     -2.680     1,340
 ================= ========= ============ ====== ============ ========== =========
 
-The build holds 186,175 registers, and the failing endpoints add up to a
-total negative slack of -1,003 ns. The layout estimate of synthesis meets
-the clock with 0.03 ns to spare, on a path from the decoder's block control
-into its lockstep sequencer. The run took 11.3 CPU minutes and 5.6 GB of
-memory. The encode path adds 31 macros of 64 words (26 for the encoder's
-codeword buffers and 5 for the CRC attach stage's beat buffer) and the rate
-matcher's 10 macros of 256 words to the macros of the decode-only build.
-Earlier runs gave -5.387 ns with 8,346 failing endpoints and -14,178 ns,
--3.804 ns with 9,900 endpoints and -18,873 ns after the changes of the
-encode stages below, and -4.782 ns with 35,837 endpoints before the timing
-changes of the previous release.
+The run on 0a8f474 holds 186,175 registers, and its failing endpoints add
+up to a total negative slack of -1,003 ns. The layout estimate of
+synthesis meets the clock with 0.03 ns to spare, on a path from the
+decoder's block control into its lockstep sequencer. The run took 11.3 CPU
+minutes and 5.6 GB of memory. The encode path adds 31 macros of 64 words
+(26 for the encoder's codeword buffers and 5 for the CRC attach stage's
+beat buffer) and the rate matcher's 10 macros of 256 words to the macros of
+the decode-only build.
+
+The run on 3beb68a gave -1.535 ns for the build, in the decoder, with 183
+failing endpoints (181 of the decoder and 2 of the CRC attach stage at
+-0.099 ns), a total negative slack of -50.2 ns and 6.4 CPU minutes in
+4.7 GB, and job control met the clock by 0.025 ns.
 
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
@@ -310,85 +277,52 @@ mnc_crc_attach       0.644 read of the beat buffer macro                  word p
 mnc_ratmatch         0.741 stream reader's read selection                 the stream reader's position
 =============== ========== ============================================== =====================================================
 
-Only the decoder and job control fail, on the paths of the decode-only
-build. Every encode unit, rate recovery and the DMA meet the clock. The
-rows of job control and the encode sequencer come from a later run, on
-commit 3beb68a, in which job control meets the clock by 0.025 ns, and
-the other rows are those of commit 0a8f474. That run gave -1.535 ns for
-the build, in the decoder, with 183 failing endpoints (181 of the decoder
-and 2 of the CRC attach stage at -0.099 ns), a total negative slack of
--50.2 ns and 6.4 CPU minutes in 4.7 GB.
+Every encode unit, rate recovery and the DMA meet the clock. The decoder
+row is a path of the RTL of 0a8f474 that the present decoder control no
+longer has (see the decoder control timing above), and the codec build has
+not been run on the present decoder.
 
 The slacks of a unit can differ between the two builds by more than a
 nanosecond even where its RTL is the same. In the runs on 0a8f474 the
 decoder gave -4.096 ns and -2.680 ns and job control -3.096 ns and
--2.503 ns. Earlier, rate recovery gave -2.671 ns and -3.750 ns, and the
-register unit, whose RTL differs only in a constant bit of a read value,
--1.016 ns and +0.356 ns. A unit figure from one build therefore does not
-show how the other build will time.
+-2.503 ns. A unit figure from one build therefore does not show how the
+other build will time.
 
-The first run of the codec build failed in every encode unit. Each of its
-paths was mended in the RTL as below.
+The encode units keep their paths short as follows.
 
-=============== =========== ================================================ ===============================================
-unit            first run   failing path                                     change
-                slack (ns)
-=============== =========== ================================================ ===============================================
-mnc_crc_attach  -0.728      40-bit sum of the read address in one setup      the sum is split into two 20-bit halves over two
-                            step                                             setup steps
-mnc_crc_attach  -0.641      beat buffer read into the word parity            the parity of a memory word is folded one cycle
-                                                                             later from registered 4-bit partial sums
-mnc_crc_attach  -0.425      packer room into the beat buffer read enable     the room and the next read are compared for both
-                                                                             outcomes of the consume ahead of the select
-mnc_ratmatch    -0.650      reader's pop decision into its stream queues     group and pop share kept in registers, chunk
-                                                                             placed ahead of the pop shift
-mnc_ratmatch    -0.048      reader's share decrement                         split at the chunk width with the borrow
-                                                                             selecting a decremented high part
-mnc_enc         -0.536      schedule unit's edge handshake into the codeword the buffer read is issued from the registered
-                            buffer read enable                               edge, one cycle later
-=============== =========== ================================================ ===============================================
+=============== ================================================ ===============================================
+unit            path                                             structure
+=============== ================================================ ===============================================
+mnc_crc_attach  40-bit sum of the read address                   the sum is split into two 20-bit halves over two
+                                                                 setup steps
+mnc_crc_attach  beat buffer read into the word parity            the parity of a memory word is folded one cycle
+                                                                 later from registered 4-bit partial sums
+mnc_crc_attach  packer room into the beat buffer read enable     the room and the next read are compared for both
+                                                                 outcomes of the consume ahead of the select
+mnc_crc_attach  beat buffer read through the SECDED decoder      the held beat is kept as read, with the errors
+                into the held beat                               already reported for it
+mnc_crc_attach  DMA output-queue pointer through the DMA's       every read beat is registered before its check
+                queue correction and the beat's SECDED encoder   bits are formed, in two copies compared at the
+                into the beat buffer flop bank                   write and with voted flags, one cycle more per
+                                                                 block
+mnc_ratmatch    reader's pop decision into its stream queues     group and pop share kept in registers, chunk
+                                                                 placed ahead of the pop shift
+mnc_ratmatch    reader's share decrement                         split at the chunk width with the borrow
+                                                                 selecting a decremented high part
+mnc_ratmatch    fill's next take                                 selected by compares against twice ``Zc`` beside
+                                                                 the subtractions
+mnc_ratmatch    lifting size of a fill into its take of column   the take is formed one cycle after the counts
+                3                                                it starts from, within the refill wait
+mnc_ratmatch    saved start state through the 40-bit sum of the  the sum is split into two 20-bit halves, and the
+                write request address                            low half with its carry is registered with the
+                                                                 geometry
+mnc_enc         schedule unit's edge handshake into the codeword the buffer read is issued from the registered
+                buffer read enable                               edge, one cycle later
+=============== ================================================ ===============================================
 
-The second run showed two more paths just short of the clock, the CRC
-attach stage's held beat (-0.030 ns, the beat buffer read through the
-SECDED decoder and a new encode of the check bits) and the rate matcher
-fill's next take (-0.023 ns). The held beat is now kept as read, with the
-errors already reported for it, and the next take is selected by compares
-against twice ``Zc`` beside the subtractions. The encoder's registered read
-adds one cycle to each pass (725 cycles for a BG1 block, see the encoder
-chapter).
+The encoder's registered read adds one cycle to each pass (725 cycles for
+a BG1 block, see the encoder chapter).
 
-Later runs of the codec build showed the CRC attach stage and the rate
-matcher failing again, and these paths were mended as below. The codec
-build was run after the first two changes and again after the third.
-
-=============== =========== ================================================ ===============================================
-unit            slack (ns)  failing path                                     change
-=============== =========== ================================================ ===============================================
-mnc_crc_attach  -0.711      DMA output-queue pointer through the DMA's       every read beat is registered before its check
-                            queue correction and the beat's SECDED encoder   bits are formed, in two copies compared at the
-                            into the beat buffer flop bank                   write and with voted flags, one cycle more per
-                                                                             block
-mnc_ratmatch    -0.618      lifting size of a fill into its take of column   the take is formed one cycle after the counts
-                            3                                                it starts from, within the refill wait
-mnc_ratmatch    -0.279      saved start state through the 40-bit sum of the  the sum is split into two 20-bit halves, and the
-                            write request address                            low half with its carry is registered with the
-                                                                             geometry
-=============== =========== ================================================ ===============================================
-
-The -0.279 ns path of the rate matcher is from the run after the first two
-changes, which gave +0.430 ns for the CRC attach stage. After the third
-change the CRC attach stage met the clock with +0.371 ns and the rate
-matcher with +1.548 ns, both without failing endpoints. The CRC attach
-stage's worst path is now the buffer read into the word parity, and its
-staged beat is reached from the DMA with 4.25 ns to spare. The rate
-matcher's worst path is now the stream reader's position update, its
-request address has 6.24 ns and the fill's take 7.08 ns. The whole build
-of that run is given among the earlier runs above.
-
-A path inside a unit can be slower in the whole build than in a synthesis
-of the unit alone. The CRC attach stage's word parity path had +0.75 ns in
-the unit alone and -0.64 ns in the first run of the whole build, so a unit
-figure alone does not show that the build meets the clock.
 
 RAM macros
 ----------
@@ -438,24 +372,26 @@ descriptor queues                   regs        11     578,830
 
 The 64-word macros take 39.0 mm2 of the 58.9 mm2. Such a macro holds 2,048
 bits in 52,621 um2, where the 512-word two-port macro holds 16,384 bits in
-150,650 um2. The decoder rows give the wider words of the decoder
-arithmetic with fractional bits (see below), while the macro counts above
-are those of the whole build on commit 0a8f474, before that change.
+150,650 um2. The macro counts of the first table are those of the whole
+build on commit 0a8f474, whose decoder had no fractional bits
+(``FracBits`` = 0). The decoder rows of the second table give the words of
+the shipped arithmetic with one fractional bit (see below).
 
 Decoder memories
 ~~~~~~~~~~~~~~~~
 
-The decoder arithmetic with one fractional bit widens four of the
-decoder's memories. A lane's share of a word grows from 8 to 9 bits in
-the P RAM (``PWidth``), from 15 to 17 bits in the record RAM (two
-magnitudes of ``MsgMagWidth`` bits and the 5-bit index), from 10 to 11
-bits in the Q FIFO (``Q`` and two signs) and from 8 to 9 bits in the
-residue RAM (the 8-bit residue and a sign). The parity bits per word do
-not change, because the groups are counted in lanes. The sign RAM keeps
-its size. Each memory maps onto 64-word macros as given under RAM macros,
-so the Q FIFO and residue RAMs take ``ceil(width / 32)`` macros and the
-P RAM and record RAM ``2 × ceil(width / 64)``, and the P RAM keeps its four
-words past 64 in a flop bank.
+The fractional bit of the decoder arithmetic (``FracBits`` = 1) widens
+four of the decoder's memories. A lane's share of a word is 9 bits in the
+P RAM (``PWidth``), 17 bits in the record RAM (two magnitudes of
+``MsgMagWidth`` bits and the 5-bit index), 11 bits in the Q FIFO (``Q``
+and two signs) and 9 bits in the residue RAM (the 8-bit residue and a
+sign), against 8, 15, 10 and 8 bits without it. The parity bits per word
+do not depend on it, because the groups are counted in lanes. The sign RAM
+has the same size in both. Each memory maps onto 64-word macros as given
+under RAM macros, so the Q FIFO and residue RAMs take ``ceil(width / 32)``
+macros and the P RAM and record RAM ``2 × ceil(width / 64)``, and the P RAM
+keeps its four words past 64 in a flop bank. The table gives each memory
+without and with the fractional bit.
 
 ============= ===== =================== ============= ================= ===========
 memory        words bits, 384 lanes     macros, 384   bits, 96 lanes    macros, 96
@@ -467,18 +403,19 @@ residue RAM   32    99,840 to 112,128   98 to 110     24,960 to 28,032  25 to 28
 growth              86,016              60            21,504            14
 ============= ===== =================== ============= ================= ===========
 
-The 60 macros add 3.16 mm2 of macro area to the 384-lane decoder, and the
-P RAM's flop bank grows from 4 x 3,120 to 4 x 3,504 bits. The 96-lane
-build gains 14 macros and 0.74 mm2, and its flop bank grows from 4 x 780
-to 4 x 876 bits. Two fractional bits (10-bit ``P``, 7-bit magnitudes)
-would have added 120 and 30 macros. The 384-lane figures were counted by ``make synth
-SYNTH_TOP=mnc_dec SYNTH_KEEP=`` before and after the change, on commits
-79c99a3 and 89dac28: 501 and 561 macros of 64 words beside the sign RAM's
-13 macros of 512 words, 28.32 and 31.48 mm2 of macro area. The cells
-beside the macros grew from 11.32 to 12.63 mm2 and the registers from
-70,777 to 77,503 in the same runs. Both runs packed the record RAM's
-halves into shared columns, one macro fewer than the table gives. The same
-run on commit 848deeb gives 562 macros of 64 words and 31.53 mm2 of macro
+The fractional bit costs 60 macros and 3.16 mm2 of macro area in the
+384-lane decoder, and its P RAM flop bank is 4 x 3,504 bits against
+4 x 3,120. In the 96-lane build it costs 14 macros and 0.74 mm2, and the
+flop bank is 4 x 876 bits against 4 x 780. Two fractional bits (10-bit
+``P``, 7-bit magnitudes) would cost 120 and 30 macros. The 384-lane
+figures were counted by ``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=`` on
+commit 79c99a3, without the fractional bit, and on commit 89dac28, with
+it: 501 and 561 macros of 64 words beside the sign RAM's 13 macros of 512
+words, 28.32 and 31.48 mm2 of macro area, 11.32 and 12.63 mm2 of cells
+beside the macros and 70,777 and 77,503 registers. Both runs packed the
+record RAM's halves into shared columns, one macro fewer than the table
+gives. The same run on commit 848deeb, whose RAM wrapper gives each mask
+segment whole columns, gives 562 macros of 64 words and 31.53 mm2 of macro
 area. The 96-lane figures follow from the RAM wrapper's mapping rules,
 which the 384-lane runs confirm, and were not synthesized.
 
@@ -506,17 +443,15 @@ whole decoder                               -3.045 ns, 476 -1.438 ns, 351
                                             -170.1 ns      -99.4 ns
 =========================================== ============== ===============
 
-The decoder as a whole has fewer failing endpoints and less negative
-slack than before, and the record path now meets the clock. The widened
-normalization path into the first write fails by 0.25 ns more at its
-worst, at fewer endpoints, and the Q FIFO path into the P RAM's flop bank
-and the forward register's parity now fails at five endpoints. Synthesis
-maps the product and sums of these paths as ripple adders, because its
-own estimate of the layout meets the clock (with 0.03 ns to spare after
-the change). The two paths are listed among the missed targets. With two
-fractional bits (commit 1971588) the same run gave -1.836 ns with 3,415
-failing endpoints on the normalization path and 3,760 failing endpoints
-and -1,192.7 ns on the whole decoder.
+With the fractional bit, the widened normalization path into the first
+write fails at 287 endpoints, by up to 1.056 ns, and the Q FIFO path into
+the P RAM's flop bank and the forward register's parity fails at five
+endpoints. Synthesis maps the product and sums of these paths as ripple
+adders, because its own estimate of the layout meets the clock (with
+0.03 ns to spare on 89dac28). The two paths are listed among the missed
+targets. With two fractional bits (commit 1971588) the same run gave
+-1.836 ns with 3,415 failing endpoints on the normalization path and 3,760
+failing endpoints and -1,192.7 ns on the whole decoder.
 
 Layout
 ------
@@ -591,7 +526,7 @@ sending unit    outputs (45 %)    receiving units and inputs (35 %)             
 
 The receiver's use is the longest path from those inputs to a register,
 with setup and clock uncertainty, at the slow corner in the routed units
-of the run before the move (the receiving budget of 45 % is 7.03 ns). None
+laid out with the uniform split (the receiving budget of 45 % is 7.03 ns). None
 of these inputs reaches an output of its unit. Rate recovery's channel
 read data (``ch_rd_data_o`` and ``ch_rd_err_o``) keeps the uniform split,
 because the decoder uses 5.74 ns from ``ch_rd_data_i`` to its registers
@@ -670,9 +605,9 @@ The figures are those of ``make pnr-report`` after
 ``make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`` on each unit, up to three
 units at a time, with the RTL of commit 7d9799d and the layout scripts and
 constraints of commit 710fcd3, and for the decoder of commit e5dc314,
-which adds its setup margin and raises its hold margin. Rate recovery was
-laid out again on the RTL of commit 70c56f6, the RTL of this release,
-which differs from 7d9799d in that unit alone. Cells are the
+which sets the decoder's setup and hold margins. Rate recovery was laid
+out on the RTL of commit 70c56f6, the present RTL, which differs from
+7d9799d in that unit alone. Cells are the
 standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
@@ -708,11 +643,12 @@ register. The decoder takes 5.74 ns of its 7.03 ns from these inputs to
 its registers, so the interface keeps the uniform split, and the path can
 only be mended by a register in the RTL on one side.
 
-With the margins of commit 710fcd3 the decoder failed by -0.244 ns of
-setup (residue RAM into the P RAM's flop bank) and -0.067 ns of hold (into
-the Q RAM macro), after detailed routing had taken 0.25 ns and 0.35 ns
-from the slacks that the repair after global routing left. The margins of
-the settings table are set for that loss.
+The decoder's margins in the settings table cover the slack that its
+detailed routing takes. With the margins of the other units (commit
+710fcd3) detailed routing took 0.25 ns of setup and 0.35 ns of hold from
+the slacks that the repair after global routing left, and the decoder
+failed by -0.244 ns of setup (residue RAM into the P RAM's flop bank) and
+-0.067 ns of hold (into the Q RAM macro).
 
 Gate-level checks
 -----------------
@@ -783,9 +719,9 @@ mismatching event by a parity event, so an event must carry no field that
 depends on unknown data while it is not valid. The write-back event of the
 rate recovery buffer clears its fields while no word is read, because its
 corrected and uncorrectable bits come from the channel RAM, whose words
-are unknown after power-up. Without that, the comparison of the two copies
-was unknown in the netlist, and the fault bit of IRQ_STATUS read unknown
-seven cycles after the reset was released.
+are unknown after power-up. Otherwise the comparison of the two copies is
+unknown in the netlist, and the fault bit of IRQ_STATUS reads unknown
+seven cycles after the reset is released.
 
 Each unit's netlist is proved equal to its RTL by the equivalence checker,
 in the configuration that the layout flow gives the unit:
@@ -886,13 +822,9 @@ modules. ``make equiv-routed-hints`` repeated the layout synthesis byte
 for byte, and its proof was stopped after 120 s without a verdict. The
 routed ``mnc_ratrec`` of commit 70c56f6 was checked with a budget of
 1,500 s, which ran out with 5 compare points undecided, all of them bits
-of ``ch_rd_data_o``. On the netlist of its run on 7d9799d the budget of
-1,200 s had left 28,382 compare points undecided, with and without hints.
-For ``mnc_dec`` the checker found no relation between the registers of the
-RTL and of the routed netlist (exit 2 after 899 s). On the netlist of the
-decoder's run with the margins of commit 710fcd3 it ended the same way
-(exit 2, 986 s), with 2,488 registers of the RTL left unknown.
-With the stages of its repeated layout synthesis as hints
+of ``ch_rd_data_o``. For ``mnc_dec`` the checker found no relation
+between the registers of the RTL and of the routed netlist (exit 2 after
+899 s). With the stages of its repeated layout synthesis as hints
 (``make equiv-routed-hints``, byte for byte the same netlist) it ended the
 same way after 1,190 s.
 
@@ -959,9 +891,9 @@ partition of ``mnc_fault`` (see below) comes first and takes most of the
 run.
 
 pdr keeps a counterexample as a witness file (``trace.yw`` in the
-partition's engine folder) and does not replay it into a VCD, because an
-earlier merged run on ``mnc_fault`` was still replaying a counterexample
-when it was stopped.
+partition's engine folder) and does not replay it into a VCD, because the
+replay of a counterexample of the joined partition of ``mnc_fault`` had not
+ended when its run was stopped.
 
 The eqy setup is ``formal/tmr/tmr.eqy``. Its rules must be kept as they are:
 
@@ -981,13 +913,13 @@ The eqy setup is ``formal/tmr/tmr.eqy``. Its rules must be kept as they are:
   merged netlist both fail. ``formal-tmr`` fails unless every copy that was
   matched has a partition of its own, and reports the number of copies.
 * Partitions must not be merged. With ``merge *`` the copies become internal
-  state of one partition again, and the merged netlist passed in a trial.
+  state of one partition again, and the merged netlist passes.
 * Outputs are amended. An output that is a slice of the voted word (for
   example ``stats_o`` or ``job_o``) is a matched net, and in the RTL the copy
   partitions read the slice through that net, while in the netlist they read
-  the vote directly. Without ``amend`` the output became a free input on the
+  the vote directly. Without ``amend`` the output becomes a free input on the
   RTL side only, and the copy partitions of ``mnc_fault_stats`` and
-  ``mnc_fault_dispatch`` failed on the kept netlist with a counterexample that
+  ``mnc_fault_dispatch`` fail on the kept netlist with a counterexample that
   no design can produce. With ``amend`` those partitions take the output's
   RTL definition, and the output itself is still proved in its own partition.
 * The partitions are proved by ABC's ``pdr`` after ``dc2`` and ``fraig``.
@@ -997,13 +929,13 @@ The eqy setup is ``formal/tmr/tmr.eqy``. Its rules must be kept as they are:
   was not decided: a test module holding only that sum and product was not
   proved in 300 seconds, and was proved in 15 seconds with them.
 
-Before the ``d_i`` match, each copy partition held its own copy as a
-register whose next state read that copy again through the vote, so pdr
-had to find an invariant that pairs every bit of the RTL copy with the same
+Without the ``d_i`` match, each copy partition holds its own copy as a
+register whose next state reads that copy again through the vote, so pdr
+must find an invariant that pairs every bit of the RTL copy with the same
 bit of the netlist copy. On ``mnc_fault_dispatch`` (512 state bits) no
-output of the copy partition was decided in the first passes, and the sby
-time-out of 600 seconds also covers the model build, which took more than
-five minutes of it on the loaded machine. With the ``d_i`` match every
+output of such a copy partition was decided in the first passes, and the
+sby time-out of 600 seconds also covers the model build, which took more
+than five minutes of it on the loaded machine. With the ``d_i`` match every
 partition is combinational, and 486 of the 512 next-state bits were proved
 within 600 seconds by pdr alone. The remaining bits were decided only with
 ``dc2`` and ``fraig``.
@@ -1042,28 +974,31 @@ The kept times include the Yosys synthesis of the unit, except for
 ``mnc_fault``. The merged times exclude it. The synthesis took less than 7
 seconds for every unit but ``mnc_fault``, whose kept netlist took 218
 seconds and merged netlist 170 seconds. Each check was run on its own, and
-``make formal-tmr`` has not been run as a whole. The table was taken
-before job control registered its ports in ``mnc_fault_ports``. On the
-RTL with the port register, ``mnc_fault_ports`` and
-``mnc_fault_dispatch`` were run again, and both checks of each gave the
-results of the table. ``mnc_fault`` with the port register was run again
-as well: the kept netlist proved equal (PASS, 64 minutes on a loaded
-machine, on the RTL before job control held encode input during a decode
-load, a change of a few gates) and the merged netlist failed on
-``u_ports.u_state.u_copy0``. The
-``mnc_fault`` rows of the table are from the RTL before the port
-register. On job control's RTL before its retry-limit compare and
-descriptor checks of this release, ``mnc_fault`` passed its
-kept check in 1,561 seconds (two eqy jobs) and its merged check failed on
-``u_log.u_state.u_copy0`` after 38 minutes, each run alone. After the
-timing changes for the whole build (commit 3beb68a), both checks of
-``mnc_fault_wdog``, ``mnc_fault_stats``, ``mnc_fault_dispatch`` and
-``mnc_fault_enc`` gave the results of the table, except that
-``mnc_fault_stats`` has 6 copies, three of them in its new lag register,
-and its merged netlist failed first on ``u_lag.u_copy0``. The merged
-check of ``mnc_fault`` failed on ``u_log.u_state.u_copy0`` as it must,
-about 10 minutes after it started, and its kept check has not been run on
-that RTL.
+``make formal-tmr`` has not been run as a whole. The table was taken on
+job control's RTL before it registered its ports in ``mnc_fault_ports``.
+The checks were run again on later RTL of job control, each alone:
+
+=============================== ======================= ========================================= ==========================================
+job control RTL                 unit                    kept                                      merged
+=============================== ======================= ========================================= ==========================================
+with the port register          ``mnc_fault_ports``,    as in the table                           as in the table
+                                ``mnc_fault_dispatch``
+with the port register, before  ``mnc_fault``           PASS, 64 minutes on a loaded machine      FAIL on ``u_ports.u_state.u_copy0``
+encode input was held during a
+decode load (a few gates)
+before the retry-limit compare  ``mnc_fault``           PASS, 1,561 s (two eqy jobs)              FAIL on ``u_log.u_state.u_copy0``, after
+and the descriptor checks                                                                         38 minutes
+commit 3beb68a                  ``mnc_fault_wdog``,     as in the table                           as in the table
+                                ``mnc_fault_dispatch``,
+                                ``mnc_fault_enc``
+commit 3beb68a                  ``mnc_fault_stats``     PASS, 6 copies (three in its lag          FAIL on ``u_lag.u_copy0``
+                                                        register)
+commit 3beb68a                  ``mnc_fault``           not run                                   FAIL on ``u_log.u_state.u_copy0``, after
+                                                                                                  about 10 minutes
+=============================== ======================= ========================================= ==========================================
+
+Neither check has been run on the present RTL of job control, which adds
+the retry-limit compare and the descriptor checks to that of 3beb68a.
 
 On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
 ``u_log`` and ``u_stats`` with the partition of the outputs, because they
@@ -1071,18 +1006,15 @@ share logic, so that partition holds most of job control (3,245 outputs).
 Each of the 15 copies still has a partition of its own, and the kept run
 has 18 partitions. The sby run of the joined partition spends much of its
 time on building the model (Yosys, ``xprop`` and the AIGER file). In the
-kept run above it took nearly 18 minutes, 14.7 of them in the model build,
-well inside the sby time-out of 1800 seconds. The next state of ``u_wdog``,
-the last partition to start, took 7 minutes. On the AIG of an earlier run,
-``dc2`` and ``fraig`` reduced the joined partition from 517,348 to 54,087
-AND nodes.
+kept run of the first table it took nearly 18 minutes, 14.7 of them in the
+model build, well inside the sby time-out of 1800 seconds. The next state
+of ``u_wdog``, the last partition to start, took 7 minutes. On the AIG of
+one run, ``dc2`` and ``fraig`` reduced the joined partition from 517,348 to
+54,087 AND nodes.
 
 In the merged netlist of ``mnc_fault`` the copies of ``u_state`` and
 ``u_dispatch`` are gone by name, so only the copies of ``u_log``,
 ``u_stats`` and ``u_wdog`` are matched, and the run has 10 partitions. Of
 its 141 seconds, 134 went into reading both designs and building the
 partitions, and the first copy partition (``u_log.u_state.u_copy0``) then
-failed within seconds. An earlier merged run on ``mnc_fault``, which ran
-the partitions in eqy's own order and replayed counterexamples into a VCD,
-found a difference in the joined partition and was still replaying it when
-it was stopped.
+failed within seconds.
