@@ -787,15 +787,9 @@ codec_upset_fifo_ratmatch   the same on the packer FIFO of both copies of the ra
                             ``+fifo=ratmatch``)
 =========================== ================================================================ ======
 
-The FIFO tests were written against the RTL in which the shared FIFO
-first checked its count against its pointers and no unit took its
-``error_o``. There the flips in the CRC unit's output FIFO during a job
-left a lasting fault (FAULT after three retries, and the clean job after
-it wrong until a reset), and those in the encoder's output FIFO ended
-encode jobs OK with 100 to 354 of 375 output bytes wrong. On the RTL of
-this release, in which every user takes the error as the loss of its
-entries (``make test`` on the integration branch, seed 1, half size),
-every FIFO test passes. Every flip raised ``error_o``, and every flip in an
+Every user of the shared FIFO takes its ``error_o`` as the loss of its
+entries, and on that RTL every FIFO test passes (``make test`` on the
+integration branch, seed 1, half size). Every flip raised ``error_o``, and every flip in an
 idle block was followed by a correct job, ``upset_enc_fifo_idle``
 included, the place of the codec campaign's miss on e72fb36. The four
 flips in a job of each FIFO ended correct and counted: in the CRC unit's
@@ -810,14 +804,13 @@ CPU) on a loaded machine.
 BG1 Zc 384 alone and 349.72 with encode jobs. The spans contain the load,
 decode and unload of the decode job. The decode stage (``dec_cmd`` to
 ``dec_done``) took 1,462 cycles at 4 iterations and 12,662 at 36, alone
-and with encode jobs, in traced runs of the revisions before and after
-the boundary registers of job control, which is exactly 350 cycles per
+and with encode jobs, in traced runs, which is exactly 350 cycles per
 iteration. The figures move with the length of the load instead, which
-depends on the order in which the memory returns the DMA bursts. While the
-encode jobs' TB input could read during the decode's load, a shift of one
-cycle in the encode commands lengthened that load by 40 cycles at 36
-iterations, and the test failed with 351.00 against 349.31 alone. A lower
-figure with encode jobs is accepted.
+depends on the order in which the memory returns the DMA bursts. Job
+control holds the encode jobs' TB input during a decode's load, because
+a shift of one cycle in the encode commands could otherwise lengthen that
+load by 40 cycles at 36 iterations. A lower figure with encode jobs is
+accepted.
 
 ``codec_tbin_retry`` and ``codec_enc_retry`` reach ``tbin_done`` and
 ``enc_done`` with ``StageRetry`` at the top, and ``codec_rm_refill`` reaches
@@ -863,8 +856,8 @@ A single upset under the default RETRY_LIMIT of 2 is retried and then ends
 correct, so the flagged and retried end needs a job that ends other than OK
 after its retry. ``upset_judge_retried`` and
 ``upset_class_crc_input_limit0`` run under RETRY_LIMIT 0 for that reason.
-They are the first runs in which that end and its follow-up jobs were
-seen, and ``upset_judge_retried`` also shows the lasting-fault end with a
+They show that end and its follow-up jobs, and ``upset_judge_retried`` also
+shows the lasting-fault end with a
 follow-up job that the memory model makes fail. In ``upset_judge_retried``
 each of the three jobs ended FAULT with RETRIES 1, UNCORRECTABLE 1 and a
 FAULT/RETRIES log entry, and the judge gave flagged and retried after
@@ -1016,42 +1009,25 @@ KEY                  class              flops under ``u_dut``                   
                                         ``out_parity_q``
 ==================== ================== ============================================ ===== ======== ========= ======
 
-The first 21 class tests were run against the RTL of the previous release, and the DMA,
-boundary-slice and schedule classes once more after their triggers were
-last changed. Nineteen pass. In the counted, masked and config classes every
-upset ended as its rule requires. Of the detected classes, the schedule
-streams flagged 4 of 8 upsets, the CRC emit path 6, the rate-recovery
-stream engines 3, the CRC block check and the DMA W output queue 2, the
-DMA read delivery and the rate-recovery boundary slices 1. In the
-recovered classes, the decoder offset tables flagged 5 of 8 upsets through
-their parity, the DMA write state 3 and the DMA read state 1, and the
-decoder scoreboard, record valid bits, iteration state and sequencer
-ended correct in all 8 runs without a flag. Two upsets in the DMA write
-state (``u_wr.split_q[0]`` bit 2 and ``u_wr.req_index_q[0]`` bit 1)
-faulted their job, and the same job without an upset was wrong after
-them until the block was reset, because that state is not protected in
-this RTL.
-
-The two live classes were run again after the probe was added (``make
-test ONLY=upset_class_ratrec_engines`` and ``ONLY=upset_class_ratrec_slices``).
-The stream engines flagged all 8 live upsets after 11 dead draws, and the
+In the runs of the two live classes of rate recovery (``make test
+ONLY=upset_class_ratrec_engines`` and ``ONLY=upset_class_ratrec_slices``),
+the stream engines flagged all 8 live upsets after 11 dead draws, and the
 boundary slices all 8 after 50 dead draws, each live upset with a load or
 write-back retry and the model's output. No pair diverged from its probe.
 The two runs took 459 s and 457 s on a loaded machine.
 
-``upset_class_dma_deliver`` failed on the merged RTL of this release under
-the detected rule, because none of its eight draws met a word that was
-read again, and it now runs under the live rule (``make test
-ONLY=upset_class_dma_deliver`` with seed 1, and the same line with seeds 2
-and 3 run by hand). All three passed, with 45, 116 and 100 dead draws, of
+``upset_class_dma_deliver`` runs under the live rule, because under the
+detected rule none of its eight draws met a word that was read again. It
+was run with ``make test ONLY=upset_class_dma_deliver`` with seed 1, and
+the same line with seeds 2 and 3 was run by hand. All three passed, with 45, 116 and 100 dead draws, of
 which 39, 96 and 78 were outvoted copies. Every one of the 24 live upsets
 lay in an entry of client 0's output queue, showed an X at the read data
 in its probe, and ended with the model's output and one corrected event
 in the record. No pair diverged from its probe. The runs took 567 s,
 846 s and 567 s (265 s, 265 s and 414 s of CPU) on a loaded machine.
 
-``upset_class_dma_wout`` was judged by the detected rule until this
-release, and a half-size run could draw only entries that held no beat.
+``upset_class_dma_wout`` runs under the live rule, because under the
+detected rule a half-size run could draw only entries that held no beat.
 Under the live rule (``make test ONLY=upset_class_dma_wout``, seed 1) it
 passed with 8 live upsets after 21 dead draws, 2 of them outvoted pointer
 copies. Every live upset showed an X at the presented W beat in its probe,
@@ -1059,20 +1035,16 @@ and its flip ended with the model's output, CORRECTED 1 and three AW
 bursts against two in the upset-free run. The run took 326 s (206 s of
 CPU) on a loaded machine.
 
-``upset_class_ratrec_wb`` runs 16 draws, all of them in CI (``whole``).
-With the testbench of this release its first eight draws of seed 1 met
-only places that ended correct without a count (three entries of the
-pieces FIFO, three copies of the voted control and two bits of the
-current word ``cur_q``), so the detected rule failed, as it did at half
-size. Of
-the 16 draws one was counted and the other 15 ended correct.
+``upset_class_ratrec_wb`` runs 16 draws, all of them in CI (``whole``),
+because the first eight draws of seed 1 meet only places that end correct
+without a count (three entries of the pieces FIFO, three copies of the
+voted control and two bits of the current word ``cur_q``), and the
+detected rule then fails, at full and at half size. Of the 16 draws one
+was counted and the other 15 ended correct.
 
-``upset_class_ratrec_wb`` and ``upset_class_sched_held`` failed on an
-earlier RTL (a write-back funnel byte with no check, and a corrected
-schedule event charged to job 0) and pass since the funnel parity and the
-charging by job were added. ``upset_class_crc_input`` flagged 2 of 8 upsets
-(the rest hit the unused upper half of the register at Zc 24) and
-``upset_class_err_events`` 3 of 8 on the branch that added them.
+On the branch that added them, ``upset_class_crc_input`` flagged 2 of 8
+upsets (the rest hit the unused upper half of the register at Zc 24) and
+``upset_class_err_events`` 3 of 8.
 
 ``upset_class_crc_input_limit0`` runs the ``crc_input`` class under
 RETRY_LIMIT 0. The campaigns and the class runs take ``+retry_limit=N``,
@@ -1095,7 +1067,7 @@ without an upset and must match the model exactly. WDOG_LIMIT is 8,192
 cycles.
 
 The upset is placed with weight by bit count over every RAM bit and every
-flop bit of ``mnc_top``. With the flop list of this release these are
+flop bit of ``mnc_top``. With the present flop list these are
 1,414,920 bits in the 36 RAM models and 143,938 flop bits in 1,856 flop
 variables and array elements, so about one upset in eleven lands in a
 flop. A flop-only campaign (``make seu-flops``) therefore runs beside the
@@ -1238,7 +1210,7 @@ Measured figures
 ========================================================= =================== ==============
 figure                                                    measured            target
 ========================================================= =================== ==============
-BG1 Zc 384, two jobs of 4 unconverged blocks, first      3,141.2 cycles a    160 Mb/s
+BG1 Zc 384, two jobs of 4 unconverged blocks, first       3,141.2 cycles a    160 Mb/s
 push to last record, ``throughput``                       block, 171.6 Mb/s
 the same, second record after the first, ``throughput``   2,865.0 cycles a    160 Mb/s
                                                           block, 188.2 Mb/s
@@ -1290,17 +1262,17 @@ when every block of the measured jobs ran its 8 iterations.
 recovery figures above were measured in the simulator on the RTL of
 commit 66d1098.
 
-The upset campaigns ran on the RTL of commit e72fb36. Their breakdown, the
-codec campaigns and the earlier results are given in the fault-tolerance
-chapter under Upset campaign. The 100-upset ``seu`` test of the list gave
+The upset campaigns ran on the RTL of commit e72fb36. Their breakdown and
+the codec campaigns are given in the fault-tolerance chapter under Upset
+campaign. The 100-upset ``seu`` test of the list gave
 100 of 100 correct, 22 of them counted, and its upsets were the first 100
 of seed 1 of ``make seu``.
 
-An earlier campaign without the reset after a miss met a lasting fault in
-rate recovery: one flip of the write pointer of the write-back FIFO
-(``u_ratrec.u_wb.u_pieces.wr_ptr_q``) made every later HARQ store job of
-the run write a wrong region with status OK. That case is listed under
-known issues.
+One flip of the write pointer of rate recovery's write-back FIFO
+(``u_ratrec.u_wb.u_pieces.wr_ptr_q``) leaves a lasting fault, in which
+every later HARQ store job writes a wrong region with status OK until the
+block is reset. It was met by a campaign that did not reset the block
+after a miss, and is listed under known issues.
 
 ``iteration_cycles`` takes cycles per iteration as the difference of two
 jobs with 4 and 12 iterations, early termination off, divided by 8. The
@@ -1534,7 +1506,7 @@ write path held by the memory     upset_hold
 The cover properties of the RTL count the decoder's read classes and the
 handshakes between units that a consumer can hold off (decoder, schedule,
 rate recovery, DMA, CRC, job control and encode chapters). The table gives
-each one's count in the CI coverage step on this release and the tests of
+each one's count in the CI coverage step on the present RTL and the tests of
 that step that hit it, as ``make coverage-points`` prints them. Every
 point with a count of zero has its reason in ``dv/coverage_waivers.txt``.
 
@@ -1668,8 +1640,8 @@ adds the encode units, and every campaign on named places that is left out
 draws from places of a class whose class test runs in CI. The flop-upset
 tests keep a test for every unit and every protected class, with fewer
 draws. This choice was made from the file lists, the class table and the
-test descriptions, not from coverage data, because no coverage run of
-this release has ranked the tests (``make coverage-rank``).
+test descriptions, not from coverage data, because no coverage run on
+the present RTL has ranked the tests (``make coverage-rank``).
 
 Held to two cores that other runs shared (``taskset -c 0,1 make test
 CI_SHARE=1 UPSETS_DIVIDE=2 JOBS=2`` from an empty build folder), the 226
@@ -1684,9 +1656,7 @@ Known issues
 
 ``cover_sched_bg2_ranges`` is marked ``known`` in ``dv/tests.list``,
 because the schedule load accepts a BG2 layer row and a BG2 edge column
-that only the BG1 ranges allow (known issues list). Tests that failed on
-earlier RTL and pass now are described with their classes and campaigns
-above.
+that only the BG1 ranges allow (known issues list).
 
 The following are known limits of the testbench:
 
