@@ -122,11 +122,11 @@ Results
 
 The decoder as built has one fractional bit, 9-bit ``P`` and ``Q``, 6-bit
 message magnitudes, an offset of 2 and the tuned α table of the search
-below. Its figures come from the acceptance run, which was written into
-this chapter before it ran and was run once, with seed 8801, which no
-training run used (see the acceptance run below). It decoded 1,140
-batches of 100 blocks in 2,485 s with three processes on a shared machine.
-The floating-point curves were measured again in the same run, on the same
+below. Its figures come from the acceptance run, whose command was fixed
+before it ran and which was run once, with seed 8801, which no training
+run used (see the acceptance run below). It decoded 1,140 batches of 100
+blocks in 2,485 s with three processes on a shared machine. The
+floating-point curves were measured in the same run, on the same
 blocks at every point where both decoders ran. Both decoders stop after at
 most 8 iterations.
 
@@ -159,15 +159,15 @@ BG2    fixed      -2.60    15000   101      6.55       14566      333
 
 Near its crossing the BG1 fixed-point decoder still runs to the maximum
 iteration count in nearly every block, and over a third of its correct
-blocks end without converging, as before the fractional bit. The
-floating-point crossings lie within 0.02 dB of those of the run before.
+blocks end without converging, as without the fractional bit. The
+floating-point crossings lie within 0.02 dB of those of the run below.
 
-Before the fractional bit
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Without the fractional bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below are from one run of the study with the options of
 ``make perf PERF_WORKERS=2`` (seed 1, grids -0.88 to -0.48 dB for BG1 and
--3.05 to -2.4 dB for BG2) on the decoder before the fractional bit: 8-bit
+-3.05 to -2.4 dB for BG2) on the decoder without the fractional bit: 8-bit
 ``P``, 5-bit message magnitudes, an offset of 1 and α code 14 in every
 class and bin, with thresholds 8, 32 and 96. It decoded 2,480 batches of
 50 blocks in 3,003 s with two processes on a shared machine. The training
@@ -338,7 +338,7 @@ in thirty-seconds and wider messages or ``P`` alone leave the gap where it
 was, within the spread of the runs, or make it larger. The α classes
 would also need degree classes in the schedule image that BG1 does not
 share, because the α table has four classes for both base graphs. No
-register value gained, so none was changed. With one fractional bit the
+register value gained, so the register values stay. With one fractional bit the
 gap on the test blocks fell from 0.369 to 0.326 dB with ``P`` kept at 8
 bits, to 0.315 to 0.319 dB with ``P`` at 9 bits, and to 0.307 dB with α
 in steps of 1/32 as well. Two fractional bits gave 0.300 dB (0.3005 dB
@@ -522,7 +522,7 @@ within the spread, so thresholds 8, 32 and 96 and offsets 5 and 2 stay.
 
 α in steps of 1/32 (``shift=5``) was not searched by class or bin. With
 one code in every bin it gained nothing with two fractional bits (the
-tables above), and it changes the register format. Bins 0 and 1 now hold
+tables above), and it changes the register format. Bins 0 and 1 hold
 the largest 4-bit code, so a finer or larger α there is the one change
 that this search leaves open.
 
@@ -647,10 +647,10 @@ degree 5 and 6) holds 26 of its 46 rows.
 Acceptance run
 ~~~~~~~~~~~~~~
 
-The acceptance run was written here before it ran, and was run once on
-the decoder as built with this arithmetic, on seeds used by no training
-run. No run on further seeds replaces it. It measures the floating-point
-curve again on the same blocks. The plan was this command:
+The acceptance run was fixed before it ran, and was run once on the
+decoder as built with this arithmetic, on seeds used by no training run.
+No run on further seeds replaces it. It measures the floating-point curve
+on the same blocks. Its command is this:
 
 .. code-block:: sh
 
@@ -677,12 +677,11 @@ and of the training runs for the fixed-point ones (about 41,000 and
 4,600 s of CPU time, 26 minutes with three processes on an unloaded
 machine and two to three times that on a shared one.
 
-The run was made as planned, with two differences that change no result.
-The study ran on its own (``make perf -o perf-rtl
-PERF_OUT=build/perf_accept`` with the options above), on a tree with the
-reference's arithmetic already set to the proposed one, because the RTL
-was being changed at the same time. ``make perf-rtl`` was run afterwards
-on the merged RTL (see the decoder as built above). The study also had
+The run differs from the command in two ways that change no result. The
+study ran on its own (``make perf -o perf-rtl PERF_OUT=build/perf_accept``
+with the options above), on a tree with the reference's arithmetic set to
+the proposed one, and ``make perf-rtl`` was run separately on the merged
+RTL (see the decoder as built above). The study also had
 to take the reset α table from both register words of the reference,
 which the planned command overrides with ``--alpha`` in any case. The
 results are at the head of the results section.
@@ -691,10 +690,10 @@ Sources of the loss
 -------------------
 
 The tables of this section and of the convergence sections below were
-measured on an earlier revision of the study, with its general decoder,
-which decodes strictly in sequence and takes no residue read. ``--ladder``
-and ``--probe`` still run that decoder, but the block seeds of a run have
-changed since, so a run now decodes other blocks.
+measured with the study's general decoder, which decodes strictly in
+sequence and takes no residue read, and with other block seeds than the
+present study uses. ``--ladder`` and ``--probe`` run that decoder, but a
+run decodes other blocks than those of the tables.
 
 The table gives the Es/N0 at BLER 10^-2 of every setting on BG2, all
 settings decoding the same 600 blocks at each of eleven points from -3.0 to
@@ -730,9 +729,8 @@ The quantization itself costs little. The channel scale and 6-bit
 saturation, the message limit of 31 and the P limit of 127 leave the
 crossing within the spread of the run, although the limits act often: at
 -2.5 dB the message limit changed messages in 1.9 million lanes of the 600
-blocks, and 31 658 values of ``Q`` and 33 200 of ``P`` were saturated. An earlier probe found the same
-results with a message limit of 63 and suspected that the option did not
-reach the decoder. It does: on 300 blocks at -2.6 and -2.3 dB the limit of
+blocks, and 31 658 values of ``Q`` and 33 200 of ``P`` were saturated. A message limit of 63 gives the same
+results, although the option reaches the decoder: on 300 blocks at -2.6 and -2.3 dB the limit of
 63 changed the final values of 294 and 300 blocks and the hard decisions
 (parity columns included) of 2 and 3, but the decoded information bits and
 iteration counts of none.
