@@ -695,9 +695,11 @@ in any of them.
 
 The top-level run ``upset_hd_fifo`` draws 10 upsets in the FIFO's count
 and pointers at random cycles of random jobs. All 10 ended correct without
-a retry, because every one of them met the FIFO empty. The generated flop
-list it draws from was made before the pointers had a wrap bit, so it
-draws the three index bits of each pointer but not the wrap bit.
+a retry, because every one of them met the FIFO empty. That run drew from
+a generated flop list without the wrap bit of the pointers, so it drew the
+three index bits of each pointer only. The present flop list
+(``dv/tb/mnc_tb_upset_flops.svh``) holds the 4-bit pointers, wrap bit
+included.
 
 ============================== ============================== ================ ============================
 state                          protection                     effect           case in ``dec@upsets``
