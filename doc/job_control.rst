@@ -312,10 +312,8 @@ SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 57,714 cells, 10,863 of them
 registers, and meets the clock with a worst slack of +2.79 ns, from a job's
 next input address into the input addresses summed for its next
 allocation. The worst paths into the statistics, the fault log and the
-dispatch state have +3.40 ns, +3.42 ns and +3.42 ns. Before the changes for the whole build (see the
-implementation chapter) the same run gave +0.68 ns with 52,445 cells and
-9,522 registers, and an earlier one -0.82 ns with 144 failing endpoints.
-Job control of the codec build has not been synthesized alone.
+dispatch state have +3.40 ns, +3.42 ns and +3.42 ns. The structure that
+keeps these paths short is given in the implementation chapter. Job control of the codec build has not been synthesized alone.
 
 Dual-block mode
 ---------------

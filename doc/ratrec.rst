@@ -247,25 +247,18 @@ engine stream index to the chunk arbiter queue     +1.61 ns
 chunk-write error event to the owed error counts   +6.40 ns
 ================================================== =============
 
-Before the changes below, the same command gave 341,078 cells and
--1.04 ns, with 148 failing paths between registers besides the ports: an
-engine's used count into its shadow copy (-0.42 ns), the load mode into
-the chunk arbiter queue (-0.13 ns) and the RAM read into the write-back
-piece parity (-0.04 ns), while the owed error counts met the clock by
-0.05 ns. The RAM read paths to the ports do not pass the changed logic.
-Two runs of the same RTL gave the same slacks, but between runs whose RTL
-differed elsewhere in the unit, paths that no change touched moved by up
+Two runs of the same RTL give the same slacks, but between runs whose RTL
+differed elsewhere in the unit, paths whose logic was the same moved by up
 to 1.5 ns, so a margin of a few tenths of a nanosecond does not hold for
-every later change.
+every change of the unit.
 
 The decoder's request is registered at the unit boundary (``u_ch_req``).
 The split source and the engines' value count follow the load state one
 cycle late in ``u_mode``, so the state decode reaches neither the split
 register nor the chunk arbiter. The slot clear holds its filler bounds
-relative to the column being cleared (``u_clear``). The adders and
-comparisons of the netlists read during the timing work were rippled, so
-the long paths keep few adders in series and use trees where many terms
-meet:
+relative to the column being cleared (``u_clear``). Synthesis builds the
+adders and comparisons of these paths as ripple adders, so the long paths
+keep few adders in series and use trees where many terms meet:
 
 * Each stream engine counts the values on hand from the start of its head
   run (``used_q + cnt_q``) and compares them with run ends that come from

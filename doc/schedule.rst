@@ -531,9 +531,9 @@ SECDED decoder into the parity bit of the corrected word
 (``read_parity_q2``). The unit has 35,474 cells and 6,078 flops in that
 run. The loader's
 input register keeps the DMA's output queues and SECDED decoder off the
-paths into the loader control, which a whole-build synthesis
-(``make synth``) had missed by 2.53 ns before the register was added. The
-whole build has not been synthesized with it.
+paths into the loader control, which otherwise miss the clock in the whole
+build. The unit's figures in the whole build are given in the
+implementation chapter.
 
 Cover points
 ------------
