@@ -1255,12 +1255,15 @@ flagged and retried,                                      100.00 %
 each figure beside its target with the verdict ``met`` or ``MISSED``, and
 fail when a target is missed or no figure was taken, for example when a
 job posted no record. ``dec@1`` and ``dec@2`` judge the cycles per
-iteration of their own Zc 384 decodes in the same way. A rate counts only
-when every block of the measured jobs ran its 8 iterations.
+iteration of their own Zc 384 decodes in the same way. The throughput and
+iteration tests stage random LLRs, and a figure counts only when every
+block of the measured jobs ended unconverged after the iterations of its
+limit, with status FAIL and no retry, so that every layer of every
+iteration ran.
 ``dma_rate@1`` and ``ratrec_rate@1`` miss their targets and are marked
 ``known`` in ``dv/tests.list``. The throughput, iteration, DMA and rate
 recovery figures above were measured in the simulator on the RTL of
-commit 66d1098.
+commit b92e41d.
 
 The upset campaigns ran on the RTL of commit e72fb36. Their breakdown and
 the codec campaigns are given in the fault-tolerance chapter under Upset

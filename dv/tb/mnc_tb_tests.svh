@@ -802,8 +802,8 @@ function automatic bit ran_iterations(input mnc_tb_job job, input int unsigned i
   return 1'b0;
 endfunction
 
-// a block counts for a rate figure only if it never converged, so all 46 layers of all 8
-// iterations ran, the last included
+// a block counts for a throughput or iteration figure only if it never converged, so every
+// layer of every iteration ran, the last included
 function automatic bit ran_unconverged(input mnc_tb_job job, input int unsigned iterations);
   if (!ran_iterations(job, iterations)) return 1'b0;
   if (job.record.unconverged == job.desc.num_cb && job.record.status == StatusFail &&
@@ -904,7 +904,7 @@ task automatic test_iteration_cycles();
       host.push_job(desc, 0, 1'b1, job);
       host.drain(2_000_000);
       span[run] = cycle - start;
-      if (job.seen == 0 || !ran_iterations(job, iterations[run])) measured = 1'b0;
+      if (job.seen == 0 || !ran_unconverged(job, iterations[run])) measured = 1'b0;
     end
     met &= judge_figure(
         $sformatf("iteration cycles: BG%0d Zc 384, polled to 32 cycles", bg + 1), measured,
