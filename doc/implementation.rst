@@ -55,53 +55,42 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       29,547    1,082,245     11      578,830     -1.454       118
-mnc_fault      56,381      959,283      0            0     -0.121        18
-mnc_dma        69,022    2,260,347     10      962,666      1.266         0
-mnc_ratrec    346,036   16,455,462    216   11,366,111      0.340         0
-mnc_sched      35,538    1,024,076      3      450,307      0.598         0
-mnc_dec     1,003,702   44,125,026    574   31,478,767     -0.731        84
-mnc_crc        28,363    1,100,349     13      684,071      0.207         0
-ports                                                       1.067         0
-total       1,568,867   67,009,422    827   45,520,752     -1.454       220
+mnc_regs       29,620    1,082,643     11      578,830     -1.486       118
+mnc_fault      56,184      958,458      0            0      0.113         0
+mnc_dma        68,927    2,256,468     10      962,666      1.045         0
+mnc_ratrec    343,136   16,431,265    216   11,366,111      0.352         0
+mnc_sched      35,483    1,024,065      3      450,307      0.900         0
+mnc_dec     1,004,652   44,178,277    575   31,531,388     -0.761       132
+mnc_crc        28,330    1,100,849     13      684,071      0.676         0
+ports                                                       0.945         0
+total       1,566,626   67,034,733    828   45,573,373     -1.486       250
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on commit 238dbc6, with the
-decoder arithmetic of one fractional bit. The RTL has changed since in job
-control, rate recovery, the CRC stage and the RAM wrapper, and the build
-was not run again. The build holds 167,042 registers. The timing does not
-close with ideal clocks before repair, and the failing endpoints add up to
-a total negative slack of -129.4 ns. The run took 6.0 CPU minutes and
-4.4 GB of memory on a loaded machine. The codec build is given in its own
-section below.
+The table records one run of ``make synth`` on commit b92e41d. The build
+holds 167,042 registers. The timing does not close with ideal clocks
+before repair, and the failing endpoints add up to a total negative slack
+of -169.3 ns. The layout estimate of synthesis meets the clock with
+0.07 ns to spare, on a path from the decoder's block control into the
+sign flip register of its lockstep sequencer. The run took 5.6 CPU
+minutes and 5.6 GB of memory. The codec build is given in its own section
+below.
 
 Worst paths
 -----------
 
-The worst paths of the three failing units in the run on 238dbc6 are
-these:
-
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_regs        -1.454 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
-mnc_dec         -0.731 block state                                    the P RAM's flop bank
-mnc_fault       -0.121 one voted copy of the job state                another field of the job state
-=========== ========== ============================================== =====================================================
-
-The worst paths of the other units come from the run on commit 0a8f474.
-The register-unit RTL of that run is the same as on 238dbc6.
-
-=========== ========== ============================================== =====================================================
-unit        slack (ns) from                                           to
-=========== ========== ============================================== =====================================================
-mnc_crc          0.208 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_ratrec       0.238 write-back control (``u_wb.u_ctl``)            write-back cursor (``u_wb.cur_q``)
-mnc_regs         0.314 ``apb_req_i``                                  read data register of the log RAM (``u_log``)
-mnc_fault        0.381 a job's ``Zc`` in the job state (``u_state``)  the same job's ``k0`` division remainder
-ports            0.768 ``apb_req_i``                                  ``apb_resp_o``
-mnc_sched        1.092 read of the schedule RAM macro                 ``read_parity_q2``
-mnc_dma          1.185 read realign residue (``u_rd.u_deliver``)      a client's output queue storage
+mnc_regs        -1.486 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
+                                                                      (``u_queue.u_push_count``)
+mnc_dec         -0.761 block state (``u_ctl.u_block.u_control``)      parity of the forward register (``u_dp.fwd_par_q``)
+mnc_fault        0.113 one voted copy of the job state (``u_state``)  another field of the job state
+mnc_ratrec       0.352 a stream engine's count (``pcount_q``)         the same engine's values (``vals_q``)
+mnc_crc          0.676 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_sched        0.900 read of the schedule RAM macro                 ``read_parity_q2``
+ports            0.945 ``apb_req_i``                                  ``apb_resp_o``
+mnc_dma          1.045 one voted copy of the read delivery's client   another copy of it
+                       state (``u_rd.u_deliver.u_clients``)
 =========== ========== ============================================== =====================================================
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_dec
@@ -228,64 +217,63 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on commit 0a8f474, except for the rows of job control and
-the encode sequencer, which come from a run on commit 3beb68a. Its columns
-are those of the decode-only table. The encode sequencer's figures are also
-counted in job control.
+records one run on commit b92e41d. Its columns are those of the
+decode-only table. The encode sequencer's figures are also counted in job
+control.
 
 ================= ========= ============ ====== ============ ========== =========
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             29,782    1,083,902     11      578,830      0.764         0
-mnc_fault            64,184    1,069,876      0            0      0.025         0
-mnc_dma              70,513    2,273,301     10      962,666      1.214         0
-mnc_ratrec          345,494   16,453,302    216   11,366,111      0.366         0
-mnc_sched            60,594    1,416,505      3      450,307      0.826         0
-mnc_dec             895,552   39,714,017    514   28,321,514     -2.680       254
-mnc_crc              28,298    1,100,509     13      684,071      1.321         0
-mnc_crc_attach       37,904      773,766      5      263,104      0.644         0
-mnc_enc              69,975    2,403,013     26    1,368,143      2.405         0
-mnc_ratmatch         84,240    2,107,580     10      962,666      0.741         0
-mnc_fault_enc         3,085       43,131      0            0      1.917         0
-ports                                                             0.981         0
-total             1,681,578   68,301,055    808   44,957,413     -2.680     1,340
+mnc_regs             29,791    1,083,864     11      578,830     -1.561       118
+mnc_fault            62,938    1,067,723      0            0     -1.188        51
+mnc_dma              70,533    2,272,939     10      962,666      0.357         0
+mnc_ratrec          344,114   16,448,041    216   11,366,111     -0.251        16
+mnc_sched            60,184    1,416,588      3      450,307      0.077         0
+mnc_dec           1,008,184   44,207,058    575   31,531,388     -0.452        30
+mnc_crc              27,856    1,099,365     13      684,071      0.260         0
+mnc_crc_attach       38,022      774,819      5      263,104      0.679         0
+mnc_enc              71,234    2,430,130     26    1,368,143      1.433         0
+mnc_ratmatch         83,384    2,101,634     10      962,666      0.696         0
+mnc_fault_enc         3,010       42,893      0            0      1.471         0
+ports                                                             1.100         0
+total             1,796,564   72,905,160    869   48,167,287     -1.561       215
 ================= ========= ============ ====== ============ ========== =========
 
-The run on 0a8f474 holds 186,175 registers, and its failing endpoints add
-up to a total negative slack of -1,003 ns. The layout estimate of
-synthesis meets the clock with 0.03 ns to spare, on a path from the
-decoder's block control into its lockstep sequencer. The run took 11.3 CPU
-minutes and 5.6 GB of memory. The encode path adds 31 macros of 64 words
-(26 for the encoder's codeword buffers and 5 for the CRC attach stage's
-beat buffer) and the rate matcher's 10 macros of 256 words to the macros of
-the decode-only build.
-
-The run on 3beb68a gave -1.535 ns for the build, in the decoder, with 183
-failing endpoints (181 of the decoder and 2 of the CRC attach stage at
--0.099 ns), a total negative slack of -50.2 ns and 6.4 CPU minutes in
-4.7 GB, and job control met the clock by 0.025 ns.
+The build holds 194,651 registers, and its failing endpoints add up to a
+total negative slack of -204.0 ns. The layout estimate of synthesis meets
+the clock with 0.02 ns to spare, on a path from the decoder's block
+control into the sign flip register of its lockstep sequencer. The run
+took 6.7 CPU minutes and 6.2 GB of memory. The encode path adds 31 macros
+of 64 words (26 for the encoder's codeword buffers and 5 for the CRC
+attach stage's beat buffer) and the rate matcher's 10 macros of 256 words
+to the macros of the decode-only build.
 
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
-mnc_dec             -2.680 edge output of the schedule unit               registered scoreboard entry (``u_ctl.u_look``)
-                           (``u_sched.u_stream``)
-mnc_fault            0.025 a job's E0 in the job state (``u_state``)      the input address summed for its next allocation
-mnc_ratrec           0.366 write-back control (``u_wb.u_ctl``)            write-back accumulator (``u_wb.acc_q``)
-mnc_crc_attach       0.644 read of the beat buffer macro                  word parity (``mem_parity_q``)
-mnc_ratmatch         0.741 stream reader's read selection                 the stream reader's position
+mnc_regs            -1.561 ``apb_req_i``                                  write enable of the queue RAM macro
+mnc_fault           -1.188 one voted copy of the job state (``u_state``)  the event log's state (``u_log.u_state``)
+mnc_dec             -0.452 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
+mnc_ratrec          -0.251 a stream engine's count (``used_q``)           the same engine's run queue (``u_run.queue_q``)
+mnc_sched            0.077 read of the schedule RAM macro                 ``read_parity_q2``
+mnc_crc              0.260 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_dma              0.357 the read delivery's memory word                its slot state
+mnc_crc_attach       0.679 read of the beat buffer macro                  word parity (``mem_parity_q``)
+mnc_ratmatch         0.696 the encoder's output FIFO read pointer         a fill's accumulator (``u_fill.acc_q``)
+ports                1.100 ``apb_req_i``                                  ``apb_resp_o``
+mnc_enc              1.433 the schedule unit's read control               the encoder's shift (``u_core.kb_shift_q``)
+mnc_fault_enc        1.471 one voted copy of job control's job state      the encode sequencer's state
 =============== ========== ============================================== =====================================================
 
-Every encode unit, rate recovery and the DMA meet the clock. The decoder
-row is a path of the RTL of 0a8f474 that the present decoder control no
-longer has (see the decoder control timing above), and the codec build has
-not been run on the present decoder.
+Every encode unit, the DMA, the schedule unit and the output stage meet
+the clock. The register unit, job control, rate recovery and the decoder
+fail.
 
 The slacks of a unit can differ between the two builds by more than a
-nanosecond even where its RTL is the same. In the runs on 0a8f474 the
-decoder gave -4.096 ns and -2.680 ns and job control -3.096 ns and
--2.503 ns. A unit figure from one build therefore does not show how the
+nanosecond even where its RTL is the same. In the runs on b92e41d job
+control gave +0.113 ns and -1.188 ns, and rate recovery +0.352 ns and
+-0.251 ns. A unit figure from one build therefore does not show how the
 other build will time.
 
 The encode units keep their paths short as follows.

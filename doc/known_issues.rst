@@ -76,24 +76,24 @@ Missed targets
   from those inputs to its registers, so the budget of this interface
   can't be moved, and a register is needed on one side of it.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``, results table, on 238dbc6). The register unit fails on
-  118 endpoints, from ``apb_req_i`` with its 6 ns input delay into the
-  queue's push count, the decoder on 84, from its block state into the
-  P RAM's flop bank, and job control on 18. Job control met the clock by
-  +0.38 ns in another whole build of the same job-control RTL, because
-  whole builds move a unit's slack by a nanosecond or more between runs.
-  The decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
+  (``make synth``, results table, on b92e41d), with ideal clocks before
+  repair. The register unit fails on 118 endpoints, from ``apb_req_i``
+  with its 6 ns input delay into the queue's push count (-1.49 ns), and
+  the decoder on 132, from its block state into the forward register's
+  parity and the P RAM's flop bank (-0.76 ns). Job control meets the
+  clock there by 0.11 ns but fails in the codec build (below). The
+  decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
   on its datapath, where the normalization into the first ``P`` write of
   a layer and the sign flip of each half into the iteration state are the
   longest paths (see the entry on the widened paths). Rate recovery, the
   DMA, the schedule unit and the output stage meet the clock in the build.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. On
-  commit 0a8f474 it gave -2.68 ns with 1,340 failing endpoints and a
-  total negative slack of -1,003 ns, in the decoder (-2.68 ns, the
-  schedule unit's edge output into the scoreboard entry) and job control
-  (-2.50 ns, its voted job state into the job statistics). Every encode
-  unit, rate recovery, the DMA and the register unit meet the clock. It
-  has not been run on the present RTL.
+  commit b92e41d it gave -1.56 ns with 215 failing endpoints and a total
+  negative slack of -204.0 ns, in the register unit (-1.56 ns, ``apb_req_i``
+  into the queue RAM's write enable), job control (-1.19 ns, its voted job
+  state into the event log's state), the decoder (-0.45 ns) and rate
+  recovery (-0.25 ns). Every encode unit, the DMA, the schedule unit and
+  the output stage meet the clock.
 * DMA read rate at 100 cycles of latency misses one beat a cycle, alone
   and together with writes (DMA chapter, seeds 1 to 10), and
   ``dma_rate@1`` fails on it. A burst that returns early waits in its slot

@@ -168,8 +168,8 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (not run on this release's RTL); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | -1.45 ns with ideal clocks before repair, 220 failing endpoints, total -129.4 ns, in the register unit (APB input into the queue push count, -1.45 ns), the decoder (block state into the P RAM flop bank, -0.73 ns) and job control (-0.12 ns); every other unit meets the clock; on 238dbc6 | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | -2.68 ns with ideal clocks before repair, 1,340 failing endpoints, total -1,003 ns, in the decoder and job control on the paths of the 384-lane build; every encode unit meets the clock; the layout estimate meets the clock by 0.03 ns; on 0a8f474, not run on the present RTL | `make synth-codec` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -1.49 ns with ideal clocks before repair, 250 failing endpoints, total -169.3 ns, in the register unit (APB input into the queue push count, -1.49 ns) and the decoder (block state into the forward register's parity, -0.76 ns); every other unit meets the clock; the layout estimate meets the clock by 0.07 ns; on b92e41d | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | missed: -1.56 ns with ideal clocks before repair, 215 failing endpoints, total -204.0 ns, in the register unit (APB input into the queue RAM's write enable, -1.56 ns), job control (-1.19 ns), the decoder (-0.45 ns) and rate recovery (-0.25 ns); every encode unit meets the clock; the layout estimate meets the clock by 0.02 ns; on b92e41d | `make synth-codec` |
 | layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.538 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; RTL of 7d9799d (rate recovery 70c56f6, the present RTL, which differs in that unit alone), scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
 | synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (752,123 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 70c56f6 | `make netlist-test`, `make netlist-reset-x` |
 | unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10) on 7d9799d, rate recovery again on 70c56f6, the RTL of this release; routed netlists of the layouts above: 7 of 10 proved, no answer (exit 2) for the DMA, rate recovery and the decoder | `make equiv-units`, `make equiv-routed` |
