@@ -336,7 +336,7 @@ The table counts the macros of the whole build.
 =================================== ====== =========== =============
 macro                               count  area (um2)  total (um2)
 =================================== ====== =========== =============
-RM_IHPSG13_2P_64x32_c2                741       52,621    38,992,074
+RM_IHPSG13_2P_64x32_c2                802       52,621    42,201,948
 RM_IHPSG13_2P_512x32_c2_bm_bist        13      150,650     1,958,452
 RM_IHPSG13_2P_256x32_c2_bm_bist        10       96,267       962,666
 RM_IHPSG13_1P_512x64_c2_bm_bist         3      150,102       450,307
@@ -358,12 +358,10 @@ hard-decision buffer                crc         13     684,071
 descriptor queues                   regs        11     578,830
 =================================== ====== ======= =========== ==================
 
-The 64-word macros take 39.0 mm2 of the 58.9 mm2. Such a macro holds 2,048
-bits in 52,621 um2, where the 512-word two-port macro holds 16,384 bits in
-150,650 um2. The macro counts of the first table are those of the whole
-build on commit 0a8f474, whose decoder had no fractional bits
-(``FracBits`` = 0). The decoder rows of the second table give the words of
-the shipped arithmetic with one fractional bit (see below).
+The 64-word macros take 42.2 mm2 of the 45.6 mm2 of macros. Such a macro
+holds 2,048 bits in 52,621 um2, where the 512-word two-port macro holds
+16,384 bits in 150,650 um2. Both tables count the macros of ``make synth``
+on commit b92e41d.
 
 Decoder memories
 ~~~~~~~~~~~~~~~~
