@@ -165,9 +165,9 @@ it takes FAULT as a pass.
 
 The first section of this chapter allows an upset to end flagged with the
 job ending FAULT. The campaign counts that end as a miss when the job was
-not retried, because the target asks for a retried job. The four
-single-upset sites that ended that way on commit c9dd64e are retried or
-masked, as the encoder, output stage and register chapters describe: the
+not retried, because the target asks for a retried job. Four
+single-upset sites that would end a job that way are retried or masked,
+as the encoder, output stage and register chapters describe: the
 rate matcher's fill (``codec_rm_refill``), a transient in the output
 stage's shared CRC engines while they advance the TB CRC
 (``upset_tb_crc``), the register unit's queue answer register
@@ -178,88 +178,43 @@ whose data cannot be read again
 emit pass, or a queue word corrected on its first read whose answer
 register is then upset).
 
-The campaigns below ran under this rule on the RTL of commit e72fb36,
-but for the row of a15d552.
-Counted upsets are correct ones that left a retry, a corrected error, a
-log entry or a TMR mismatch. The last row is ``make seu`` with flop upsets
-only and the full 2,000 draws (``make seu SEU_UPSETS=2000 SEU_RUNS=4
-SEU_ARGS=+upset_kind=flop SEU_DIR=build/seu_flops2k``).
+The campaigns below ran under this rule on commit b92e41d, with the flop
+lists generated from its RTL. Counted upsets are correct ones that left a
+retry, a corrected error, a log entry or a TMR mismatch. An upset that hits
+a flop bit holding an unknown value in the simulator is not counted and is
+drawn again (column ``again``). The last row is ``make seu`` with flop
+upsets only and the full 2,000 draws (``make seu SEU_UPSETS=2000
+SEU_RUNS=4 SEU_ARGS=+upset_kind=flop SEU_DIR=build/seu_flops2k``).
 
-===================================================== ====== ======= ======= ======= ====== ====
-campaign                                              upsets correct counted retried missed hung
-===================================================== ====== ======= ======= ======= ====== ====
-``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   444     0       0      0
-``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    300     100     0       0      0
-``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  1,999   242     0       1      0
-the same on a15d552                                   2,000  2,000   245     0       0      0
-``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    300     56      0       0      0
-flop upsets only, 2,000 draws, seeds 1 to 4           2,000  2,000   629     0       0      0
-===================================================== ====== ======= ======= ======= ====== ====
+===================================================== ====== ======= ======= ======= ====== ==== =====
+campaign                                              upsets correct counted retried missed hung again
+===================================================== ====== ======= ======= ======= ====== ==== =====
+``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   385     0       0      0    13
+``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    300     102     0       0      0    24
+``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  2,000   226     0       0      0    15
+``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    300     63      0       0      0    18
+flop upsets only, 2,000 draws, seeds 1 to 4           2,000  2,000   584     0       0      0    156
+===================================================== ====== ======= ======= ======= ====== ==== =====
 
-``make seu`` meets the target with 2,000 of 2,000 (100.00 %). 192 of its
-upsets landed in flops and 1,808 in RAM bits, and 10 more met an unknown
-bit and were drawn again. By unit the decoder took 1,146 upsets, rate
-recovery 611, the schedule unit 114, the DMA 63, the register unit 36,
-the output stage 19 and job control 11. The four runs took 3,858,073
-cycles and 55 minutes side by side, most of it beside the CI run at low
-priority. The flop-only run of 2,000 draws gave 2,000 of 2,000, with 163
-more draws on unknown bits drawn again. By unit the decoder took 1,012 of
-its upsets, rate recovery 399, the DMA 232, job control 152, the schedule
-unit 95, the output stage 62 and the register unit 48. ``make seu-flops``
-gave 300 of 300.
+``make seu`` meets the target with 2,000 of 2,000 (100.00 %). 177 of its
+upsets landed in flops and 1,823 in RAM bits. By unit the decoder took
+1,197 upsets, rate recovery 542, the schedule unit 131, the DMA 62, the
+register unit 32, the output stage 24 and job control 12. The four runs
+took 3,862,031 cycles and 12 minutes side by side. The flop-only run of
+2,000 draws gave 2,000 of 2,000. By unit the decoder took 1,120 of its
+upsets, rate recovery 352, the DMA 205, job control 128, the schedule unit
+96, the output stage 54 and the register unit 45. ``make seu-flops`` gave
+300 of 300.
 
-``make seu-codec`` gave 1,999 of 2,000 (99.95 %), above the target. 999 of
-its upsets met encode jobs, 186 landed in flops and 1,814 in RAM bits, and
-18 more met an unknown bit and were drawn again. By unit the decoder took
-1,075 upsets, rate recovery 564, the schedule unit 102, the encoder 71, the
-DMA 53, the rate matcher 43, the register unit 31, the output stage 27, the
-CRC attach stage 23 and job control 10. Its one miss, in seed 1, is a
-lasting fault charged to a channel-buffer upset of an encode job at cycle
-525,805, whose encode job (``bg2_z104_ncb_rv3``) ended FAULT after three
-retries with 375 output bytes wrong, and whose clean follow-up job was
-wrong too. The upset before it, at cycle 524,371 during a decode job, was
-a flip of bit 1 of the count of the encoder's output FIFO
-(``u_enc.u_out.u_fifo.count_q``), which that job did not use and which
-ended correct. On that RTL the shared FIFO (``mnc_fifo``) had no check of
-its own, and in the encoder's output stage nothing else checked its count
-or pointers, so the flip left the stage wrong until a reset. The FIFO now
-checks its count (see above), and ``upset_enc_fifo_idle`` repeats this
-flip. ``make seu-codec-flops`` gave 300 of 300,
-148 of them in encode jobs.
+``make seu-codec`` meets the target with 2,000 of 2,000 (100.00 %). 1,001
+of its upsets met encode jobs, 187 landed in flops and 1,813 in RAM bits.
+By unit the decoder took 1,105 upsets, rate recovery 527, the schedule unit
+105, the encoder 76, the DMA 55, the rate matcher 43, the register unit 33,
+the output stage 28, job control 18 and the CRC attach stage 10. The four
+runs took 3,744,889 cycles and 11 minutes side by side. ``make
+seu-codec-flops`` gave 300 of 300, 148 of them in encode jobs.
 
-On a15d552, whose RTL is that of this release (the FIFO count check
-with every user's reaction and the voted encoder registers),
-``make seu-codec SEU_CODEC_RUNS=4`` gave 2,000 of 2,000 (100.00 %). 1,001
-of its upsets met encode jobs and 212 landed in flops, and 14 more met an
-unknown bit and were drawn again. By unit the decoder took 1,107 upsets,
-rate recovery 518, the schedule unit 104, the encoder 77, the DMA 60, the
-rate matcher 45, the output stage 31, the register unit 26, the CRC attach
-stage 16 and job control 16. The four runs took 3,734,687 cycles and 114
-minutes beside test and CI runs. The other campaigns of the table were
-not run again on this RTL.
-
-On commit c9dd64e the campaigns missed four upsets under this rule: two
-flips of the checking copy of the rate matcher's fill in ``make
-seu-codec`` and one in ``make seu-codec-flops`` (FAULT without a retry),
-and a flip of bit 23 of the decoder's read shifter register
-(``u_dec.u_shift.in_range_q``) in ``make seu-flops`` (one wrong output byte
-in a failing dual-block job). The fill is now refilled from the encoder's
-kept codeword and the read shifter is checked, and the campaigns above
-drew no miss there.
-
-On the RTL of the previous release the one miss of ``make seu`` was a
-flip of the output stage's hard-decision input register
-(``u_crc.u_hd_buf.wr_bits_q``), which was then written into the buffer
-with good check bits. That register now carries a parity bit per half (see
-the output stage chapter).
-
-Earlier codec campaigns were judged by a looser rule, under which a job
-that ended FAULT counted as flagged whether it was retried or not. On the
-previous release's RTL, ``make seu-codec`` gave 2,000 of 2,000 correct or
-flagged. Its one flagged upset, a flip of the checking copy of the rate
-matcher's fill (``u_ratmatch.g_fill[1].u_fill.acc_q``), ended the job with
-FAULT without a retry, which the present rule counts as a miss. On that
-RTL ``make seu-codec-flops`` had two flagged upsets. One of them, in the
-DMA's W output queue data (``u_dma.u_wr.u_wout.g_plain_data.storage_q``),
-ended a HARQ combine job with FAULT and left the next clean job wrong, a
-lasting fault by the present rule.
+No campaign retried a job. The counted upsets were corrected or masked
+within their job, and the others left no trace in the job's output, record
+or counters. The directed tests of the test plan force the
+flagged-and-retried end.

@@ -681,14 +681,14 @@ the release. The run must end with the test's own ``PASS`` line, and the
 simulator must exit with 0.
 
 ========================== ============================================== ============
-target                     result on 70c56f6                              time
+target                     result on b92e41d                              time
 ========================== ============================================== ============
-``make netlist-synth``     752,123 cells, 100,406 registers, 246 SRAM     about 110 s
-                           macros                                         (157 s of CPU)
-``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       1 s
+``make netlist-synth``     752,123 cells, 100,406 registers, 246 SRAM     301 s
+                           macros                                         (140 s of CPU)
+``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       2 s
                            before reset, none unknown in reset or in
                            the 262 cycles after it
-``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          19 s
+``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          20 s
                            compared, no control output unknown in the
                            1,925 cycles after reset
 ========================== ============================================== ============
@@ -750,31 +750,26 @@ The reference of every unit but job control names unknown values, from
 reads past the end of an array or a constant table (for example in the
 DMA's write side), so those units were proved with the unknown values of
 the RTL free to take any value that serves. The synthesized units were
-proved on 7d9799d with ``make equiv-units``, the codec units in
-``MncCfgCodec96``, and ``mnc_ratrec`` again on 70c56f6, whose RTL differs
-from that of 7d9799d in that unit alone (equivalent, 204 s at two
-threads). The target was run in three parts (``EQUIV_UNITS``), at the
-thread counts given:
+proved on b92e41d with ``make equiv-units JOBS=2``, every unit at two
+threads and the codec units in ``MncCfgCodec96``, in 558 s:
 
 ================== ========== ======= ============== ======= ========= ======== ===========
 unit               cells      macros  unknown values threads synthesis total    result
 ================== ========== ======= ============== ======= ========= ======== ===========
-``mnc_regs``       29,278     11      any            1       5 s       14 s     equivalent
-``mnc_fault``      53,819     0       none           1       11 s      89 s     equivalent
-``mnc_dma``        70,274     10      any            1       12 s      53 s     equivalent
-``mnc_ratrec``     244,819    72      any            2       40 s      130 s    equivalent
-``mnc_sched``      35,851     3       any            1       6 s       24 s     equivalent
-``mnc_crc``        17,870     4       any            1       3 s       17 s     equivalent
-``mnc_dec``        308,803    146     any            2       43 s      174 s    equivalent
-``mnc_crc_attach`` 26,948     5       any            1       4 s       18 s     equivalent
-``mnc_enc``        19,292     8       any            1       3 s       15 s     equivalent
-``mnc_ratmatch``   101,177    0       any            2       13 s      43 s     equivalent
+``mnc_regs``       29,278     11      any            2       8 s       24 s     equivalent
+``mnc_fault``      53,819     0       none           2       19 s      112 s    equivalent
+``mnc_dma``        70,274     10      any            2       21 s      72 s     equivalent
+``mnc_ratrec``     244,714    72      any            2       58 s      136 s    equivalent
+``mnc_sched``      35,851     3       any            2       4 s       13 s     equivalent
+``mnc_crc``        17,870     4       any            2       3 s       10 s     equivalent
+``mnc_dec``        308,803    146     any            2       38 s      135 s    equivalent
+``mnc_crc_attach`` 26,948     5       any            2       4 s       13 s     equivalent
+``mnc_enc``        19,292     8       any            2       2 s       10 s     equivalent
+``mnc_ratmatch``   101,177    0       any            2       10 s      30 s     equivalent
 ================== ========== ======= ============== ======= ========= ======== ===========
 
-The times are wall-clock times on a shared machine, the total including
-the reference and the proof. The first proof of ``mnc_dec`` ended without
-an answer (exit 2) because the disk was full, and the repeat gave the
-result above.
+The times are wall-clock times on a machine loaded by upset campaigns,
+the total including the reference and the proof.
 
 The routed netlists (``6_final.v`` of each unit in the layout results
 above) were proved against the RTL that they were laid out from, commit

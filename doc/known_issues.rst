@@ -346,8 +346,8 @@ Weaknesses
   charged to the next upset, whose miss line names the previous upset.
   ``codec_upset`` keeps its own rule and still passes a job that ends
   FAULT without a retry. Under the default RETRY_LIMIT of 2 no single
-  upset of the campaigns on c9dd64e and e72fb36, nor of
-  ``upset_wout_harq``, ended flagged and retried. That end and the follow-up jobs of the class tests
+  upset of the campaigns on b92e41d, nor of ``upset_wout_harq``, ended
+  flagged and retried. That end and the follow-up jobs of the class tests
   (``rerun_job``) and of the campaign (``probe_job``) have been run only
   under RETRY_LIMIT 0 (``upset_judge_retried``,
   ``upset_class_crc_input_limit0``). The lasting-fault end has been seen
@@ -372,7 +372,7 @@ Weaknesses
   in ``make seu-codec-flops``) and a flip of ``u_dec.u_shift.in_range_q``
   bit 23 in ``make seu-flops``. Both places are checked in the present RTL
   (``codec_rm_refill``, ``upset_dec_shifter``), and the campaigns on
-  e72fb36 drew no miss there.
+  b92e41d drew no miss there.
 * An upset in a registered error event is flagged as one uncorrectable
   parity event, so the job's uncorrectable count is one above the memory
   errors seen.
@@ -438,23 +438,23 @@ Weaknesses
 * Masked upsets in the TMR registers of the output stage leave no count in
   any record or register.
 * The upset campaign draws places by bit count, so only about 10 % of its
-  upsets land in flops (192 of 2,000 in ``make seu SEU_RUNS=4`` on
-  e72fb36). The flop-only run of 2,000 draws is not a
-  make target of its own. Small places are seldom drawn at all, and that run drew one
-  upset in the log RAM, two in the ring RAM and none in the reset
-  synchronizer. The cycle is drawn without regard to whether the hit word
-  or flop holds work of the job, and 1,556 of the 2,000 upsets on e72fb36
-  ended correct with nothing counted. Its figure says little
-  about upsets in live state, which the class runs test. An upset that hits
-  a flop bit still unknown in the simulator is drawn again, so bits that
-  stay unknown through a job are sampled only by directed runs. In
-  ``make seu`` and ``make seu-flops`` on an earlier RTL these were 47
-  draws, all in the rate-recovery stream engines (``pend_q``,
-  ``acc_data_q``, ``u_run.queue_q`` and the shadow copies
-  ``u_run.u_pos_shadow.value_q`` and ``u_shadow.value_q``) and in the DMA
-  read output queues and realign residue. On c9dd64e they were 26 draws,
-  among them 2 in ``u_beats.storage_q[0]`` and 1 in ``u_run.pos_q`` of a
-  stream engine, which ``upset_xbits_ratrec`` does not name. ``upset_xbits_ratrec`` and ``upset_xbits_dma`` draw from these
+  upsets land in flops (177 of 2,000 in ``make seu SEU_RUNS=4`` on
+  b92e41d). The flop-only run of 2,000 draws is not a make target of its
+  own. Small places are seldom drawn at all, and that run drew four upsets
+  in the ring RAM and none in the log RAM or the reset synchronizer. The
+  cycle is drawn without regard to whether the hit word or flop holds work
+  of the job, and 1,615 of the 2,000 upsets ended correct with nothing
+  counted. Its figure says little about upsets in live state, which the
+  class runs test. An upset that hits a flop bit still unknown in the
+  simulator is drawn again, so bits that stay unknown through a job are
+  sampled only by directed runs. In ``make seu`` and ``make seu-flops`` on
+  b92e41d these were 37 draws: 35 in the rate-recovery stream engines
+  (``pend_q``, the shadow copies ``u_shadow.value_q`` and
+  ``u_run.u_pos_shadow.value_q``, ``acc_data_q``, ``vals_q``,
+  ``u_run.queue_q``, ``u_run.pos_q`` and ``u_beats.storage_q``), one in a
+  DMA read output queue and one in the schedule unit's
+  ``repair_data_q``, which no directed run names. ``upset_xbits_ratrec``
+  and ``upset_xbits_dma`` draw from these
   variables alone, from a random start state, where no bit is unknown. Both
   pass with 20 of 20 correct, but only one of the 40 upsets left a count, so
   they show little about these bits while they hold work. Except the

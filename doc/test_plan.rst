@@ -1241,8 +1241,8 @@ the same, ``seu`` as listed (100 upsets, seed 1)          100 of 100,         99
 single flop upsets ending correct, or flagged and         300 of 300,         99 %
 retried, ``make seu-flops SEU_RUNS=2`` (seeds 1 and 2,    100.00 %
 150 each)
-single upsets of the codec build ending correct, or       1,999 of 2,000,     99 %
-flagged and retried, ``make seu-codec SEU_CODEC_RUNS=4``  99.95 %
+single upsets of the codec build ending correct, or       2,000 of 2,000,     99 %
+flagged and retried, ``make seu-codec SEU_CODEC_RUNS=4``  100.00 %
 (seeds 1 to 4, 500 each)
 single flop upsets of the codec build ending correct, or  300 of 300,         99 %
 flagged and retried,                                      100.00 %
@@ -1265,11 +1265,10 @@ iteration ran.
 recovery figures above were measured in the simulator on the RTL of
 commit b92e41d.
 
-The upset campaigns ran on the RTL of commit e72fb36. Their breakdown and
-the codec campaigns are given in the fault-tolerance chapter under Upset
-campaign. The 100-upset ``seu`` test of the list gave
-100 of 100 correct, 22 of them counted, and its upsets were the first 100
-of seed 1 of ``make seu``.
+The upset campaigns and the 100-upset ``seu`` test of the list ran on
+commit b92e41d. Their breakdown is given in the fault-tolerance chapter
+under Upset campaign. The ``seu`` test gave 100 of 100 correct, 19 of them
+counted, and its upsets were the first 100 of seed 1 of ``make seu``.
 
 One flip of the write pointer of rate recovery's write-back FIFO
 (``u_ratrec.u_wb.u_pieces.wr_ptr_q``) leaves a lasting fault, in which

@@ -158,24 +158,24 @@ simulator, synthesis, the router and the equivalence checker are kept in
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration, BG1, Zc 384 | at most 395 | 350 at worst (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled); 350.0 from job spans | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
-| cycles per iteration, BG2, Zc 384 | at most 246 | 222 at worst (181 fresh, 11 forwarded, 5 residue, 0 stalled); 223.1 from job spans | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
-| decoded throughput, BG1 Zc 384, all 46 layers, 8 iterations, latency 100, overlap on, counting the K' - 24 payload bits of each block; random LLRs, so that no block converges and each runs its 8 full iterations | at least 160 Mb/s | 188.2 Mb/s in steady state over 8 blocks (2,864.0 cycles a block); 171.6 Mb/s from the first push over two jobs of 4 blocks, pipeline fill included | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
-| the same with HARQ store (four writes in flight) | none | 171.5 Mb/s | `make test ONLY=throughput_store` |
-| the same with HARQ combine | none | 150.1 Mb/s | `make test ONLY=throughput_combine` |
+| cycles per iteration, BG1, Zc 384 | at most 395 | 350 at worst (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled); 350.0 from job spans; on b92e41d | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
+| cycles per iteration, BG2, Zc 384 | at most 246 | 222 at worst (181 fresh, 11 forwarded, 5 residue, 0 stalled); 223.1 from job spans; on b92e41d | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
+| decoded throughput, BG1 Zc 384, all 46 layers, 8 iterations, latency 100, overlap on, counting the K' - 24 payload bits of each block; random LLRs, so that no block converges and each runs its 8 full iterations | at least 160 Mb/s | 188.2 Mb/s in steady state over 8 blocks (2,864.0 cycles a block); 171.6 Mb/s from the first push over two jobs of 4 blocks, pipeline fill included; on b92e41d | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
+| the same with HARQ store (four writes in flight) | none | 171.5 Mb/s, on b92e41d | `make test ONLY=throughput_store` |
+| the same with HARQ combine | none | 150.1 Mb/s, on b92e41d | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
-| single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 444 of the correct ones counted; 300 of 300 with flops only, and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`); on e72fb36 | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
-| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 245 of the correct ones counted, on a15d552 (not run on this release's RTL); 300 of 300 with flops only on e72fb36 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
+| single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 385 of the correct ones counted; 300 of 300 with flops only, and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`); on b92e41d | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 226 of the correct ones counted; 300 of 300 with flops only, 148 in encode jobs; on b92e41d | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -1.49 ns with ideal clocks before repair, 250 failing endpoints, total -169.3 ns, in the register unit (APB input into the queue push count, -1.49 ns) and the decoder (block state into the forward register's parity, -0.76 ns); every other unit meets the clock; the layout estimate meets the clock by 0.07 ns; on b92e41d | `make synth` |
 | worst setup slack at 64 MHz, codec build | 0 ns or more | missed: -1.56 ns with ideal clocks before repair, 215 failing endpoints, total -204.0 ns, in the register unit (APB input into the queue RAM's write enable, -1.56 ns), job control (-1.19 ns), the decoder (-0.45 ns) and rate recovery (-0.25 ns); every encode unit meets the clock; the layout estimate meets the clock by 0.02 ns; on b92e41d | `make synth-codec` |
 | layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.538 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; RTL of 7d9799d (rate recovery 70c56f6, the present RTL, which differs in that unit alone), scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
-| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (752,123 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 70c56f6 | `make netlist-test`, `make netlist-reset-x` |
-| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10) on 7d9799d, rate recovery again on 70c56f6, the RTL of this release; routed netlists of the layouts above: 7 of 10 proved, no answer (exit 2) for the DMA, rate recovery and the decoder | `make equiv-units`, `make equiv-routed` |
+| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (752,123 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on b92e41d | `make netlist-test`, `make netlist-reset-x` |
+| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10) on b92e41d; routed netlists of the layouts above (RTL of 7d9799d, rate recovery 70c56f6): 7 of 10 proved, no answer (exit 2) for the DMA, rate recovery and the decoder | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
-| DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure) | `make test ONLY=dma_rate@1` |
-| rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure) | `make test ONLY=ratrec_rate@1` |
+| DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure), on b92e41d | `make test ONLY=dma_rate@1` |
+| rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure), on b92e41d | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines and 93.1 % branches on earlier RTL, in a run that failed (doc/coverage.rst); not run on the present RTL | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.5 % lines, 93.9 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench, on 70c56f6 | `make coverage-ci` (a step of `make ci`) |
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 54 min 0 s, 296 passed, 0 failed, with the other six cores loaded by other work, on 70c56f6 | `.ci/run` |
