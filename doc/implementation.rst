@@ -925,77 +925,55 @@ Results
 -------
 
 The figures below come from ``make formal-tmr-kept`` and
-``make formal-tmr-merged`` with ``TMR_TOP`` set to each unit, with one eqy
-job each (two for the kept run of ``mnc_fault``), on a heavily loaded
-machine (wall-clock time). The merged figures were taken with the merged
-check described above, which stops at the first failing copy partition.
+``make formal-tmr-merged`` with ``TMR_TOP`` set to each unit and
+``TMR_JOBS=2``, on commit b92e41d, each check run on its own on a machine
+loaded by upset campaigns (wall-clock time, synthesis of the unit
+included). The merged check stops at the first failing copy partition.
 
 ======================= ========= ========================================= ========
 unit                    netlist   result                                    time
 ======================= ========= ========================================= ========
-``mnc_tmr_probe``       kept      PASS, 3 copies                            9 s
-``mnc_tmr_probe``       merged    FAIL on ``u_state.u_copy0``               5 s
-``mnc_fault_wdog``      kept      PASS, 3 copies                            12 s
-``mnc_fault_wdog``      merged    FAIL on ``u_state.u_copy0``               6 s
-``mnc_fault_log``       kept      PASS, 3 copies                            48 s
-``mnc_fault_log``       merged    FAIL on ``u_state.u_copy0``               16 s
-``mnc_fault_stats``     kept      PASS, 3 copies                            20 s
-``mnc_fault_stats``     merged    FAIL on ``u_state.u_copy0``               8 s
-``mnc_fault_dispatch``  kept      PASS, 3 copies                            103 s
-``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               29 s
-``mnc_fault_ports``     kept      PASS, 3 copies                            202 s
-``mnc_fault_ports``     merged    FAIL on ``u_state.u_copy1``               37 s
-``mnc_fault_enc``       kept      PASS, 6 copies                            109 s
+``mnc_tmr_probe``       kept      PASS, 3 copies                            2 s
+``mnc_tmr_probe``       merged    FAIL on ``u_state.u_copy0``               6 s
+``mnc_fault_wdog``      kept      PASS, 3 copies                            21 s
+``mnc_fault_wdog``      merged    FAIL on ``u_state.u_copy0``               9 s
+``mnc_fault_log``       kept      PASS, 3 copies                            26 s
+``mnc_fault_log``       merged    FAIL on ``u_state.u_copy0``               11 s
+``mnc_fault_stats``     kept      PASS, 6 copies                            10 s
+``mnc_fault_stats``     merged    FAIL on ``u_lag.u_copy0``                 7 s
+``mnc_fault_dispatch``  kept      PASS, 3 copies                            57 s
+``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               21 s
+``mnc_fault_ports``     kept      PASS, 3 copies                            5 s
+``mnc_fault_ports``     merged    FAIL on ``u_state.u_copy0``               6 s
+``mnc_fault_enc``       kept      PASS, 6 copies                            18 s
 ``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               9 s
-``mnc_fault``           kept      PASS, 15 copies                           1,667 s
-``mnc_fault``           merged    FAIL on ``u_log.u_state.u_copy0``         141 s
+``mnc_fault``           kept      FAIL, 4 of 25 partitions not proved       631 s
+``mnc_fault``           merged    FAIL on ``u_log.u_state.u_copy0``         131 s
 ======================= ========= ========================================= ========
 
-The kept times include the Yosys synthesis of the unit, except for
-``mnc_fault``. The merged times exclude it. The synthesis took less than 7
-seconds for every unit but ``mnc_fault``, whose kept netlist took 218
-seconds and merged netlist 170 seconds. Each check was run on its own, and
-``make formal-tmr`` has not been run as a whole. The table was taken on
-job control's RTL before it registered its ports in ``mnc_fault_ports``.
-The checks were run again on later RTL of job control, each alone:
+Every check gives its expected result but the kept check of
+``mnc_fault``, so the TMR survival of job control as a whole is not
+proved. Its four failing partitions are the three copies of the
+statistics lag register (``u_stats.u_lag``) and the next state of the
+statistics (``u_stats.u_state.u_copy0.d_i``). Each has a counterexample
+of one step. In that of ``u_stats.u_lag.u_copy0``, bit 21 of the copy's
+input (the high bit of job 0's retry count, which the RTL holds at 0,
+because it sums three single bits) is 1, and the reference's copy and
+the netlist's differ one step later, with no clock edge in the trace. The
+trace was read, not the values of the two copies in it. In the kept netlist the three copies of that register are
+three modules, each a plain register of its own input. The cause of the
+counterexample was not found, and ``mnc_fault_stats`` passes the kept
+check on its own. ``make formal-tmr`` has not been run as a whole.
 
-=============================== ======================= ========================================= ==========================================
-job control RTL                 unit                    kept                                      merged
-=============================== ======================= ========================================= ==========================================
-with the port register          ``mnc_fault_ports``,    as in the table                           as in the table
-                                ``mnc_fault_dispatch``
-with the port register, before  ``mnc_fault``           PASS, 64 minutes on a loaded machine      FAIL on ``u_ports.u_state.u_copy0``
-encode input was held during a
-decode load (a few gates)
-before the retry-limit compare  ``mnc_fault``           PASS, 1,561 s (two eqy jobs)              FAIL on ``u_log.u_state.u_copy0``, after
-and the descriptor checks                                                                         38 minutes
-commit 3beb68a                  ``mnc_fault_wdog``,     as in the table                           as in the table
-                                ``mnc_fault_dispatch``,
-                                ``mnc_fault_enc``
-commit 3beb68a                  ``mnc_fault_stats``     PASS, 6 copies (three in its lag          FAIL on ``u_lag.u_copy0``
-                                                        register)
-commit 3beb68a                  ``mnc_fault``           not run                                   FAIL on ``u_log.u_state.u_copy0``, after
-                                                                                                  about 10 minutes
-=============================== ======================= ========================================= ==========================================
+On ``mnc_fault`` the kept run has 25 partitions: one for each of the 21
+copies, one for the outputs, and the next states of dispatch, the port
+register and the statistics (``u_copy0.d_i``). eqy joins the next-state
+logic of ``u_state``, ``u_log`` and the other registers with the
+partition of the outputs where they share logic, so that partition holds
+most of job control. The kept run took 543 s in eqy with two jobs.
 
-Neither check has been run on the present RTL of job control, which adds
-the retry-limit compare and the descriptor checks to that of 3beb68a.
-
-On ``mnc_fault`` eqy joins the next-state partitions of ``u_state``,
-``u_log`` and ``u_stats`` with the partition of the outputs, because they
-share logic, so that partition holds most of job control (3,245 outputs).
-Each of the 15 copies still has a partition of its own, and the kept run
-has 18 partitions. The sby run of the joined partition spends much of its
-time on building the model (Yosys, ``xprop`` and the AIGER file). In the
-kept run of the first table it took nearly 18 minutes, 14.7 of them in the
-model build, well inside the sby time-out of 1800 seconds. The next state
-of ``u_wdog``, the last partition to start, took 7 minutes. On the AIG of
-one run, ``dc2`` and ``fraig`` reduced the joined partition from 517,348 to
-54,087 AND nodes.
-
-In the merged netlist of ``mnc_fault`` the copies of ``u_state`` and
-``u_dispatch`` are gone by name, so only the copies of ``u_log``,
-``u_stats`` and ``u_wdog`` are matched, and the run has 10 partitions. Of
-its 141 seconds, 134 went into reading both designs and building the
-partitions, and the first copy partition (``u_log.u_state.u_copy0``) then
-failed within seconds.
+In the merged netlist of ``mnc_fault`` the copies of ``u_state``,
+``u_dispatch`` and the statistics lag are gone by name, so only the copies
+of ``u_log``, ``u_ports``, ``u_stats.u_state`` and ``u_wdog`` are matched,
+and the run has 13 partitions. The first copy partition
+(``u_log.u_state.u_copy0``) fails within seconds.

@@ -25,22 +25,22 @@ Features not built
   decode-only configuration only, without the encode parts of the codec
   build.
 * The TMR survival proof (``make formal-tmr-kept`` and
-  ``make formal-tmr-merged`` per unit, outside CI) has not been run on
-  job control's present RTL, whose descriptor checks and retry-limit
-  compare (``mnc_fault``, ``mnc_fault_enc``) are newer than every run. On
-  job control's RTL of 3beb68a, ``mnc_fault_wdog``, ``mnc_fault_stats``,
-  ``mnc_fault_dispatch`` and ``mnc_fault_enc`` pass both checks and the
-  merged check of ``mnc_fault`` fails on ``u_log.u_state.u_copy0`` as it
-  must, but the kept check of ``mnc_fault`` was not run. That check last
-  passed on job control's RTL of c0e476f, in 28 minutes with two eqy jobs.
-  The other controllers were checked on older RTL, which the
-  implementation chapter gives per unit. Each check was run on its own,
-  and ``make formal-tmr`` has not been run as a whole. Job control in the
-  codec configuration is proved only through ``mnc_fault_enc`` on its own,
-  and the voted registers of the other units (CRC attach stage, rate
-  matcher, DMA, register unit, decoder block state) are not in the proof.
-  The CRC attach stage cannot be read by the proof flow, because of its
-  beat buffer RAM.
+  ``make formal-tmr-merged`` per unit, outside CI) does not pass for job
+  control as a whole. On b92e41d every controller alone passes both
+  checks, and the merged check of ``mnc_fault`` fails as it must, but the
+  kept check of ``mnc_fault`` fails in 4 of its 25 partitions: the three
+  copies of the statistics lag register and the statistics next state.
+  Each counterexample is one step long. In that of the first lag copy, an
+  input bit that the RTL holds at 0 is 1, and the reference's copy and the
+  netlist's differ one step later, with no clock edge in the trace. The
+  netlist keeps the three copies
+  as separate plain registers, and the cause was not found. ``make
+  formal-tmr`` has not been run as a whole. Job control in the codec
+  configuration is proved only through ``mnc_fault_enc`` on its own, and
+  the voted registers of the other units (CRC attach stage, rate matcher,
+  DMA, register unit, decoder block state) are not in the proof. The CRC
+  attach stage cannot be read by the proof flow, because of its beat
+  buffer RAM.
 * The DMA read delivery is proved to a bounded depth only, 13 cycles from
   reset in ``make formal`` and 14 in ``make formal-long``. The instance has
   two slots of four beats and order queues of four entries, a plain
