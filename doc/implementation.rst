@@ -95,13 +95,14 @@ mnc_dma          1.045 one voted copy of the read delivery's client   another co
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_dec
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
-list for the encode units) gave these worst slacks on the RTL of 238dbc6:
--0.94 ns for the decoder with 488 failing endpoints, -0.95 ns for rate
-recovery at its decoder read ports only, with +0.40 ns between registers,
-and +0.73 ns for the DMA at its read data ports. Job control alone is given
-in the job-control chapter. A unit alone meets its ports with the
-constraints' default input and output delays, so a unit figure alone does
-not show that the build meets the clock.
+list for the encode units) gave these worst slacks on commit b92e41d:
+-1.27 ns for the decoder with 398 failing endpoints, from its block state
+into the forward register's parity and the P RAM's flop bank, -0.99 ns for
+rate recovery at its decoder read ports only (3,073 endpoints), with
++0.55 ns between registers, +0.67 ns for the DMA at its read data ports,
+and +2.07 ns for job control (see the job-control chapter). A unit alone
+meets its ports with the constraints' default input and output delays, so
+a unit figure alone does not show that the build meets the clock.
 
 Whole builds of RTL that differs only in other units can move a unit's
 slack by more than a nanosecond. The decoder RTL of 0a8f474 gave -4.10 ns

@@ -308,11 +308,11 @@ The encode sequencer alone, synthesized at the slow corner with
 has 3,721 cells and a worst slack of +0.32 ns, on a path from its state to
 the failing job output (``fail_valid_o``), with the ports' 6 ns budget of
 the SDC. Job control of the decode-only build alone (``make synth
-SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 57,714 cells, 10,863 of them
-registers, and meets the clock with a worst slack of +2.79 ns, from a job's
-next input address into the input addresses summed for its next
-allocation. The worst paths into the statistics, the fault log and the
-dispatch state have +3.40 ns, +3.42 ns and +3.42 ns. The structure that
+SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 57,673 cells, 10,863 of them
+registers, and meets the clock with a worst slack of +2.07 ns on commit
+b92e41d, from the voted job state into the retry counts of the statistics
+lag register. The worst paths into the job state, the dispatch state and
+the fault log have +2.66 ns, +3.77 ns and +3.89 ns. The structure that
 keeps these paths short is given in the implementation chapter. Job control of the codec build has not been synthesized alone.
 
 Dual-block mode
