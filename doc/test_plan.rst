@@ -1387,88 +1387,129 @@ cover_bins_encode_ring  17 encode jobs of ``bg2_z3_crc16`` and one INVALID encod
 CI results
 ^^^^^^^^^^
 
-A run of ``make coverage-ci`` over the 41 tests of ``dv/coverage_ci.list``
-in the codec build (``COV_CI_JOBS=2``, on two cores shared with other
-work) passed. Every test passed, and all 163 user cover points were hit,
-which are the 156 bins below and the 7 cover properties of the decoder's
-layer sequencer. Lines reached 95.9 % and branches 93.1 %. The build took
-31.5 minutes of wall time (940 s of translation and 927 s of compile), and
-the tests 3.9 CPU minutes. ``make coverage-points COV_DIR=build/cov-ci``
-prints each bin with its count and the tests that hit it. The table gives
-the tests of that run for the bins that few tests hit.
+The coverage step of ``.ci/run`` on commit d81490c (``make coverage-ci``
+over the 47 tests of ``dv/coverage_ci.list`` in the codec build and
+``sched@2`` of the schedule unit testbench, on two cores) passed with
+96.5 % of the lines and 93.9 % of the branches. Of the 220 user cover
+points, the 156 covergroup bins below were all hit, and 45 of the 64 cover
+properties of the RTL. The other 19 cover properties are waived by the 18
+rules of ``dv/coverage_waivers.txt``, each with its reason. ``make
+coverage-points COV_DIR=build/cov-ci`` prints every point with its count
+and the tests that hit it. The table gives, for each covergroup, the bins
+that three tests or fewer hit in that run.
 
 ==================================== ======== ==================================================
-cover point                          bins hit tests that hit it in CI
+cover point                          bins hit bins hit by three tests or fewer
 ==================================== ======== ==================================================
-decode_job_cover.base_graph          2 of 2   32 tests
-decode_job_cover.lifting_set         8 of 8   32 tests. ls3 to ls5 only codec_stream_decode,
-                                              cover_bins_decode and cover_bins_encode
-decode_job_cover.modulation          5 of 5   32 tests. qm1 only cover_bins_decode and
-                                              cover_bins_encode, qm4 and qm6 also
-                                              codec_stream_decode
-decode_job_cover.redundancy_version  4 of 4   32 tests. rv1 only cover_bins_decode and
+decode_job_cover.base_graph          2 of 2   none
+decode_job_cover.block_mode          2 of 2   none
+decode_job_cover.circular_buffer     2 of 2   limited: codec_stream_decode, cover_bins_decode,
                                               cover_bins_encode
-decode_job_cover.graph_x_set         16 of 16 every bin cover_bins_decode and cover_bins_encode.
-                                              bg1_x_ls2, bg1_x_ls3, bg1_x_ls4, bg1_x_ls6 and
-                                              bg2_x_ls5 no other test
-decode_job_cover.qm_x_rv             20 of 20 every bin cover_bins_decode and cover_bins_encode.
-                                              Every Qm 1 bin, qm2_x_rv1, qm4_x_rv0 to rv2,
-                                              qm6_x_rv0 to rv2 and qm8_x_rv1 no other test
-decode_job_cover.filler_bits         2 of 2   32 tests
-decode_job_cover.circular_buffer     2 of 2   32 tests. limited only codec_stream_decode,
-                                              cover_bins_decode and cover_bins_encode
-decode_job_cover.harq_mode           4 of 4   combine: cover_bins_decode, harq_fault and
-                                              harq_zc384_qm8. both: cover_bins_decode,
-                                              cover_channel_retry, harq_zc384_qm8 and
-                                              upset_rmw_word. store: 6 tests
-decode_job_cover.block_mode          2 of 2   dual: cover_bins_decode, dual and dual_early
-encode_job_cover.base_graph          2 of 2   10 tests
-encode_job_cover.lifting_set         8 of 8   10 tests. ls7 only codec_random and
+decode_job_cover.filler_bits         2 of 2   none
+decode_job_cover.graph_x_set         16 of 16 bg1_x_ls2: cover_bins_decode, cover_bins_encode.
+                                              bg1_x_ls3: cover_bins_decode, cover_bins_encode.
+                                              bg1_x_ls4: cover_bins_decode, cover_bins_encode.
+                                              bg1_x_ls5: codec_stream_decode, cover_bins_decode,
+                                              cover_bins_encode. bg1_x_ls6: cover_bins_decode,
+                                              cover_bins_encode. bg1_x_ls7: codec_stream_decode,
+                                              cover_bins_decode, cover_bins_encode. bg2_x_ls3:
+                                              codec_stream_decode, cover_bins_decode,
+                                              cover_bins_encode. bg2_x_ls4: codec_stream_decode,
+                                              cover_bins_decode, cover_bins_encode. bg2_x_ls5:
+                                              cover_bins_decode, cover_bins_encode. bg2_x_ls7:
+                                              cover_bins_decode, cover_bins_encode, dual_early
+decode_job_cover.harq_mode           4 of 4   combine: cover_bins_decode, harq_fault,
+                                              harq_zc384_qm8
+decode_job_cover.lifting_set         8 of 8   ls3: codec_stream_decode, cover_bins_decode,
+                                              cover_bins_encode. ls4: codec_stream_decode,
+                                              cover_bins_decode, cover_bins_encode. ls5:
+                                              codec_stream_decode, cover_bins_decode,
                                               cover_bins_encode
-encode_job_cover.modulation          5 of 5   10 tests
-encode_job_cover.redundancy_version  4 of 4   10 tests
-encode_job_cover.graph_x_set         16 of 16 every bin cover_bins_encode. bg1_x_ls2,
-                                              bg1_x_ls4 and bg1_x_ls7 no other test
-encode_job_cover.qm_x_rv             20 of 20 every bin cover_bins_encode. qm1_x_rv2,
-                                              qm2_x_rv2, qm6_x_rv3 and qm8_x_rv1 no other test
-record_cover.record_status           6 of 6   40 tests. DESC_LOST only upset_queue_random.
-                                              ABORTED: bus_fault_random, codec_abort,
-                                              codec_slverr and harq_fault
-record_cover.retry_count             3 of 3   2 or more: codec_watchdog, cover_channel_retry,
-                                              cover_decode_retry and cover_unload_watchdog.
-                                              1: 11 tests
-record_cover.corrected_count         2 of 2   above zero: codec_upset, error_count_halves and
-                                              upset_sched_repair
-record_cover.uncorrectable_count     2 of 2   above zero: cover_channel_retry,
-                                              cover_decode_retry, cover_sched_ram_encode,
-                                              cover_sched_ram_table, error_count_halves_double
-                                              and upset_sched_double
-record_cover.iterations              2 of 2   early: 23 tests. limit: 12 tests
-record_cover.block_mode              2 of 2   dual: cover_bins_decode, dual and dual_early
-record_cover.mode_x_iterations       4 of 4   dual_x_early only cover_bins_decode,
-                                              dual_x_limit cover_bins_decode, dual and
-                                              dual_early
-encode_record_cover.record_status    4 of 4   INVALID only cover_bins_encode_ring. FAULT:
-                                              codec_abort, codec_slverr and codec_watchdog.
-                                              ABORTED: codec_abort and codec_slverr
-encode_record_cover.ring_state       1 of 1   cover_bins_encode_ring
-queue_cover.priority_level           4 of 4   40 tests
-queue_cover.queue_state              1 of 1   queue_full
-ring_cover.ring_fill                 3 of 3   full only cover_bins_encode_ring
-interrupt_cover.coalescing           2 of 2   irq_coalesce
+decode_job_cover.modulation          5 of 5   qm1: cover_bins_decode, cover_bins_encode. qm6:
+                                              codec_stream_decode, cover_bins_decode,
+                                              cover_bins_encode
+decode_job_cover.qm_x_rv             20 of 20 qm1_x_rv0: cover_bins_decode, cover_bins_encode.
+                                              qm1_x_rv1: cover_bins_decode, cover_bins_encode.
+                                              qm1_x_rv2: cover_bins_decode, cover_bins_encode.
+                                              qm1_x_rv3: cover_bins_decode, cover_bins_encode.
+                                              qm2_x_rv1: cover_bins_decode, cover_bins_encode.
+                                              qm2_x_rv3: codec_stream_decode, cover_bins_decode,
+                                              cover_bins_encode. qm4_x_rv0: cover_bins_decode,
+                                              cover_bins_encode, dual_fail. qm4_x_rv1:
+                                              cover_bins_decode, cover_bins_encode. qm4_x_rv2:
+                                              cover_bins_decode, cover_bins_encode,
+                                              cover_dual_sizes. qm4_x_rv3: codec_stream_decode,
+                                              cover_bins_decode, cover_bins_encode. qm6_x_rv0:
+                                              cover_bins_decode, cover_bins_encode. qm6_x_rv1:
+                                              cover_bins_decode, cover_bins_encode. qm6_x_rv2:
+                                              cover_bins_decode, cover_bins_encode. qm6_x_rv3:
+                                              codec_stream_decode, cover_bins_decode,
+                                              cover_bins_encode. qm8_x_rv1: cover_bins_decode,
+                                              cover_bins_encode. qm8_x_rv2: cover_bins_decode,
+                                              cover_bins_encode, harq_zc384_qm8. qm8_x_rv3:
+                                              cover_bins_decode, cover_bins_encode,
+                                              harq_zc384_qm8
+decode_job_cover.redundancy_version  4 of 4   rv1: cover_bins_decode, cover_bins_encode
+encode_job_cover.base_graph          2 of 2   none
+encode_job_cover.graph_x_set         16 of 16 bg1_x_ls2: cover_bins_encode. bg1_x_ls3:
+                                              codec_random, codec_random_top, cover_bins_encode.
+                                              bg1_x_ls4: cover_bins_encode. bg1_x_ls7:
+                                              cover_bins_encode. bg2_x_ls0: codec_random_top,
+                                              cover_bins_encode. bg2_x_ls1: codec_random_top,
+                                              cover_bins_encode, cover_bins_encode_ring.
+                                              bg2_x_ls2: codec_random, codec_slverr,
+                                              cover_bins_encode. bg2_x_ls4: codec_abort,
+                                              codec_slverr, cover_bins_encode. bg2_x_ls5:
+                                              codec_random, codec_random_top, cover_bins_encode.
+                                              bg2_x_ls6: codec_upset, cover_bins_encode.
+                                              bg2_x_ls7: codec_random, cover_bins_encode
+encode_job_cover.lifting_set         8 of 8   ls2: codec_random, codec_slverr,
+                                              cover_bins_encode. ls4: codec_abort, codec_slverr,
+                                              cover_bins_encode. ls7: codec_random,
+                                              cover_bins_encode
+encode_job_cover.modulation          5 of 5   qm6: codec_random, codec_random_top,
+                                              cover_bins_encode
+encode_job_cover.qm_x_rv             20 of 20 qm1_x_rv0: codec_random, cover_bins_encode.
+                                              qm1_x_rv2: cover_bins_encode. qm1_x_rv3:
+                                              codec_random, codec_random_top, cover_bins_encode.
+                                              qm2_x_rv1: codec_slverr, cover_bins_encode.
+                                              qm2_x_rv2: cover_bins_encode. qm2_x_rv3:
+                                              codec_abort, codec_slverr, cover_bins_encode.
+                                              qm4_x_rv0: codec_random, cover_bins_encode.
+                                              qm4_x_rv1: codec_slverr, cover_bins_encode.
+                                              qm4_x_rv3: codec_upset, cover_bins_encode.
+                                              qm6_x_rv0: codec_random, cover_bins_encode.
+                                              qm6_x_rv1: codec_random, codec_random_top,
+                                              cover_bins_encode. qm6_x_rv2: codec_random,
+                                              codec_random_top, cover_bins_encode. qm6_x_rv3:
+                                              cover_bins_encode. qm8_x_rv1: cover_bins_encode.
+                                              qm8_x_rv2: codec_random, cover_bins_encode.
+                                              qm8_x_rv3: codec_random_top, cover_bins_encode
+encode_job_cover.redundancy_version  4 of 4   none
+encode_record_cover.record_status    4 of 4   aborted: codec_abort, codec_slverr. invalid:
+                                              cover_bins_encode_ring
+encode_record_cover.ring_state       1 of 1   full: cover_bins_encode_ring
+interrupt_cover.coalescing           2 of 2   by_count: irq_coalesce. by_time: irq_coalesce
+queue_cover.priority_level           4 of 4   none
+queue_cover.queue_state              1 of 1   full: queue_full
+record_cover.block_mode              2 of 2   none
+record_cover.corrected_count         2 of 2   none
+record_cover.iterations              2 of 2   none
+record_cover.mode_x_iterations       4 of 4   dual_x_early: cover_bins_decode, cover_dual_sizes
+record_cover.record_status           6 of 6   desc_lost: upset_queue_random
+record_cover.retry_count             3 of 3   none
+record_cover.uncorrectable_count     2 of 2   none
+ring_cover.ring_fill                 3 of 3   full: cover_bins_encode_ring
 ==================================== ======== ==================================================
 
-No bin was missed, so ``dv/coverage_waivers.txt`` holds no rule. The bins
-that only the three ``cover_bins_*`` tests hit were missed by the rest of
-the list, which the per-test data of the run show. In the dual pair of
-``dual_early`` one block stops early, but MAX_ITER_USED is the largest
-count of the two, so its record counts as ``limit``.
+The bins that only the ``cover_bins_*`` tests hit were missed by the rest
+of the list. In the dual pair of ``dual_early`` one block stops early, but
+MAX_ITER_USED is the largest count of the two, so its record counts as
+``limit``.
 
 The decode-only and 96-lane builds sample the same covergroups, without
 the encode ones, in ``make test``, whose simulator reports no counts, and
-they were not run with coverage. The three new tests passed in
-``make test ONLY=cover_bins``, and ``smoke`` and ``codec_smoke`` with all
-their variants in ``make test ONLY=smoke``.
+they are not run with coverage.
 
 Directed scenarios
 ^^^^^^^^^^^^^^^^^^
