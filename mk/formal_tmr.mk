@@ -27,7 +27,8 @@ TMR_SPLIT = awk -v top=$(TMR_TOP) ' \
 	    if (total == 0 || total % 3 != 0) { print "FAIL formal-tmr " top ", " total + 0 " copies matched"; bad = 1 } \
 	    if (!bad) print total " copies, each in a partition of its own"; \
 	    exit bad }' $(1)/matched.ids $(1)/partition.list
-TMR_FILL = sed -e 's|@TOP@|$(TMR_TOP)|g' -e 's|@FILES@|$(TMR_FILES)|g' -e 's|@NETLIST@|$(TMR_DIR)/$(1).v|g'
+TMR_FILL = sed -e 's|@TOP@|$(TMR_TOP)|g' -e 's|@FILES@|$(TMR_FILES)|g' -e 's|@NETLIST@|$(TMR_DIR)/$(1).v|g' \
+	  -e 's|@TIED@|$(TMR_DIR)/$(1).tied.il|g' -e '/@AMEND_TIED@/{r $(TMR_DIR)/$(1).tied' -e 'd}'
 
 .PHONY: formal-tmr formal-tmr-kept formal-tmr-merged
 
@@ -44,8 +45,18 @@ $(TMR_DIR)/kept.v $(TMR_DIR)/merged.v: $(TMR_DIR)/%.v: formal/tmr/synth_%.ys
 	$(call TMR_FILL,$*) formal/tmr/synth_$*.ys > $(TMR_DIR)/synth_$*.ys
 	$(TMR_YOSYS) -q -l $(TMR_DIR)/synth_$*.log $(TMR_DIR)/synth_$*.ys > /dev/null
 
+# next-state bits of copy 0 that the netlist ties to a constant, as an amend
+# rule for tmr.eqy, empty when there are none
+$(TMR_DIR)/kept.tied $(TMR_DIR)/merged.tied: $(TMR_DIR)/%.tied: $(TMR_DIR)/%.v formal/tmr/tied.ys
+	$(call TMR_FILL,$*) formal/tmr/tied.ys > $(TMR_DIR)/tied_$*.ys
+	$(TMR_YOSYS) -q -l $(TMR_DIR)/tied_$*.log $(TMR_DIR)/tied_$*.ys > /dev/null
+	awk '$$1 == "connect" && $$2 ~ /u_copy0\.d_i\[[0-9]+\]$$/ && $$3 ~ /^1.[01x]$$/ { \
+	    name = substr($$2, 2); gsub(/[].[]/, "\\\\&", name); names = names (count++ ? "|" : "") name } \
+	  END { if (count) print "amend /^(" names ")$$/" }' $(TMR_DIR)/$*.tied.il > $@
+	rm -f $(TMR_DIR)/$*.tied.il
+
 # the kept netlist must prove equal with every copy matched by name
-formal-tmr-kept: $(TMR_DIR)/kept.v
+formal-tmr-kept: $(TMR_DIR)/kept.v $(TMR_DIR)/kept.tied
 	$(call TMR_FILL,kept) formal/tmr/tmr.eqy > $(TMR_DIR)/kept.eqy
 	$(TMR_EQY) -f -j $(TMR_JOBS) -d $(TMR_DIR)/kept $(TMR_DIR)/kept.eqy > $(TMR_DIR)/kept.log 2>&1 || { tail -n 30 $(TMR_DIR)/kept.log; exit 1; }
 	test -f $(TMR_DIR)/kept/PASS
@@ -59,7 +70,7 @@ formal-tmr-kept: $(TMR_DIR)/kept.v
 # the run
 TMR_COPY_FAIL = grep -l '^FAIL' $(1)/strategies/*.u_copy[0-2].value_q.*/*/status 2> /dev/null | head -n 1
 
-formal-tmr-merged: $(TMR_DIR)/merged.v
+formal-tmr-merged: $(TMR_DIR)/merged.v $(TMR_DIR)/merged.tied
 	$(call TMR_FILL,merged) formal/tmr/tmr.eqy > $(TMR_DIR)/merged.eqy
 	rm -rf $(TMR_DIR)/merged
 	$(TMR_EQY) -f -m -d $(TMR_DIR)/merged $(TMR_DIR)/merged.eqy > $(TMR_DIR)/merged.log 2>&1 || { tail -n 30 $(TMR_DIR)/merged.log; exit 1; }

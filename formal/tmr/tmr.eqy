@@ -32,6 +32,17 @@ group /^[a-z0-9_]+_o(\[[0-9]+\])?$/
 [partition *]
 amend /^[a-z0-9_]+_o(\[[0-9]+\])?$/
 
+# a next state that feeds the next state of another register is a cut point
+# there, and either side may read the cut net or rebuild its value from the
+# copies, so each next-state partition (named by bit 0) takes the RTL's
+# definition of the others
+amend /^(.*\.)?u_copy0\.d_i(\[[0-9]+\])?$/ /^(.*\.)?u_copy0\.d_i(\[0\])?$/
+
+# a next-state bit that the netlist ties to a constant is cut in the RTL, but
+# the netlist's copies load the constant and not the cut, so the copy
+# partitions take that bit's RTL definition (the make file lists the bits)
+@AMEND_TIED@
+
 # the partitions between the copies are combinational, which abc proves quickly
 # even through adders and comparators, where the sat strategy ran for minutes
 [strategy pdr]
