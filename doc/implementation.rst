@@ -904,6 +904,19 @@ The eqy setup is ``formal/tmr/tmr.eqy``. Its rules must be kept as they are:
   ``mnc_fault_dispatch`` fail on the kept netlist with a counterexample that
   no design can produce. With ``amend`` those partitions take the output's
   RTL definition, and the output itself is still proved in its own partition.
+* Next states are amended for one another. A register's next state can feed
+  the next state of another register, and one side may read the cut net
+  while the other rebuilds the value from the copies (the statistics read
+  the upset's job through the next oldest-job bit in the RTL). Each
+  next-state partition, named by bit 0 of its ``u_copy0.d_i``, therefore
+  takes the RTL definition of the others.
+* Next-state bits that the netlist ties to a constant are amended for the
+  copy partitions. The netlist's copies load the constant, while the RTL's
+  copies load the free cut input. ``formal/tmr/tied.ys`` lists those bits
+  of the netlist before each run, and the make file turns the list into an
+  ``amend`` rule. In ``mnc_fault`` they are bits 21 and 25 of the
+  statistics lag register, the high bit of each job's retry count, which
+  sums three single bits. The list is taken from the netlist only.
 * The partitions are proved by ABC's ``pdr`` after ``dc2`` and ``fraig``.
   Both steps only rewrite the AIG of the partition into an equivalent one,
   the second by merging nodes that SAT shows to be equal. Without them the
@@ -927,54 +940,52 @@ Results
 
 The figures below come from ``make formal-tmr-kept`` and
 ``make formal-tmr-merged`` with ``TMR_TOP`` set to each unit and
-``TMR_JOBS=2``, on commit b92e41d, each check run on its own on a machine
-loaded by upset campaigns (wall-clock time, synthesis of the unit
-included). The merged check stops at the first failing copy partition.
+``TMR_JOBS=2``, on commit 2ff2866, whose job-control RTL is that of this
+release, one run at a time on a shared machine (wall-clock time,
+synthesis of the unit included but for the kept run of ``mnc_fault``).
+The merged check stops at the first failing copy partition.
 
 ======================= ========= ========================================= ========
 unit                    netlist   result                                    time
 ======================= ========= ========================================= ========
-``mnc_tmr_probe``       kept      PASS, 3 copies                            2 s
+``mnc_tmr_probe``       kept      PASS, 3 copies                            1 s
 ``mnc_tmr_probe``       merged    FAIL on ``u_state.u_copy0``               6 s
-``mnc_fault_wdog``      kept      PASS, 3 copies                            21 s
-``mnc_fault_wdog``      merged    FAIL on ``u_state.u_copy0``               9 s
-``mnc_fault_log``       kept      PASS, 3 copies                            26 s
-``mnc_fault_log``       merged    FAIL on ``u_state.u_copy0``               11 s
-``mnc_fault_stats``     kept      PASS, 6 copies                            10 s
-``mnc_fault_stats``     merged    FAIL on ``u_lag.u_copy0``                 7 s
-``mnc_fault_dispatch``  kept      PASS, 3 copies                            57 s
-``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               21 s
+``mnc_fault_wdog``      kept      PASS, 3 copies                            6 s
+``mnc_fault_wdog``      merged    FAIL on ``u_state.u_copy0``               7 s
+``mnc_fault_log``       kept      PASS, 3 copies                            20 s
+``mnc_fault_log``       merged    FAIL on ``u_state.u_copy0``               9 s
+``mnc_fault_stats``     kept      PASS, 6 copies                            9 s
+``mnc_fault_stats``     merged    FAIL on ``u_lag.u_copy0``                 8 s
+``mnc_fault_dispatch``  kept      PASS, 3 copies                            50 s
+``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               43 s
 ``mnc_fault_ports``     kept      PASS, 3 copies                            5 s
 ``mnc_fault_ports``     merged    FAIL on ``u_state.u_copy0``               6 s
-``mnc_fault_enc``       kept      PASS, 6 copies                            18 s
-``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               9 s
-``mnc_fault``           kept      FAIL, 4 of 25 partitions not proved       631 s
-``mnc_fault``           merged    FAIL on ``u_log.u_state.u_copy0``         131 s
+``mnc_fault_enc``       kept      PASS, 6 copies                            19 s
+``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               10 s
+``mnc_fault``           kept      PASS, 21 copies, 25 of 25 partitions      1,076 s
+``mnc_fault``           merged    FAIL on ``u_ports.u_state.u_copy0``       589 s
 ======================= ========= ========================================= ========
 
-Every check gives its expected result but the kept check of
-``mnc_fault``, so the TMR survival of job control as a whole is not
-proved. Its four failing partitions are the three copies of the
-statistics lag register (``u_stats.u_lag``) and the next state of the
-statistics (``u_stats.u_state.u_copy0.d_i``). Each has a counterexample
-of one step. In that of ``u_stats.u_lag.u_copy0``, bit 21 of the copy's
-input (the high bit of job 0's retry count, which the RTL holds at 0,
-because it sums three single bits) is 1, and the reference's copy and
-the netlist's differ one step later, with no clock edge in the trace. The
-trace was read, not the values of the two copies in it. In the kept netlist the three copies of that register are
-three modules, each a plain register of its own input. The cause of the
-counterexample was not found, and ``mnc_fault_stats`` passes the kept
-check on its own. ``make formal-tmr`` has not been run as a whole.
+Every check gives its expected result. ``make formal-tmr`` has not been
+run as a whole. To show that the amended rules still catch a changed copy,
+the kept check was run on copies of netlists with planted changes: in
+``mnc_fault_stats`` a bit of ``u_lag.u_copy1``'s input tied to 0, and
+``u_state.u_copy1`` loading a neighbouring bit, and in ``mnc_fault`` (the
+copy partition alone) an amended bit of ``u_lag.u_copy1`` tied to 1 and a
+further bit of ``u_lag.u_copy0`` tied to 0. Each failed in the partition
+of the changed copy, and in no other.
 
 On ``mnc_fault`` the kept run has 25 partitions: one for each of the 21
 copies, one for the outputs, and the next states of dispatch, the port
 register and the statistics (``u_copy0.d_i``). eqy joins the next-state
 logic of ``u_state``, ``u_log`` and the other registers with the
 partition of the outputs where they share logic, so that partition holds
-most of job control. The kept run took 543 s in eqy with two jobs.
+most of job control. With the next-state amends the partitions are 43 to
+59 MB.
 
 In the merged netlist of ``mnc_fault`` the copies of ``u_state``,
 ``u_dispatch`` and the statistics lag are gone by name, so only the copies
 of ``u_log``, ``u_ports``, ``u_stats.u_state`` and ``u_wdog`` are matched,
-and the run has 13 partitions. The first copy partition
-(``u_log.u_state.u_copy0``) fails within seconds.
+and the run has 13 partitions. With the next-state amends the copies of
+``u_log`` are proved there, and the check fails on the copies of
+``u_ports`` and ``u_stats``.

@@ -25,22 +25,20 @@ Features not built
   decode-only configuration only, without the encode parts of the codec
   build.
 * The TMR survival proof (``make formal-tmr-kept`` and
-  ``make formal-tmr-merged`` per unit, outside CI) does not pass for job
-  control as a whole. On b92e41d every controller alone passes both
-  checks, and the merged check of ``mnc_fault`` fails as it must, but the
-  kept check of ``mnc_fault`` fails in 4 of its 25 partitions: the three
-  copies of the statistics lag register and the statistics next state.
-  Each counterexample is one step long. In that of the first lag copy, an
-  input bit that the RTL holds at 0 is 1, and the reference's copy and the
-  netlist's differ one step later, with no clock edge in the trace. The
-  netlist keeps the three copies
-  as separate plain registers, and the cause was not found. ``make
-  formal-tmr`` has not been run as a whole. Job control in the codec
-  configuration is proved only through ``mnc_fault_enc`` on its own, and
-  the voted registers of the other units (CRC attach stage, rate matcher,
-  DMA, register unit, decoder block state) are not in the proof. The CRC
-  attach stage cannot be read by the proof flow, because of its beat
-  buffer RAM.
+  ``make formal-tmr-merged`` per unit, outside CI) passes on every
+  job-control controller and on ``mnc_fault`` as a whole (implementation
+  chapter), each check run on its own, and ``make formal-tmr`` has not been
+  run as a whole. Its eqy setup amends next-state cut points, so a
+  next-state partition takes the RTL definition of the others, and the
+  tied next-state bits that it amends are found in the netlist only. The
+  rule that names each next-state partition by bit 0 holds only while a
+  register's next state stays in one partition. The merged check of
+  ``mnc_fault`` proves the copies of ``u_log`` and fails on other copies.
+  Job control in the codec configuration is proved only through
+  ``mnc_fault_enc`` on its own, and the voted registers of the other units
+  (CRC attach stage, rate matcher, DMA, register unit, decoder block state)
+  are not in the proof. The CRC attach stage cannot be read by the proof
+  flow, because of its beat buffer RAM.
 * The DMA read delivery is proved to a bounded depth only, 13 cycles from
   reset in ``make formal`` and 14 in ``make formal-long``. The instance has
   two slots of four beats and order queues of four entries, a plain

@@ -180,7 +180,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.5 % lines, 93.9 % branches, every unit at 90.5 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench, on 70c56f6 | `make coverage-ci` (a step of `make ci`) |
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 54 min 0 s, 296 passed, 0 failed, with the other six cores loaded by other work, on 70c56f6 | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on 70c56f6 | `make coverage-ci`, `make coverage-points` |
-| TMR copies survive merging | proof | not proved for job control as a whole: on b92e41d every job-control controller alone passes both checks (kept netlist equal, merged netlist fails), and `mnc_fault` fails its merged check as it must, but its kept check fails in 4 of 25 partitions (the statistics lag register's copies and the statistics next state), for a cause not found (doc/implementation.rst) | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone, on 2ff2866 (job-control RTL of this release); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
