@@ -149,16 +149,13 @@ Other checks not met
   coverage step and is waived. No directed test for it has been written.
 * ``make ci`` on two cores (results table) is above the half hour that CI
   aims at and within the 60 minutes that it allows. ``.ci/run`` ran on a
-  fresh clone of commit 70c56f6 with an empty HOME and a bare environment,
-  held to two cores (``taskset -c 0,1``, so ``JOBS`` was 2) while layout
-  runs and proofs loaded the other six cores. Its steps took 2,954 s (the
-  CI share of 255 tests, 5,552 CPU seconds), 1,313 s (coverage), 198 s
-  (lint), 27 s (elab), 203 s (formal) and 284 s (mutants). The coverage
-  step and the tests share the two cores for its first 22 minutes. The
-  CPU time of the tests is twice the 2,571 CPU seconds of 239 tests on
-  commit 531997f, more than the 16 more tests account for, so the load on
-  the other cores slowed these two. The run was not repeated on an idle
-  machine.
+  fresh clone of commit b16046a with an empty HOME and a bare environment,
+  held to two cores (``taskset -c 0,1``, so ``JOBS`` was 2) with the other
+  six cores idle, and passed (296 passed, 0 failed) in 54 min 11 s. Its
+  steps took 3,029 s (the CI share of 255 tests, 4,724 CPU seconds),
+  1,171 s (coverage), 249 s (lint), 44 s (elab), 227 s (formal) and 222 s
+  (mutants). The coverage step and the tests share the two cores, lint,
+  elab and formal run beside them, and the mutants run last.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
