@@ -477,9 +477,10 @@ converged, that every CB CRC passed and that the TB CRC passed
 (``tb_crc_ok`` of the last ``unload_done``). Otherwise a job that ran to
 the end has status FAIL. The counts are taken from the final decode of
 each block. FIRST_FAIL_CB is the first block that failed its CRC or did not
-converge. The counts and FIRST_FAIL_CB of a decode job that ends FAULT
-cover the blocks committed before the fault, and FIRST_FAIL_CB is 255 when
-none of them failed. For a job that completes as INVALID, DESC_LOST or
+converge. The counts and FIRST_FAIL_CB of a decode job that ends FAULT,
+or ABORTED in flight, cover the blocks committed before it ended.
+FIRST_FAIL_CB is 255 when none of them failed, and TB_CRC_OK is 0 unless
+the last block was unloaded. For a job that completes as INVALID, DESC_LOST or
 ABORTED at dispatch, the counts and TB_CRC_OK are zero and FIRST_FAIL_CB
 is 255.
 
