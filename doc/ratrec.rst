@@ -77,7 +77,10 @@ of the circular buffer after the fillers are removed. Each stream therefore
 walks the buffer in a straight line. The unit keeps, for each of the eight
 streams, a position in the filler-free numbering ``v`` (``0 <= v < Ncb -
 F``) together with its column, lane, bank and offset in the bank, and
-advances it by the number of values taken, with no division.
+advances it by the number of values taken, with no division. Stream 0
+starts at the ``v`` of ``k0``: ``k0`` below the fillers, ``k0 - F`` above
+them and ``K' - 2 Zc`` when ``k0`` is a filler position, or 0 when the
+fillers reach ``Ncb``.
 
 A run is the stretch of positions up to the next break. Breaks are the end
 of a 32-lane bank, the end of the column (lane ``Zc``), the end of a half

@@ -121,7 +121,8 @@ module mnc_ratrec_load
     if (load_cmd_i.k0 < cmd_kf) begin
       cmd_v0 = load_cmd_i.k0;
     end else if (load_cmd_i.k0 < cmd_kfe) begin
-      cmd_v0 = cmd_kf;
+      // fillers that reach Ncb wrap the start to position 0
+      cmd_v0 = (cmd_kfe < load_cmd_i.ncb) ? cmd_kf : '0;
     end else begin
       cmd_v0 = load_cmd_i.k0 - NcbWidth'(load_cmd_i.filler);
     end
