@@ -317,7 +317,8 @@ steps:
    state).
 2. ``E / Qm`` and ``(E / Qm) mod L`` are formed by a restoring divider of
    24 steps each, and ``k0`` is moved to packed order by subtracting the
-   fillers below it.
+   fillers below it. A ``k0`` among fillers that reach ``Ncb`` moves to
+   packed position 0.
 3. One write request is sent for the block (next section).
 4. ``Qm`` streams read the packed buffer. Stream ``i`` starts at packed
    position ``(k0' + i E / Qm) mod L`` and reads ``E / Qm`` bits, wrapping

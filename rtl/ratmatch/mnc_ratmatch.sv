@@ -123,6 +123,7 @@ module mnc_ratmatch
   typedef struct packed {
     logic [NcbWidth-1:0]   info_end;
     logic [NcbWidth-1:0]   k0_over;
+    logic                  k0_wrap;
     logic [NcbWidth-1:0]   k0_packed;
     logic [TotalWidth-1:0] total_bits;
     logic                  addr_carry;
@@ -296,8 +297,15 @@ module mnc_ratmatch
   always_comb begin
     geometry_d.info_end   = info_end;
     geometry_d.k0_over    = (block.k0 > geometry.info_end) ? block.k0 - geometry.info_end : '0;
-    geometry_d.k0_packed  = block.k0 - ((geometry.k0_over < NcbWidth'(block.filler)) ?
-        geometry.k0_over : NcbWidth'(block.filler));
+    // a k0 among fillers that reach Ncb starts at packed position 0
+    geometry_d.k0_wrap    = block.k0 >= geometry.info_end &&
+        (NcbWidth + 1)'(geometry.info_end) + (NcbWidth + 1)'(block.filler) >= (NcbWidth + 1)'(block.ncb);
+    if (geometry.k0_wrap && geometry.k0_over < NcbWidth'(block.filler)) begin
+      geometry_d.k0_packed = '0;
+    end else begin
+      geometry_d.k0_packed = block.k0 - ((geometry.k0_over < NcbWidth'(block.filler)) ?
+          geometry.k0_over : NcbWidth'(block.filler));
+    end
     geometry_d.total_bits = TotalWidth'(start_state.residue_count) + TotalWidth'(block.e);
     {geometry_d.addr_carry, geometry_d.addr_low} = (AddrSplit + 1)'(block.out_addr[AddrSplit-1:0]) +
         (AddrSplit + 1)'(start_addr[AddrSplit-1:0]);
