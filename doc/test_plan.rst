@@ -642,7 +642,7 @@ file           content
 
 The CRCs, the encoder and the rate matcher are py3gpp's, with the block
 split and bit order of the interface chapter. ``codec_list.txt`` names the
-15 directed cases and ``random_list.txt`` 12 random ones, drawn once with a
+17 directed cases and ``random_list.txt`` 12 random ones, drawn once with a
 fixed seed from BG1 and BG2 at ``Zc`` up to 208, with ``C`` up to 3, every
 ``Qm``, every ``rv``, a limited ``Ncb`` in about half of them and an input
 offset of 0 to 15 bytes.
@@ -657,13 +657,21 @@ UNCORRECTABLE and RETRIES zero, unless the test injects an error.
 test                        what it checks                                                   status
 =========================== ================================================================ ======
 codec_smoke                 VERSION.ENCODER 1, one BG1 Zc 64 encode job with AXI traffic     pass
-codec_cases                 the 15 directed cases queued on two queues: BG1 and BG2, Zc 2,   pass
-                            3, 24, 36, 40, 44, 52, 56, 64, 88, 104, 120 and 384 from all
-                            eight lifting sets, fillers, limited Ncb with rv3 wrapping, rv
-                            0 to 3, every Qm, C of 2, 3 and 8 with E0 and E1, CRC16 and
-                            CRC24A, E not a multiple of 8, input at byte offsets 1, 3 and 7.
-                            No read burst of a job starts outside the beats of its transport
-                            block
+codec_cases                 the 17 directed cases queued on two queues: BG1 and BG2, Zc 2,   pass
+                            3, 22, 24, 36, 40, 44, 52, 56, 64, 88, 104, 120 and 384 from all
+                            eight lifting sets, fillers, limited Ncb with rv3 wrapping, Ncb
+                            of ``K - 2 Zc`` with k0 among the fillers, rv 0 to 3, every Qm,
+                            C of 2, 3 and 8 with E0 and E1, CRC16 and CRC24A, E not a
+                            multiple of 8, input at byte offsets 1, 3 and 7. No read burst
+                            of a job starts outside the beats of its transport block
+codec_ncb_fillers_wrap      two encode jobs with Ncb of ``K - 2 Zc``, so that the fillers    pass
+                            end the circular buffer, and k0 among them: BG2 Zc 22 with
+                            ``F = 68``, rv3 and Qm 8 (``bg2_z22_ncb_fillers_rv3``), and BG1
+                            Zc 24 with ``F = 240``, rv2 at the first filler and Qm 2
+                            (``bg1_z24_ncb_fillers_rv2``). The output must equal py3gpp's
+                            stream, whose selection starts at position 0 and wraps twice
+                            through the ``Ncb - F`` selectable bits. The test stops with an
+                            error if a case no longer meets that condition
 codec_loopback              five encode jobs, each output mapped to LLRs of magnitude 20     pass
                             (bit 0 positive, some with up to ±10 of uniform noise) and
                             decoded by a decode job: record OK and the decoded block equal

@@ -54,6 +54,11 @@ CASES = {
     "bg1_z88_c2_rv0": dict(bg=1, zc=88, kprime=1936, num_cb=2, crc16=0, rv=0, qm=2,
                            e=[3000, 3002]),
     "bg1_z384_c8": dict(bg=1, zc=384, kprime=8448, num_cb=8, crc16=0, rv=0, qm=2, e=480),
+    # Ncb = K - 2 Zc, so the fillers end the buffer and k0 lies among them
+    "bg2_z22_ncb_fillers_rv3": dict(bg=2, zc=22, kprime=152, num_cb=1, crc16=0, rv=3, qm=8,
+                                    e=232, ncb=176),
+    "bg1_z24_ncb_fillers_rv2": dict(bg=1, zc=24, kprime=288, num_cb=1, crc16=0, rv=2, qm=2,
+                                    e=502, ncb=480),
 }
 
 NUM_RANDOM = 12

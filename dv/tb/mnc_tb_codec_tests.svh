@@ -116,6 +116,42 @@ task automatic test_codec_cases();
   finish_test();
 endtask
 
+// Encode jobs with Ncb = K - 2 Zc, so that the fillers end the circular buffer and k0 of the
+// case's rv lies among them. Selection must then start at position 0.
+localparam int unsigned NumFillersWrap = 2;
+
+task automatic test_codec_ncb_fillers_wrap();
+  string            names[NumFillersWrap] = '{
+      "bg2_z22_ncb_fillers_rv3", "bg1_z24_ncb_fillers_rv2"
+  };
+  mnc_tb_codec_case items[NumFillersWrap];
+  mnc_tb_job        jobs[NumFillersWrap];
+  require_codec_build();
+  bring_up();
+  foreach (names[i]) begin
+    int unsigned first_filler;
+    int unsigned buffer_end;
+    items[i] = load_codec_case(names[i]);
+    first_filler = items[i].get("kprime") - 2 * items[i].get("zc");
+    buffer_end = (items[i].get("bg") == 1 ? 20 : 8) * items[i].get("zc");
+
+    // a regenerated case that no longer meets the condition would pass without testing it
+    if (items[i].get("filler") == 0 || items[i].get("ncb") != buffer_end ||
+        items[i].get("k0") < first_filler) begin
+      $fatal(1, "case %s does not place k0 among fillers that reach Ncb", names[i]);
+    end
+    push_encode(items[i], i, 16'(16'hd900 + i), 0, jobs[i]);
+  end
+  host.drain(200_000);
+
+  foreach (jobs[i]) begin
+    $display("codec_ncb_fillers_wrap: %s, Ncb %0d, k0 %0d, %0d cycles from push to record, status %s",
+             names[i], items[i].get("ncb"), items[i].get("k0"),
+             jobs[i].record_cycle - jobs[i].push_cycle, jobs[i].record.status.name());
+  end
+  finish_test();
+endtask
+
 // encode output mapped to LLRs (bit 0 positive) and decoded by a decode job of the same build
 localparam int unsigned NumLoopback = 5;
 
@@ -1216,6 +1252,7 @@ task automatic run_codec_test(input string name);
     "codec_enc_retry":    test_codec_enc_retry();
     "codec_rm_refill":    test_codec_rm_refill();
     "codec_ring_full":    test_codec_ring_full();
+    "codec_ncb_fillers_wrap": test_codec_ncb_fillers_wrap();
     "codec_seu":          test_codec_seu();
     default:              run_cover_test(name);
   endcase
