@@ -394,6 +394,14 @@ ncb_rv3_z384_wrap      BG1 Zc 384 store jobs whose second deinterleaver stream s
                        at k0 + E / Qm of 32768 or more (rv3 with Qm 2 and E 22544, rv3
                        with Qm 4, rv2 with Qm 2), clean LLRs: record, region and output
                        equal to the model, output equal to the transmitted block
+ncb_fillers_wrap       store jobs with Ncb = K - 2 Zc, so that the fillers reach Ncb    pass
+                       and k0 is a filler position: BG2 Zc 22 (K' 156, rv3, k0 132),
+                       BG1 Zc 8 (K' 144, rv3, k0 128) and BG2 Zc 10 (K' 60, rv2, k0
+                       40), each at Qm 8 and E 232 with clean LLRs of a py3gpp
+                       codeword. The buffer holds no parity bit, so the blocks fail as
+                       the model predicts. Descriptors accepted, records and regions
+                       equal to the model, no assertion
+ncb_fillers_zmax96     ``ncb_fillers_wrap`` in the 96-lane build                        pass
 harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    pass
                        LLR read while block 0 is written back, as seen on the write
                        channel, and a BG2 job pushed behind it loads into the released
@@ -701,6 +709,7 @@ codec_watchdog              AXI latency 3,000 with WDOG_LIMIT 400 and RETRY_LIMI
 codec_fence                 an encode job with FENCE queued behind a decode job with write   pass
                             responses delayed by 400 cycles: its first read follows the
                             decode job's last write response
+codec_ncb_fillers_wrap      ``ncb_fillers_wrap`` in the codec build                          pass
 codec_back_to_back          ten encode jobs queued on one queue while dispatch is off, drawn pass
                             at random from the directed and random cases with the base graph
                             alternating and Zc and Qm changing from job to job: each job's

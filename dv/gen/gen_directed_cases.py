@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
-"""Write the clean decode cases of the directed rate recovery tests into dv/tests/cases/directed/.
+"""Write the decode cases of the directed rate recovery tests into dv/tests/cases/directed/.
 
-Every LLR is +20 for a transmitted 0 and -20 for a 1, so each case decodes
-in few iterations and any value that rate recovery loses or misplaces shows
-in the iteration count, the output or the stored HARQ region. The Zc 8
-cases are for the 96-lane build, and the BG2 one is lifted at Zc 8 although
-TS 38.212 would pick Zc 14 for its K'. The Zc 384 cases start a
-deinterleaver stream at k0 + E / Qm of 32768 or more, beyond the range of
-a 15-bit position. The folders have the layout of gen_cases.py and are
-rewritten by running this script without options from the repository root.
+Every LLR is +20 for a transmitted 0 and -20 for a 1, so each clean case
+decodes in few iterations and any value that rate recovery loses or
+misplaces shows in the iteration count, the output or the stored HARQ
+region. The clean Zc 8 cases are for the 96-lane build, and the BG2 one is
+lifted at Zc 8 although TS 38.212 would pick Zc 14 for its K'. The Zc 384
+cases start a deinterleaver stream at k0 + E / Qm of 32768 or more, beyond
+the range of a 15-bit position. The ncb_fillers cases take Ncb = K - 2 Zc,
+so the fillers run up to Ncb and k0 is a filler position. Their buffer
+holds no parity bit, so they do not decode, and they serve for the stored
+HARQ region. The folders have the layout of gen_cases.py and are rewritten
+by running this script without options from the repository root.
 """
 
 import argparse
@@ -25,6 +28,13 @@ CASES = {
     "bg1_z384_rv3_qm4": dict(bg=1, a=8424, qm=4, rv=3, e=45088, amplitude=20, max_iter=3),
     # stream 1 at 12672 + 20200
     "bg1_z384_rv2_qm2": dict(bg=1, a=8424, qm=2, rv=2, e=40400, amplitude=20, max_iter=3),
+    # Ncb = K - 2 Zc, so the fillers end the buffer and k0 (132, 128, 40) is a filler position
+    "bg2_z22_ncb_fillers_rv3": dict(bg=2, a=140, zc=22, qm=8, rv=3, ncb=176, e=232, amplitude=20,
+                                    max_iter=3),
+    "bg1_z8_ncb_fillers_rv3": dict(bg=1, a=128, zc=8, qm=8, rv=3, ncb=160, e=232, amplitude=20,
+                                   max_iter=3),
+    "bg2_z10_ncb_fillers_rv2": dict(bg=2, a=44, zc=10, qm=8, rv=2, ncb=80, e=232, amplitude=20,
+                                    max_iter=3),
 }
 
 

@@ -150,6 +150,60 @@ task automatic test_ncb_rv3_z384_wrap();
   finish_test();
 endtask
 
+// the stored region of a one-block HARQ_STORE job against the model's
+function automatic void check_model_region(input mnc_model_case item, input mnc_tb_job job);
+  int unsigned ncb;
+  int unsigned wrong;
+  int unsigned missing;
+  ncb = int'(job.desc.ncb);
+  $display("%s: model %s, output %s", item.name, record_text(job.model.record),
+           job.seen != 0 ? record_text(job.record) : "no record");
+  if (job.seen != 0 && job.record.status == StatusInvalid)
+    sb.fail($sformatf("%s: the descriptor was refused as INVALID", item.name));
+  wrong   = 0;
+  missing = 0;
+  for (int unsigned k = 0; k < ncb; k++) begin
+    longint unsigned addr;
+    byte unsigned    seen;
+    addr = harq_addr_of(job.desc) + 64'(k);
+    seen = u_mem.read_byte(addr);
+    if (!job.model.harq_out.exists(addr)) begin
+      missing++;
+    end else if (seen != job.model.harq_out[addr]) begin
+      wrong++;
+      if (wrong <= MaxMismatches) begin
+        sb.fail($sformatf("%s: HARQ position %0d holds %0d, the model gives %0d", item.name, k,
+                          $signed(seen), $signed(job.model.harq_out[addr])));
+      end
+    end
+  end
+  if (missing != 0)
+    sb.fail($sformatf("%s: the model stored %0d of %0d positions", item.name, ncb - missing, ncb));
+  if (wrong != 0)
+    sb.fail($sformatf("%s: %0d of %0d HARQ positions differ from the model", item.name, wrong,
+                      ncb));
+endfunction
+
+// Ncb = K - 2 Zc with HARQ_STORE, so the fillers reach Ncb and k0 is a filler position: BG2 Zc 22
+// rv 3, BG1 Zc 8 rv 3 and BG2 Zc 10 rv 2. The buffer holds no parity bit, so the blocks are not
+// expected to decode, and the record and the region follow the model.
+task automatic test_ncb_fillers_wrap();
+  string names[3] = '{"bg2_z22_ncb_fillers_rv3", "bg1_z8_ncb_fillers_rv3",
+                      "bg2_z10_ncb_fillers_rv2"};
+  mnc_model_case item[3];
+  mnc_tb_job     job[3];
+  mnc_desc_t     desc;
+  bring_up();
+  foreach (names[i]) begin
+    desc = stage_directed(names[i], i, 16'(16'h1760 + i), item[i]);
+    desc.harq_store = 1'b1;
+    host.push_job(desc, 0, 1'b1, job[i]);
+  end
+  host.drain(500_000);
+  foreach (job[i]) check_model_region(item[i], job[i]);
+  finish_test();
+endtask
+
 // Job A (HARQ_STORE, three blocks) faults on a DECERR of block 1's LLR read while block 0 is
 // written back, and job B, pushed right after, loads into the slot that A released. Reads take
 // 40 cycles (+abort_latency=N), which puts the error a few bursts into block 0's write-back. The
