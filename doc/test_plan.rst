@@ -717,7 +717,7 @@ codec_watchdog              AXI latency 3,000 with WDOG_LIMIT 400 and RETRY_LIMI
 codec_fence                 an encode job with FENCE queued behind a decode job with write   pass
                             responses delayed by 400 cycles: its first read follows the
                             decode job's last write response
-codec_ncb_fillers_wrap      ``ncb_fillers_wrap`` in the codec build                          pass
+codec_ncb_fillers_dec       ``ncb_fillers_wrap`` in the codec build                          pass
 codec_back_to_back          ten encode jobs queued on one queue while dispatch is off, drawn pass
                             at random from the directed and random cases with the base graph
                             alternating and Zc and Qm changing from job to job: each job's
