@@ -663,8 +663,10 @@ test                               content
                                    drains, while the output stage is idle and while a done record
                                    waits; every flip must leave the columns and done records
                                    unchanged and give exactly one corrected ``FaultTmr`` event
-``ratmatch@1``, ``ratmatch@2``     16 jobs, 24 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
-                                   rv 3 wrapping, fillers, repetition, ``C`` up to 4, a marked
+``ratmatch@1``, ``ratmatch@2``     20 jobs, 28 blocks: rv 0 to 3, every ``Qm``, limited ``Ncb`` with
+                                   rv 3 wrapping, fillers, fillers that end a limited buffer with the
+                                   ``k0`` of rv 3 among them, ``K' = 2 Zc`` (fillers from position
+                                   0), repetition, ``C`` up to 4, a marked
                                    delivery that is filled again, a delivery cut short and started
                                    again, bytes compared with py3gpp's rate matcher and nothing
                                    written past the stream
@@ -692,7 +694,7 @@ test                               content
                                    which is written again, the idle and empty cases must change
                                    nothing and report no event, and the bytes are compared with
                                    py3gpp's as before
-``enc_chain@1``, ``enc_chain@2``   the 16 jobs of the rate-matcher cases through both units, from
+``enc_chain@1``, ``enc_chain@2``   the 20 jobs of the rate-matcher cases through both units, from
                                    the information columns to the written bytes, with stalls on every
                                    stream, ``enc_chain@2`` from a random start state of the rate
                                    matcher

@@ -644,7 +644,8 @@ table above.
 The vectors in ``dv/tests/cases/ratrec`` are written by
 ``dv/unit/ratrec/gen_vectors.py`` with NumPy and py3gpp. They cover every
 ``Qm`` and rv, fillers, a limited ``Ncb`` with rv 3 wrapping, ``k0`` inside
-the fillers, repetition with values near saturation, streams that walk
+the fillers, fillers that end a limited buffer with ``k0`` on or after the
+first of them, repetition with values near saturation, streams that walk
 the buffer in step or a few positions apart (so chunks of one word follow
 each other into the write pipeline), HARQ combining onto stored regions
 (with repetition near saturation and in dual mode), ``Zc`` from 2 to 384,

@@ -62,6 +62,10 @@ RM_CASES = [
     dict(bg=2, zc=15, kprime=120, ncb=600, rv=3, qm=4, e=[1000, 996]),
     dict(bg=1, zc=208, kprime=4500, ncb=8000, rv=3, qm=1, e=[7001]),
     dict(bg=2, zc=56, kprime=540, ncb=None, rv=1, qm=8, e=[1600, 1608, 1616, 1624]),
+    dict(bg=1, zc=16, kprime=288, ncb=320, rv=3, qm=4, e=[640]),
+    dict(bg=1, zc=16, kprime=280, ncb=320, rv=3, qm=2, e=[1000]),
+    dict(bg=2, zc=16, kprime=32, ncb=None, rv=0, qm=2, e=[1600]),
+    dict(bg=2, zc=16, kprime=32, ncb=None, rv=2, qm=4, e=[1200]),
 ]
 
 

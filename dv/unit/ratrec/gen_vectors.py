@@ -173,6 +173,9 @@ CASES = [
     (2, 40, 390, 10, 1600, None, 3, 4, 1, 1, 28, MODE_NORMAL, "full"),
     # two streams that meet in one bank word at Zc 8
     (1, 8, 176, 0, 220, None, 0, 2, 0, 0, 29, MODE_NORMAL, "full"),
+    # fillers that end the buffer, with k0 of rv 3 on the first filler and inside the fillers
+    (1, 16, 288, 64, 640, 320, 3, 4, 0, 0, 30, MODE_NORMAL, "full"),
+    (1, 16, 280, 72, 1000, 320, 3, 2, 0, 0, 31, MODE_NORMAL, "full", True),
 ]
 
 NUM_FIELDS = 16
