@@ -86,8 +86,10 @@ A run is the stretch of positions up to the next break. Breaks are the end
 of a 32-lane bank, the end of the column (lane ``Zc``), the end of a half
 in full-width mode, the first filler (``v = K' - 2 Zc``, where the
 position jumps to column ``K_b``) and the end of the buffer (``v = Ncb -
-F``, where it wraps to column 2, lane 0). The wrap takes precedence when
-the fillers end the buffer.
+F``, where it wraps to ``v = 0``). The wrap takes precedence when the
+fillers end the buffer. ``v = 0`` is column 2, lane 0, except with ``K' =
+2 Zc``, where the fillers start at position 0 and ``v = 0`` is column
+``K_b``, lane 0.
 
 Deinterleaving and chunks
 -------------------------
@@ -147,7 +149,7 @@ HARQ preload
 
 Byte ``k`` of the stored region is position ``k``. The preload runs the
 region through stream engine 0 as a stream of ``Ncb - F`` values that
-starts at position 0 with ``Qm = 1``, so it shares the placement, the
+starts at ``v = 0`` with ``Qm = 1``, so it shares the placement, the
 chunk queue and the write pipeline with the LLRs. The filler bytes of each
 beat are cut out before the engine, because the clear has already written
 +127 at every filler position. Stored values are not saturated at ingress,
@@ -645,9 +647,10 @@ The vectors in ``dv/tests/cases/ratrec`` are written by
 ``dv/unit/ratrec/gen_vectors.py`` with NumPy and py3gpp. They cover every
 ``Qm`` and rv, fillers, a limited ``Ncb`` with rv 3 wrapping, ``k0`` inside
 the fillers, fillers that end a limited buffer with ``k0`` on or after the
-first of them, repetition with values near saturation, streams that walk
-the buffer in step or a few positions apart (so chunks of one word follow
-each other into the write pipeline), HARQ combining onto stored regions
+first of them, ``K' = 2 Zc`` with a wrap and with HARQ combining,
+repetition with values near saturation, streams that walk the buffer in
+step or a few positions apart (so chunks of one word follow each other into
+the write pipeline), HARQ combining onto stored regions
 (with repetition near saturation and in dual mode), ``Zc`` from 2 to 384,
 both base graphs and both halves in dual mode. The expected buffers
 come from the chapter's rule computed in Python. py3gpp's LDPC rate

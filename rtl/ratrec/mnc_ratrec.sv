@@ -294,7 +294,7 @@ module mnc_ratrec
     .init_i       (init),
     .active_i     (active),
     .v_i          (in_preload ? '0 : v_cur_q),
-    .k_i          (in_preload ? '0 : init_k),
+    .k_i          (in_preload ? ((kf_q != '0) ? '0 : filler_q) : init_k),
     .ready_o      (engines_ready),
     .load_i       (beat_load),
     .vals_i       (split_q.vals),

@@ -87,6 +87,10 @@ module mnc_ratrec_run
   logic                at_half;
   logic                at_chunk;
   pos_t                pos_next;
+  logic [ColWidth-1:0] wrap_col;
+
+  // with K' = 2 Zc the fillers start at position 0, so v = 0 lies at column K_b
+  assign wrap_col = (skip_en_i && kf_i == '0) ? kb_col_i : ColWidth'(2);
 
   // every pair is compared at once, and a distance that no other undercuts ends the run
   always_comb begin
@@ -116,7 +120,7 @@ module mnc_ratrec_run
     pos_next.skip_open = pos_q.skip_open && !at_skip;
     pos_next.to_wrap   = pos_q.to_wrap - NcbWidth'(run_len);
     if (at_wrap) begin
-      pos_next.col       = ColWidth'(2);
+      pos_next.col       = wrap_col;
       pos_next.bank      = base;
       pos_next.to_col    = zc_i;
       pos_next.to_half   = ZcWidth'(HalfLanes);

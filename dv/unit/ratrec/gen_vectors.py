@@ -176,6 +176,9 @@ CASES = [
     # fillers that end the buffer, with k0 of rv 3 on the first filler and inside the fillers
     (1, 16, 288, 64, 640, 320, 3, 4, 0, 0, 30, MODE_NORMAL, "full"),
     (1, 16, 280, 72, 1000, 320, 3, 2, 0, 0, 31, MODE_NORMAL, "full", True),
+    # K' = 2 Zc, so the fillers start at position 0 and a wrap or the preload starts at column K_b
+    (2, 16, 32, 128, 1600, None, 0, 2, 0, 0, 32, MODE_NORMAL, "full"),
+    (2, 16, 32, 128, 1200, None, 2, 4, 0, 0, 33, MODE_NORMAL, "full", True),
 ]
 
 NUM_FIELDS = 16
