@@ -1144,10 +1144,11 @@ module tb;
     for (int unsigned i = 0; i < num_cases; i++) begin
       int unsigned g;
       g = field(i, FGroup);
-      if (groups.size() <= g) begin
+      // a gap in the group numbers leaves an empty group, so no case is dropped
+      while (groups.size() <= g) begin
         int unsigned empty[$];
         groups.push_back(empty);
-        group_ids.push_back(g);
+        group_ids.push_back(groups.size() - 1);
       end
       if (fits(i)) groups[g].push_back(i);
     end
