@@ -402,6 +402,15 @@ ncb_fillers_wrap       store jobs with Ncb = K - 2 Zc, so that the fillers reach
                        the model predicts. Descriptors accepted, records and regions
                        equal to the model, no assertion
 ncb_fillers_zmax96     ``ncb_fillers_wrap`` in the 96-lane build                        pass
+kprime_2zc             store jobs with K' = 2 Zc, so that the fillers start at position pass
+                       0 and a stream that wraps at Ncb resumes at F: BG2 Zc 16 (K' 32,
+                       F 128, Ncb 800) at rv0, Qm 2 and E 1600, the same block at rv2,
+                       Qm 4 and E 1200 combined onto a staged region, and BG1 Zc 24 (K'
+                       48, F 480) at rv3 with Ncb 1000 (k0 840), Qm 6 and E 1200, each
+                       with clean LLRs of a py3gpp codeword. Records, regions and
+                       outputs equal to the model, the rv0 and BG1 outputs equal to the
+                       transmitted block
+kprime_2zc_zmax96      ``kprime_2zc`` in the 96-lane build                              pass
 harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    pass
                        LLR read while block 0 is written back, as seen on the write
                        channel, and a BG2 job pushed behind it loads into the released

@@ -10,7 +10,10 @@ cases start a deinterleaver stream at k0 + E / Qm of 32768 or more, beyond
 the range of a 15-bit position. The ncb_fillers cases take Ncb = K - 2 Zc,
 so the fillers run up to Ncb and k0 is a filler position. Their buffer
 holds no parity bit, so they do not decode, and they serve for the stored
-HARQ region. The folders have the layout of gen_cases.py and are rewritten
+HARQ region. The kprime cases take K' = 2 Zc, so the fillers start at
+position 0 and every stream that wraps at Ncb resumes at F. A case with
+"block_of" carries the block of the named case, as another transmission
+of it. The folders have the layout of gen_cases.py and are rewritten
 by running this script without options from the repository root.
 """
 
@@ -35,6 +38,15 @@ CASES = {
                                    max_iter=3),
     "bg2_z10_ncb_fillers_rv2": dict(bg=2, a=44, zc=10, qm=8, rv=2, ncb=80, e=232, amplitude=20,
                                     max_iter=3),
+    # K' = 2 Zc: k0 0, both passes over the buffer wrap to F = 128
+    "bg2_z16_kprime32_rv0": dict(bg=2, a=16, zc=16, qm=2, rv=0, ncb=800, e=1600, amplitude=20,
+                                 max_iter=3),
+    # the same block at k0 400, for combining onto a stored region
+    "bg2_z16_kprime32_rv2": dict(bg=2, a=16, zc=16, qm=4, rv=2, ncb=800, e=1200, amplitude=20,
+                                 max_iter=3, block_of="bg2_z16_kprime32_rv0"),
+    # k0 840 of Ncb 1000, the streams of 200 values wrap to F = 480
+    "bg1_z24_kprime48_rv3": dict(bg=1, a=32, zc=24, qm=6, rv=3, ncb=1000, e=1200, amplitude=20,
+                                 max_iter=3),
 }
 
 
@@ -43,8 +55,12 @@ def main():
     parser.add_argument("--out", default="dv/tests/cases/directed")
     parser.add_argument("--seed", type=int, default=61)
     args = parser.parse_args()
+    names = list(CASES)
     for index, (name, case) in enumerate(CASES.items()):
         folder = os.path.join(args.out, name)
+        case = dict(case)
+        if "block_of" in case:
+            index = names.index(case.pop("block_of"))
         params = gen_cases.write_case(folder, name, case, args.seed + index)
         for file_name in ("params.txt", "llr.hex", "tb.hex", "info.hex"):
             path = os.path.join(folder, file_name)

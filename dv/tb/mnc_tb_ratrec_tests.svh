@@ -204,6 +204,32 @@ task automatic test_ncb_fillers_wrap();
   finish_test();
 endtask
 
+// K' = 2 Zc, so the fillers start at position 0 and a stream that wraps at Ncb resumes at F:
+// BG2 Zc 16 rv 0 stored, the same block at rv 2 combined onto a staged region and stored, and
+// BG1 Zc 24 rv 3 with Ncb 1000 stored
+task automatic test_kprime_2zc();
+  string         names[3] = '{"bg2_z16_kprime32_rv0", "bg2_z16_kprime32_rv2",
+                              "bg1_z24_kprime48_rv3"};
+  mnc_model_case item[3];
+  mnc_tb_job     job[3];
+  mnc_desc_t     desc;
+  bring_up();
+  foreach (names[i]) begin
+    desc = stage_directed(names[i], i, 16'(16'h2c20 + i), item[i]);
+    desc.harq_store = 1'b1;
+    if (i == 1) begin
+      desc.harq_combine = 1'b1;
+      stage_harq_regions(desc);
+    end
+    host.push_job(desc, 0, 1'b1, job[i]);
+  end
+  host.drain(500_000);
+  foreach (job[i]) check_model_region(item[i], job[i]);
+  check_transmitted(item[0], job[0]);
+  check_transmitted(item[2], job[2]);
+  finish_test();
+endtask
+
 // Job A (HARQ_STORE, three blocks) faults on a DECERR of block 1's LLR read while block 0 is
 // written back, and job B, pushed right after, loads into the slot that A released. Reads take
 // 40 cycles (+abort_latency=N), which puts the error a few bursts into block 0's write-back. The

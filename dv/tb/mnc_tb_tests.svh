@@ -1117,6 +1117,7 @@ task automatic run_test(input string name);
     "zmax96_harq_combine": test_zmax96_harq_combine();
     "ncb_rv3_z384_wrap": test_ncb_rv3_z384_wrap();
     "ncb_fillers_wrap":  test_ncb_fillers_wrap();
+    "kprime_2zc":        test_kprime_2zc();
     "harq_abort_reload": test_harq_abort_reload();
     "throughput_steady": test_throughput_steady();
     "codec_smoke":       test_codec_smoke();
