@@ -89,7 +89,7 @@ ZC                                of the form ``a 2^j`` of TS 38.212 table
 KPRIME, FILLER                    ``K' + F = K``
 KPRIME                            above 24 when NUM_CB is above 1, otherwise
                                   above 0, and at least ``2 Zc``
-NCB                               ``K - 2 Zc <= Ncb <= N``
+NCB                               ``K - 2 Zc <= Ncb <= N``, and above F
 QM                                1, 2, 4, 6 or 8
 E0                                a multiple of ``Qm``, and at least ``Qm``
 E1                                the same, when E1_FIRST is below NUM_CB

@@ -81,7 +81,7 @@ module mnc_fault_check
   assign crc_cb = multi ? KWidth'(24) : '0;
   assign kprime_ok = desc_i.kprime > crc_cb;
   assign punct_ok = SizeWidth'(desc_i.kprime) >= (zc << 1);
-  assign ncb_ok = ncb + (zc << 1) >= k_size && ncb <= n_size;
+  assign ncb_ok = ncb + (zc << 1) >= k_size && ncb <= n_size && ncb > SizeWidth'(desc_i.filler);
   assign qm_ok = desc_i.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8};
   assign e0_ok = length_ok(desc_i.e0, desc_i.qm);
   assign e1_ok = desc_i.e1_first >= desc_i.num_cb || length_ok(desc_i.e1, desc_i.qm);
