@@ -55,25 +55,24 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       29,620    1,082,643     11      578,830     -1.486       118
-mnc_fault      56,184      958,458      0            0      0.113         0
-mnc_dma        68,927    2,256,468     10      962,666      1.045         0
-mnc_ratrec    343,136   16,431,265    216   11,366,111      0.352         0
-mnc_sched      35,483    1,024,065      3      450,307      0.900         0
-mnc_dec     1,004,652   44,178,277    575   31,531,388     -0.761       132
-mnc_crc        28,330    1,100,849     13      684,071      0.676         0
-ports                                                       0.945         0
-total       1,566,626   67,034,733    828   45,573,373     -1.486       250
+mnc_regs       29,562    1,082,401     11      578,830     -1.431       118
+mnc_fault      56,222      960,655      0            0      0.442         0
+mnc_dma        68,934    2,256,348     10      962,666      1.183         0
+mnc_ratrec    343,025   16,432,256    216   11,366,111     -1.564       128
+mnc_sched      35,488    1,023,791      3      450,307      0.825         0
+mnc_dec     1,007,328   44,207,893    575   31,531,388     -0.634        53
+mnc_crc        28,103    1,099,768     13      684,071      0.581         0
+ports                                                       1.117         0
+total       1,568,951   67,065,803    828   45,573,373     -1.564       299
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on commit b92e41d. The build
+The table records one run of ``make synth`` on commit 6340266. The build
 holds 167,042 registers. The timing does not close with ideal clocks
 before repair, and the failing endpoints add up to a total negative slack
-of -169.3 ns. The layout estimate of synthesis meets the clock with
-0.07 ns to spare, on a path from the decoder's block control into the
-sign flip register of its lockstep sequencer. The run took 5.6 CPU
-minutes and 5.6 GB of memory. The codec build is given in its own section
-below.
+of -200.6 ns. The layout estimate of synthesis meets the clock with
+0.07 ns to spare, on a path from a channel SRAM macro of rate recovery
+into the decoder's hard-decision FIFO. The run took 5.5 CPU minutes and
+4.7 GB of memory. The codec build is given in its own section below.
 
 Worst paths
 -----------
@@ -81,26 +80,27 @@ Worst paths
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_regs        -1.486 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
+mnc_ratrec      -1.564 write-back control (``u_wb.u_ctl``)            parity of the write-back accumulator
+                                                                      (``u_wb.acc_par_q``)
+mnc_regs        -1.431 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
                                                                       (``u_queue.u_push_count``)
-mnc_dec         -0.761 block state (``u_ctl.u_block.u_control``)      parity of the forward register (``u_dp.fwd_par_q``)
-mnc_fault        0.113 one voted copy of the job state (``u_state``)  another field of the job state
-mnc_ratrec       0.352 a stream engine's count (``pcount_q``)         the same engine's values (``vals_q``)
-mnc_crc          0.676 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_sched        0.900 read of the schedule RAM macro                 ``read_parity_q2``
-ports            0.945 ``apb_req_i``                                  ``apb_resp_o``
-mnc_dma          1.045 one voted copy of the read delivery's client   another copy of it
-                       state (``u_rd.u_deliver.u_clients``)
+mnc_dec         -0.634 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
+mnc_fault        0.442 one voted copy of the job state (``u_state``)  another field of the job state
+mnc_crc          0.581 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_sched        0.825 read of the schedule RAM macro                 ``read_parity_q2``
+ports            1.117 ``apb_req_i``                                  ``apb_resp_o``
+mnc_dma          1.183 the read delivery's residue (``residue_q``)    an output queue's data (``g_out``)
 =========== ========== ============================================== =====================================================
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_dec
 SYNTH_KEEP=``, and the same for the other units, with the unit test file
 list for the encode units) gave these worst slacks on commit b92e41d:
 -1.27 ns for the decoder with 398 failing endpoints, from its block state
-into the forward register's parity and the P RAM's flop bank, -0.99 ns for
-rate recovery at its decoder read ports only (3,073 endpoints), with
-+0.55 ns between registers, +0.67 ns for the DMA at its read data ports,
-and +2.07 ns for job control (see the job-control chapter). A unit alone
+into the forward register's parity and the P RAM's flop bank, +0.67 ns
+for the DMA at its read data ports, and +2.07 ns for job control (see the
+job-control chapter). Rate recovery alone gave -1.32 ns on commit 6340266,
+at its decoder read ports (3,073 endpoints) and on 12 endpoints from a
+channel SRAM macro into the write-back's parity (-0.15 ns). A unit alone
 meets its ports with the constraints' default input and output delays, so
 a unit figure alone does not show that the build meets the clock.
 
@@ -218,7 +218,7 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on commit b92e41d. Its columns are those of the
+records one run on commit 6340266. Its columns are those of the
 decode-only table. The encode sequencer's figures are also counted in job
 control.
 
@@ -226,26 +226,26 @@ control.
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             29,791    1,083,864     11      578,830     -1.561       118
-mnc_fault            62,938    1,067,723      0            0     -1.188        51
-mnc_dma              70,533    2,272,939     10      962,666      0.357         0
-mnc_ratrec          344,114   16,448,041    216   11,366,111     -0.251        16
-mnc_sched            60,184    1,416,588      3      450,307      0.077         0
-mnc_dec           1,008,184   44,207,058    575   31,531,388     -0.452        30
-mnc_crc              27,856    1,099,365     13      684,071      0.260         0
-mnc_crc_attach       38,022      774,819      5      263,104      0.679         0
-mnc_enc              71,234    2,430,130     26    1,368,143      1.433         0
-mnc_ratmatch         83,384    2,101,634     10      962,666      0.696         0
-mnc_fault_enc         3,010       42,893      0            0      1.471         0
-ports                                                             1.100         0
-total             1,796,564   72,905,160    869   48,167,287     -1.561       215
+mnc_regs             29,876    1,083,756     11      578,830     -1.339       118
+mnc_fault            61,711    1,055,330      0            0     -0.156        33
+mnc_dma              70,705    2,273,227     10      962,666      1.297         0
+mnc_ratrec          345,114   16,455,405    216   11,366,111      0.693         0
+mnc_sched            60,601    1,420,054      3      450,307      0.306         0
+mnc_dec           1,007,989   44,213,544    575   31,531,388     -0.422        59
+mnc_crc              28,065    1,099,984     13      684,071     -0.191         1
+mnc_crc_attach       37,845      773,813      5      263,104      0.444         0
+mnc_enc              71,126    2,424,702     26    1,368,143      2.399         0
+mnc_ratmatch         83,459    2,102,914     10      962,666      0.653         0
+mnc_fault_enc         3,100       42,920      0            0      2.022         0
+ports                                                             0.573         0
+total             1,796,796   72,905,542    869   48,167,287     -1.339       211
 ================= ========= ============ ====== ============ ========== =========
 
-The build holds 194,651 registers, and its failing endpoints add up to a
-total negative slack of -204.0 ns. The layout estimate of synthesis meets
+The build holds 194,666 registers, and its failing endpoints add up to a
+total negative slack of -141.2 ns. The layout estimate of synthesis meets
 the clock with 0.02 ns to spare, on a path from the decoder's block
-control into the sign flip register of its lockstep sequencer. The run
-took 6.7 CPU minutes and 6.2 GB of memory. The encode path adds 31 macros
+control into a flag of its lockstep sequencer (``core_failed_q``). The run took 7.1
+CPU minutes and 4.9 GB of memory. The encode path adds 31 macros
 of 64 words (26 for the encoder's codeword buffers and 5 for the CRC
 attach stage's beat buffer) and the rate matcher's 10 macros of 256 words
 to the macros of the decode-only build.
@@ -253,28 +253,28 @@ to the macros of the decode-only build.
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
-mnc_regs            -1.561 ``apb_req_i``                                  write enable of the queue RAM macro
-mnc_fault           -1.188 one voted copy of the job state (``u_state``)  the event log's state (``u_log.u_state``)
-mnc_dec             -0.452 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
-mnc_ratrec          -0.251 a stream engine's count (``used_q``)           the same engine's run queue (``u_run.queue_q``)
-mnc_sched            0.077 read of the schedule RAM macro                 ``read_parity_q2``
-mnc_crc              0.260 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_dma              0.357 the read delivery's memory word                its slot state
-mnc_crc_attach       0.679 read of the beat buffer macro                  word parity (``mem_parity_q``)
-mnc_ratmatch         0.696 the encoder's output FIFO read pointer         a fill's accumulator (``u_fill.acc_q``)
-ports                1.100 ``apb_req_i``                                  ``apb_resp_o``
-mnc_enc              1.433 the schedule unit's read control               the encoder's shift (``u_core.kb_shift_q``)
-mnc_fault_enc        1.471 one voted copy of job control's job state      the encode sequencer's state
+mnc_regs            -1.339 ``apb_req_i``                                  push count of the descriptor queues
+mnc_dec             -0.422 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
+mnc_crc             -0.191 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_fault           -0.156 one voted copy of the job state (``u_state``)  the event log's state (``u_log.u_state``)
+mnc_sched            0.306 read control (``u_read_ctl``)                  the encoder edge stream's FIFO count
+mnc_crc_attach       0.444 read of the beat buffer macro                  word parity (``mem_parity_q``)
+ports                0.573 ``apb_req_i``                                  ``apb_resp_o``
+mnc_ratmatch         0.653 the encoder's output FIFO read pointer         a fill's accumulator (``u_fill.acc_q``)
+mnc_ratrec           0.693 a stream engine's index (``m_q``)              the engines' chunk grant queue (``u_grant``)
+mnc_dma              1.297 the read delivery's residue (``residue_q``)    an output queue's data (``g_out``)
+mnc_fault_enc        2.022 one voted copy of job control's job state      the encode sequencer's state
+mnc_enc              2.399 the schedule unit's read control               the encoder's shift (``u_core.kb_shift_q``)
 =============== ========== ============================================== =====================================================
 
-Every encode unit, the DMA, the schedule unit and the output stage meet
-the clock. The register unit, job control, rate recovery and the decoder
+Every encode unit, rate recovery, the DMA and the schedule unit meet the
+clock. The register unit, job control, the output stage and the decoder
 fail.
 
 The slacks of a unit can differ between the two builds by more than a
-nanosecond even where its RTL is the same. In the runs on b92e41d job
-control gave +0.113 ns and -1.188 ns, and rate recovery +0.352 ns and
--0.251 ns. A unit figure from one build therefore does not show how the
+nanosecond even where its RTL is the same. In the runs on 6340266 rate
+recovery gave -1.564 ns and +0.693 ns, and job control +0.442 ns and
+-0.156 ns. A unit figure from one build therefore does not show how the
 other build will time.
 
 The encode units keep their paths short as follows.
@@ -593,9 +593,10 @@ The figures are those of ``make pnr-report`` after
 units at a time, with the RTL of commit 7d9799d and the layout scripts and
 constraints of commit 710fcd3, and for the decoder of commit e5dc314,
 which sets the decoder's setup and hold margins. Rate recovery was laid
-out on the RTL of commit 70c56f6, the present RTL, which differs from
-7d9799d in that unit alone. Cells are the
-standard cells after the flow, without fill, and the area includes the
+out on commit 6340266 and the rate matcher on commit 220c0c4, whose rate
+matcher RTL is that of 6340266. The RTL of every other unit is the same
+in 7d9799d and 6340266, so each row is the layout of the present RTL.
+Cells are the standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
@@ -604,23 +605,23 @@ unit                 cells area (um2) macros setup slow setup fast hold slow hol
 ``mnc_regs``        38,425  1,181,290     11      0.119      0.949     0.348     0.142   0        0 pass
 ``mnc_fault``       66,273  1,052,970      0      1.495      3.672     0.359     0.162   0        0 pass
 ``mnc_dma``         91,503  2,471,430     10      0.239      1.002     0.389     0.151   0        0 pass
-``mnc_ratrec``     313,511  8,112,430     72     -3.538      1.716     0.270     0.060   0        0 fail
+``mnc_ratrec``     313,961  8,124,400     72     -3.924      1.637     0.391     0.093   0        0 fail
 ``mnc_sched``       45,199  1,127,490      3      0.282      3.155     0.342     0.156   0        0 pass
 ``mnc_dec``        408,527 13,147,500    146      0.169      0.970     0.294     0.154   0        0 pass
 ``mnc_crc``         21,252    517,616      4      0.467      1.095     0.325     0.136   0        0 pass
 ``mnc_crc_attach``  32,863    706,887      5      1.481      3.658     0.179     0.152   0        0 pass
 ``mnc_enc``         24,705    769,969      8      0.127      0.966     0.448     0.184   0        0 pass
-``mnc_ratmatch``   122,355  1,769,230      0      0.122      0.960     0.379     0.184   0        0 pass
+``mnc_ratmatch``   121,842  1,770,600      0      0.104      0.956     0.359     0.174   0        0 pass
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 
 Nine units pass, and every unit routed with no DRC violation and no
-unrouted net. Rate recovery misses on a path of its RTL, at 769 endpoints
-with a total of -2,376 ns:
+unrouted net. Rate recovery misses on a path of its RTL, at its 769
+channel read outputs, with a total of -2,762 ns:
 
 ============== ========== ================================================ ===========================
 unit           slack (ns) start                                            end
 ============== ========== ================================================ ===========================
-``mnc_ratrec`` -3.538     channel SRAM macro of a slot (``u_buf.g_slot``)  ``ch_rd_data_o`` and
+``mnc_ratrec`` -3.924     channel SRAM macro of a slot (``u_buf.g_slot``)  ``ch_rd_data_o`` and
                                                                             ``ch_rd_err_o``
 ============== ========== ================================================ ===========================
 
@@ -682,14 +683,14 @@ the release. The run must end with the test's own ``PASS`` line, and the
 simulator must exit with 0.
 
 ========================== ============================================== ============
-target                     result on b92e41d                              time
+target                     result on 6340266                              time
 ========================== ============================================== ============
-``make netlist-synth``     752,123 cells, 100,406 registers, 246 SRAM     301 s
-                           macros                                         (140 s of CPU)
-``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       2 s
+``make netlist-synth``     751,852 cells, 100,406 registers, 246 SRAM     117 s
+                           macros                                         (168 s of CPU)
+``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       3 s
                            before reset, none unknown in reset or in
                            the 262 cycles after it
-``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          20 s
+``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          5 s
                            compared, no control output unknown in the
                            1,925 cycles after reset
 ========================== ============================================== ============
@@ -752,7 +753,11 @@ reads past the end of an array or a constant table (for example in the
 DMA's write side), so those units were proved with the unknown values of
 the RTL free to take any value that serves. The synthesized units were
 proved on b92e41d with ``make equiv-units JOBS=2``, every unit at two
-threads and the codec units in ``MncCfgCodec96``, in 558 s:
+threads and the codec units in ``MncCfgCodec96``, in 558 s. Rate recovery
+and the rate matcher, the only units whose RTL differs between b92e41d and
+6340266, were proved again on 6340266 (``make equiv-units
+EQUIV_UNITS="mnc_ratmatch mnc_ratrec" JOBS=2``, 181 s), and their rows
+give that run:
 
 ================== ========== ======= ============== ======= ========= ======== ===========
 unit               cells      macros  unknown values threads synthesis total    result
@@ -760,24 +765,24 @@ unit               cells      macros  unknown values threads synthesis total    
 ``mnc_regs``       29,278     11      any            2       8 s       24 s     equivalent
 ``mnc_fault``      53,819     0       none           2       19 s      112 s    equivalent
 ``mnc_dma``        70,274     10      any            2       21 s      72 s     equivalent
-``mnc_ratrec``     244,714    72      any            2       58 s      136 s    equivalent
+``mnc_ratrec``     245,212    72      any            2       38 s      136 s    equivalent
 ``mnc_sched``      35,851     3       any            2       4 s       13 s     equivalent
 ``mnc_crc``        17,870     4       any            2       3 s       10 s     equivalent
 ``mnc_dec``        308,803    146     any            2       38 s      135 s    equivalent
 ``mnc_crc_attach`` 26,948     5       any            2       4 s       13 s     equivalent
 ``mnc_enc``        19,292     8       any            2       2 s       10 s     equivalent
-``mnc_ratmatch``   101,177    0       any            2       10 s      30 s     equivalent
+``mnc_ratmatch``   101,567    0       any            2       13 s      44 s     equivalent
 ================== ========== ======= ============== ======= ========= ======== ===========
 
 The times are wall-clock times on a machine loaded by upset campaigns,
 the total including the reference and the proof.
 
 The routed netlists (``6_final.v`` of each unit in the layout results
-above) were proved against the RTL that they were laid out from, commit
-7d9799d (rate recovery 70c56f6), with ``make equiv-routed
-EQUIV_UNITS=<unit> EQUIV_THREADS=2``, one or two units at a time, the codec
-units in ``MncCfgCodec96`` and the wall budget of 1,200 s (1,500 s for
-rate recovery):
+above) were proved against the RTL that they were laid out from (commit
+7d9799d, rate recovery 6340266, the rate matcher 220c0c4) with ``make
+equiv-routed EQUIV_UNITS=<unit> EQUIV_THREADS=2``, one or two units at a
+time, the codec units in ``MncCfgCodec96`` and the wall budget of 1,200 s
+(3,600 s for rate recovery):
 
 ================== ========== ======= ============== ======= ==================
 unit               instances  macros  unknown values total   result
@@ -785,13 +790,13 @@ unit               instances  macros  unknown values total   result
 ``mnc_regs``       38,415     11      any            19 s    equivalent
 ``mnc_fault``      66,232     0       none           47 s    equivalent
 ``mnc_dma``        91,452     10      any            330 s   no answer (exit 2)
-``mnc_ratrec``     313,571    72      any            1,489 s no answer (exit 2)
+``mnc_ratrec``     314,001    72      any            100 s   equivalent
 ``mnc_sched``      45,192     3       any            107 s   equivalent
 ``mnc_crc``        21,231     4       any            4 s     equivalent
 ``mnc_dec``        408,041    146     any            899 s   no answer (exit 2)
 ``mnc_crc_attach`` 32,816     5       any            23 s    equivalent
 ``mnc_enc``        24,694     8       any            29 s    equivalent
-``mnc_ratmatch``   122,352    0       any            41 s    equivalent
+``mnc_ratmatch``   121,828    0       any            40 s    equivalent
 ================== ========== ======= ============== ======= ==================
 
 The instances are the cells and macros of the routed netlist, which the
@@ -801,10 +806,8 @@ no relation between the registers of the RTL and of the routed netlist
 reset. The routed netlist is flat, with the TMR copies named
 ``u_copy0/value_q``, where the stages of synthesis keep the copies as
 modules. ``make equiv-routed-hints`` repeated the layout synthesis byte
-for byte, and its proof was stopped after 120 s without a verdict. The
-routed ``mnc_ratrec`` of commit 70c56f6 was checked with a budget of
-1,500 s, which ran out with 5 compare points undecided, all of them bits
-of ``ch_rd_data_o``. For ``mnc_dec`` the checker found no relation
+for byte, and its proof was stopped after 120 s without a verdict. For
+``mnc_dec`` the checker found no relation
 between the registers of the RTL and of the routed netlist (exit 2 after
 899 s). With the stages of its repeated layout synthesis as hints
 (``make equiv-routed-hints``, byte for byte the same netlist) it ended the

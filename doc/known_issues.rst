@@ -66,32 +66,36 @@ Missed targets
   ideal clocks. A register on the two paths would move the first write of
   every layer one cycle later, which changes the landing cycles that the
   read classification uses.
-* Rate recovery misses 64 MHz in its layout by 3.538 ns at the slow
-  corner on commit 70c56f6 (``make pnr-unit PNR_UNIT=mnc_ratrec``), at
+* Rate recovery misses 64 MHz in its layout by 3.924 ns at the slow
+  corner on commit 6340266 (``make pnr-unit PNR_UNIT=mnc_ratrec``), at
   ``ch_rd_err_o`` and every bit of ``ch_rd_data_o``, on a path of its RTL.
   The channel SRAM's read data (5.30 ns after the clock) goes through the SECDED decode to
   the port with no register. The decoder takes 5.74 ns of its 7.03 ns
   from those inputs to its registers, so the budget of this interface
   can't be moved, and a register is needed on one side of it.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``, results table, on b92e41d), with ideal clocks before
-  repair. The register unit fails on 118 endpoints, from ``apb_req_i``
-  with its 6 ns input delay into the queue's push count (-1.49 ns), and
-  the decoder on 132, from its block state into the forward register's
-  parity and the P RAM's flop bank (-0.76 ns). Job control meets the
-  clock there by 0.11 ns but fails in the codec build (below). The
-  decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
+  (``make synth``, results table, on 6340266), with ideal clocks before
+  repair. Rate recovery fails on 128 endpoints, from its write-back
+  control into the write-back accumulator's parity (-1.56 ns), the
+  register unit on 118, from ``apb_req_i`` with its 6 ns input delay into
+  the queue's push count (-1.43 ns), and the decoder on 53, from its block
+  state into the P RAM's flop bank (-0.63 ns). The write-back RTL of rate
+  recovery is the same as on b92e41d, where that build's run gave the unit
+  +0.35 ns, and its layout meets the clock between registers. Job control
+  meets the clock there by 0.44 ns but fails in the codec build (below).
+  The decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
   on its datapath, where the normalization into the first ``P`` write of
   a layer and the sign flip of each half into the iteration state are the
-  longest paths (see the entry on the widened paths). Rate recovery, the
-  DMA, the schedule unit and the output stage meet the clock in the build.
+  longest paths (see the entry on the widened paths). The DMA, the
+  schedule unit and the output stage meet the clock in the build.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. On
-  commit b92e41d it gave -1.56 ns with 215 failing endpoints and a total
-  negative slack of -204.0 ns, in the register unit (-1.56 ns, ``apb_req_i``
-  into the queue RAM's write enable), job control (-1.19 ns, its voted job
-  state into the event log's state), the decoder (-0.45 ns) and rate
-  recovery (-0.25 ns). Every encode unit, the DMA, the schedule unit and
-  the output stage meet the clock.
+  commit 6340266 it gave -1.34 ns with 211 failing endpoints and a total
+  negative slack of -141.2 ns, in the register unit (-1.34 ns,
+  ``apb_req_i`` into the queue's push count), the decoder (-0.42 ns), the
+  output stage (-0.19 ns, the hard-decision buffer read into the lane
+  parity) and job control (-0.16 ns, its voted job state into the event
+  log's state). Every encode unit, rate recovery, the DMA and the schedule
+  unit meet the clock.
 * DMA read rate at 100 cycles of latency misses one beat a cycle, alone
   and together with writes (DMA chapter, seeds 1 to 10), and
   ``dma_rate@1`` fails on it. A burst that returns early waits in its slot
@@ -176,14 +180,11 @@ Other checks not met
   on it, because they force and read internal signals by name. No netlist
   of the whole build has been laid out, so no routed netlist was
   simulated.
-* Seven of the ten routed netlists are proved equal to their RTL
+* Eight of the ten routed netlists are proved equal to their RTL
   (``make equiv-routed``). The equivalence checker gave no answer (exit 2)
-  for the DMA (330 s), where it found no relation between the registers of
-  the RTL and of the netlist, and for rate recovery on commit 70c56f6,
-  whose budget of 1,500 s ran out with 5 bits of ``ch_rd_data_o``
-  undecided. For the decoder it found no relation between the registers
-  either (899 s). The
-  synthesized netlists of all three units are proved equal
+  for the DMA (330 s) and the decoder (899 s), where it found no relation
+  between the registers of the RTL and of the routed netlist. The
+  synthesized netlists of both units are proved equal
   (``make equiv-units``), so these routed checks are undecided, not
   failed.
 
@@ -217,7 +218,7 @@ Weaknesses
   pin nearest the mean of the unit's own registers, taken as that of the
   neighbouring units. The top's clock tree is not built, so the real skew
   between units is unknown. Hold slack at the fast corner ended below the
-  0.2 ns repair margin in every unit (0.136 ns to 0.184 ns), because
+  0.2 ns repair margin in every unit (0.093 ns to 0.184 ns), because
   detailed routing has no repair of its own.
 * Each unit is synthesized alone against ``syn/pnr/unit.sdc`` for its
   layout, not taken from the synthesis of the whole build.
@@ -462,6 +463,16 @@ Weaknesses
   lands. The injector works on one generated flop list per build, and a list
   that is stale after an RTL change breaks the testbench build until
   ``make upset-places`` is run.
+* A start position outside the circular buffer, from a ``k0`` among
+  fillers that reach ``Ncb``, left the records and the stored HARQ regions
+  equal to the model's in 120 random decode jobs of that shape, and the
+  rate matcher's stopped at an assertion before any output was compared.
+  ``ncb_fillers_wrap``, its two copies and ``codec_ncb_fillers_wrap`` find
+  such a fault by the assertions of the two units, so a run without
+  assertions, such as the gate-level test, would not. The random cases
+  seldom give fillers that reach ``Ncb`` or ``K' = 2 Zc``, so these shapes
+  are run by directed cases only (those tests, ``kprime_2zc``, and the
+  unit cases of rate recovery and of the rate matcher).
 * The reference model is fixed at 384 lanes, so dual-block mode in the
   96-lane build (Zc of 48 and less) is not tested. The coverage exclusion
   of the padding branch of ``mnc_ratrec_buf`` assumes 384 lanes.
