@@ -292,7 +292,7 @@ task automatic test_codec_mixed();
 endtask
 
 // encode descriptors that break a rule, each INVALID with no memory access
-localparam int unsigned NumEncodeRules = 7;
+localparam int unsigned NumEncodeRules = 8;
 
 function automatic mnc_desc_t break_encode_rule(input mnc_desc_t base, input int unsigned rule);
   mnc_desc_t bad;
@@ -319,11 +319,17 @@ function automatic mnc_desc_t break_encode_rule(input mnc_desc_t base, input int
       bad.kprime = KWidth'(32);
       bad.filler = KWidth'(bg_k(bad.bg, int'(bad.zc)) - 32);
     end
-    default: begin
+    6: begin
       bad.num_cb = 8'd3;
       bad.e1_first = 8'd3;
       bad.kprime = KWidth'(int'(bad.kprime) - 3);
       bad.filler = KWidth'(int'(bad.filler) + 3);
+    end
+    // Ncb of fillers only, with CRC16 (A = 16). It is the last refused descriptor, so the valid
+    // encode jobs below show that the rate matcher still runs after it.
+    default: begin
+      bad = break_rule(base, NumRules - 1);
+      bad.crc16 = 1'b1;
     end
   endcase
   return bad;
@@ -354,7 +360,8 @@ task automatic test_codec_invalid();
     desc[i].tag = 16'(16'hc900 + i);
     reads = u_mem.ar_count;
     writes = u_mem.aw_count;
-    host.push(desc[i], i % NumQueues, 1'b0);
+    host.push_job(desc[i], i % NumQueues, 1'b0, job);
+    expect_refused(job);
     host.drain(50_000);
     if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
       sb.fail($sformatf(

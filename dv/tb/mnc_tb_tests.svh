@@ -287,7 +287,7 @@ task automatic test_ring_full();
 endtask
 
 // one descriptor per validation rule, each INVALID with no memory access
-localparam int unsigned NumRules = 21;
+localparam int unsigned NumRules = 22;
 
 function automatic mnc_desc_t break_rule(input mnc_desc_t base, input int unsigned rule);
   mnc_desc_t bad;
@@ -328,17 +328,36 @@ function automatic mnc_desc_t break_rule(input mnc_desc_t base, input int unsign
     end
     18: bad.out_addr_lo = bad.out_addr_lo + 32'd8;
     19: bad.harq_addr_lo = bad.harq_addr_lo + 32'd4;
-    default: begin
+    20: begin
       bad.kprime = KWidth'(2 * 16 - 1);
       bad.filler = KWidth'(10 * 16 - 2 * 16 + 1);
+    end
+    // Ncb = K - 2 Zc = F, so every position of the circular buffer is a filler
+    default: begin
+      bad.kprime = KWidth'(2 * 16);
+      bad.filler = KWidth'(10 * 16 - 2 * 16);
+      bad.ncb = NcbWidth'(10 * 16 - 2 * 16);
     end
   endcase
   return bad;
 endfunction
 
+// a refused job's record has zero counts, and 255 in FIRST_FAIL_CB and HARQ_INCOMPLETE
+function automatic void expect_refused(mnc_tb_job job);
+  job.has_expected             = 1'b1;
+  job.check_fields             = 1'b1;
+  job.expected                 = '0;
+  job.expected.tag             = job.desc.tag;
+  job.expected.op              = job.desc.op;
+  job.expected.status          = StatusInvalid;
+  job.expected.first_fail_cb   = CbNone;
+  job.expected.harq_incomplete = CbNone;
+endfunction
+
 task automatic test_invalid();
   mnc_desc_t base;
   mnc_desc_t desc[$];
+  mnc_tb_job job;
   // static, because a Verilator build stops at its start on a null pointer where a wait in a
   // fork reads an automatic variable
   static int unsigned reads;
@@ -351,7 +370,8 @@ task automatic test_invalid();
     desc[i].tag = 16'(16'hb000 + i);
     reads = u_mem.ar_count;
     writes = u_mem.aw_count;
-    host.push(desc[i], 0, 1'b0);
+    host.push_job(desc[i], 0, 1'b0, job);
+    expect_refused(job);
     fork
       begin
         fork
@@ -392,14 +412,7 @@ task automatic push_refused(input mnc_desc_t desc, input string what);
   reads  = u_mem.ar_count;
   writes = u_mem.aw_count;
   host.push_job(desc, 0, 1'b0, job);
-  job.has_expected             = 1'b1;
-  job.check_fields             = 1'b1;
-  job.expected                 = '0;
-  job.expected.tag             = desc.tag;
-  job.expected.op              = desc.op;
-  job.expected.status          = StatusInvalid;
-  job.expected.first_fail_cb   = CbNone;
-  job.expected.harq_incomplete = CbNone;
+  expect_refused(job);
   host.drain(100_000);
   $display("invalid_short_kprime: %s, %s", what, record_text(job.record));
   if (u_mem.ar_count != reads || u_mem.aw_count != writes) begin
