@@ -74,7 +74,7 @@ exists, the row says so.
        decode-only build, and E = 0 or Ncb = 0 pass validation.
      - medium
      - Validation checks Zc <= ZMax, the operation against the build,
-       E >= Qm and K - 2 Zc <= Ncb <= N.
+       E >= Qm and K - 2 Zc <= Ncb <= N, with Ncb above F.
      - ``invalid`` (one descriptor per validation rule, each INVALID with no AXI traffic), ``zmax96`` (the ZMax 96 build decodes Zc 96 and completes Zc 104 as INVALID) and ``invalid_zmax96``
    * - R8
      - An upset in a parity-protected codeword buffer leaves a valid

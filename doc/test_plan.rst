@@ -123,8 +123,10 @@ queue_full_dispatch    one queue filled to 16 entries with dispatch off, then di
                        the queue and push checkers of the formal chapter bound in
 ring_full              24 records against a ring of 16, a refused tail write, no record pass
                        lost
-invalid                one descriptor per validation rule, each INVALID without AXI     pass
-                       traffic
+invalid                one descriptor per validation rule, the NCB rule also with Ncb   pass
+                       equal to F (BG2 Zc 16, K' 32, F 128, Ncb 128), each INVALID
+                       with the record fields of a refused job and without AXI
+                       traffic, then a valid job that equals the model
 slverr_single          one read SLVERR and one write SLVERR, each retried, job OK with  pass
                        no retry counted
 bus_fault              two read SLVERRs, two write SLVERRs and a DECERR: FAULT with     pass
@@ -699,12 +701,15 @@ codec_mixed                 a BG1 Zc 384 decode job (no early termination) alone
                             difference of the two spans to the interrupt of the decode
                             record, may be at most one cycle above the figure alone, and
                             the encode jobs must still write after the decode ends
-codec_invalid               17 common rules (all of ``invalid`` except OP, MAX_ITER and      pass
+codec_invalid               19 common rules (all of ``invalid`` except OP, MAX_ITER and      pass
                             HARQ_ADDR, which an encode job does not check) and the encode
                             rules (HARQ_COMBINE, HARQ_STORE, CRC16 with C = 2, A not a
                             multiple of 8 with C = 1 and 3, A = 0, A < 0), each INVALID with
-                            op 1 and no AXI access, then an encode job with MAX_ITER 0, an
-                            unaligned HARQ_ADDR and DUAL_ALLOWED set that runs OK
+                            op 1, the record fields of a refused job and no AXI access. The
+                            last one has Ncb equal to F, with CRC16 and C = 1 (BG2 Zc 16,
+                            K' 32, F 128, Ncb 128). Then an encode job with MAX_ITER 0, an
+                            unaligned HARQ_ADDR and DUAL_ALLOWED set and a BG1 Zc 52 encode
+                            job with fillers must run OK
 codec_slverr                two SLVERRs on one output burst (FAULT with the record written,  pass
                             RETRIES 0), one on an output burst and one on the
                             input read (sent again by the DMA, RETRIES 0), two on one input
