@@ -55,24 +55,24 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       29,562    1,082,401     11      578,830     -1.431       118
-mnc_fault      56,222      960,655      0            0      0.442         0
-mnc_dma        68,934    2,256,348     10      962,666      1.183         0
-mnc_ratrec    343,025   16,432,256    216   11,366,111     -1.564       128
-mnc_sched      35,488    1,023,791      3      450,307      0.825         0
-mnc_dec     1,007,328   44,207,893    575   31,531,388     -0.634        53
-mnc_crc        28,103    1,099,768     13      684,071      0.581         0
-ports                                                       1.117         0
-total       1,568,951   67,065,803    828   45,573,373     -1.564       299
+mnc_regs       29,553    1,082,239     11      578,830     -1.837       118
+mnc_fault      56,016      957,962      0            0      0.601         0
+mnc_dma        68,847    2,254,749     10      962,666      0.232         0
+mnc_ratrec    344,154   16,441,492    216   11,366,111     -1.820       131
+mnc_sched      35,568    1,024,177      3      450,307      0.935         0
+mnc_dec     1,006,592   44,216,282    575   31,531,388     -0.826        83
+mnc_crc        28,144    1,099,884     13      684,071      0.642         0
+ports                                                       0.950         0
+total       1,569,168   67,079,486    828   45,573,373     -1.837       332
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on commit 6340266. The build
+The table records one run of ``make synth`` on commit 666a729. The build
 holds 167,042 registers. The timing does not close with ideal clocks
 before repair, and the failing endpoints add up to a total negative slack
-of -200.6 ns. The layout estimate of synthesis meets the clock with
-0.07 ns to spare, on a path from a channel SRAM macro of rate recovery
-into the decoder's hard-decision FIFO. The run took 5.5 CPU minutes and
-4.7 GB of memory. The codec build is given in its own section below.
+of -354.6 ns. The layout estimate of synthesis meets the clock with
+0.001 ns to spare, on a path from the decoder's block control into a flag
+of its lockstep sequencer (``core_failed_q``). The run took 6.0 CPU
+minutes and 4.6 GB of memory. The codec build is given in its own section below.
 
 Worst paths
 -----------
@@ -80,16 +80,16 @@ Worst paths
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_ratrec      -1.564 write-back control (``u_wb.u_ctl``)            parity of the write-back accumulator
-                                                                      (``u_wb.acc_par_q``)
-mnc_regs        -1.431 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
+mnc_regs        -1.837 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
                                                                       (``u_queue.u_push_count``)
-mnc_dec         -0.634 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
-mnc_fault        0.442 one voted copy of the job state (``u_state``)  another field of the job state
-mnc_crc          0.581 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_sched        0.825 read of the schedule RAM macro                 ``read_parity_q2``
-ports            1.117 ``apb_req_i``                                  ``apb_resp_o``
-mnc_dma          1.183 the read delivery's residue (``residue_q``)    an output queue's data (``g_out``)
+mnc_ratrec      -1.820 write-back control (``u_wb.u_ctl``)            the write-back accumulator (``u_wb.acc_q``)
+mnc_dec         -0.826 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
+mnc_dma          0.232 the read delivery's residue parity             an output queue's data (``g_out``)
+                       (``residue_par_q``)
+mnc_fault        0.601 one voted copy of the job state (``u_state``)  another field of the job state
+mnc_crc          0.642 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_sched        0.935 read of the schedule RAM macro                 ``read_parity_q2``
+ports            0.950 ``apb_req_i``                                  ``apb_resp_o``
 =========== ========== ============================================== =====================================================
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_dec
@@ -218,7 +218,7 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on commit 6340266. Its columns are those of the
+records one run on commit 666a729. Its columns are those of the
 decode-only table. The encode sequencer's figures are also counted in job
 control.
 
@@ -226,26 +226,26 @@ control.
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             29,876    1,083,756     11      578,830     -1.339       118
-mnc_fault            61,711    1,055,330      0            0     -0.156        33
-mnc_dma              70,705    2,273,227     10      962,666      1.297         0
-mnc_ratrec          345,114   16,455,405    216   11,366,111      0.693         0
-mnc_sched            60,601    1,420,054      3      450,307      0.306         0
-mnc_dec           1,007,989   44,213,544    575   31,531,388     -0.422        59
-mnc_crc              28,065    1,099,984     13      684,071     -0.191         1
-mnc_crc_attach       37,845      773,813      5      263,104      0.444         0
-mnc_enc              71,126    2,424,702     26    1,368,143      2.399         0
-mnc_ratmatch         83,459    2,102,914     10      962,666      0.653         0
-mnc_fault_enc         3,100       42,920      0            0      2.022         0
-ports                                                             0.573         0
-total             1,796,796   72,905,542    869   48,167,287     -1.339       211
+mnc_regs             30,017    1,085,131     11      578,830     -1.389       118
+mnc_fault            61,058    1,059,215      0            0     -0.326        75
+mnc_dma              70,488    2,270,799     10      962,666      0.226         0
+mnc_ratrec          345,071   16,451,962    216   11,366,111      0.712         0
+mnc_sched            60,647    1,420,337      3      450,307      0.316         0
+mnc_dec           1,006,050   44,185,084    575   31,531,388     -0.727        96
+mnc_crc              28,228    1,101,213     13      684,071      0.163         0
+mnc_crc_attach       37,972      773,697      5      263,104      0.348         0
+mnc_enc              71,106    2,424,595     26    1,368,143      2.131         0
+mnc_ratmatch         83,465    2,103,224     10      962,666      0.174         0
+mnc_fault_enc         3,107       42,861      0            0      2.116         0
+ports                                                             1.325         0
+total             1,794,431   72,878,324    869   48,167,287     -1.389       289
 ================= ========= ============ ====== ============ ========== =========
 
 The build holds 194,666 registers, and its failing endpoints add up to a
-total negative slack of -141.2 ns. The layout estimate of synthesis meets
-the clock with 0.02 ns to spare, on a path from the decoder's block
-control into a flag of its lockstep sequencer (``core_failed_q``). The run took 7.1
-CPU minutes and 4.9 GB of memory. The encode path adds 31 macros
+total negative slack of -146.8 ns. The layout estimate of synthesis meets
+the clock with 0.02 ns to spare, on a path from the decoder's write
+sequencer into the parity of its forward register. The run took 7.2 CPU
+minutes and 5.3 GB of memory. The encode path adds 31 macros
 of 64 words (26 for the encoder's codeword buffers and 5 for the CRC
 attach stage's beat buffer) and the rate matcher's 10 macros of 256 words
 to the macros of the decode-only build.
@@ -253,28 +253,28 @@ to the macros of the decode-only build.
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
-mnc_regs            -1.339 ``apb_req_i``                                  push count of the descriptor queues
-mnc_dec             -0.422 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
-mnc_crc             -0.191 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_fault           -0.156 one voted copy of the job state (``u_state``)  the event log's state (``u_log.u_state``)
-mnc_sched            0.306 read control (``u_read_ctl``)                  the encoder edge stream's FIFO count
-mnc_crc_attach       0.444 read of the beat buffer macro                  word parity (``mem_parity_q``)
-ports                0.573 ``apb_req_i``                                  ``apb_resp_o``
-mnc_ratmatch         0.653 the encoder's output FIFO read pointer         a fill's accumulator (``u_fill.acc_q``)
-mnc_ratrec           0.693 a stream engine's index (``m_q``)              the engines' chunk grant queue (``u_grant``)
-mnc_dma              1.297 the read delivery's residue (``residue_q``)    an output queue's data (``g_out``)
-mnc_fault_enc        2.022 one voted copy of job control's job state      the encode sequencer's state
-mnc_enc              2.399 the schedule unit's read control               the encoder's shift (``u_core.kb_shift_q``)
+mnc_regs            -1.389 ``apb_req_i``                                  push count of the descriptor queues
+mnc_dec             -0.727 block state (``u_ctl.u_block.u_control``)      parity of the forward register (``u_dp.fwd_par_q``)
+mnc_fault           -0.326 one voted copy of the job state (``u_state``)  the event log's state (``u_log.u_state``)
+mnc_crc              0.163 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_ratmatch         0.174 the encoder's output FIFO read pointer         a fill's accumulator (``u_fill.acc_q``)
+mnc_dma              0.226 the read delivery's residue (``residue_q``)    an output queue's data (``g_out``)
+mnc_sched            0.316 read of the schedule RAM macro                 ``read_parity_q2``
+mnc_crc_attach       0.348 read of the beat buffer macro                  word parity (``mem_parity_q``)
+mnc_ratrec           0.712 write-back control (``u_wb.u_ctl``)            parity of the write-back accumulator
+ports                1.325 ``apb_req_i``                                  ``apb_resp_o``
+mnc_fault_enc        2.116 one voted copy of job control's job state      the encode sequencer's state
+mnc_enc              2.131 a row flag of the encoder core                 the core shifter's take (``u_core.u_shift``)
 =============== ========== ============================================== =====================================================
 
-Every encode unit, rate recovery, the DMA and the schedule unit meet the
-clock. The register unit, job control, the output stage and the decoder
-fail.
+Every encode unit, rate recovery, the DMA, the schedule unit and the
+output stage meet the clock. The register unit, job control and the
+decoder fail.
 
 The slacks of a unit can differ between the two builds by more than a
-nanosecond even where its RTL is the same. In the runs on 6340266 rate
-recovery gave -1.564 ns and +0.693 ns, and job control +0.442 ns and
--0.156 ns. A unit figure from one build therefore does not show how the
+nanosecond even where its RTL is the same. In the runs on 666a729 rate
+recovery gave -1.820 ns and +0.712 ns, and job control +0.601 ns and
+-0.326 ns. A unit figure from one build therefore does not show how the
 other build will time.
 
 The encode units keep their paths short as follows.
@@ -592,10 +592,11 @@ The figures are those of ``make pnr-report`` after
 ``make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`` on each unit, up to three
 units at a time, with the RTL of commit 7d9799d and the layout scripts and
 constraints of commit 710fcd3, and for the decoder of commit e5dc314,
-which sets the decoder's setup and hold margins. Rate recovery was laid
-out on commit 6340266 and the rate matcher on commit 220c0c4, whose rate
-matcher RTL is that of 6340266. The RTL of every other unit is the same
-in 7d9799d and 6340266, so each row is the layout of the present RTL.
+which sets the decoder's setup and hold margins. Job control was laid
+out on commit 1efab4f, rate recovery on commit 6340266 and the rate
+matcher on commit 220c0c4, each with the RTL of its unit in 1efab4f. The
+RTL of every other unit is the same in 7d9799d and 1efab4f, so each row is
+the layout of the present RTL.
 Cells are the standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
@@ -603,7 +604,7 @@ macros. Slacks are in ns and DRC counts the router's violations.
 unit                 cells area (um2) macros setup slow setup fast hold slow hold fast DRC unrouted result
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 ``mnc_regs``        38,425  1,181,290     11      0.119      0.949     0.348     0.142   0        0 pass
-``mnc_fault``       66,273  1,052,970      0      1.495      3.672     0.359     0.162   0        0 pass
+``mnc_fault``       66,597  1,054,790      0      1.489      3.673     0.264     0.175   0        0 pass
 ``mnc_dma``         91,503  2,471,430     10      0.239      1.002     0.389     0.151   0        0 pass
 ``mnc_ratrec``     313,961  8,124,400     72     -3.924      1.637     0.391     0.093   0        0 fail
 ``mnc_sched``       45,199  1,127,490      3      0.282      3.155     0.342     0.156   0        0 pass
@@ -683,14 +684,14 @@ the release. The run must end with the test's own ``PASS`` line, and the
 simulator must exit with 0.
 
 ========================== ============================================== ============
-target                     result on 6340266                              time
+target                     result on 666a729                              time
 ========================== ============================================== ============
-``make netlist-synth``     751,852 cells, 100,406 registers, 246 SRAM     117 s
-                           macros                                         (168 s of CPU)
-``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       3 s
+``make netlist-synth``     750,351 cells, 100,406 registers, 246 SRAM     130 s
+                           macros                                         (186 s of CPU)
+``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       2 s
                            before reset, none unknown in reset or in
                            the 262 cycles after it
-``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          5 s
+``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          6 s
                            compared, no control output unknown in the
                            1,925 cycles after reset
 ========================== ============================================== ============
@@ -754,16 +755,16 @@ DMA's write side), so those units were proved with the unknown values of
 the RTL free to take any value that serves. The synthesized units were
 proved on b92e41d with ``make equiv-units JOBS=2``, every unit at two
 threads and the codec units in ``MncCfgCodec96``, in 558 s. Rate recovery
-and the rate matcher, the only units whose RTL differs between b92e41d and
-6340266, were proved again on 6340266 (``make equiv-units
-EQUIV_UNITS="mnc_ratmatch mnc_ratrec" JOBS=2``, 181 s), and their rows
-give that run:
+and the rate matcher were proved again on 6340266 (``make equiv-units
+EQUIV_UNITS="mnc_ratmatch mnc_ratrec" JOBS=2``, 181 s) and job control on
+1efab4f (``EQUIV_UNITS=mnc_fault``, 45 s), the only units whose RTL
+differs between b92e41d and 1efab4f, and their rows give those runs:
 
 ================== ========== ======= ============== ======= ========= ======== ===========
 unit               cells      macros  unknown values threads synthesis total    result
 ================== ========== ======= ============== ======= ========= ======== ===========
 ``mnc_regs``       29,278     11      any            2       8 s       24 s     equivalent
-``mnc_fault``      53,819     0       none           2       19 s      112 s    equivalent
+``mnc_fault``      53,756     0       none           2       9 s       45 s     equivalent
 ``mnc_dma``        70,274     10      any            2       21 s      72 s     equivalent
 ``mnc_ratrec``     245,212    72      any            2       38 s      136 s    equivalent
 ``mnc_sched``      35,851     3       any            2       4 s       13 s     equivalent
@@ -779,7 +780,8 @@ the total including the reference and the proof.
 
 The routed netlists (``6_final.v`` of each unit in the layout results
 above) were proved against the RTL that they were laid out from (commit
-7d9799d, rate recovery 6340266, the rate matcher 220c0c4) with ``make
+7d9799d, job control 1efab4f, rate recovery 6340266, the rate matcher
+220c0c4) with ``make
 equiv-routed EQUIV_UNITS=<unit> EQUIV_THREADS=2``, one or two units at a
 time, the codec units in ``MncCfgCodec96`` and the wall budget of 1,200 s
 (3,600 s for rate recovery):
@@ -788,7 +790,7 @@ time, the codec units in ``MncCfgCodec96`` and the wall budget of 1,200 s
 unit               instances  macros  unknown values total   result
 ================== ========== ======= ============== ======= ==================
 ``mnc_regs``       38,415     11      any            19 s    equivalent
-``mnc_fault``      66,232     0       none           47 s    equivalent
+``mnc_fault``      66,522     0       none           29 s    equivalent
 ``mnc_dma``        91,452     10      any            330 s   no answer (exit 2)
 ``mnc_ratrec``     314,001    72      any            100 s   equivalent
 ``mnc_sched``      45,192     3       any            107 s   equivalent

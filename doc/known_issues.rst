@@ -74,28 +74,28 @@ Missed targets
   from those inputs to its registers, so the budget of this interface
   can't be moved, and a register is needed on one side of it.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``, results table, on 6340266), with ideal clocks before
-  repair. Rate recovery fails on 128 endpoints, from its write-back
-  control into the write-back accumulator's parity (-1.56 ns), the
-  register unit on 118, from ``apb_req_i`` with its 6 ns input delay into
-  the queue's push count (-1.43 ns), and the decoder on 53, from its block
-  state into the P RAM's flop bank (-0.63 ns). The write-back RTL of rate
+  (``make synth``, results table, on 666a729), with ideal clocks before
+  repair. The register unit fails on 118 endpoints, from ``apb_req_i``
+  with its 6 ns input delay into the queue's push count (-1.84 ns), rate
+  recovery on 131, from its write-back control into the write-back
+  accumulator (-1.82 ns), and the decoder on 83, from its block state
+  into the P RAM's flop bank (-0.83 ns). The write-back RTL of rate
   recovery is the same as on b92e41d, where that build's run gave the unit
   +0.35 ns, and its layout meets the clock between registers. Job control
-  meets the clock there by 0.44 ns but fails in the codec build (below).
+  meets the clock there by 0.60 ns but fails in the codec build (below).
   The decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
   on its datapath, where the normalization into the first ``P`` write of
   a layer and the sign flip of each half into the iteration state are the
   longest paths (see the entry on the widened paths). The DMA, the
   schedule unit and the output stage meet the clock in the build.
 * The codec build (``make synth-codec``) does not meet 64 MHz either. On
-  commit 6340266 it gave -1.34 ns with 211 failing endpoints and a total
-  negative slack of -141.2 ns, in the register unit (-1.34 ns,
-  ``apb_req_i`` into the queue's push count), the decoder (-0.42 ns), the
-  output stage (-0.19 ns, the hard-decision buffer read into the lane
-  parity) and job control (-0.16 ns, its voted job state into the event
-  log's state). Every encode unit, rate recovery, the DMA and the schedule
-  unit meet the clock.
+  commit 666a729 it gave -1.39 ns with 289 failing endpoints and a total
+  negative slack of -146.8 ns, in the register unit (-1.39 ns,
+  ``apb_req_i`` into the queue's push count), the decoder (-0.73 ns, its
+  block state into the forward register's parity) and job control
+  (-0.33 ns, its voted job state into the event log's state). Every encode
+  unit, rate recovery, the DMA, the schedule unit and the output stage
+  meet the clock.
 * DMA read rate at 100 cycles of latency misses one beat a cycle, alone
   and together with writes (DMA chapter, seeds 1 to 10), and
   ``dma_rate@1`` fails on it. A burst that returns early waits in its slot
@@ -472,7 +472,9 @@ Weaknesses
   assertions, such as the gate-level test, would not. The random cases
   seldom give fillers that reach ``Ncb`` or ``K' = 2 Zc``, so these shapes
   are run by directed cases only (those tests, ``kprime_2zc``, and the
-  unit cases of rate recovery and of the rate matcher).
+  unit cases of rate recovery and of the rate matcher). ``invalid`` and
+  ``codec_invalid`` refuse an ``Ncb`` of F, but no test runs a job at the
+  bound, an ``Ncb`` of F + 1 with one selectable position.
 * The reference model is fixed at 384 lanes, so dual-block mode in the
   96-lane build (Zc of 48 and less) is not tested. The coverage exclusion
   of the padding branch of ``mnc_ratrec_buf`` assumes 384 lanes.

@@ -168,11 +168,11 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,001 in encode jobs, none retried, missed or hung, 226 of the correct ones counted; 300 of 300 with flops only, 148 in encode jobs; on b92e41d | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -1.56 ns with ideal clocks before repair, 299 failing endpoints, total -200.6 ns, in rate recovery (write-back control into the accumulator's parity, -1.56 ns), the register unit (APB input into the queue push count, -1.43 ns) and the decoder (block state into the P RAM's flop bank, -0.63 ns); every other unit meets the clock; the layout estimate meets the clock by 0.07 ns; on 6340266 | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | missed: -1.34 ns with ideal clocks before repair, 211 failing endpoints, total -141.2 ns, in the register unit (APB input into the queue push count, -1.34 ns), the decoder (-0.42 ns), the output stage (-0.19 ns) and job control (-0.16 ns); every encode unit meets the clock; the layout estimate meets the clock by 0.02 ns; on 6340266 | `make synth-codec` |
-| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.924 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; rate recovery laid out on 6340266, the rate matcher on 220c0c4, the other units on 7d9799d, each the present RTL of its unit; scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
-| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (751,852 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 6340266 | `make netlist-test`, `make netlist-reset-x` |
-| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10), on b92e41d and for rate recovery and the rate matcher on 6340266 (the other units' RTL is the same in both); routed netlists of the layouts above, each against the RTL it was laid out from: 8 of 10 proved, no answer (exit 2) for the DMA and the decoder | `make equiv-units`, `make equiv-routed` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -1.84 ns with ideal clocks before repair, 332 failing endpoints, total -354.6 ns, in the register unit (APB input into the queue push count, -1.84 ns), rate recovery (write-back control into its accumulator, -1.82 ns) and the decoder (block state into the P RAM's flop bank, -0.83 ns); every other unit meets the clock; the layout estimate meets the clock by 0.001 ns; on 666a729 | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | missed: -1.39 ns with ideal clocks before repair, 289 failing endpoints, total -146.8 ns, in the register unit (APB input into the queue push count, -1.39 ns), the decoder (-0.73 ns) and job control (-0.33 ns); every encode unit meets the clock; the layout estimate meets the clock by 0.02 ns; on 666a729 | `make synth-codec` |
+| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.924 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; job control laid out on 1efab4f, rate recovery on 6340266, the rate matcher on 220c0c4, the other units on 7d9799d, each the present RTL of its unit; scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
+| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (750,351 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 666a729 | `make netlist-test`, `make netlist-reset-x` |
+| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10), on b92e41d, and for job control on 1efab4f and rate recovery and the rate matcher on 6340266 (each unit's RTL is the same in these and the present RTL); routed netlists of the layouts above, each against the RTL it was laid out from: 8 of 10 proved, no answer (exit 2) for the DMA and the decoder | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure), on b92e41d | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure), on b92e41d | `make test ONLY=ratrec_rate@1` |
