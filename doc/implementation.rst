@@ -945,9 +945,11 @@ Results
 
 The figures below come from ``make formal-tmr-kept`` and
 ``make formal-tmr-merged`` with ``TMR_TOP`` set to each unit and
-``TMR_JOBS=2``, on commit 2ff2866, whose job-control RTL is that of this
-release, one run at a time on a shared machine (wall-clock time,
-synthesis of the unit included but for the kept run of ``mnc_fault``).
+``TMR_JOBS=2``, one run at a time on a shared machine (wall-clock time,
+synthesis of the unit included). ``mnc_fault_dispatch`` and ``mnc_fault``,
+which hold the descriptor check, were run on commit 666a729, and the
+other units on commit 2ff2866, whose RTL of those units is that of
+666a729.
 The merged check stops at the first failing copy partition.
 
 ======================= ========= ========================================= ========
@@ -961,14 +963,14 @@ unit                    netlist   result                                    time
 ``mnc_fault_log``       merged    FAIL on ``u_state.u_copy0``               9 s
 ``mnc_fault_stats``     kept      PASS, 6 copies                            9 s
 ``mnc_fault_stats``     merged    FAIL on ``u_lag.u_copy0``                 8 s
-``mnc_fault_dispatch``  kept      PASS, 3 copies                            50 s
-``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               43 s
+``mnc_fault_dispatch``  kept      PASS, 3 copies                            75 s
+``mnc_fault_dispatch``  merged    FAIL on ``u_state.u_copy0``               51 s
 ``mnc_fault_ports``     kept      PASS, 3 copies                            5 s
 ``mnc_fault_ports``     merged    FAIL on ``u_state.u_copy0``               6 s
 ``mnc_fault_enc``       kept      PASS, 6 copies                            19 s
 ``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               10 s
-``mnc_fault``           kept      PASS, 21 copies, 25 of 25 partitions      1,076 s
-``mnc_fault``           merged    FAIL on ``u_ports.u_state.u_copy0``       589 s
+``mnc_fault``           kept      PASS, 21 copies, 25 of 25 partitions      1,536 s
+``mnc_fault``           merged    FAIL on ``u_ports.u_state.u_copy0``       978 s
 ======================= ========= ========================================= ========
 
 Every check gives its expected result. ``make formal-tmr`` has not been

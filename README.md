@@ -181,7 +181,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | 54 min 11 s, 296 passed, 0 failed, with the other six cores idle, on b16046a | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on b16046a | `make coverage-ci`, `make coverage-points` |
 | mutants: one-line RTL faults of `dv/mutants.tsv`, each killed by its test or proved equivalent | every row, at most two waived | 39 of 39 rows: 34 killed by their tests, 4 proved equivalent (rows 16, 29, 51 and 59, on b92e41d), 1 waived (row 56); in the CI run on b16046a | `make mutants` (a step of `make ci`), `make mutants-equiv` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone, on 2ff2866 (job-control RTL of this release); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone, dispatch and `mnc_fault` on 666a729 and the other controllers on 2ff2866 (their RTL unchanged since); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
