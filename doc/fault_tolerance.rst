@@ -178,8 +178,10 @@ whose data cannot be read again
 emit pass, or a queue word corrected on its first read whose answer
 register is then upset).
 
-The campaigns below ran under this rule on commit b92e41d, with the flop
-lists generated from its RTL. Counted upsets are correct ones that left a
+The campaigns below ran under this rule, with the flop lists generated
+from the RTL they ran on: the flop-only run of 2,000 draws on commit
+b92e41d, and the others on commit e789fe2, whose RTL differs from b92e41d
+in rate recovery, the rate matcher and the descriptor check. Counted upsets are correct ones that left a
 retry, a corrected error, a log entry or a TMR mismatch. An upset that hits
 a flop bit holding an unknown value in the simulator is not counted and is
 drawn again (column ``again``). The last row is ``make seu`` with flop
@@ -191,8 +193,8 @@ campaign                                              upsets correct counted ret
 ===================================================== ====== ======= ======= ======= ====== ==== =====
 ``make seu SEU_RUNS=4 SEU_JOBS=4``, seeds 1 to 4      2,000  2,000   385     0       0      0    13
 ``make seu-flops SEU_RUNS=2``, seeds 1 and 2          300    300     102     0       0      0    24
-``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  2,000   226     0       0      0    15
-``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    300     63      0       0      0    18
+``make seu-codec SEU_CODEC_RUNS=4``, seeds 1 to 4     2,000  2,000   245     0       0      0    12
+``make seu-codec-flops SEU_CODEC_RUNS=2``, seeds 1, 2 300    300     67      0       0      0    19
 flop upsets only, 2,000 draws, seeds 1 to 4           2,000  2,000   584     0       0      0    156
 ===================================================== ====== ======= ======= ======= ====== ==== =====
 
@@ -206,13 +208,13 @@ upsets, rate recovery 352, the DMA 205, job control 128, the schedule unit
 96, the output stage 54 and the register unit 45. ``make seu-flops`` gave
 300 of 300.
 
-``make seu-codec`` meets the target with 2,000 of 2,000 (100.00 %). 1,001
-of its upsets met encode jobs, 187 landed in flops and 1,813 in RAM bits.
-By unit the decoder took 1,105 upsets, rate recovery 527, the schedule unit
-105, the encoder 76, the DMA 55, the rate matcher 43, the register unit 33,
-the output stage 28, job control 18 and the CRC attach stage 10. The four
-runs took 3,744,889 cycles and 11 minutes side by side. ``make
-seu-codec-flops`` gave 300 of 300, 148 of them in encode jobs.
+``make seu-codec`` meets the target with 2,000 of 2,000 (100.00 %). 1,002
+of its upsets met encode jobs, 200 landed in flops and 1,800 in RAM bits.
+By unit the decoder took 1,117 upsets, rate recovery 494, the schedule unit
+117, the encoder 79, the DMA 54, the rate matcher 46, the register unit 36,
+the output stage 23, the CRC attach stage 20 and job control 14. The four
+runs took 3,752,217 cycles and 9 minutes side by side. ``make
+seu-codec-flops`` gave 300 of 300, 150 of them in encode jobs.
 
 No campaign retried a job. The counted upsets were corrected or masked
 within their job, and the others left no trace in the job's output, record
