@@ -151,15 +151,18 @@ Other checks not met
 * The cover point ``c_slot_write_held_preload`` of rate recovery (a
   preload's chunk write held by the slot clear) is not reached by the CI
   coverage step and is waived. No directed test for it has been written.
-* ``make ci`` on two cores (results table) is above the half hour that CI
-  aims at and within the 60 minutes that it allows. ``.ci/run`` ran on a
-  fresh clone of commit b16046a with an empty HOME and a bare environment,
-  held to two cores (``taskset -c 0,1``, so ``JOBS`` was 2) with the other
-  six cores idle, and passed (296 passed, 0 failed) in 54 min 11 s. Its
-  steps took 3,029 s (the CI share of 255 tests, 4,724 CPU seconds),
-  1,171 s (coverage), 249 s (lint), 44 s (elab), 227 s (formal) and 222 s
-  (mutants). The coverage step and the tests share the two cores, lint,
-  elab and formal run beside them, and the mutants run last.
+* ``make ci`` on two cores missed the 60 minutes that it is allowed in its
+  last measurement. ``.ci/run`` ran on a fresh clone of commit 2da8fcf
+  with an empty HOME and a bare environment, held to two cores
+  (``taskset -c 0,1``, so ``JOBS`` was 2) with the other six cores idle,
+  and passed (302 passed, 0 failed) in 83 min 42 s. Its steps took
+  4,720 s (the CI share of 261 tests, 7,198 CPU seconds), 2,157 s
+  (coverage), 424 s (lint), 55 s (elab) and 342 s (formal), and the
+  mutants took the rest of the run (about 300 s). The machine ran slow during that run: ``ncb_fillers_wrap``
+  took 10.9 s alone on an idle core during it, against 3.8 s earlier the
+  same day. The same steps on commit b16046a took 54 min 11 s, which is
+  also above the half hour that CI aims at. The coverage step and the
+  tests share the two cores, and lint, elab and formal run beside them.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low
