@@ -67,6 +67,16 @@ module mnc_tb_axi_mem #(
   bit check_align = 1'b0;
   bit write_hold = 1'b0;
   int unsigned write_response_delay = 0;
+  // write channel on its own: AW and W ready and B valid percentages (negative follows the
+  // shared ones), and stalls of 1 to stall_max cycles started with stall_percent each cycle
+  int aw_ready_percent = -1;
+  int w_ready_percent = -1;
+  int b_valid_percent = -1;
+  int unsigned stall_percent = 0;
+  int unsigned stall_max = 0;
+  int unsigned aw_stall_left = 0;
+  int unsigned w_stall_left = 0;
+  int unsigned b_stall_left = 0;
 
   // statistics
   longint unsigned cycle = 0;
@@ -192,6 +202,21 @@ module mnc_tb_axi_mem #(
     write_response_delay = delay;
   endfunction
 
+  function automatic void set_write_backpressure(int aw_ready_pct, int w_ready_pct,
+                                                 int b_valid_pct);
+    aw_ready_percent = aw_ready_pct;
+    w_ready_percent  = w_ready_pct;
+    b_valid_percent  = b_valid_pct;
+  endfunction
+
+  function automatic void set_write_stalls(int unsigned start_pct, int unsigned longest);
+    stall_percent = start_pct;
+    stall_max     = longest;
+    aw_stall_left = 0;
+    w_stall_left  = 0;
+    b_stall_left  = 0;
+  endfunction
+
   function automatic void inject_error(longint unsigned lo, longint unsigned hi, int unsigned count,
                                        bit on_read, bit on_write, logic [1:0] resp);
     fault_t fault;
@@ -249,6 +274,18 @@ module mnc_tb_axi_mem #(
 
   function automatic bit percent(int unsigned pct);
     return $urandom_range(99, 0) < pct;
+  endfunction
+
+  // draws nothing while stalls are off, so the default random sequence is kept
+  function automatic bit stall(ref int unsigned left);
+    if (stall_percent == 0 || stall_max == 0) return 1'b0;
+    if (left != 0) begin
+      left--;
+      return 1'b1;
+    end
+    if (!percent(stall_percent)) return 1'b0;
+    left = $urandom_range(stall_max, 1) - 1;
+    return 1'b1;
   endfunction
 
   function automatic longint unsigned pick_due();
@@ -555,7 +592,8 @@ module mnc_tb_axi_mem #(
       if (!(b_valid_q && !axi_req_i.b_ready)) begin
         int pick;
         pick = pick_write_response();
-        if (pick >= 0 && percent(valid_percent)) begin
+        if (pick >= 0 && percent(b_valid_percent < 0 ? valid_percent : b_valid_percent) &&
+            !stall(b_stall_left)) begin
           b_valid_q <= 1'b1;
           b_id_q    <= b_q[pick].id;
           b_resp_q  <= b_q[pick].resp;
@@ -577,8 +615,11 @@ module mnc_tb_axi_mem #(
       w_prev_q   <= axi_req_i.w;
 
       ar_ready_q <= percent(ready_percent);
-      aw_ready_q <= !write_hold && percent(ready_percent);
-      w_ready_q  <= !write_hold && percent(ready_percent);
+      aw_ready_q <= !write_hold &&
+          percent(aw_ready_percent < 0 ? ready_percent : aw_ready_percent) &&
+          !stall(aw_stall_left);
+      w_ready_q <= !write_hold && percent(w_ready_percent < 0 ? ready_percent : w_ready_percent) &&
+          !stall(w_stall_left);
     end
   end
 
