@@ -1132,6 +1132,11 @@ task automatic run_test(input string name);
     "ncb_fillers_wrap":  test_ncb_fillers_wrap();
     "kprime_2zc":        test_kprime_2zc();
     "harq_abort_reload": test_harq_abort_reload();
+    "harq_wb_overlap":   test_harq_wb_overlap();
+    "harq_wb_lengths":   test_harq_wb_lengths();
+    "harq_wb_stall":     test_harq_wb_stall();
+    "harq_wb_combine":   test_harq_wb_combine();
+    "harq_wb_abort":     test_harq_wb_abort();
     "throughput_steady": test_throughput_steady();
     "codec_smoke":       test_codec_smoke();
     "codec_cases":       test_codec_cases();
@@ -1347,4 +1352,5 @@ task automatic test_harq_fault();
 endtask
 
 `include "mnc_tb_spec_tests.svh"
+`include "mnc_tb_vharq_tests.svh"
 `include "mnc_tb_ratrec_tests.svh"
