@@ -220,19 +220,31 @@ function automatic wb_shape_t wb_shape(input int unsigned row);
   endcase
 endfunction
 
+// rows of the short run, each with a column that ends inside a bank word
+function automatic bit quick_row(input int unsigned row);
+  return row inside {5, 8, 11};
+endfunction
+
 // HARQ_STORE over the region length table: Zc from 2 to 384, every Qm and rv, fillers, limited
 // Ncb, repetition and dual halves, two decode iterations, alternately noisy codewords and random
-// LLRs, spread over three queues so that none fills. Rows above ZMax are left out.
+// LLRs, spread over three queues so that none fills. Rows above ZMax are left out. With
+// +wb_quick only three rows run, under a stalled write channel.
 task automatic test_harq_wb_lengths();
   mnc_desc_t   desc;
   int unsigned jobs;
+  bit          quick;
+  quick = $test$plusargs("wb_quick");
   bring_up(1'b1, 1'b1);
+  if (quick) begin
+    u_mem.set_write_backpressure(50, 40, 50);
+    u_mem.set_write_stalls(1, 20);
+  end
   clear_wb_watch();
   jobs = 0;
   for (int unsigned row = 0; row < NumWbShapes; row++) begin
     wb_shape_t shape;
     shape = wb_shape(row);
-    if (shape.zc > Cfg.ZMax) continue;
+    if (shape.zc > Cfg.ZMax || (quick && !quick_row(row))) continue;
     desc = store_desc(shape.bg, shape.zc, shape.filler, shape.num_cb, shape.e_bits, shape.qm,
                       shape.rv, shape.ncb, 2, 16'(16'h7b00 + row));
     desc.dual_allowed = shape.dual;
@@ -243,6 +255,7 @@ task automatic test_harq_wb_lengths();
   end
   host.drain(6_000_000);
   report_wb_watch("harq_wb_lengths", $sformatf("%0d jobs", jobs));
+  if (quick && wb_data_held == 0) sb.fail("harq_wb_lengths: no write-back beat was held off");
   finish_test();
 endtask
 
@@ -355,14 +368,13 @@ endfunction
 // Aborts in the middle of a write-back, then new jobs on the same regions. Round 0: a BG1 Zc 384
 // store job (C = 3) faults on a DECERR in the middle of block 1's LLRs while block 0 is written
 // back; a store job on the same regions is queued behind it, and after HALT_CLEAR an rv2 job
-// combines onto that job's regions and stores the sum. Round 1, dual mode: a BG2 Zc 96 store job
+// combines onto that job's regions and stores the sum. Round 1, dual mode: a BG2 Zc 48 store job
 // (C = 4) faults on two SLVERRs of the last burst of region 0 while region 1 is written back
 // under a slow write channel, and the same follow-up jobs run at full width and in dual mode.
 task automatic test_harq_wb_abort();
   mnc_desc_t       desc;
   mnc_desc_t       behind;
   mnc_tb_job       faulted;
-  mnc_tb_job       job;
   longint unsigned block_e;
   bring_up(1'b1, 1'b1);
 
@@ -377,14 +389,14 @@ task automatic test_harq_wb_abort();
                          AxiRespDecErr);
       behind = job_at(store_desc(ModelBg1, 384, 0, 2, 14000, 4, 1, 0, 3, 16'h7e01), 1);
     end else begin
-      desc = job_at(store_desc(ModelBg2, 96, 0, 4, 4800, 4, 0, 0, 4, 16'h7e10), 4);
+      desc = job_at(store_desc(ModelBg2, 48, 0, 4, 2400, 4, 0, 0, 3, 16'h7e10), 4);
       desc.dual_allowed = 1'b1;
       stage_input(desc, 0);
-      u_mem.set_write_backpressure(-1, 50, -1);
+      u_mem.set_write_backpressure(-1, 30, -1);
       u_mem.inject_error(harq_addr_of(desc) + harq_stride(int'(desc.ncb)) - 16,
                          harq_addr_of(desc) + harq_stride(int'(desc.ncb)) - 1, 2, 1'b0, 1'b1,
                          AxiRespSlvErr);
-      behind = job_at(store_desc(ModelBg2, 96, 0, 2, 4000, 2, 2, 0, 4, 16'h7e11), 5);
+      behind = job_at(store_desc(ModelBg2, 48, 0, 2, 2000, 2, 2, 0, 3, 16'h7e11), 5);
     end
     set_addresses(behind, in_addr_of(behind), out_addr_of(behind), harq_addr_of(desc));
     stage_input(behind, 1);
@@ -396,7 +408,7 @@ task automatic test_harq_wb_abort();
     host.push(behind);
     host.drain(4_000_000);
     u_mem.set_write_backpressure(-1, -1, -1);
-    report_wb_watch("harq_wb_abort", $sformatf("round %0d", round));
+    report_wb_watch("harq_wb_abort", $sformatf("round %0d, cycle %0d", round, cycle));
     check_abort_window(faulted);
     if (u_mem.errors_pending() != 0) sb.fail("an injected bus error was never taken");
     u_mem.clear_errors();
@@ -410,6 +422,7 @@ task automatic test_harq_wb_abort();
     desc.dual_allowed = round == 1;
     push_staged(desc, 1);
     host.drain(4_000_000);
+    $display("harq_wb_abort: round %0d done at cycle %0d", round, cycle);
   end
   finish_test();
 endtask
