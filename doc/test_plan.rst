@@ -18,7 +18,9 @@ part               function
                    of 1 to 128 cycles or a fixed latency, random ready on AR, AW and
                    W, random gaps on R and B, read responses out of order across IDs
                    and interleaved at beat level, in order within one ID, SLVERR and
-                   DECERR injected by address range, count and direction
+                   DECERR injected by address range, count and direction, and
+                   for the write channel alone AW and W ready and B valid rates
+                   and random stalls of up to a set length
 APB host           ``mnc_tb_host`` class on the ``mnc_tb_apb_if`` interface. Write,
                    read, expected PSLVERR, schedule load, configuration, descriptor
                    staging and push, ring polling or interrupt-driven read-out
@@ -418,6 +420,42 @@ harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block
                        channel, and a BG2 job pushed behind it loads into the released
                        slot: FAULT with HARQ_INCOMPLETE 0, the second job equal to the
                        model, no assertion
+harq_wb_overlap        store jobs under overlap whose write-backs meet decoder reads of pass
+                       their own slot and of the other slot, as seen on the ports of
+                       rate recovery: BG1 Zc 384 (C = 4, random LLRs) and BG1 Zc 208 (C
+                       = 3, Ncb 12345) at full width, then BG1 Zc 192 (C = 4) and BG2
+                       Zc 176 (C = 5, Ncb 7001) in dual mode, where the other half of
+                       the slot also loads during a write-back. Records, outputs and
+                       regions equal to the model
+harq_wb_lengths        22 store jobs over Zc 2 to 384 (19 sizes that are not multiples  pass
+                       of 32, on both sides of 192), every Qm and rv, fillers, limited
+                       Ncb, most regions not a multiple of 16 bytes, repetition, and
+                       dual pairs with a single last block: records, outputs and
+                       regions equal to the model byte for byte, nothing written past
+                       Ncb
+harq_wb_stall          write-backs with AW ready at 35 %, W ready at 25 %, B valid at   pass
+                       30 % and random stalls of up to 80 cycles on each: BG1 Zc 384 (C
+                       = 3), BG2 Zc 96 in dual mode (C = 4), BG1 Zc 52 (Ncb 2345), BG2
+                       Zc 7 in dual mode, and an rv3 job that combines onto the Zc 96
+                       regions and stores the sum. Write-back beats must be held off,
+                       and everything must equal the model
+harq_wb_combine        store, combine and store, then combine onto the sum, each job    pass
+                       pushed behind the one whose regions it reads: BG1 Zc 144 (C = 2,
+                       F 44) with repetition and LLRs near saturation, and BG2 Zc 120
+                       in dual mode (C = 3, F 30, Ncb 5003) with random LLRs. Combined
+                       regions and outputs equal to the model
+harq_wb_abort          a BG1 Zc 384 store job faulted by a DECERR in block 1's LLRs,    pass
+                       and a BG2 Zc 48 dual store job faulted by two SLVERRs on the
+                       last burst of region 0 under W ready at 30 %, each aborted
+                       inside a region's write-back as seen on the ports of rate
+                       recovery. A store job on the same regions is queued behind each,
+                       and after HALT_CLEAR a job combines onto its regions and stores
+                       the sum. FAULT with HARQ_INCOMPLETE at most the aborted block,
+                       the regions below it and every later job equal to the model
+harq_wb_quick          ``harq_wb_lengths`` with three rows (BG2 Zc 11 in dual mode with pass
+                       Ncb 88, BG2 Zc 26 in dual mode, BG1 Zc 60 with Ncb 2777) under
+                       AW ready at 50 %, W ready at 40 %, B valid at 50 % and stalls of
+                       up to 20 cycles (``+wb_quick``), for CI
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and
@@ -1674,6 +1712,9 @@ three builds                      requirements (``fillers``, ``ncb_rv3``,    ``q
                                   ``harq_slverr``) and the measurements of   ``irq_jobs`` and ``dual``, each of which
                                   targets included                           runs in CI as its ``@sva`` copy
 ``@sva`` copies                   every test                                 none
+HARQ write-back tests             ``harq_wb_quick``                          ``harq_wb_overlap``, ``harq_wb_lengths``,
+                                                                             ``harq_wb_stall``, ``harq_wb_combine``,
+                                                                             ``harq_wb_abort``
 random start state                the unit testbenches' tests, the 96-lane   ``cases``, ``lift_sizes``,
                                   smoke test, ``codec_random_top`` and 22    ``crc_single``, ``multi_cb``,
                                   ``_random`` copies of the decode-only      ``back_to_back``, ``priority``,
@@ -1707,15 +1748,19 @@ other upset and cover tests       every test of the decode-only build and    the
 ================================= ========================================== ==========================================
 
 A test is left out only where a CI test runs the same stimulus, the same
-test at another seed, or upsets in the same protected class. An ``@sva`` copy is the same test with
-the formal checkers bound in, a ``_random`` copy is its directed test from
-another start state, a codec copy is its decode-only test in the build that
-adds the encode units, and every campaign on named places that is left out
-draws from places of a class whose class test runs in CI. The flop-upset
-tests keep a test for every unit and every protected class, with fewer
-draws. This choice was made from the file lists, the class table and the
-test descriptions, not from coverage data, because no coverage run on
-the present RTL has ranked the tests (``make coverage-rank``).
+test at another seed, or upsets in the same protected class, except for the
+HARQ write-back tests. These take one to three minutes of CPU time each and
+are left out for time, and ``harq_wb_quick`` runs three rows of
+``harq_wb_lengths`` under a stalled write channel in their place. An
+``@sva`` copy is the same test with the formal checkers bound in, a
+``_random`` copy is its directed test from another start state, a codec
+copy is its decode-only test in the build that adds the encode units, and
+every campaign on named places that is left out draws from places of a
+class whose class test runs in CI. The flop-upset tests keep a test for
+every unit and every protected class, with fewer draws. This choice was
+made from the file lists, the class table and the test descriptions, not
+from coverage data, because no coverage run on the present RTL has ranked
+the tests (``make coverage-rank``).
 
 Held to two cores that other runs shared (``taskset -c 0,1 make test
 CI_SHARE=1 UPSETS_DIVIDE=2 JOBS=2`` from an empty build folder), the 226
