@@ -1,11 +1,13 @@
 // write-back activity on the ports of rate recovery
 
-bit              wb_watch_busy;
+bit              wb_watch_busy = 1'b0;
+bit              wb_watch_started = 1'b0;
 mnc_blk_cmd_t    wb_watch_cmd;
 int unsigned     wb_watch_beats;
-bit              load_watch_busy;
+bit              load_watch_busy = 1'b0;
 mnc_blk_cmd_t    load_watch_cmd;
-logic [1:0]      abort_watch_prev;
+logic [1:0]      abort_watch_now;
+logic [1:0]      abort_watch_prev = '0;
 
 int unsigned     wb_meet_same;
 int unsigned     wb_meet_other;
@@ -34,23 +36,18 @@ function automatic void clear_wb_watch();
   abort_wb_beats     = 0;
 endfunction
 
-initial begin
-  wb_watch_busy    = 1'b0;
-  load_watch_busy  = 1'b0;
-  abort_watch_prev = '0;
-  clear_wb_watch();
-end
-
 // Sampled at the falling edge, so a handshake seen here happens at the next rising edge. A
 // write-back counts as reading its slot from its command to its last data beat.
-always @(negedge clk) begin
-  if (!rst_n) begin
-    wb_watch_busy    = 1'b0;
-    load_watch_busy  = 1'b0;
-    abort_watch_prev = '0;
-  end else begin
-    logic [1:0] abort_now;
-    abort_now = u_dut.u_ratrec.abort_job_i;
+task automatic watch_wb();
+  forever begin
+    @(negedge clk);
+    if (!rst_n) begin
+      wb_watch_busy    = 1'b0;
+      load_watch_busy  = 1'b0;
+      abort_watch_prev = '0;
+      continue;
+    end
+    abort_watch_now = u_dut.u_ratrec.abort_job_i;
 
     if (wb_watch_busy) begin
       if (u_dut.u_ratrec.ch_rd_en_i === 1'b1) begin
@@ -61,7 +58,7 @@ always @(negedge clk) begin
       if (load_watch_busy && load_watch_cmd.slot != wb_watch_cmd.slot) wb_meet_load_other++;
       if (u_dut.u_ratrec.wb_data_valid_o === 1'b1 && u_dut.u_ratrec.wb_data_ready_i !== 1'b1)
         wb_data_held++;
-      if (abort_now[wb_watch_cmd.job] && !abort_watch_prev[wb_watch_cmd.job]) begin
+      if (abort_watch_now[wb_watch_cmd.job] && !abort_watch_prev[wb_watch_cmd.job]) begin
         abort_in_wb++;
         abort_wb_cmd   = wb_watch_cmd;
         abort_wb_beats = wb_watch_beats;
@@ -79,19 +76,30 @@ always @(negedge clk) begin
     if (u_dut.u_ratrec.wb_cmd_valid_i === 1'b1 && u_dut.u_ratrec.wb_cmd_ready_o === 1'b1) begin
       wb_commands++;
       wb_watch_cmd   = u_dut.u_ratrec.wb_cmd_i;
-      wb_watch_busy  = !abort_now[wb_watch_cmd.job];
+      wb_watch_busy  = !abort_watch_now[wb_watch_cmd.job];
       wb_watch_beats = 0;
     end
     if (u_dut.u_ratrec.load_done_valid_o === 1'b1 && u_dut.u_ratrec.load_done_ready_i === 1'b1)
       load_watch_busy = 1'b0;
-    if (load_watch_busy && abort_now[load_watch_cmd.job]) load_watch_busy = 1'b0;
+    if (load_watch_busy && abort_watch_now[load_watch_cmd.job]) load_watch_busy = 1'b0;
     if (u_dut.u_ratrec.load_cmd_valid_i === 1'b1 && u_dut.u_ratrec.load_cmd_ready_o === 1'b1) begin
       load_watch_cmd  = u_dut.u_ratrec.load_cmd_i;
-      load_watch_busy = !abort_now[load_watch_cmd.job];
+      load_watch_busy = !abort_watch_now[load_watch_cmd.job];
     end
-    abort_watch_prev = abort_now;
+    abort_watch_prev = abort_watch_now;
   end
-end
+endtask
+
+// The watch runs only in the tests of this file, because a process of its own in the testbench
+// would move the random draws of every other test.
+task automatic start_wb_watch();
+  clear_wb_watch();
+  if (wb_watch_started) return;
+  wb_watch_started = 1'b1;
+  fork
+    watch_wb();
+  join_none
+endtask
 
 function automatic void report_wb_watch(input string test, input string phase);
   $display(
@@ -153,7 +161,7 @@ endtask
 task automatic test_harq_wb_overlap();
   mnc_desc_t desc;
   bring_up(1'b1);
-  clear_wb_watch();
+  start_wb_watch();
   desc = job_at(store_desc(ModelBg1, 384, 96, 4, 24000, 2, 0, 0, 4, 16'h7a00), 0);
   push_staged(desc, 1);
   desc = job_at(store_desc(ModelBg1, 208, 48, 3, 13200, 6, 2, 12345, 6, 16'h7a01), 1);
@@ -239,7 +247,7 @@ task automatic test_harq_wb_lengths();
     u_mem.set_write_backpressure(50, 40, 50);
     u_mem.set_write_stalls(1, 20);
   end
-  clear_wb_watch();
+  start_wb_watch();
   jobs = 0;
   for (int unsigned row = 0; row < NumWbShapes; row++) begin
     wb_shape_t shape;
@@ -269,7 +277,7 @@ task automatic test_harq_wb_stall();
   bring_up(1'b1, 1'b1);
   u_mem.set_write_backpressure(35, 25, 30);
   u_mem.set_write_stalls(2, 80);
-  clear_wb_watch();
+  start_wb_watch();
   desc = job_at(store_desc(ModelBg1, 384, 0, 3, 20000, 8, 2, 0, 3, 16'h7c00), 0);
   push_staged(desc, 1);
   paired = job_at(store_desc(ModelBg2, 96, 20, 4, 3000, 2, 0, 0, 4, 16'h7c01), 1);
@@ -301,7 +309,7 @@ task automatic test_harq_wb_combine();
   mnc_desc_t sum;
   mnc_desc_t desc;
   bring_up(1'b1, 1'b1);
-  clear_wb_watch();
+  start_wb_watch();
   first = job_at(store_desc(ModelBg1, 144, 44, 2, 14000, 4, 0, 0, 4, 16'h7d00), 0);
   stage_zero_codeword(in_addr_of(first), total_e(first), 26, 5);
   host.push(first);
@@ -379,7 +387,7 @@ task automatic test_harq_wb_abort();
   bring_up(1'b1, 1'b1);
 
   for (int unsigned round = 0; round < 2; round++) begin
-    clear_wb_watch();
+    start_wb_watch();
     if (round == 0) begin
       desc = job_at(store_desc(ModelBg1, 384, 0, 3, 16000, 2, 0, 0, 4, 16'h7e00), 0);
       block_e = 64'(desc.e0);
