@@ -5,6 +5,7 @@ class mnc_model_job;
   mnc_ctrl_t      ctrl;
   mnc_model_sched sched;
   mnc_model_dec   dec;
+  int unsigned    zmax;
 
   // results
   mnc_model_blk   blks          [$];
@@ -15,8 +16,9 @@ class mnc_model_job;
   mnc_record_t    record;
   int unsigned    missing_bytes;
 
-  function new();
-    dec = new();
+  function new(int unsigned build_zmax = ModelZMax);
+    dec  = new();
+    zmax = build_zmax;
   endfunction
 
   static function longint unsigned addr_of(logic [7:0] hi, logic [31:0] lo);
@@ -72,9 +74,10 @@ class mnc_model_job;
     end
   endfunction
 
-  // job control pairs blocks when dual mode was enabled at dispatch and the job allows it
+  // job control pairs blocks when dual mode was enabled at dispatch, the job allows it and two
+  // blocks fit side by side on the lanes of the build
   function bit pairs_blocks();
-    return ctrl.dual_en && desc.dual_allowed && int'(desc.zc) <= ModelZMax / 2;
+    return ctrl.dual_en && desc.dual_allowed && int'(desc.zc) <= int'(zmax) / 2;
   endfunction
 
   function void run(mnc_desc_t job_desc, mnc_ctrl_t job_ctrl, mnc_model_sched job_sched,

@@ -275,7 +275,7 @@ task automatic dual_split_job(input bit bg, input int unsigned zc, input int uns
   split = 1'b0;
   for (int mean = 1; mean <= 12 && !split; mean++) begin
     stage_zero_codeword(in_addr_of(desc), total_e(desc), mean, 14);
-    trial = new();
+    trial = new(Cfg.ZMax);
     trial.run(desc, sb.ctrl, sb.sched, sb.exp_mem);
     split = trial.blks[0].iters != trial.blks[1].iters;
     if (split) begin

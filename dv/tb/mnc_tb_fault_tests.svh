@@ -88,7 +88,7 @@ task automatic test_upset_sched_double();
     desc = job_at(make_desc(ModelBg2, 96, 10 * 96, 1, rate * 10 * 96, 2, 0, 0, 8, 16'h7d01), 0);
     for (mean = 2; mean <= 10 && !found; mean++) begin
       stage_zero_codeword(in_addr_of(desc), total_e(desc), mean, 11);
-      trial = new();
+      trial = new(Cfg.ZMax);
       trial.run(desc, sb.ctrl, sb.sched, sb.exp_mem);
       $display("upset_sched_double: E %0d, channel mean %0d, the model ends %s after %0d iterations",
                total_e(desc), mean, trial.record.status.name(), trial.record.total_iter);

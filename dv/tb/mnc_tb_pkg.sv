@@ -205,8 +205,10 @@ package mnc_tb_pkg;
     int unsigned     wdog_limit;
     int unsigned     retry_limit;
     longint unsigned last_record_cycle;
+    int unsigned     zmax;
 
-    function new();
+    function new(int unsigned build_zmax = ModelZMax);
+      zmax    = build_zmax;
       sched   = new();
       ctrl    = '0;
       errors  = 0;
@@ -249,7 +251,7 @@ package mnc_tb_pkg;
         job.no_traffic   = 1'b1;
         job.check_fields = 1'b0;
       end else begin
-        job.model = new();
+        job.model = new(zmax);
         job.model.run(desc, ctrl, sched, exp_mem);
         job.status  = job.model.record.status;
         zero_output = 1'b1;

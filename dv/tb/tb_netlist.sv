@@ -184,7 +184,7 @@ module tb_netlist;
     void'($value$plusargs("name=%s", run_name));
     if (!$value$plusargs("sched=%s", sched_path))
       sched_path = "dv/tests/cases/sched/sched_image.hex";
-    sb = new();
+    sb = new(Cfg.ZMax);
     host = new(apb_if, sb, Cfg.RingDepth);
     apb_if.req = '0;
 
