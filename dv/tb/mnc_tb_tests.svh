@@ -1128,6 +1128,10 @@ task automatic run_test(input string name);
     "zmax96_bank_rmw":   test_zmax96_bank_rmw();
     "zmax96_harq_store": test_zmax96_harq_store();
     "zmax96_harq_combine": test_zmax96_harq_combine();
+    "zmax96_dual_pairing": test_zmax96_dual_pairing();
+    "zmax96_dual_harq":  test_zmax96_dual_harq();
+    "zmax96_dual_overlap": test_zmax96_dual_overlap();
+    "zmax96_dual_boundary": test_zmax96_dual_boundary();
     "ncb_rv3_z384_wrap": test_ncb_rv3_z384_wrap();
     "ncb_fillers_wrap":  test_ncb_fillers_wrap();
     "kprime_2zc":        test_kprime_2zc();
@@ -1354,3 +1358,4 @@ endtask
 `include "mnc_tb_spec_tests.svh"
 `include "mnc_tb_vharq_tests.svh"
 `include "mnc_tb_ratrec_tests.svh"
+`include "mnc_tb_vz96_tests.svh"
