@@ -478,9 +478,8 @@ Weaknesses
   unit cases of rate recovery and of the rate matcher). ``invalid`` and
   ``codec_invalid`` refuse an ``Ncb`` of F, but no test runs a job at the
   bound, an ``Ncb`` of F + 1 with one selectable position.
-* The reference model is fixed at 384 lanes, so dual-block mode in the
-  96-lane build (Zc of 48 and less) is not tested. The coverage exclusion
-  of the padding branch of ``mnc_ratrec_buf`` assumes 384 lanes.
+* The coverage exclusion of the padding branch of ``mnc_ratrec_buf``
+  assumes 384 lanes.
 * The lockstep schedule streams nearly double the schedule unit (33,992
   cells, ``make synth SYNTH_TOP=mnc_sched SYNTH_KEEP=``).
 * Jobs with HARQ store hold each slot until its write-back is done, which

@@ -415,6 +415,22 @@ kprime_2zc             store jobs with K' = 2 Zc, so that the fillers start at p
                        outputs equal to the model, the rv0 and BG1 outputs equal to the
                        transmitted block
 kprime_2zc_zmax96      ``kprime_2zc`` in the 96-lane build                              pass
+zmax96_dual_pairing    dual-allowed jobs in the 96-lane build with CTRL.DUAL_EN set and pass
+                       CTRL.OVERLAP clear, run one at a time: BG2 Zc 40 (C = 3), BG1 Zc
+                       48 (C = 4) and BG1 Zc 24 must pair, and BG2 Zc 52, BG1 Zc 64,
+                       BG2 Zc 96 (C = 3) and a Zc 40 job without DUAL_ALLOWED must not.
+                       Block 1 and later blocks take E 6400, so a pair shows as the
+                       last AR of block b + 1 before the first AW of the output of
+                       block b, and a single block as the reverse. The model must pair
+                       as ``Zc <= ZMax/2`` does, and records and outputs must equal the
+                       model
+zmax96_dual_harq       the same jobs with HARQ_STORE, the Zc 48 and Zc 52 jobs          pass
+                       combining onto staged regions: pairing, records, outputs and
+                       regions
+zmax96_dual_boundary   the Zc 48 and Zc 52 jobs of ``zmax96_dual_harq`` alone, for CI   pass
+zmax96_dual_overlap    the seven jobs pushed at once on three queues with CTRL.OVERLAP  pass
+                       set, every other one storing: records, outputs and regions equal
+                       to the model
 harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block 1's    pass
                        LLR read while block 0 is written back, as seen on the write
                        channel, and a BG2 job pushed behind it loads into the released
@@ -1715,6 +1731,9 @@ three builds                      requirements (``fillers``, ``ncb_rv3``,    ``q
 HARQ write-back tests             ``harq_wb_quick``                          ``harq_wb_overlap``, ``harq_wb_lengths``,
                                                                              ``harq_wb_stall``, ``harq_wb_combine``,
                                                                              ``harq_wb_abort``
+dual pairing in the 96-lane build ``zmax96_dual_boundary``                   ``zmax96_dual_pairing``,
+                                                                             ``zmax96_dual_harq``,
+                                                                             ``zmax96_dual_overlap``
 random start state                the unit testbenches' tests, the 96-lane   ``cases``, ``lift_sizes``,
                                   smoke test, ``codec_random_top`` and 22    ``crc_single``, ``multi_cb``,
                                   ``_random`` copies of the decode-only      ``back_to_back``, ``priority``,
@@ -1748,10 +1767,13 @@ other upset and cover tests       every test of the decode-only build and    the
 ================================= ========================================== ==========================================
 
 A test is left out only where a CI test runs the same stimulus, the same
-test at another seed, or upsets in the same protected class, except for the
-HARQ write-back tests. These take one to three minutes of CPU time each and
-are left out for time, and ``harq_wb_quick`` runs three rows of
-``harq_wb_lengths`` under a stalled write channel in their place. An
+test at another seed, or upsets in the same protected class, except for
+the HARQ write-back tests and the pairing tests of the 96-lane build. The
+HARQ write-back tests take one to three minutes of CPU time each and are
+left out for time, and ``harq_wb_quick`` runs three rows of
+``harq_wb_lengths`` under a stalled write channel in their place. The
+pairing tests take 20 to 30 CPU seconds each, and ``zmax96_dual_boundary``
+runs their two jobs on either side of ``ZMax/2`` in their place. An
 ``@sva`` copy is the same test with the formal checkers bound in, a
 ``_random`` copy is its directed test from another start state, a codec
 copy is its decode-only test in the build that adds the encode units, and
