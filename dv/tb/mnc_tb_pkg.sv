@@ -57,6 +57,12 @@ package mnc_tb_pkg;
   localparam int unsigned RingPtrMod = 32;
   localparam int unsigned ClockHz = 64_000_000;
 
+  // addresses that the idle noise favours, the ones whose writes have side effects
+  localparam logic [11:0] NoiseAddrs[8] = '{
+    RegDescPush, RegIrqStatus, RegRingTail, RegLogCount, RegCtrl, RegQueueStatus, RegHaltClear,
+    RegThresh
+  };
+
   // memory map of the tests
   localparam longint unsigned SchedAddr = 64'h00_0000_1000;
   localparam longint unsigned InAddr = 64'h00_0010_0000;
@@ -434,6 +440,9 @@ package mnc_tb_pkg;
     int unsigned          ring_depth;
     int unsigned          timeout;
     bit                   trace;
+    bit                   noise;
+    bit                   noise_run;
+    int unsigned          gap_max;
 
     function new(virtual mnc_tb_apb_if apb_vif, mnc_tb_scoreboard scoreboard, int unsigned depth);
       vif        = apb_vif;
@@ -442,6 +451,39 @@ package mnc_tb_pkg;
       ring_depth = depth;
       timeout    = 64;
       trace      = $test$plusargs("apb_trace");
+      noise      = 1'b0;
+      noise_run  = 1'b0;
+      gap_max    = 0;
+    endfunction
+
+    // With noise on, PADDR, PWRITE, PWDATA, PSTRB and PPROT take new random values in every cycle
+    // in which PSEL is low, and a transfer waits up to gap_max idle cycles before its setup.
+    task set_noise(bit on, int unsigned gap = 0);
+      noise   = on;
+      gap_max = gap;
+      if (on && !noise_run) begin
+        noise_run = 1'b1;
+        fork
+          forever begin
+            @(negedge vif.clk_i);
+            scramble();
+          end
+        join_none
+      end
+    endtask
+
+    function void scramble();
+      if (!noise || vif.req.psel === 1'b1) return;
+      vif.req.penable = 1'b0;
+      vif.req.paddr   = $urandom_range(1, 0) ? NoiseAddrs[$urandom_range(7, 0)] : 12'($urandom());
+      vif.req.pwrite  = 1'($urandom());
+      case ($urandom_range(3, 0))
+        0: vif.req.pwdata = 32'($urandom_range(3, 0));
+        1: vif.req.pwdata = 32'hffff_ffff;
+        default: vif.req.pwdata = $urandom();
+      endcase
+      vif.req.pstrb = $urandom_range(1, 0) ? 4'hf : 4'($urandom());
+      vif.req.pprot = 3'($urandom());
     endfunction
 
     function longint unsigned cycle();
@@ -455,11 +497,12 @@ package mnc_tb_pkg;
     task access (bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
                  output logic [31:0] rdata, output bit error);
       int unsigned waited;
+      if (gap_max != 0) idle($urandom_range(gap_max, 0));
       vif.req.paddr   = addr;
       vif.req.pwrite  = write;
-      vif.req.pwdata  = write ? wdata : 32'h0;
+      vif.req.pwdata  = write ? wdata : (noise ? $urandom() : 32'h0);
       vif.req.pstrb   = write ? strb : 4'h0;
-      vif.req.pprot   = 3'h0;
+      vif.req.pprot   = noise ? 3'($urandom()) : 3'h0;
       vif.req.psel    = 1'b1;
       vif.req.penable = 1'b0;
       @(negedge vif.clk_i);
@@ -478,6 +521,7 @@ package mnc_tb_pkg;
       @(negedge vif.clk_i);
       vif.req.psel    = 1'b0;
       vif.req.penable = 1'b0;
+      scramble();
       if (trace) begin
         $display("apb %0d: %s 0x%03h %08h%s", vif.cycle, write ? "write" : "read ", addr,
                  write ? wdata : rdata, error ? " PSLVERR" : "");
