@@ -21,7 +21,16 @@ part               function
                    DECERR injected by address range, count and direction
 APB host           ``mnc_tb_host`` class on the ``mnc_tb_apb_if`` interface. Write,
                    read, expected PSLVERR, schedule load, configuration, descriptor
-                   staging and push, ring polling or interrupt-driven read-out
+                   staging and push, ring polling or interrupt-driven read-out. Its
+                   noise mode (``set_noise``) drives random PADDR, PWRITE, PWDATA,
+                   PSTRB and PPROT in every cycle with PSEL low, a random PPROT
+                   and, for reads, a random PWDATA in every transfer, and up to a
+                   given number of random idle cycles before each setup
+APB phase check    ``mnc_tb_vapb_tests.svh``, in the ``apb_`` tests. PREADY must be
+                   low in the first access cycle and high in every other cycle,
+                   and PRDATA and PSLVERR must not change while the clock is low,
+                   since a change there would come from the request without a
+                   register
 scoreboard         ``mnc_tb_scoreboard``. Predicts every pushed job with the model
                    and compares records, output memory, HARQ regions and sequence
                    numbers
@@ -558,6 +567,49 @@ macros_smoke_zmax96    ``smoke`` in the 96-lane build with the RAMs on the kit's
 macros_smoke           ``smoke`` in the 384-lane build with the SRAM models             pass
                        (``dv/tb/tb_macros.f``)
 macros_dual            ``dual_split`` in the 384-lane build with the SRAM models        pass
+apb_regfile            200 random register operations back to back and 200 with up to   pass
+                       four idle cycles before each transfer, under the noise mode of
+                       the APB host: writes of the read-write registers and staging
+                       words, THRESH in and out of order, writes to read-only,
+                       unmapped and unaligned addresses and with partial strobes, and
+                       writes of the clear registers, each read back by the next
+                       transfer and compared with the register map, then one BG2 Zc
+                       16 job. Every read must return the map's value, every transfer
+                       must end with PSLVERR exactly where the register chapter lists
+                       it, ``irq_o`` must stay low, and the APB phase check must pass
+apb_effects            two rounds, back to back and with gaps of up to three cycles,    pass
+                       under the noise mode. With dispatch off, each DESC_PUSH
+                       (including two in successive transfers) is followed by reads
+                       of QUEUE_STATUS and QUEUE_SEQ, which must show the push, and of
+                       STATUS.BUSY. A queue is filled to 16, and the 17th push must end
+                       with PSLVERR and set OVERFLOW and IRQ_STATUS.QUEUE_OVERFLOW
+                       without a push. Refused writes (partial strobe, unaligned
+                       address, read-only register, THRESH out of order) must leave
+                       the register and the queues as they were. RING_TAIL writes past
+                       the head, with partial strobes and at unaligned addresses are
+                       refused, and each accepted tail must read back at once. A job
+                       faulted by a DECERR must set HALTED, IRQ_STATUS.FAULT and
+                       LOG_COUNT, with its tag in the first log entry. The LOG_COUNT,
+                       HALT_CLEAR and IRQ_STATUS clears must be refused with partial
+                       strobes and at unaligned addresses, and each accepted clear must
+                       be seen by the next read. QUEUE_OVERFLOW and FAULT are each
+                       masked and enabled again in IRQ_ENABLE and then cleared, and
+                       ``irq_o`` must change in the cycle after the first access cycle
+                       of each of these writes. The phase check must pass, and the
+                       records must follow the pushes in order per queue
+apb_queue_fill         two jobs run with their writes held while dispatch is off and    pass
+                       queue 2 is filled to 16 entries (four of them jobs that run),
+                       each push checked by the reads of QUEUE_STATUS and QUEUE_SEQ
+                       that follow it. The 17th push must be refused with OVERFLOW and
+                       the interrupt. Dispatch is then enabled, and 300 more pushes go
+                       to queue 2, past sequence number 255, with the ring read only
+                       every 40 pushes and after a refused push, so the queue keeps
+                       filling up. A push must be accepted when the QUEUE_STATUS read
+                       before it showed fewer than 16 entries, and a refused push must
+                       set OVERFLOW and leave QUEUE_SEQ unchanged. Every record must
+                       match its push, and the sequence numbers of each queue must
+                       follow each other. The host runs in the noise mode with gaps of
+                       up to two cycles
 ====================== ================================================================ ======
 
 The throughput and iteration tests fail when a figure misses its target

@@ -1159,6 +1159,9 @@ task automatic run_test(input string name);
     "upset_judge_retried": test_upset_judge_retried();
     "upset_fifo":        test_upset_fifo();
     "upset_enc_fifo_idle": test_upset_enc_fifo_idle();
+    "apb_regfile":       test_apb_regfile();
+    "apb_effects":       test_apb_effects();
+    "apb_queue_fill":    test_apb_queue_fill();
     default:             run_codec_test(name);
   endcase
 endtask
@@ -1347,4 +1350,5 @@ task automatic test_harq_fault();
 endtask
 
 `include "mnc_tb_spec_tests.svh"
+`include "mnc_tb_vapb_tests.svh"
 `include "mnc_tb_ratrec_tests.svh"
