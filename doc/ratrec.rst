@@ -275,12 +275,18 @@ keep few adders in series and use trees where many terms meet:
   selected instead of rippled. The frontier's valid bit leaves the engine
   apart from its key, and the arbiter compares keys by a tree over their
   bits.
-* The write-back funnel places a piece by the registered fill level and
-  compares the fill with the room in the beat, the region and the piece in
-  parallel, so neither the bytes of the cycle nor the end of the beat wait
-  for the take. A piece of an uncorrectable word is queued as read with a
-  flag and cleared at the output of the piece queue, which keeps the late
-  flag off the queue's data and parity.
+* The write-back registers every bank word as it arrives from the RAM
+  read and its correction, with no logic in front of the register, and
+  forms the queue's parity in the next cycle. The funnel works only from
+  registers. It takes bytes from the current-piece register, never from the
+  queue's output, and keeps the beat position where the current piece ends
+  and where the beat ends (16, or the bytes left in the region on the last
+  beat). The bytes of the cycle and the end of the beat are then plain
+  comparisons of these positions with the registered fill, and a piece
+  that spills into the next beat is shifted by ``16 - f`` bytes. The walk
+  forms its three comparisons and both remainders of the region from
+  registers side by side, and the decoder's grant only selects its next
+  state.
 * The error counts add the decoder read's bank flags by a tree, and each
   job's total is the sum of its owed count, that tree and the few single
   events of the cycle.
@@ -347,14 +353,17 @@ after the request's write response.
 The slot is read column by column from column 2, and within a column one
 bank word at a time over the banks of the block's half, or of both halves
 in full-width mode. A read gives up to 32 bytes, fewer at lane ``Zc`` and
-at byte ``Ncb``. The walk counts lanes up to ``Zc`` and bytes down from
-``Ncb``, so no division is needed. Each bank word is corrected by the
-write-back's own SECDED decoder in the cycle after the read and is placed in
-a queue of four pieces. A read is issued only when its piece will find
-room, counting the read still in flight. A byte funnel moves, each cycle,
-up to ``16 - f`` bytes of the oldest piece into the beat being assembled,
-where ``f`` is the number of bytes already in it, and sends the beat when
-it is full or holds the last byte of the region.
+at byte ``Ncb``. The walk counts down the lanes left in the column and the
+bytes left in the region, so no division is needed. Each bank word is
+corrected by the write-back's own SECDED decoder in the cycle after the
+read, registered as it arrives, and placed in a queue of four pieces in
+the next cycle. A read is issued only when its piece will find room,
+counting the two reads still in flight. The oldest piece moves from the
+queue into the current-piece register (``cur_q``) when that register is
+empty or is emptied in the same cycle. A byte funnel moves, each cycle,
+up to ``16 - f`` bytes of the current piece into the beat being
+assembled, where ``f`` is the number of bytes already in it, and sends the
+beat when it is full or holds the last byte of the region.
 
 One block is read at a time. The next command is taken once the last beat
 of the current block has been sent, while up to two blocks wait for their
@@ -499,6 +508,8 @@ chunks, write-back pieces)
 value counts in the beat queues     held three times and voted     none, outvoted
 chosen chunk address, bank and      parity from the engine to the  load RETRY
 mask, read-modify-write stages      bank write
+write-back read word (``word_q``)   registered twice and compared  write-back RETRY
+                                    a cycle later (``u_word_copy``)
 write-back pieces                   parity per byte, byte count    write-back RETRY; count
                                     held three times               outvoted
 write-back walk, funnel counters    triplicated                    none, outvoted

@@ -44,8 +44,10 @@ module mnc_ratrec_wb
 );
 
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
-  localparam int unsigned BeatWidth = $clog2(BeatBytes + 1);
+  localparam int unsigned FillWidth = $clog2(BeatBytes);
+  localparam int unsigned StopWidth = $clog2(BeatBytes + 1);
   localparam int unsigned CurWidth = $clog2(ChunkLanes + 1);
+  localparam int unsigned EndWidth = $clog2(BeatBytes + ChunkLanes);
   localparam int unsigned LastLanes = HalfLanes - ChunkLanes * (HalfBanks - 1);
   localparam int unsigned IndexWidth = $clog2(HalfBanks);
   localparam int unsigned IndexBits = (IndexWidth > 0) ? IndexWidth : 1;
@@ -56,8 +58,12 @@ module mnc_ratrec_wb
   typedef logic [BeatBytes-1:0][7:0] beat_t;
 
   typedef struct packed {
+    gran_t data;
+    logic  erased;
+  } word_t;
+
+  typedef struct packed {
     gran_t                    data;
-    logic                     erased;
     logic [CurWidth-1:0]      cnt;
     logic [1:0][CurWidth-1:0] cnt_copy;
   } piece_t;
@@ -90,12 +96,16 @@ module mnc_ratrec_wb
     logic [ColWidth-1:0]  col;
     logic [IndexBits-1:0] bank;
     logic                 upper;
-    logic [ZcWidth-1:0]   lane;
+    logic [ZcWidth-1:0]   col_left;
     logic [NcbWidth-1:0]  rd_left;
     logic                 meta_valid;
     logic [CurWidth-1:0]  meta_cnt;
-    logic [CurWidth-1:0]  cur_left;
-    logic [BeatWidth-1:0] fill;
+    logic                 word_valid;
+    logic [CurWidth-1:0]  word_cnt;
+    logic                 cur_valid;
+    logic [EndWidth-1:0]  cur_end;
+    logic [FillWidth-1:0] fill;
+    logic [StopWidth-1:0] stop;
     logic [NcbWidth-1:0]  wr_left;
     logic                 out_valid;
     logic                 out_last;
@@ -164,54 +174,124 @@ module mnc_ratrec_wb
   logic [ ColWidth-1:0] col_q;
   logic [IndexBits-1:0] bank_q;
   logic                 upper_q;
-  logic [  ZcWidth-1:0] lane_q;
+  logic [  ZcWidth-1:0] col_left_q;
   logic [ NcbWidth-1:0] rd_left_q;
-  logic [ CurWidth-1:0] rd_cnt;
-  logic [  ZcWidth-1:0] col_left;
-  logic                 rd_take;
   logic                 meta_valid_q;
   logic [ CurWidth-1:0] meta_cnt_q;
+  logic                 word_valid_q;
+  logic [ CurWidth-1:0] word_cnt_q;
   logic [          2:0] fifo_count;
 
+  logic [ CurWidth-1:0] bank_cnt;
+  logic                 bank_last;
+  logic                 col_short;
+  logic                 col_end;
+  logic                 rd_cut;
+  logic [ CurWidth-1:0] rd_cnt;
+  logic                 rd_take;
+
+  logic [ ColWidth-1:0] col_next;
+  logic [IndexBits-1:0] bank_next;
+  logic                 upper_next;
+  logic [  ZcWidth-1:0] col_left_next;
+  logic [ NcbWidth-1:0] rd_left_next;
+
+  // The count of a read is the least of the bank word, the column and the region. The three
+  // comparisons and both remainders of the region come from registers side by side, so the
+  // sums do not wait for the count.
   always_comb begin
-    col_left = zc_q - lane_q;
-    rd_cnt   = (IndexWidth > 0 && bank_q != IndexBits'(HalfBanks - 1)) ? CurWidth'(ChunkLanes) :
-                                                                 CurWidth'(LastLanes);
-    if (NcbWidth'(col_left) < NcbWidth'(rd_cnt)) begin
-      rd_cnt = CurWidth'(col_left);
-    end
-    if (rd_left_q < NcbWidth'(rd_cnt)) begin
+    bank_last = IndexWidth == 0 || bank_q == IndexBits'(HalfBanks - 1);
+    bank_cnt  = bank_last ? CurWidth'(LastLanes) : CurWidth'(ChunkLanes);
+    col_short = col_left_q < ZcWidth'(bank_cnt);
+    col_end   = col_left_q <= ZcWidth'(bank_cnt);
+    rd_cut    = col_short ? rd_left_q < NcbWidth'(col_left_q) : rd_left_q < NcbWidth'(bank_cnt);
+
+    if (rd_cut) begin
       rd_cnt = CurWidth'(rd_left_q);
+    end else if (col_short) begin
+      rd_cnt = CurWidth'(col_left_q);
+    end else begin
+      rd_cnt = bank_cnt;
+    end
+
+    if (rd_cut) begin
+      rd_left_next = '0;
+    end else if (col_end) begin
+      rd_left_next = rd_left_q - NcbWidth'(col_left_q);
+    end else begin
+      rd_left_next = rd_left_q - NcbWidth'(bank_cnt);
+    end
+
+    // walk banks of the half, then columns
+    col_next      = col_q;
+    bank_next     = bank_q + 1'b1;
+    upper_next    = upper_q;
+    col_left_next = col_left_q - ZcWidth'(bank_cnt);
+    if (bank_last) begin
+      bank_next  = '0;
+      upper_next = 1'b1;
+    end
+    if (col_end) begin
+      col_next      = col_q + 1'b1;
+      bank_next     = '0;
+      upper_next    = 1'b0;
+      col_left_next = zc_q;
     end
   end
 
-  // a read is issued only when its piece has a place in the queue
+  // A read is issued only when its piece has a place in the queue, counting both reads in
+  // flight. The decoder's grant comes late, so it only selects the walk's next state.
   assign rd_valid_o = active_q && !aborted_q && rd_left_q != '0 &&
-                      32'(fifo_count) + 32'(meta_valid_q) < FifoDepth;
+                      32'(fifo_count) + 32'(meta_valid_q) + 32'(word_valid_q) < FifoDepth;
   assign rd_take = rd_valid_o && rd_ready_i;
   assign rd_slot_o = slot_q;
   assign rd_job_o = job_q;
   assign rd_col_o = col_q;
   assign rd_bank_o = BankWidth'((dual_q ? half_q : upper_q) ? HalfBanks : 0) + BankWidth'(bank_q);
 
-  // pieces of bank words
-  piece_t              piece_in;
-  piece_t              piece_head;
-  logic                piece_valid;
-  logic                piece_pop;
-  logic                piece_perr;
-  logic                fifo_flush;
-  logic                unused_fifo_ready;
-  gran_t               piece_data;
-  logic [CurWidth-1:0] piece_cnt;
+  // Read words are registered as they come, in two copies compared a cycle later, so that no
+  // logic follows the RAM read and its correction. The copy stands in for the parity that the
+  // queue forms only from the registered word, and it sits in a kept instance so that synthesis
+  // cannot merge the two.
+  word_t word_in;
+  word_t word_q;
+  word_t word_copy_q;
+  logic  word_mismatch;
+  logic  word_uncorrectable;
 
-  // An uncorrectable word goes out as zeros, which the region holds as erasures. The word is
-  // queued as read with a flag and cleared on the way out, to keep the late flag off the
-  // queue's data and parity.
-  assign piece_in.data     = rd_data_i;
-  assign piece_in.erased   = rd_uncorrectable_i;
-  assign piece_in.cnt      = meta_cnt_q;
-  assign piece_in.cnt_copy = {2{meta_cnt_q}};
+  assign word_in = '{data: rd_data_i, erased: rd_uncorrectable_i};
+
+  always_ff @(posedge clk_i) begin
+    word_q <= word_in;
+  end
+
+  mnc_tmr_copy #(
+    .T(word_t)
+  ) u_word_copy (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (word_in),
+    .q_o   (word_copy_q)
+  );
+
+  assign word_mismatch      = word_valid_q && word_q != word_copy_q;
+  assign word_uncorrectable = word_valid_q && word_q.erased && word_copy_q.erased;
+
+  // pieces of bank words
+  piece_t                 piece_in;
+  piece_t                 piece_head;
+  logic                   piece_valid;
+  logic                   piece_pop;
+  logic                   piece_perr;
+  logic                   fifo_flush;
+  logic                   unused_fifo_ready;
+  logic  [  CurWidth-1:0] piece_cnt;
+  logic  [ChunkLanes-1:0] piece_par;
+
+  // an uncorrectable word goes out as zeros, which the region holds as erasures
+  assign piece_in.data     = word_q.erased ? '0 : word_q.data;
+  assign piece_in.cnt      = word_cnt_q;
+  assign piece_in.cnt_copy = {2{word_cnt_q}};
   assign fifo_flush        = aborted_q || cmd_start;
 
   mnc_ratrec_fifo #(
@@ -221,7 +301,7 @@ module mnc_ratrec_wb
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (fifo_flush),
-    .in_valid_i (meta_valid_q),
+    .in_valid_i (word_valid_q),
     .in_ready_o (unused_fifo_ready),
     .in_data_i  (piece_in),
     .out_valid_o(piece_valid),
@@ -233,111 +313,106 @@ module mnc_ratrec_wb
 
   // the byte count is voted so that the walk keeps its length, and a piece that failed its
   // parity makes the block's write-back repeat
-  assign piece_cnt  = (piece_head.cnt & piece_head.cnt_copy[0]) |
-                      (piece_head.cnt & piece_head.cnt_copy[1]) |
-                      (piece_head.cnt_copy[0] & piece_head.cnt_copy[1]);
-  assign piece_data = piece_head.erased ? '0 : piece_head.data;
+  assign piece_cnt = (piece_head.cnt & piece_head.cnt_copy[0]) |
+                     (piece_head.cnt & piece_head.cnt_copy[1]) |
+                     (piece_head.cnt_copy[0] & piece_head.cnt_copy[1]);
 
-  // Byte funnel into 16-byte beats. Every byte carries its parity bit from the piece queue to
-  // the beat register, which is checked as the beat leaves.
-  gran_t                 cur_q;
-  logic  [ChunkLanes-1:0] cur_par_q;
-  logic  [ BeatBytes-1:0] acc_par_q;
-  logic  [ BeatBytes-1:0] out_par_q;
-  logic  [ChunkLanes-1:0] src_par;
-  logic  [ BeatBytes-1:0] merged_par;
-  logic  [ChunkLanes-1:0] rest_par;
-  logic                   funnel_perr;
-  logic  [ CurWidth-1:0] cur_left_q;
-  beat_t                 acc_q;
-  logic  [BeatWidth-1:0] fill_q;
-  logic  [ NcbWidth-1:0] wr_left_q;
-  logic                  out_valid_q;
-  beat_t                 out_data_q;
-  logic                  out_last_q;
-
-  logic                  advance;
-  logic                  from_piece;
-  gran_t                 src;
-  logic  [ CurWidth-1:0] src_left;
-  logic  [BeatWidth-1:0] space;
-  logic  [BeatWidth-1:0] wr_clip;
-  logic  [BeatWidth-1:0] limit;
-  logic  [BeatWidth-1:0] take;
-  logic  [BeatWidth-1:0] fill_end;
-  beat_t                 placed;
-  logic  [ BeatBytes-1:0] placed_par;
-  logic  [ BeatBytes-1:0] take_byte;
-  beat_t                 merged;
-  gran_t                 rest;
-  logic                  beat_full;
-  logic                  beat_end;
-
-  assign advance = active_q && !req_pending_q && (!out_valid_q || data_ready_i) && wr_left_q != '0;
-  assign from_piece = cur_left_q == '0;
-  assign space = BeatWidth'(BeatBytes) - fill_q;
-
-  // the room in the beat and the bytes left in the region are known from registers, so only the
-  // piece's own count is late
-  assign wr_clip = (wr_left_q >= NcbWidth'(BeatBytes)) ? BeatWidth'(BeatBytes) :
-                                                         BeatWidth'(wr_left_q);
-  assign limit   = (wr_clip < space) ? wr_clip : space;
-
-  // The bytes of the cycle and the end of the beat are decided by comparisons against the
-  // registered fill, in parallel, instead of waiting for the take and its sum.
-  localparam int unsigned SrcWidth = CurWidth + 1;
-
-  logic                  take_all;
-  logic  [BeatWidth-1:0] fill_limit;
-  logic  [ SrcWidth-1:0] src_end;
-
-  assign take_all   = aborted_q || CurWidth'(limit) <= src_left;
-  assign fill_limit = fill_q + limit;
-  assign src_end    = SrcWidth'(fill_q) + SrcWidth'(src_left);
-
-  // both remainders of the region are formed before the take is known
-  logic [NcbWidth-1:0] wr_left_next;
-
-  assign wr_left_next = ({NcbWidth{take_all}} & (wr_left_q - NcbWidth'(limit))) |
-                        ({NcbWidth{!take_all}} & (wr_left_q - NcbWidth'(src_left)));
-
-  // an aborted block still sends every beat of its request, with zero data
   always_comb begin
-    src      = from_piece ? piece_data : cur_q;
-    src_left = from_piece ? (piece_valid ? piece_cnt : '0) : cur_left_q;
     for (int unsigned a = 0; a < ChunkLanes; a++) begin
-      src_par[a] = from_piece ? ^piece_data[a] : cur_par_q[a];
-    end
-    if (aborted_q) begin
-      src     = '0;
-      src_par = '0;
-      take    = limit;
-    end else begin
-      take = (CurWidth'(limit) > src_left) ? BeatWidth'(src_left) : limit;
+      piece_par[a] = ^piece_head.data[a];
     end
   end
 
-  // the piece is placed at the fill level by the registered fill, and the take only picks bytes
+  // Byte funnel into 16-byte beats. Every byte carries its parity bit from the piece queue to
+  // the beat register, which is checked as the beat leaves.
+  gran_t                  cur_q;
+  logic  [ChunkLanes-1:0] cur_par_q;
+  logic                   cur_valid_q;
+  logic  [  EndWidth-1:0] cur_end_q;
+  logic  [ FillWidth-1:0] fill_q;
+  logic  [ StopWidth-1:0] stop_q;
+  logic  [  NcbWidth-1:0] wr_left_q;
+  beat_t                  acc_q;
+  logic  [ BeatBytes-1:0] acc_par_q;
+  logic                   out_valid_q;
+  beat_t                  out_data_q;
+  logic  [ BeatBytes-1:0] out_par_q;
+  logic                   out_last_q;
+
+  logic                   room;
+  logic                   run;
+  logic                   step;
+  logic                   reach;
+  logic                   spent;
+  logic                   spill;
+  logic                   beat_done;
+  logic                   wr_last;
+  logic                   cur_free;
+  logic                   load;
+  logic  [ FillWidth-1:0] fill_next;
+  logic  [  EndWidth-1:0] load_end;
+  logic  [ StopWidth-1:0] stop_next;
+  logic  [ FillWidth-1:0] fill_inv;
+  beat_t                  shifted;
+  logic  [ BeatBytes-1:0] shifted_par;
+  beat_t                  placed;
+  logic  [ BeatBytes-1:0] placed_par;
+  logic  [ BeatBytes-1:0] take_byte;
+  beat_t                  merged;
+  logic  [ BeatBytes-1:0] merged_par;
+  gran_t                  rest;
+  logic  [ChunkLanes-1:0] rest_par;
+  logic                   funnel_perr;
+
+  // The current piece ends at beat position cur_end, and the beat at stop (16, or the bytes
+  // left in the region on its last beat). Both are registered, so the bytes of the cycle and
+  // the end of the beat are plain comparisons with the registered fill.
+  assign room      = !out_valid_q || data_ready_i;
+  assign run       = active_q && !req_pending_q && wr_left_q != '0 && room;
+  assign step      = run && (cur_valid_q || aborted_q);
+  assign reach     = EndWidth'(stop_q) <= cur_end_q;
+  assign spent     = cur_end_q <= EndWidth'(stop_q);
+  assign spill     = step && cur_valid_q && !aborted_q && !spent;
+  assign beat_done = step && (aborted_q || reach);
+  assign wr_last   = wr_left_q <= NcbWidth'(BeatBytes);
+  assign cur_free  = !cur_valid_q || (step && spent);
+  assign load      = cur_free && piece_valid && !aborted_q;
+  assign piece_pop = load;
+
+  // the next piece starts where this cycle leaves the beat
   always_comb begin
-    placed     = '0;
-    placed_par = '0;
-    for (int unsigned i = 0; i < BeatBytes; i++) begin
-      for (int unsigned f = 0; f <= i; f++) begin
-        if (BeatWidth'(f) == fill_q) begin
-          placed[i]     = src[i-f];
-          placed_par[i] = src_par[i-f];
-        end
-      end
+    fill_next = fill_q;
+    load_end  = EndWidth'(fill_q) + EndWidth'(piece_cnt);
+    if (beat_done) begin
+      fill_next = '0;
+      load_end  = EndWidth'(piece_cnt);
+    end else if (step) begin
+      fill_next = cur_end_q[FillWidth-1:0];
+      load_end  = EndWidth'(cur_end_q[FillWidth-1:0]) + EndWidth'(piece_cnt);
     end
-    fill_end = take_all ? fill_limit : BeatWidth'(src_end);
+  end
+
+  // the beat after this one ends at the region's end when that lies within it
+  assign stop_next = (wr_left_q <= NcbWidth'(2 * BeatBytes)) ?
+                     wr_left_q[StopWidth-1:0] ^ StopWidth'(BeatBytes) : StopWidth'(BeatBytes);
+
+  // an aborted block still sends every beat of its request, with zero data
+  always_comb begin
+    fill_inv    = ~fill_q;
+    shifted     = cur_q[BeatBytes-1:0] << (ChW * fill_q);
+    shifted_par = cur_par_q[BeatBytes-1:0] << fill_q;
+    placed      = aborted_q ? '0 : shifted;
+    placed_par  = aborted_q ? '0 : shifted_par;
     for (int unsigned i = 0; i < BeatBytes; i++) begin
-      take_byte[i]  = BeatWidth'(i) >= fill_q && BeatWidth'(i) < fill_limit &&
-                      (aborted_q || SrcWidth'(i) < src_end);
+      take_byte[i]  = FillWidth'(i) >= fill_q && StopWidth'(i) < stop_q &&
+                      (aborted_q || EndWidth'(i) < cur_end_q);
       merged[i]     = take_byte[i] ? placed[i] : acc_q[i];
       merged_par[i] = take_byte[i] ? placed_par[i] : acc_par_q[i];
     end
-    rest     = src >> (ChW * take);
-    rest_par = src_par >> take;
+
+    // a piece that spills over is left with the bytes above the 16 - fill it gave
+    rest     = (cur_q >> ChW) >> (ChW * fill_inv);
+    rest_par = (cur_par_q >> 1) >> fill_inv;
   end
 
   always_comb begin
@@ -347,16 +422,10 @@ module mnc_ratrec_wb
     end
   end
 
-  assign beat_full = advance && take_all && space <= wr_clip;
-  assign beat_end  = advance && take_all && wr_clip <= space && wr_left_q <= NcbWidth'(BeatBytes);
-  assign piece_pop = advance && from_piece && piece_valid && !aborted_q;
-
   always_comb begin
     ctl_d = ctl_q;
-    ctl_d.meta_valid = rd_take;
-    if (rd_take) begin
-      ctl_d.meta_cnt = rd_cnt;
-    end
+    ctl_d.word_valid = meta_valid_q;
+    ctl_d.word_cnt   = meta_cnt_q;
 
     if (cmd_start) begin
       ctl_d.active      = 1'b1;
@@ -375,10 +444,13 @@ module mnc_ratrec_wb
       ctl_d.col         = ColWidth'(2);
       ctl_d.bank        = '0;
       ctl_d.upper       = 1'b0;
-      ctl_d.lane        = '0;
+      ctl_d.col_left    = cmd_i.zc;
       ctl_d.rd_left     = cmd_i.ncb;
-      ctl_d.cur_left    = '0;
+      ctl_d.cur_valid   = 1'b0;
+      ctl_d.cur_end     = '0;
       ctl_d.fill        = '0;
+      ctl_d.stop        = (cmd_i.ncb <= NcbWidth'(BeatBytes)) ? cmd_i.ncb[StopWidth-1:0] :
+                                                                StopWidth'(BeatBytes);
       ctl_d.wr_left     = cmd_i.ncb;
     end
 
@@ -388,52 +460,50 @@ module mnc_ratrec_wb
     if (active_q && abort_job_i[job_q]) begin
       ctl_d.aborted = 1'b1;
     end
-    if (meta_valid_q && rd_uncorrectable_i) begin
+    if (word_uncorrectable) begin
       ctl_d.ecc = 1'b1;
     end
-    if (beat_perr_i || (piece_valid && piece_perr) || funnel_perr) begin
+    if (beat_perr_i || (piece_valid && piece_perr) || funnel_perr || word_mismatch) begin
       ctl_d.redo = 1'b1;
     end
 
-    // walk banks of the half, then columns
-    if (rd_take) begin
-      ctl_d.rd_left = rd_left_q - NcbWidth'(rd_cnt);
-      if (ZcWidth'(rd_cnt) == col_left) begin
-        ctl_d.col   = col_q + 1'b1;
-        ctl_d.bank  = '0;
-        ctl_d.upper = 1'b0;
-        ctl_d.lane  = '0;
-      end else begin
-        ctl_d.lane = lane_q + ZcWidth'(rd_cnt);
-        if (IndexWidth == 0 || bank_q == IndexBits'(HalfBanks - 1)) begin
-          ctl_d.bank  = '0;
-          ctl_d.upper = 1'b1;
-        end else begin
-          ctl_d.bank = bank_q + 1'b1;
-        end
-      end
+    // funnel
+    if (step) begin
+      ctl_d.fill = fill_next;
+    end
+    if (spill) begin
+      ctl_d.cur_end = cur_end_q - EndWidth'(BeatBytes);
+    end
+    if (load) begin
+      ctl_d.cur_valid = 1'b1;
+      ctl_d.cur_end   = load_end;
+    end else if (cur_free || aborted_q) begin
+      ctl_d.cur_valid = 1'b0;
+    end
+    if (beat_done) begin
+      ctl_d.stop    = stop_next;
+      ctl_d.wr_left = wr_last ? '0 : wr_left_q - NcbWidth'(BeatBytes);
     end
 
-    if (advance) begin
-      ctl_d.wr_left = wr_left_next;
-      if (!aborted_q) begin
-        ctl_d.cur_left = take_all ? src_left - CurWidth'(limit) : '0;
-      end
-      ctl_d.fill = (beat_full || beat_end) ? '0 : fill_end;
-    end
-    if (aborted_q) begin
-      ctl_d.cur_left = '0;
-    end
-
-    if (advance && (beat_full || beat_end)) begin
+    if (beat_done) begin
       ctl_d.out_valid = 1'b1;
-      ctl_d.out_last  = beat_end;
+      ctl_d.out_last  = wr_last;
     end else if (data_ready_i) begin
       ctl_d.out_valid = 1'b0;
     end
 
     if (pend_push) begin
       ctl_d.active = 1'b0;
+    end
+
+    ctl_d.meta_valid = rd_take;
+    if (rd_take) begin
+      ctl_d.meta_cnt = rd_cnt;
+      ctl_d.col      = col_next;
+      ctl_d.bank     = bank_next;
+      ctl_d.upper    = upper_next;
+      ctl_d.col_left = col_left_next;
+      ctl_d.rd_left  = rd_left_next;
     end
   end
 
@@ -454,13 +524,18 @@ module mnc_ratrec_wb
     if (cmd_start) begin
       acc_q     <= '0;
       acc_par_q <= '0;
-    end else if (advance) begin
-      acc_q     <= (beat_full || beat_end) ? '0 : merged;
-      acc_par_q <= (beat_full || beat_end) ? '0 : merged_par;
+    end else if (step) begin
+      acc_q     <= beat_done ? '0 : merged;
+      acc_par_q <= beat_done ? '0 : merged_par;
+    end
+    if (load) begin
+      cur_q     <= piece_head.data;
+      cur_par_q <= piece_par;
+    end else if (spill) begin
       cur_q     <= rest;
       cur_par_q <= rest_par;
     end
-    if (advance && (beat_full || beat_end)) begin
+    if (beat_done) begin
       out_data_q <= merged;
       out_par_q  <= merged_par;
     end
@@ -499,8 +574,9 @@ module mnc_ratrec_wb
     pend_new.cb      = cb_q;
     pend_new.slot    = slot_q;
     pend_new.half    = half_q;
-    pend_new.ecc     = ecc_q || (meta_valid_q && rd_uncorrectable_i);
-    pend_new.redo    = redo_q || beat_perr_i || (piece_valid && piece_perr) || funnel_perr;
+    pend_new.ecc     = ecc_q || word_uncorrectable;
+    pend_new.redo    = redo_q || beat_perr_i || (piece_valid && piece_perr) || funnel_perr ||
+                       word_mismatch;
     pend_new.aborted = aborted_q || abort_job_i[job_q];
   end
 
@@ -596,12 +672,16 @@ module mnc_ratrec_wb
   assign col_q = ctl_q.col;
   assign bank_q = ctl_q.bank;
   assign upper_q = ctl_q.upper;
-  assign lane_q = ctl_q.lane;
+  assign col_left_q = ctl_q.col_left;
   assign rd_left_q = ctl_q.rd_left;
   assign meta_valid_q = ctl_q.meta_valid;
   assign meta_cnt_q = ctl_q.meta_cnt;
-  assign cur_left_q = ctl_q.cur_left;
+  assign word_valid_q = ctl_q.word_valid;
+  assign word_cnt_q = ctl_q.word_cnt;
+  assign cur_valid_q = ctl_q.cur_valid;
+  assign cur_end_q = ctl_q.cur_end;
   assign fill_q = ctl_q.fill;
+  assign stop_q = ctl_q.stop;
   assign wr_left_q = ctl_q.wr_left;
   assign out_valid_q = ctl_q.out_valid;
   assign out_last_q = ctl_q.out_last;
@@ -655,15 +735,25 @@ module mnc_ratrec_wb
   a_addr_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_start |-> cmd_i.harq_addr[3:0] == '0 && cmd_i.ncb != '0);
   a_piece_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    meta_valid_q |-> fifo_count != 3'(FifoDepth) || aborted_q);
+    word_valid_q |-> fifo_count != 3'(FifoDepth) || aborted_q);
   a_resp_expected: assert property (@(posedge clk_i) disable iff (!rst_ni)
     resp_valid_i |-> pend_count_q != '0);
   a_resp_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
     resp_take |-> resp_i.job == pend_head.job);
   a_reads_done_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pend_push && !aborted_q |-> rd_left_q == '0 && !meta_valid_q && fifo_count == '0);
+    pend_push && !aborted_q |-> rd_left_q == '0 && !meta_valid_q && !word_valid_q &&
+                                fifo_count == '0 && !cur_valid_q);
   a_data_after_req: assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_valid_o |-> !req_pending_q || !active_q);
+  a_cur_span: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && !aborted_q |-> cur_end_q > EndWidth'(fill_q) &&
+                                  cur_end_q <= EndWidth'(fill_q) + EndWidth'(ChunkLanes));
+  a_stop_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && wr_left_q != '0 |-> stop_q != '0 && stop_q <= StopWidth'(BeatBytes));
+  a_spill_whole_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spill |-> stop_q == StopWidth'(BeatBytes) && !wr_last);
+  a_stop_region: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && wr_left_q != '0 |-> wr_last == (NcbWidth'(stop_q) == wr_left_q));
   a_col_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_valid_o |-> col_q >= ColWidth'(2) && col_q < ColWidth'(NumColsMax));
 

@@ -1014,7 +1014,9 @@ module tb;
             force u_dut.u_wb.out_data_q = flip_beat;
           end
           UpsetCur: begin
-            while (u_dut.u_wb.cur_left_q < 2) @(negedge clk);
+            while (!u_dut.u_wb.cur_valid_q || u_dut.u_wb.cur_end_q < u_dut.u_wb.fill_q + 2) begin
+              @(negedge clk);
+            end
             flip_gran = u_dut.u_wb.cur_q ^ gran_t'(8'h10);
             force u_dut.u_wb.cur_q = flip_gran;
           end
