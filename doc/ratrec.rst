@@ -556,8 +556,9 @@ The unit testbench flips, each in one load or write-back of its own: the
 corrected bank word and the second adder's sum at the write stage, and the
 forwarded sum in the cycle a chunk of case 23 reads it (load RETRY), one
 copy of the stage flags, the clear counter and the activity flags (load
-OK, slot and activity unchanged), and a byte of ``out_data_q``, ``cur_q``
-and ``acc_q`` (write-back RETRY, then written again correctly). It also
+OK, slot and activity unchanged), a byte of ``out_data_q``, ``cur_q`` and
+``acc_q`` and a bit of ``word_q`` (write-back RETRY, then written again
+correctly). It also
 makes chunk-write events meet a full register and checks the count, and
 reads one column whose words in six banks (four in the 96-lane build) are
 all corrected, then three of them uncorrectable, and checks both counts. In

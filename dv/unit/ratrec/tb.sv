@@ -904,6 +904,7 @@ module tb;
   var type(u_dut.u_buf.u_activity.u_copy0.value_q) flip_activity;
   logic [127:0]                                  flip_beat;
   var type(u_dut.gather_vals)                    flip_split;
+  var type(u_dut.u_wb.word_q)                    flip_word;
 
   task automatic upset_load(load_upset_e kind);
     int unsigned    index;
@@ -992,11 +993,12 @@ module tb;
     check_group(group_ids[4], 1'b0, groups[4]);
   endtask
 
-  // one upset in the write-back funnel bytes gives a RETRY of the write-back
+  // one upset in the write-back read word or funnel bytes gives a RETRY of the write-back
   typedef enum {
     UpsetOut,
     UpsetCur,
-    UpsetAcc
+    UpsetAcc,
+    UpsetWord
   } wb_upset_e;
 
   task automatic upset_wb(wb_upset_e kind);
@@ -1025,12 +1027,18 @@ module tb;
             flip_beat = u_dut.u_wb.acc_q ^ 128'(8'h02);
             force u_dut.u_wb.acc_q = flip_beat;
           end
+          UpsetWord: begin
+            while (!u_dut.u_wb.word_valid_q) @(negedge clk);
+            flip_word = u_dut.u_wb.word_q ^ (type(flip_word)'(1) << 91);
+            force u_dut.u_wb.word_q = flip_word;
+          end
         endcase
         @(posedge clk);
         #1;
         release u_dut.u_wb.out_data_q;
         release u_dut.u_wb.cur_q;
         release u_dut.u_wb.acc_q;
+        release u_dut.u_wb.word_q;
       end
     join
     wb_check(index, 1'b0, 1'b0, addr, StageRetry, FaultParity);
@@ -1406,6 +1414,7 @@ module tb;
     upset_wb(UpsetOut);
     upset_wb(UpsetCur);
     upset_wb(UpsetAcc);
+    upset_wb(UpsetWord);
     more_events();
 
     // full rate, no gaps and no backpressure
