@@ -66,6 +66,7 @@ every unit        FIFO count and pointers (``mnc_fifo``)   count against       F
 ``mnc_ratrec``    read-modify-write word and sum           parity per lane     load retried                      ``upset_rmw_word``, ``upset_ratrec_rmw``
 ``mnc_ratrec``    HARQ combining adder                     two copies          load retried                      ``ratrec@1``
 ``mnc_ratrec``    split (ingress saturation and gather)    two copies          load retried                      ``ratrec@1``, ``upset_split``
+``mnc_ratrec``    write-back read word                     two copies          write-back retried                ``ratrec@1``
 ``mnc_ratrec``    write-back funnel                        parity per byte     write-back retried                ``upset_wb_funnel``
 ``mnc_sched``     edge streams                             lockstep pair       block retried                     ``upset_stream_pair``
 ``mnc_sched``     loader, scrubber, read owners, pair      voting              masked, counted                   ``upset_sched_state``
