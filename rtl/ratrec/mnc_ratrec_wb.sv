@@ -481,11 +481,8 @@ module mnc_ratrec_wb
       ctl_d.cur_valid = 1'b0;
     end
     if (beat_done) begin
-      ctl_d.stop    = stop_next;
-      ctl_d.wr_left = wr_last ? '0 : wr_left_q - NcbWidth'(BeatBytes);
-    end
-
-    if (beat_done) begin
+      ctl_d.stop      = stop_next;
+      ctl_d.wr_left   = wr_last ? '0 : wr_left_q - NcbWidth'(BeatBytes);
       ctl_d.out_valid = 1'b1;
       ctl_d.out_last  = wr_last;
     end else if (data_ready_i) begin
