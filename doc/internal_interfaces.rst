@@ -160,9 +160,12 @@ The channel-buffer read port of ``mnc_ratrec`` has no ready. A request
 (slot, column ``2 <= c < C_bg``) is answered exactly ``ChReadLatency``
 cycles later with all ``ZMax`` lanes (int8 each) and an uncorrectable flag.
 Lanes at or above ``Zc`` (within each half in dual-block mode) carry no
-defined value and are ignored. The decoder has absolute priority on this
-port. ``ch_active[slot][half][column]`` holds the column activity of each
-slot and half, valid from the slot's load_done until it is loaded again.
+defined value and are ignored. The request addresses the RAMs in the cycle
+it is made, so the decoder must drive it with little logic after its
+registers. The answer leaves a register through the SECDED correction only.
+The decoder has absolute priority on this port.
+``ch_active[slot][half][column]`` holds the column activity of each slot
+and half, valid from the slot's load_done until it is loaded again.
 
 The hard-decision stream (``mnc_hd_ctl_t`` with ``ZMax`` bits beside it)
 carries the information columns of one read-out in column order, lane

@@ -257,7 +257,8 @@ differed elsewhere in the unit, paths whose logic was the same moved by up
 to 1.5 ns, so a margin of a few tenths of a nanosecond does not hold for
 every change of the unit.
 
-The decoder's request is registered at the unit boundary (``u_ch_req``).
+The decoder's read words are registered before their correction
+(``dec_word_q``).
 The split source and the engines' value count follow the load state one
 cycle late in ``u_mode``, so the state decode reaches neither the split
 register nor the chunk arbiter. The slot clear holds its filler bounds
@@ -306,26 +307,35 @@ Decoder read port
 -----------------
 
 The decoder's request (``ch_rd_en_i``, ``ch_rd_slot_i``, ``ch_rd_col_i``)
-is registered at the unit boundary in a triplicated register
-(``u_buf.u_ch_req``). In the next cycle it reads every bank of the slot at
-once, and in the cycle after that the words come out of the RAMs, are
-corrected by one SECDED decoder per bank and leave as ``ch_rd_data_o``
-without a further register. The answer thus arrives exactly
-``ChReadLatency`` (2) cycles after the request with all ``ZMax`` lanes
-corrected, late in its cycle, and the decoder must register it before any
-other logic of depth. ``ch_rd_err_o`` is high with the data when any bank
-word was uncorrectable, and it is equally late. The data is defined only
-in the cycle of the answer.
+addresses every bank of its slot in the cycle it is made, with no register
+before the RAMs. The RAMs read the column at the next edge, and at the edge
+after that the slot's bank words are registered with their check bits
+(``u_buf.dec_word_q``, one word per bank, chosen by the request's
+registered slot). One SECDED decoder per bank follows that register and
+drives ``ch_rd_data_o``, so the answer arrives exactly ``ChReadLatency``
+(2) cycles after the request with all ``ZMax`` lanes corrected and only the
+correction between the register and the port. ``ch_rd_err_o`` is high with
+the data when any bank word was uncorrectable. The data is defined only in
+the cycle of the answer.
+
+The valid and slot of the request follow it through both stages in a
+triplicated register (``u_buf.u_ch_req``). A bit flip in the word register
+is corrected by the word's SECDED code in the same way as a flip in the
+RAM.
 
 The decoder has absolute priority: a chunk write or a write-back read that
-needs a bank of the same slot in the cycle of the registered request
-waits. The decoder must not read the slot being loaded, which an assertion
-checks.
+needs a bank of the same slot in the cycle of the request waits. The
+decoder must not read the slot being loaded, which an assertion checks.
 
 Every bank has its own read address. In a cycle without a decoder read of
 the slot, a bank serves a write-back read first and a chunk write second.
 The two need the same bank only when they work on the same half of one
-slot, which job control never asks for.
+slot, which job control never asks for. The write-back read and the chunk
+write are chosen for each bank without the decoder's request, which then
+only selects between that choice and its own address. The request arrives
+late in its cycle, so the outputs that depend on it within the cycle are
+late as well: the bank read enables and addresses, ``wb_rd_ready_o`` and
+``rmw_ready_o``. The logic behind the two readies must stay shallow.
 
 HARQ write-back
 ---------------

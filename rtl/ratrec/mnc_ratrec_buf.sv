@@ -197,29 +197,31 @@ module mnc_ratrec_buf
   logic  [     AddrW-1:0]          g_addr;
   logic                            g_hits_write;
 
-  // The decoder's request is registered at the unit boundary, triplicated, and the word comes
-  // straight from the RAM read and its decoder in the next cycle, so the read latency stays two.
+  // The decoder's live request drives the bank ports of its slot. Its valid and slot follow it
+  // through the word register and the correction, triplicated.
   typedef struct packed {
-    logic                rd_en;
-    logic                rd_slot;
-    logic [ColWidth-1:0] rd_col;
-    logic                dec_valid;
-    logic                dec_slot;
+    logic sel_valid;
+    logic sel_slot;
+    logic dec_valid;
+    logic dec_slot;
   } ch_req_t;
 
-  ch_req_t             ch_req_q;
-  ch_req_t             ch_req_d;
-  logic                ch_req_mismatch;
-  logic                ch_en_q;
-  logic                ch_slot_q;
-  logic [ColWidth-1:0] ch_col_q;
+  ch_req_t       ch_req_q;
+  ch_req_t       ch_req_d;
+  logic          ch_req_mismatch;
+  logic    [1:0] ch_hit;
 
   always_comb begin
-    ch_req_d.rd_en     = ch_rd_en_i;
-    ch_req_d.rd_slot   = ch_rd_slot_i;
-    ch_req_d.rd_col    = ch_rd_col_i;
-    ch_req_d.dec_valid = ch_req_q.rd_en;
-    ch_req_d.dec_slot  = ch_req_q.rd_slot;
+    for (int unsigned s = 0; s < 2; s++) begin
+      ch_hit[s] = ch_rd_en_i && ch_rd_slot_i == s[0];
+    end
+  end
+
+  always_comb begin
+    ch_req_d.sel_valid = ch_rd_en_i;
+    ch_req_d.sel_slot  = ch_rd_slot_i;
+    ch_req_d.dec_valid = ch_req_q.sel_valid;
+    ch_req_d.dec_slot  = ch_req_q.sel_slot;
   end
 
   mnc_tmr_reg #(
@@ -233,20 +235,20 @@ module mnc_ratrec_buf
     .mismatch_o(ch_req_mismatch)
   );
 
-  assign ch_en_q   = ch_req_q.rd_en;
-  assign ch_slot_q = ch_req_q.rd_slot;
-  assign ch_col_q  = ch_req_q.rd_col;
+  // Write-back reads yield to the decoder, and a chunk write yields to both. The decoder's part
+  // comes last in each ready, because its request arrives late in the cycle. A chunk write and a
+  // write-back read meet on one bank only when they work on the same half of one slot.
+  logic wb_grant;
+  logic wb_on_rmw_bank;
+  logic rmw_free;
 
-  // write-back reads yield to the decoder, and a chunk write yields to a write-back read of its
-  // bank, which only happens when the two work on the same half of one slot
-  logic                            wb_grant;
-
-  assign wb_rd_ready_o = !(ch_en_q && ch_slot_q == wb_rd_slot_i);
-  assign wb_grant = wb_rd_valid_i && wb_rd_ready_o;
-  assign rmw_ready_o   = !clr_busy_q && !(ch_en_q && ch_slot_q == slot_i) &&
-                         !(wb_grant && wb_rd_slot_i == slot_i && wb_rd_bank_i == rmw_i.bank);
-  assign grant = rmw_valid_i && rmw_ready_o;
-  assign g_addr = AddrW'(rmw_i.col - ColWidth'(2));
+  assign wb_rd_ready_o  = !ch_hit[wb_rd_slot_i];
+  assign wb_grant       = wb_rd_valid_i && wb_rd_ready_o;
+  assign wb_on_rmw_bank = wb_rd_valid_i && wb_rd_slot_i == slot_i && wb_rd_bank_i == rmw_i.bank;
+  assign rmw_free       = !clr_busy_q && !wb_on_rmw_bank;
+  assign rmw_ready_o    = rmw_free && !ch_hit[slot_i];
+  assign grant          = rmw_valid_i && rmw_ready_o;
+  assign g_addr         = AddrW'(rmw_i.col - ColWidth'(2));
 
   logic unused_key;
   assign unused_key   = ^rmw_i.key;
@@ -440,22 +442,35 @@ module mnc_ratrec_buf
     end
   end
 
-  // read ports, the decoder first, then write-back, then chunk writes
+  // Read ports, the decoder first, then write-back, then chunk writes. The other two are chosen
+  // without the decoder's request, which then only switches each bank's enable and address.
+  logic [AddrW-1:0]                          ch_addr;
+  logic [      1:0][NumBanks-1:0]            other_en;
+  logic [      1:0][NumBanks-1:0][AddrW-1:0] other_addr;
+
+  assign ch_addr = AddrW'(ch_rd_col_i - ColWidth'(2));
+
   always_comb begin
-    rd_en   = '0;
-    rd_addr = '0;
+    other_en   = '0;
+    other_addr = '0;
     for (int unsigned s = 0; s < 2; s++) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (ch_en_q && ch_slot_q == s[0]) begin
-          rd_en[s][b]   = 1'b1;
-          rd_addr[s][b] = AddrW'(ch_col_q - ColWidth'(2));
-        end else if (wb_grant && wb_rd_slot_i == s[0] && wb_rd_bank_i == BankWidth'(b)) begin
-          rd_en[s][b]   = 1'b1;
-          rd_addr[s][b] = AddrW'(wb_rd_col_i - ColWidth'(2));
-        end else if (grant && slot_i == s[0]) begin
-          rd_addr[s][b] = g_addr;
-          rd_en[s][b]   = rmw_i.bank == BankWidth'(b) && !g_hits_write;
+        if (wb_rd_valid_i && wb_rd_slot_i == s[0] && wb_rd_bank_i == BankWidth'(b)) begin
+          other_en[s][b]   = 1'b1;
+          other_addr[s][b] = AddrW'(wb_rd_col_i - ColWidth'(2));
+        end else if (slot_i == s[0]) begin
+          other_en[s][b] = rmw_valid_i && rmw_free && rmw_i.bank == BankWidth'(b) && !g_hits_write;
+          other_addr[s][b] = g_addr;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        rd_en[s][b]   = ch_hit[s] || other_en[s][b];
+        rd_addr[s][b] = ch_hit[s] ? ch_addr : other_addr[s][b];
       end
     end
   end
@@ -500,26 +515,39 @@ module mnc_ratrec_buf
 
   assign wb_rd_uncorrectable_o = wb_valid_q && wb_uncorrectable;
 
-  // decoder read, corrected on its way out
-  logic                 dec_valid_q;
-  logic                 dec_slot_q;
-  logic                 out_valid_q;
-  logic                 out_slot_q;
-  logic  [NumBanks-1:0] out_corrected_q;
-  logic  [NumBanks-1:0] out_uncorrectable_q;
-  gran_t [NumBanks-1:0] dec_gran;
-  logic  [NumBanks-1:0] dec_corrected;
-  logic  [NumBanks-1:0] dec_uncorrectable;
+  // decoder read words and their correction
+  logic                               sel_valid_q;
+  logic                               sel_slot_q;
+  logic                               dec_valid_q;
+  logic                               dec_slot_q;
+  logic                               out_valid_q;
+  logic                               out_slot_q;
+  logic  [NumBanks-1:0]               out_corrected_q;
+  logic  [NumBanks-1:0]               out_uncorrectable_q;
+  logic  [NumBanks-1:0][WordBits-1:0] dec_word_q;
+  gran_t [NumBanks-1:0]               dec_gran;
+  logic  [NumBanks-1:0]               dec_corrected;
+  logic  [NumBanks-1:0]               dec_uncorrectable;
 
+  assign sel_valid_q = ch_req_q.sel_valid;
+  assign sel_slot_q  = ch_req_q.sel_slot;
   assign dec_valid_q = ch_req_q.dec_valid;
   assign dec_slot_q  = ch_req_q.dec_slot;
+
+  // The words are held with their check bits, so an upset of this register is corrected like
+  // one of the RAM.
+  always_ff @(posedge clk_i) begin
+    if (sel_valid_q) begin
+      dec_word_q <= rd_word[sel_slot_q];
+    end
+  end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_dec
     mnc_secded_dec #(
       .DataWidth(GranBits)
     ) u_dec (
-      .data_i         (rd_word[dec_slot_q][b][GranBits-1:0]),
-      .check_i        (rd_word[dec_slot_q][b][WordBits-1:GranBits]),
+      .data_i         (dec_word_q[b][GranBits-1:0]),
+      .check_i        (dec_word_q[b][WordBits-1:GranBits]),
       .data_o         (dec_gran[b]),
       .corrected_o    (dec_corrected[b]),
       .uncorrectable_o(dec_uncorrectable[b])
@@ -542,7 +570,7 @@ module mnc_ratrec_buf
   assign ch_rd_err_o = dec_valid_q && |dec_uncorrectable;
 
   // The flags of the decoder's read are registered per bank before they become an event, and
-  // counted in the next cycle to keep the count off the RAM read path.
+  // counted in the next cycle to keep the count off the correction path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q         <= 1'b0;
@@ -865,7 +893,14 @@ module mnc_ratrec_buf
   a_no_clear_overlap: assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_start_i |-> !clr_busy_q && !rmw_busy_o);
   a_write_slot_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |wr_en[slot_i] |-> !(ch_en_q && ch_slot_q == slot_i));
+    |wr_en[slot_i] |-> !ch_hit[slot_i]);
+  a_ch_banks_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ch_rd_en_i |-> &rd_en[ch_rd_slot_i] && rd_addr[ch_rd_slot_i] == {NumBanks{ch_addr}});
+  a_wb_yields: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_grant |-> !ch_hit[wb_rd_slot_i]);
+  a_rmw_yields: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant |-> !ch_hit[slot_i] && !(wb_grant && wb_rd_slot_i == slot_i &&
+                                    wb_rd_bank_i == rmw_i.bank));
   a_wb_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_grant |-> wb_rd_col_i >= ColWidth'(2) && wb_rd_col_i < ColWidth'(NumColsMax) &&
                  {1'b0, wb_rd_bank_i} < BankCountWidth'(NumBanks));
