@@ -31,8 +31,9 @@ class mnc_model_ratrec;
     slot.zc   = blk.zc;
     slot.circ = new[blk.n];
 
+    // a stored -128, which the codec never writes, is loaded as -127
     for (int unsigned k = 0; k < blk.n; k++) begin
-      slot.circ[k] = (k < blk.ncb && k < start.size()) ? start[k] : 8'sd0;
+      slot.circ[k] = (k < blk.ncb && k < start.size()) ? byte'(sat(int'(start[k]), ChSat)) : 8'sd0;
     end
 
     // combining in transmission order
