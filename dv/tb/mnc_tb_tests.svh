@@ -1125,6 +1125,9 @@ task automatic run_test(input string name);
     "harq_after_fail":   test_harq_after_fail();
     "dual_fail":         test_dual_fail();
     "harq_zc384_qm8":    test_harq_zc384_qm8();
+    "load_random":       test_load_random();
+    "load_edge_fillers": test_load_edge_fillers();
+    "load_edge_lengths": test_load_edge_lengths();
     "zmax96_bank_rmw":   test_zmax96_bank_rmw();
     "zmax96_harq_store": test_zmax96_harq_store();
     "zmax96_harq_combine": test_zmax96_harq_combine();
@@ -1347,4 +1350,5 @@ task automatic test_harq_fault();
 endtask
 
 `include "mnc_tb_spec_tests.svh"
+`include "mnc_tb_vload_tests.svh"
 `include "mnc_tb_ratrec_tests.svh"
