@@ -163,6 +163,7 @@ endfunction
 typedef enum int unsigned {
   EdgeK0Filler,
   EdgeFillersReachNcb,
+  EdgeK0AmongReaching,
   EdgeFillersAtZero,
   EdgeNcbFillerPlusOne,
   EdgeNcbAboveFillers,
@@ -190,6 +191,8 @@ function automatic void count_edges(input mnc_desc_t desc, ref int unsigned tall
   span  = int'(desc.ncb) - int'(desc.filler);
   if (desc.filler != 0 && k0 >= first && k0 < stop) tally[EdgeK0Filler]++;
   if (desc.filler != 0 && int'(desc.ncb) == stop) tally[EdgeFillersReachNcb]++;
+  if (desc.filler != 0 && int'(desc.ncb) == stop && k0 >= first && k0 < stop)
+    tally[EdgeK0AmongReaching]++;
   if (desc.filler != 0 && first == 0) tally[EdgeFillersAtZero]++;
   if (int'(desc.ncb) == int'(desc.filler) + 1) tally[EdgeNcbFillerPlusOne]++;
   if (desc.filler != 0 && int'(desc.ncb) > stop && int'(desc.ncb) <= stop + 2 * zc)
@@ -301,6 +304,7 @@ task automatic test_load_random();
     $display("load_random:   %s %0d", edge_kind.name(), tally[i]);
   end
   finish_test();
+  $display("load_random: ended at cycle %0d", cycle);
 endtask
 
 // collects records until fewer than most jobs wait, so a test can push more than a queue holds
@@ -321,9 +325,8 @@ endtask
 
 // one edge job: stored, optionally combined onto extreme regions, pushed at its own slot
 task automatic push_edge(input mnc_desc_t desc, input int unsigned slot, input int unsigned kind,
-                         input bit combine, input bit with_min, ref mnc_tb_job jobs[$]);
+                         input bit combine, input bit with_min);
   mnc_desc_t placed;
-  mnc_tb_job job;
   wait_for_room(8);
   placed = job_at(desc, slot);
   placed.harq_store = 1'b1;
@@ -331,71 +334,69 @@ task automatic push_edge(input mnc_desc_t desc, input int unsigned slot, input i
   if (combine) stage_regions_extreme(placed, with_min);
   stage_load_input(placed, kind);
   $display("edge job %0d kind %0d: %s", slot, kind, load_text(placed));
-  host.push_job(placed, 0, 1'b1, job);
-  jobs.push_back(job);
+  host.push(placed);
 endtask
 
 // where k0 and the fillers meet the ends of the circular buffer
 task automatic test_load_edge_fillers();
   mnc_desc_t desc;
-  mnc_tb_job jobs[$];
   bring_up(1'b1, 1'b1);
   u_mem.set_backpressure(60, 50);
 
   // fillers 56..175 reach Ncb 176, k0 132 among them, five passes of 56 positions
   desc = make_desc(ModelBg2, 22, 100, 1, 300, 2, 3, 176, 4, 16'h7201);
-  push_edge(desc, 0, 2, 1'b1, 1'b1, jobs);
+  push_edge(desc, 0, 2, 1'b1, 1'b1);
 
   // k0 160 on the first filler, the fillers reaching Ncb 320
   desc = make_desc(ModelBg1, 16, 192, 1, 1000, 4, 2, 320, 4, 16'h7202);
-  push_edge(desc, 1, 1, 1'b0, 1'b0, jobs);
+  push_edge(desc, 1, 1, 1'b0, 1'b0);
 
   // k0 204 among fillers 150..239 of a full buffer, E equal to Ncb - F
   desc = make_desc(ModelBg1, 12, 174, 1, 702, 6, 1, 0, 4, 16'h7203);
-  push_edge(desc, 2, 0, 1'b0, 1'b0, jobs);
+  push_edge(desc, 2, 0, 1'b0, 1'b0);
 
   // Ncb 289 one above the fillers' end 288, k0 144 among the fillers
   desc = make_desc(ModelBg2, 36, 200, 1, 808, 8, 2, 289, 4, 16'h7204);
-  push_edge(desc, 3, 2, 1'b1, 1'b0, jobs);
+  push_edge(desc, 3, 2, 1'b1, 1'b0);
 
   // k0 160 on the first position after the fillers 80..159
   desc = make_desc(ModelBg2, 20, 120, 1, 1100, 2, 1, 625, 4, 16'h7205);
-  push_edge(desc, 4, 0, 1'b0, 1'b0, jobs);
+  push_edge(desc, 4, 0, 1'b0, 1'b0);
 
   // K' = 2 Zc, fillers from position 0, k0 0 a filler, the wrap resumes at F
   desc = make_desc(ModelBg1, 20, 40, 1, 2000, 4, 0, 0, 4, 16'h7206);
-  push_edge(desc, 5, 0, 1'b0, 1'b0, jobs);
+  push_edge(desc, 5, 0, 1'b0, 1'b0);
 
   // K' = 2 Zc and Ncb = F + 1, so position 80 is the only one and takes every value
   desc = make_desc(ModelBg2, 10, 20, 1, 70, 2, 3, 81, 2, 16'h7207);
-  push_edge(desc, 6, 2, 1'b1, 1'b1, jobs);
+  push_edge(desc, 6, 2, 1'b1, 1'b1);
 
   // K' = 2 Zc + 1 and Ncb = F + 1, so position 0 is the only one, k0 80 among the fillers
   desc = make_desc(ModelBg1, 8, 17, 1, 96, 8, 2, 160, 2, 16'h7208);
-  push_edge(desc, 7, 1, 1'b1, 1'b0, jobs);
+  push_edge(desc, 7, 1, 1'b1, 1'b0);
 
   // K' = 2 Zc in a dual-mode pair, k0 104 among the fillers 0..207
   desc = make_desc(ModelBg2, 26, 52, 2, 900, 6, 1, 400, 3, 16'h7209);
   desc.e1_first = 8'd1;
   desc.e1 = EWidth'(1002);
   desc.dual_allowed = 1'b1;
-  push_edge(desc, 8, 0, 1'b1, 1'b0, jobs);
+  push_edge(desc, 8, 0, 1'b1, 1'b0);
 
   // Zc 384: fillers 3232..7679 reach Ncb with k0 6144 among them, then K' = 2 Zc with Ncb
   // five above the fillers' end
   desc = make_desc(ModelBg1, 384, 4000, 1, 12000, 4, 3, 7680, 2, 16'h720a);
-  push_edge(desc, 9, 1, 1'b0, 1'b0, jobs);
+  push_edge(desc, 9, 1, 1'b0, 1'b0);
   desc = make_desc(ModelBg1, 384, 768, 1, 64, 8, 3, 7685, 2, 16'h720b);
-  push_edge(desc, 10, 2, 1'b1, 1'b1, jobs);
+  push_edge(desc, 10, 2, 1'b1, 1'b1);
 
   host.drain(4_000_000);
   finish_test();
+  $display("%s: ended at cycle %0d", test_name, cycle);
 endtask
 
 // E against Ncb and Ncb - F, Qm 8 stream lengths off the beat, short blocks and repetition
 task automatic test_load_edge_lengths();
   mnc_desc_t   desc;
-  mnc_tb_job   jobs[$];
   int unsigned slot;
   int unsigned e_list[3];
   bring_up(1'b1, 1'b1);
@@ -405,7 +406,7 @@ task automatic test_load_edge_lengths();
   // E of Ncb - 1, Ncb and Ncb + 1 without fillers
   for (int i = -1; i <= 1; i++) begin
     desc = make_desc(ModelBg2, 36, 360, 1, 331 + i, 1, 1, 331, 3, 16'(16'h7301 + slot));
-    push_edge(desc, slot, 0, i == 0, 1'b0, jobs);
+    push_edge(desc, slot, 0, i == 0, 1'b0);
     slot++;
   end
 
@@ -413,13 +414,13 @@ task automatic test_load_edge_lengths();
   e_list = '{971, 972, 973};
   foreach (e_list[i]) begin
     desc = make_desc(ModelBg1, 24, 500, 1, e_list[i], 1, 2, 1000, 3, 16'(16'h7301 + slot));
-    push_edge(desc, slot, 1, 1'b0, 1'b0, jobs);
+    push_edge(desc, slot, 1, 1'b0, 1'b0);
     slot++;
   end
   e_list = '{999, 1000, 1001};
   foreach (e_list[i]) begin
     desc = make_desc(ModelBg1, 24, 500, 1, e_list[i], 1, 2, 1000, 3, 16'(16'h7301 + slot));
-    push_edge(desc, slot, 2, i == 1, 1'b0, jobs);
+    push_edge(desc, slot, 2, i == 1, 1'b0);
     slot++;
   end
 
@@ -428,11 +429,11 @@ task automatic test_load_edge_lengths();
   foreach (e_list[i]) begin
     desc = make_desc(ModelBg2, 52, 500, 1, e_list[i], i == 2 ? 4 : 2, 3, 0, 3,
                      16'(16'h7301 + slot));
-    push_edge(desc, slot, 0, 1'b0, 1'b0, jobs);
+    push_edge(desc, slot, 0, 1'b0, 1'b0);
     slot++;
   end
   desc = make_desc(ModelBg2, 52, 500, 1, 2586, 6, 0, 0, 3, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 0, 1'b0, 1'b0, jobs);
+  push_edge(desc, slot, 0, 1'b0, 1'b0);
   slot++;
 
   // Qm 8 with E / Qm odd, so E is no multiple of 16 Qm and a stream is no whole number of beats,
@@ -440,42 +441,43 @@ task automatic test_load_edge_lengths();
   e_list = '{808, 3400, 10184};
   foreach (e_list[i]) begin
     desc = make_desc(ModelBg1, 52, 1100, 1, e_list[i], 8, i + 1, 0, 3, 16'(16'h7301 + slot));
-    push_edge(desc, slot, i == 0 ? 0 : 2, i == 2, 1'b0, jobs);
+    push_edge(desc, slot, i == 0 ? 0 : 2, i == 2, 1'b0);
     slot++;
   end
   desc = make_desc(ModelBg1, 384, 8000, 1, 24008, 8, 2, 20000, 2, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 0, 1'b0, 1'b0, jobs);
+  push_edge(desc, slot, 0, 1'b0, 1'b0);
   slot++;
   // two blocks at Qm 8, the second starting in the middle of a beat
   desc = make_desc(ModelBg2, 40, 380, 2, 616, 8, 1, 0, 3, 16'(16'h7301 + slot));
   desc.e1_first = 8'd1;
   desc.e1 = EWidth'(632);
-  push_edge(desc, slot, 1, 1'b1, 1'b0, jobs);
+  push_edge(desc, slot, 1, 1'b1, 1'b0);
   slot++;
 
   // repetition that wraps more than once: four passes and a bit of 80 positions with k0 84 among
   // the fillers, three and a half passes at Qm 6, and five at Qm 1
   desc = make_desc(ModelBg2, 12, 100, 1, 326, 2, 3, 100, 3, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 2, 1'b1, 1'b0, jobs);
+  push_edge(desc, slot, 2, 1'b1, 1'b0);
   slot++;
   desc = make_desc(ModelBg1, 64, 1300, 1, 4872, 6, 3, 1500, 3, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 2, 1'b1, 1'b0, jobs);
+  push_edge(desc, slot, 2, 1'b1, 1'b0);
   slot++;
   desc = make_desc(ModelBg2, 6, 50, 1, 5 * 50 + 3, 1, 2, 60, 3, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 2, 1'b1, 1'b1, jobs);
+  push_edge(desc, slot, 2, 1'b1, 1'b1);
   slot++;
 
   // E below one column: 200 and 8 values at Zc 384 and Qm 8, one value at Zc 2
   desc = make_desc(ModelBg2, 384, 3000, 1, 200, 8, 0, 0, 2, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 0, 1'b0, 1'b0, jobs);
+  push_edge(desc, slot, 0, 1'b0, 1'b0);
   slot++;
   desc = make_desc(ModelBg2, 384, 3000, 1, 8, 8, 1, 0, 2, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 1, 1'b1, 1'b0, jobs);
+  push_edge(desc, slot, 1, 1'b1, 1'b0);
   slot++;
   desc = make_desc(ModelBg1, 2, 44, 1, 1, 1, 3, 0, 2, 16'(16'h7301 + slot));
-  push_edge(desc, slot, 1, 1'b1, 1'b0, jobs);
+  push_edge(desc, slot, 1, 1'b1, 1'b0);
   slot++;
 
   host.drain(4_000_000);
   finish_test();
+  $display("%s: ended at cycle %0d", test_name, cycle);
 endtask
