@@ -418,6 +418,38 @@ harq_abort_reload      a BG1 Zc 16 store job (C = 3) faults on a DECERR of block
                        channel, and a BG2 job pushed behind it loads into the released
                        slot: FAULT with HARQ_INCOMPLETE 0, the second job equal to the
                        model, no assertion
+load_random_1          40 decode jobs in eight batches, drawn within the check table:   pass
+                       both base graphs, Zc of every set up to 384, K' from 2 Zc to K,
+                       Ncb of N, F + 1, K - 2 Zc, up to 2 Zc above it or between, Qm 1
+                       to 8, rv 0 to 3, C up to 6 with E0 and E1 from below one column
+                       to five passes of Ncb - F (at most 40,000 LLRs a job), dual
+                       pairs, LLRs of a noisy zero codeword, random or saturating, the
+                       input at any byte. About two thirds store their regions, and
+                       combining jobs read regions near both limits or an earlier job's
+                       stored regions of the same code. Each batch draws the read
+                       latency (1 to 6, 1 to 128 or 40 to 400 cycles), AXI ready and R
+                       valid, and switches dual mode and overlap. Records, outputs and
+                       regions equal to the model
+load_random_2          ``load_random_1`` with seed 2                                    pass
+load_random_3          ``load_random_1`` with seed 3                                    pass
+load_edge_fillers      store jobs where k0 and the fillers meet the buffer ends: k0     pass
+                       among fillers that reach Ncb (BG2 Zc 22 rv3, BG1 Zc 384 rv3),
+                       on the first filler of fillers that reach Ncb (BG1 Zc 16 rv2),
+                       among fillers of a full buffer (BG1 Zc 12 rv1), on the first
+                       position after the fillers (BG2 Zc 20 rv1), Ncb one above the
+                       fillers' end (BG2 Zc 36), K' = 2 Zc at rv0, in a dual pair and
+                       at Zc 384 with Ncb five above the fillers' end, and Ncb = F + 1
+                       with K' = 2 Zc and 2 Zc + 1, so one position takes every value.
+                       Several combine onto regions near both limits that hold -128.
+                       Records, outputs and regions equal to the model
+load_edge_lengths      store jobs with E of Ncb - 1, Ncb and Ncb + 1 without fillers,   pass
+                       the same around Ncb and Ncb - F with fillers at Qm 1, Ncb - F
+                       and one symbol either side at Qm 2, 4 and 6, Qm 8 with E / Qm
+                       odd and a multiple of neither Zc nor 32 (E 808, 3400, 10184 at
+                       Zc 52, 24008 at Zc 384, and a C = 2 job whose second block
+                       starts mid-beat), repetition of four, three and a half and five
+                       passes with saturating LLRs, and E of 200, 8 and 1, below one
+                       column. Records, outputs and regions equal to the model
 cover_sched_images     25 schedule images that each break one rule of the image check   pass
                        (header, layer and edge words), and DECERR on the header and on
                        the body: every load ends with SCHED_LOAD.ERROR and
