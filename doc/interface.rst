@@ -77,9 +77,14 @@ APB4 subordinate
 ----------------
 
 Every APB transfer, read or write, takes one wait state and completes in
-its second access cycle. PSLVERR and PRDATA are driven from registers in
-that cycle. A write takes effect in its first access cycle. PREADY is
-low in the first access cycle and high in every other cycle out of reset.
+its second access cycle. The request is registered in the setup cycle, so
+PADDR, PWRITE, PWDATA and PSTRB must be held from the setup cycle to the
+end of the access. A write takes effect in its first access cycle. PREADY,
+PRDATA and PSLVERR are driven from registers. PREADY is low in the first
+access cycle and high in every other cycle out of reset, except in the
+first cycle after the release. An access whose setup cycle fell before the
+release is registered in the first cycle after the release and completes
+two cycles later.
 
 AXI4 manager
 ------------

@@ -11,12 +11,17 @@ shifts.
 Transfers
 ---------
 
-Every transfer takes one wait state. PREADY is low in the first access
-cycle, in which the response and the read data are registered, and high in
-the second, which returns them. A write takes effect in its first access
-cycle, and PSLVERR of the second cycle tells whether it was accepted. No
-combinational path runs from ``apb_req_i`` to ``apb_resp_o``, apart from
-PREADY, which depends only on PSEL, PENABLE and the registered wait state.
+Every transfer takes one wait state. PADDR, PWRITE, PWDATA and PSTRB are
+registered in the setup cycle, in a triplicated register, and every
+decode, PSLVERR decision and write works from that register. The master
+must therefore hold them from the setup cycle to the end of the access, as
+APB requires. PREADY is low in the first access cycle, in which the
+response and the read data are registered, and high in the second, which
+returns them. A write takes effect in its first access cycle, and PSLVERR
+of the second cycle tells whether it was accepted. PREADY, PRDATA and
+PSLVERR are driven from registers, so no combinational path runs from
+``apb_req_i`` to ``apb_resp_o``. PRDATA and PSLVERR are zero outside the
+second access cycle.
 
 ====================== ============ ========================
 transfer               wait states  access cycles
@@ -26,7 +31,8 @@ read                   1            2
 ====================== ============ ========================
 
 Reads of the completion ring and of the fault log start the RAM read in the
-setup cycle and decode the SECDED word in the first access cycle. The ECC
+setup cycle, from PADDR on the bus, and decode the SECDED word in the first
+access cycle. The ECC
 counters and STATUS.RECORD_LOST count such a read once, in its second
 access cycle. PPROT is ignored.
 
@@ -303,7 +309,8 @@ log pointers
 log entry forwarded to a read       SECDED, as a RAM word          corrected and counted in ECC_LOG, or
                                                                    PSLVERR and RECORD_LOST
 forward select of the log read      triplicated                    corrected, TMR_MISMATCH
-APB read response and wait state    triplicated                    corrected, TMR_MISMATCH
+APB request, transfer phase, read   triplicated                    corrected, TMR_MISMATCH
+response and wait state
 interrupt causes, RECORD_LOST,      triplicated                    corrected, TMR_MISMATCH
 overflow flags, schedule status
 edges, SCHED_LOAD and HALT_CLEAR

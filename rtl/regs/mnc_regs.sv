@@ -49,26 +49,77 @@ module mnc_regs
   localparam int unsigned CountLogUncorrectable = 5;
   localparam int unsigned CountTmrMismatch = 6;
 
-  // apb phases
+  // The request is registered in the setup cycle and every decode works from that register.
+  // It is triplicated, because an upset before the access would write a wrong value unseen.
+  typedef struct packed {
+    logic [11:0] paddr;
+    logic        pwrite;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+  } request_t;
+
+  typedef struct packed {
+    logic ready;
+    logic first;
+  } phase_t;
+
+  request_t request_in;
+  request_t request;
+  logic     request_mismatch;
+  phase_t   phase;
+  phase_t   phase_next;
+  logic     phase_mismatch;
+  logic     capture;
+  logic     read_wait_q;
+
+  // pprot grants nothing here, every access is served alike
+  logic     unused_pprot;
+  assign unused_pprot = ^apb_req_i.pprot;
+
+  assign request_in.paddr  = apb_req_i.paddr;
+  assign request_in.pwrite = apb_req_i.pwrite;
+  assign request_in.pwdata = apb_req_i.pwdata;
+  assign request_in.pstrb  = apb_req_i.pstrb;
+
+  // An access whose setup cycle fell in reset is captured in its first visible cycle and
+  // takes a second wait state, because PREADY leaves reset low.
+  assign capture = apb_req_i.psel && !phase.first && !read_wait_q;
+
+  assign phase_next.first = capture;
+  assign phase_next.ready = !capture;
+
+  mnc_tmr_reg #(
+    .T(request_t)
+  ) u_request (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (capture),
+    .d_i       (request_in),
+    .q_o       (request),
+    .mismatch_o(request_mismatch)
+  );
+
+  mnc_tmr_reg #(
+    .T(phase_t)
+  ) u_phase (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (phase_next),
+    .q_o       (phase),
+    .mismatch_o(phase_mismatch)
+  );
+
+  // decode of the registered request
   logic [11:0] addr;
-  logic        setup;
-  logic        access;
-  logic        is_write;
-  logic        is_read;
+  logic [31:0] wdata;
   logic        aligned;
   logic        full_strobe;
 
-  // pprot grants nothing here, every access is served alike
-  logic        unused_pprot;
-  assign unused_pprot = ^apb_req_i.pprot;
-
-  assign addr         = apb_req_i.paddr;
-  assign setup        = apb_req_i.psel && !apb_req_i.penable;
-  assign access       = apb_req_i.psel && apb_req_i.penable;
-  assign is_write     = access && apb_req_i.pwrite;
-  assign is_read      = access && !apb_req_i.pwrite;
-  assign aligned      = addr[1:0] == 2'b00;
-  assign full_strobe  = apb_req_i.pstrb == 4'hF;
+  assign addr        = request.paddr;
+  assign wdata       = request.pwdata;
+  assign aligned     = addr[1:0] == 2'b00;
+  assign full_strobe = request.pstrb == 4'hF;
 
   logic ring_region;
   logic log_region;
@@ -98,7 +149,7 @@ module mnc_regs
   ) u_cfg (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .wdata_i       (apb_req_i.pwdata),
+    .wdata_i       (wdata),
     .write_i       (cfg_write),
     .cfg_o         (cfg_q),
     .stage_write_i (stage_write),
@@ -139,7 +190,7 @@ module mnc_regs
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .push_i         (push),
-    .push_queue_i   (apb_req_i.pwdata[QueueWidth-1:0]),
+    .push_queue_i   (wdata[QueueWidth-1:0]),
     .push_desc_i    (mnc_desc_t'(stage_q)),
     .full_o         (queue_full),
     .level_o        (queue_level),
@@ -168,7 +219,9 @@ module mnc_regs
   logic                                 ring_uncorrectable;
   logic                                 ring_mismatch;
 
-  assign ring_setup = setup && !apb_req_i.pwrite && ring_region;
+  // The ring and log RAMs are read in the setup cycle from the request on the bus, so that
+  // the word is decoded in the first access cycle.
+  assign ring_setup = capture && !apb_req_i.pwrite && apb_req_i.paddr[11:8] == 4'h1;
 
   mnc_regs_ring #(
     .Cfg(Cfg)
@@ -182,10 +235,10 @@ module mnc_regs
     .head_o              (ring_head),
     .tail_o              (ring_tail),
     .tail_write_i        (tail_write),
-    .tail_value_i        (apb_req_i.pwdata[RingPtrWidth-1:0]),
+    .tail_value_i        (wdata[RingPtrWidth-1:0]),
     .tail_ok_o           (tail_ok),
     .read_setup_i        (ring_setup),
-    .read_index_i        (addr[4+:RingIndexWidth]),
+    .read_index_i        (apb_req_i.paddr[4+:RingIndexWidth]),
     .read_data_o         (ring_data),
     .read_corrected_o    (ring_corrected),
     .read_uncorrectable_o(ring_uncorrectable),
@@ -208,7 +261,7 @@ module mnc_regs
   assign log_write = log_valid_i;
   assign log_entry = log_i;
 
-  assign log_setup = setup && !apb_req_i.pwrite && log_region;
+  assign log_setup = capture && !apb_req_i.pwrite && apb_req_i.paddr[11:6] == 6'b0010_00;
 
   mnc_regs_log #(
     .Cfg(Cfg)
@@ -221,7 +274,7 @@ module mnc_regs
     .count_o             (log_count),
     .next_o              (log_next),
     .read_setup_i        (log_setup),
-    .read_index_i        (addr[2+:LogIndexWidth]),
+    .read_index_i        (apb_req_i.paddr[2+:LogIndexWidth]),
     .read_data_o         (log_data),
     .read_corrected_o    (log_corrected),
     .read_uncorrectable_o(log_uncorrectable),
@@ -229,29 +282,29 @@ module mnc_regs
   );
 
   // register decode
-  logic                    mapped;
-  logic                    writable;
-  logic                    refused;
-  logic                    read_error;
-  logic [            31:0] read_data;
-  logic                    slverr;
-  logic                    write_ok;
-  logic                    write_first;
+  logic                                     mapped;
+  logic                                     writable;
+  logic                                     refused;
+  logic                                     read_error;
+  logic [           31:0]                   read_data;
+  logic                                     slverr;
+  logic                                     write_ok;
+  logic                                     write_first;
 
-  logic [     NumIrqs-1:0]                   irq_status;
-  logic                                      record_lost;
-  logic                                      sched_load;
-  logic [   NumQueues-1:0]                   overflow;
-  logic [ NumCounters-1:0][CounterWidth-1:0] counters;
-  logic                    sched_busy;
-  logic [ ThreshWidth-1:0] new_t0;
-  logic [ ThreshWidth-1:0] new_t1;
-  logic [ ThreshWidth-1:0] new_t2;
+  logic [    NumIrqs-1:0]                   irq_status;
+  logic                                     record_lost;
+  logic                                     sched_load;
+  logic [  NumQueues-1:0]                   overflow;
+  logic [NumCounters-1:0][CounterWidth-1:0] counters;
+  logic                                     sched_busy;
+  logic [ThreshWidth-1:0]                   new_t0;
+  logic [ThreshWidth-1:0]                   new_t1;
+  logic [ThreshWidth-1:0]                   new_t2;
 
   assign sched_busy = sched_busy_i || sched_load;
-  assign new_t0     = apb_req_i.pwdata[7:0];
-  assign new_t1     = apb_req_i.pwdata[15:8];
-  assign new_t2     = apb_req_i.pwdata[23:16];
+  assign new_t0     = wdata[7:0];
+  assign new_t1     = wdata[15:8];
+  assign new_t2     = wdata[23:16];
 
   always_comb begin
     mapped     = 1'b1;
@@ -297,7 +350,7 @@ module mnc_regs
         AddrSchedBaseHi: read_data = cfg_q[CfgSchedBaseHi];
         AddrSchedLoad: begin
           read_data = {29'd0, sched_load_err_i, sched_ready_i, sched_busy};
-          refused   = apb_req_i.pwdata[0] && sched_busy;
+          refused   = wdata[0] && sched_busy;
         end
         AddrCfgErr: begin
           writable  = 1'b0;
@@ -321,7 +374,7 @@ module mnc_regs
         AddrTmrMismatch: read_data = 32'(counters[CountTmrMismatch]);
         AddrDescPush: begin
           read_data = '0;
-          refused   = queue_full[apb_req_i.pwdata[QueueWidth-1:0]] || stage_err;
+          refused   = queue_full[wdata[QueueWidth-1:0]] || stage_err;
         end
         AddrQueueStatus: begin
           for (int q = 0; q < NumQueues; q++) begin
@@ -353,19 +406,18 @@ module mnc_regs
     slverr = 1'b0;
     if (!mapped || !aligned) begin
       slverr = 1'b1;
-    end else if (apb_req_i.pwrite) begin
+    end else if (request.pwrite) begin
       slverr = !writable || !full_strobe || refused;
     end else begin
       slverr = read_error;
     end
   end
 
-  // Every transfer takes one wait state, so PSLVERR and PRDATA come from flops and no path runs
-  // from apb_req_i to apb_resp_o. A write takes effect in its first access cycle only.
   assign write_ok = write_first && !slverr;
 
   // The response is triplicated, because an upset between the two access cycles would
-  // otherwise return a wrong value without any error.
+  // otherwise return a wrong value without any error. It is cleared outside the second access
+  // cycle, so PRDATA and PSLVERR come straight from its vote.
   typedef struct packed {
     logic        wait_state;
     logic [31:0] data;
@@ -379,22 +431,18 @@ module mnc_regs
   read_state_t read_state;
   read_state_t read_state_next;
   logic        read_first;
-  logic        read_wait_q;
   logic        read_mismatch;
 
   assign read_wait_q = read_state.wait_state;
-  assign read_first  = is_read && !read_wait_q;
-  assign write_first = is_write && !read_wait_q;
+  assign read_first  = phase.first && !request.pwrite;
+  assign write_first = phase.first && request.pwrite;
 
   always_comb begin
-    read_state_next            = read_state;
-    read_state_next.wait_state = read_first || write_first;
-    if (write_first) begin
-      read_state_next.slverr = slverr;
-    end
+    read_state_next            = '0;
+    read_state_next.wait_state = phase.first;
+    read_state_next.slverr     = phase.first && slverr;
     if (read_first) begin
       read_state_next.data               = slverr ? '0 : read_data;
-      read_state_next.slverr             = slverr;
       read_state_next.ring_corrected     = ring_region && ring_corrected;
       read_state_next.ring_uncorrectable = ring_region && ring_uncorrectable;
       read_state_next.log_corrected      = log_region && log_corrected;
@@ -413,11 +461,12 @@ module mnc_regs
     .mismatch_o(read_mismatch)
   );
 
+  // no path runs from apb_req_i to apb_resp_o
   always_comb begin
     apb_resp_o         = '0;
-    apb_resp_o.pready  = !access || read_wait_q;
-    apb_resp_o.pslverr = access && read_wait_q && read_state.slverr;
-    apb_resp_o.prdata  = (is_read && read_wait_q) ? read_state.data : '0;
+    apb_resp_o.pready  = phase.ready;
+    apb_resp_o.pslverr = read_state.slverr;
+    apb_resp_o.prdata  = read_state.data;
   end
 
   // The configuration registers and staging words refuse only a threshold order that does not
@@ -459,17 +508,17 @@ module mnc_regs
 
   assign lost_read     = read_wait_q && (read_state.ring_uncorrectable || read_state.log_uncorrectable);
   assign overflow_push = write_first && addr == AddrDescPush && aligned && full_strobe
-                      && queue_full[apb_req_i.pwdata[QueueWidth-1:0]];
+                      && queue_full[wdata[QueueWidth-1:0]];
 
   always_comb begin
     irq_clear      = '0;
     overflow_clear = '0;
     if (write_ok && addr == AddrIrqStatus) begin
-      irq_clear = apb_req_i.pwdata[NumIrqs-1:0];
+      irq_clear = wdata[NumIrqs-1:0];
     end
     if (write_ok && addr == AddrQueueStatus) begin
       for (int q = 0; q < NumQueues; q++) begin
-        overflow_clear[q] = apb_req_i.pwdata[8*q+7];
+        overflow_clear[q] = wdata[8*q+7];
       end
     end
   end
@@ -500,7 +549,7 @@ module mnc_regs
     count[CountLogUncorrectable]   = read_wait_q && read_state.log_uncorrectable;
     count[CountTmrMismatch]        = queue_mismatch || ring_mismatch || log_mismatch
                                   || cfg_mismatch || read_mismatch || status_mismatch
-                                  || queue_errors_mismatch;
+                                  || queue_errors_mismatch || request_mismatch || phase_mismatch;
     count_clear                          = '0;
     count_clear[CountQueueCorrected]     = counter_write && addr == AddrEccQueue;
     count_clear[CountQueueUncorrectable] = counter_write && addr == AddrEccQueue;
@@ -526,15 +575,15 @@ module mnc_regs
     .age_limit_i        (cfg_q[CfgIrqCoalesce][16+:AgeWidth]),
     .fault_i            (log_write),
     .overflow_i         (overflow_push),
-    .overflow_queue_i   (apb_req_i.pwdata[QueueWidth-1:0]),
+    .overflow_queue_i   (wdata[QueueWidth-1:0]),
     .lost_read_i        (lost_read),
     .sched_ready_i      (sched_ready_i),
     .sched_err_i        (sched_load_err_i),
     .irq_clear_i        (irq_clear),
-    .record_lost_clear_i(write_ok && addr == AddrStatus && apb_req_i.pwdata[2]),
+    .record_lost_clear_i(write_ok && addr == AddrStatus && wdata[2]),
     .overflow_clear_i   (overflow_clear),
-    .sched_load_i       (write_ok && addr == AddrSchedLoad && apb_req_i.pwdata[0]),
-    .halt_clear_i       (write_ok && addr == AddrHaltClear && apb_req_i.pwdata[0]),
+    .sched_load_i       (write_ok && addr == AddrSchedLoad && wdata[0]),
+    .halt_clear_i       (write_ok && addr == AddrHaltClear && wdata[0]),
     .count_i            (count),
     .count_clear_i      (count_clear),
     .irq_status_o       (irq_status),
@@ -562,16 +611,24 @@ module mnc_regs
     end
   end
 
+  logic access;
+
+  assign access = apb_req_i.psel && apb_req_i.penable;
+
+  // APB holds the request from the setup cycle to the end of the access
+  a_request_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    apb_req_i.psel && (!apb_req_i.penable || !apb_resp_o.pready) |=>
+    access && $stable(request_in) && $stable(apb_req_i.pprot));
+  a_request_held: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    access && !capture |-> request == request_in);
   a_one_wait: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    access |-> apb_resp_o.pready == read_wait_q);
-  a_read_completes: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    read_first |=> is_read && $stable(apb_req_i.paddr));
-  a_write_completes: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    write_first |=> is_write && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwdata));
-  a_paddr_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    setup |=> access && $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
+    apb_req_i.psel && !apb_req_i.penable |=> !apb_resp_o.pready ##1 apb_resp_o.pready);
+  a_first_in_access: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    phase.first |-> access && !apb_resp_o.pready);
+  a_response_in_access: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    read_wait_q |-> access && apb_resp_o.pready);
   a_no_refused_push: assert property (@(posedge clk_i) disable iff (!checks_on_q)
-    push |-> !queue_full[apb_req_i.pwdata[QueueWidth-1:0]]);
+    push |-> !queue_full[wdata[QueueWidth-1:0]]);
   a_counter_clear_accepted: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     |count_clear |-> write_ok);
   a_slverr_only_in_access: assert property (@(posedge clk_i) disable iff (!checks_on_q)
