@@ -326,7 +326,8 @@ Register file push
 ------------------
 
 The proof top instantiates ``mnc_regs`` with the default configuration and
-free APB and client inputs.
+free client inputs. The APB inputs are free within the protocol: an access
+follows its setup cycle, and the request holds until PREADY.
 
 .. list-table::
    :header-rows: 1

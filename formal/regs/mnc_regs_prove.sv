@@ -15,7 +15,10 @@ module mnc_regs_prove
   input logic                           sched_ready_i,
   input logic                           sched_load_err_i,
   input logic                           push_i,
-  input logic           [NumQueues-1:0] full_i
+  input logic           [NumQueues-1:0] full_i,
+  input logic                           first_i,
+  input logic                           wait_i,
+  input logic           [         48:0] request_i
 );
 
   localparam logic [11:0] AddrDescPush = 12'h0B0;
@@ -51,9 +54,34 @@ module mnc_regs_prove
     end
   end
 
+  // the master keeps to APB, an access follows its setup cycle and holds the request until PREADY
+  logic         held_q;
+  mnc_apb_req_t request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= apb_req_i.psel && (!apb_req_i.penable || !apb_resp.pready);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    request_q <= apb_req_i;
+  end
+
   always_comb begin
     if (initial_q) begin
       assume (!rst_ni);
+    end
+    if (rst_ni && apb_req_i.penable) begin
+      assume (held_q && apb_req_i.psel);
+    end
+    if (rst_ni && held_q) begin
+      assume (apb_req_i.psel && apb_req_i.penable);
+      assume (apb_req_i.paddr == request_q.paddr && apb_req_i.pwrite == request_q.pwrite);
+      assume (apb_req_i.pwdata == request_q.pwdata && apb_req_i.pstrb == request_q.pstrb);
+      assume (apb_req_i.pprot == request_q.pprot);
     end
     if (rst_ni && desc_req_i) begin
       assume (!req_busy_q && !req_wait_q);
@@ -87,7 +115,9 @@ module mnc_regs_prove
     .irq_o           (irq)
   );
 
-  // push_i and full_i are tied to the queue's push strobe and full flags by the proof script
+  // push_i and full_i are tied to the queue's push strobe and full flags by the proof script,
+  // first_i and wait_i to the two access cycles of the unit's transfer phase and request_i to
+  // its registered request
   logic push_to_full;
   logic full_write;
 
@@ -107,6 +137,14 @@ module mnc_regs_prove
   end
 
   // verilog_format: off
+  a_phase_follows_bus: assert property (@(posedge clk_i)
+    !rst_ni || held_q == (first_i || wait_i));
+  a_phase_ready: assert property (@(posedge clk_i)
+    !rst_ni || (!first_i || !wait_i) && (!first_i || !apb_resp.pready)
+    && (!wait_i || apb_resp.pready));
+  a_request_held: assert property (@(posedge clk_i)
+    !rst_ni || !held_q
+    || request_i == {request_q.paddr, request_q.pwrite, request_q.pwdata, request_q.pstrb});
   a_full_no_push: assert property (@(posedge clk_i) !rst_ni || !(push_i && push_to_full));
   a_full_slverr: assert property (@(posedge clk_i)
     !rst_ni || !refused_q || !(apb_req_i.psel && apb_req_i.penable) || apb_resp.pslverr);
