@@ -246,10 +246,10 @@ RING_TAIL write is accepted when ``(new - old) mod 32`` is at most
 ``(RING_HEAD - old) mod 32``, and otherwise ends with PSLVERR. While the
 ring holds 16 records, job control waits to post and drops nothing.
 
-A record becomes readable in the cycle after RING_HEAD counts it. A read
-of the entry that is being posted in the same cycle returns its previous
-contents, and the post waits one cycle, because the read has priority on
-the RAM.
+A record becomes readable in the cycle after RING_HEAD counts it. A post
+never waits for a read. A read whose setup cycle is the cycle in which its
+entry is posted returns the new record, which is forwarded with its check
+bits and decoded like a RAM word.
 
 Fault log
 ---------
@@ -308,7 +308,10 @@ queue push and pop state, ring and  triplicated                    corrected, TM
 log pointers
 log entry forwarded to a read       SECDED, as a RAM word          corrected and counted in ECC_LOG, or
                                                                    PSLVERR and RECORD_LOST
-forward select of the log read      triplicated                    corrected, TMR_MISMATCH
+record forwarded to a ring read     SECDED, as a RAM word          corrected and counted in ECC_RING, or
+in its post cycle                                                  PSLVERR and RECORD_LOST
+forward select of the log and ring  triplicated                    corrected, TMR_MISMATCH
+reads
 APB request, transfer phase, read   triplicated                    corrected, TMR_MISMATCH
 response and wait state
 interrupt causes, RECORD_LOST,      triplicated                    corrected, TMR_MISMATCH

@@ -35,14 +35,14 @@ module mnc_regs_ring
   pointers_t                pointers;
   pointers_t                pointers_next;
   logic                     pointers_en;
+  logic                     pointers_mismatch;
   logic      [PtrWidth-1:0] level;
   logic                     full;
 
   assign level = pointers.head - pointers.tail;
   assign full = level >= PtrWidth'(Cfg.RingDepth);
 
-  // a read of the head entry in its setup cycle holds the post back a cycle
-  assign record_ready_o = !full && !(read_setup_i && read_index_i == pointers.head[IndexWidth-1:0]);
+  assign record_ready_o = !full;
   assign posted_o = record_valid_i && record_ready_o;
   assign tail_ok_o = PtrWidth'(tail_value_i - pointers.tail) <= level;
 
@@ -66,7 +66,7 @@ module mnc_regs_ring
     .en_i      (pointers_en),
     .d_i       (pointers_next),
     .q_o       (pointers),
-    .mismatch_o(tmr_mismatch_o)
+    .mismatch_o(pointers_mismatch)
   );
 
   assign head_o = pointers.head;
@@ -76,6 +76,11 @@ module mnc_regs_ring
   logic [           CheckBits-1:0] record_check;
   logic [RecordBits+CheckBits-1:0] read_word;
   logic [          RecordBits-1:0] read_record;
+  logic                            read_collides;
+  logic                            forward;
+  logic                            forward_mismatch;
+  logic [RecordBits+CheckBits-1:0] forward_word_q;
+  logic [RecordBits+CheckBits-1:0] decode_word;
 
   mnc_secded_enc #(
     .DataWidth(RecordBits)
@@ -83,6 +88,11 @@ module mnc_regs_ring
     .data_i (record_i),
     .check_o(record_check)
   );
+
+  // The post does not wait for the bus, so a read of the slot being written takes the new
+  // record instead. This keeps the request on the bus off record_ready_o.
+  assign read_collides = read_setup_i && posted_o
+                      && read_index_i == pointers.head[IndexWidth-1:0];
 
   mnc_ram_1r1w #(
     .Width(RecordBits + CheckBits),
@@ -93,16 +103,37 @@ module mnc_regs_ring
     .wr_addr_i(pointers.head[IndexWidth-1:0]),
     .wr_data_i({record_check, record_i}),
     .wr_mask_i(1'b1),
-    .rd_en_i  (read_setup_i),
+    .rd_en_i  (read_setup_i && !read_collides),
     .rd_addr_i(read_index_i),
     .rd_data_o(read_word)
   );
 
+  mnc_tmr_reg #(
+    .T(logic)
+  ) u_forward (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (read_setup_i),
+    .d_i       (read_collides),
+    .q_o       (forward),
+    .mismatch_o(forward_mismatch)
+  );
+
+  // the forwarded record keeps its check bits and passes the same decoder as a RAM word
+  always_ff @(posedge clk_i) begin
+    if (read_collides) begin
+      forward_word_q <= {record_check, record_i};
+    end
+  end
+
+  assign decode_word    = forward ? forward_word_q : read_word;
+  assign tmr_mismatch_o = pointers_mismatch || forward_mismatch;
+
   mnc_secded_dec #(
     .DataWidth(RecordBits)
   ) u_dec (
-    .data_i         (read_word[RecordBits-1:0]),
-    .check_i        (read_word[RecordBits+:CheckBits]),
+    .data_i         (decode_word[RecordBits-1:0]),
+    .check_i        (decode_word[RecordBits+:CheckBits]),
     .data_o         (read_record),
     .corrected_o    (read_corrected_o),
     .uncorrectable_o(read_uncorrectable_o)
@@ -129,6 +160,8 @@ module mnc_regs_ring
     full |-> !posted_o);
   a_tail_checked: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     tail_write_i |-> tail_ok_o);
+  a_forward_on_collision: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    read_collides |=> forward);
   a_record_stable: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     record_valid_i && !record_ready_o |=> record_valid_i && $stable(record_i));
 
