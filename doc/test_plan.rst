@@ -123,6 +123,9 @@ queue_full_dispatch    one queue filled to 16 entries with dispatch off, then di
                        the queue and push checkers of the formal chapter bound in
 ring_full              24 records against a ring of 16, a refused tail write, no record pass
                        lost
+ring_read_post         each word of a record read with its setup cycle in the cycle the pass
+                       record is posted returns the word the RAM holds afterwards, and
+                       ECC_RING stays zero
 invalid                one descriptor per validation rule, the NCB rule also with Ncb   pass
                        equal to F (BG2 Zc 16, K' 32, F 128, Ncb 128), each INVALID
                        with the record fields of a refused job and without AXI

@@ -286,6 +286,49 @@ task automatic test_ring_full();
   finish_test();
 endtask
 
+// Every word of a record is read with its setup cycle in the cycle the record is posted, and
+// the read returns the new record.
+task automatic test_ring_read_post();
+  logic [31:0] head;
+  logic [31:0] data;
+  logic [31:0] again;
+  bit          error;
+  bit          met;
+  int unsigned index;
+  int unsigned count;
+  bring_up();
+  for (int unsigned w = 0; w < RecordWords; w++) begin
+    host.apb_read(RegRingHead, head);
+    index = int'(head) % Cfg.RingDepth;
+    host.push(invalid_desc(16'(16'hb000 + w)), 0, 1'b0);
+    met = 1'b0;
+    for (int unsigned wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+      if (u_dut.u_regs.u_ring.posted_o === 1'b1) begin
+        met = 1'b1;
+        break;
+      end
+      @(negedge clk);
+    end
+    if (!met) begin
+      sb.fail("no record posted within 2000 cycles of a push");
+      break;
+    end
+    host.access(1'b0, RegRingRecord + 12'(16 * index + 4 * w), 32'h0, 4'h0, data, error);
+    if (u_dut.u_regs.u_ring.forward !== 1'b1) begin
+      sb.fail($sformatf("ring read of word %0d did not meet the post of its record", w));
+    end
+    host.apb_read(RegRingRecord + 12'(16 * index + 4 * w), again);
+    if (error || data !== again) begin
+      sb.fail($sformatf("ring word %0d read in its post cycle: 0x%08h%s, from the RAM 0x%08h", w,
+                        data, error ? " with PSLVERR" : "", again));
+    end
+    host.collect_records(count);
+  end
+  host.apb_check(RegEccRing, 32'h0);
+  host.drain(200_000);
+  finish_test();
+endtask
+
 // one descriptor per validation rule, each INVALID with no memory access
 localparam int unsigned NumRules = 22;
 
@@ -1077,6 +1120,7 @@ task automatic run_test(input string name);
     "priority":          test_priority();
     "queue_full":        test_queue_full();
     "ring_full":         test_ring_full();
+    "ring_read_post":    test_ring_read_post();
     "invalid":           test_invalid();
     "invalid_short_kprime": test_invalid_short_kprime();
     "dual_split":        test_dual_split();
