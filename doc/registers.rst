@@ -11,12 +11,17 @@ shifts.
 Transfers
 ---------
 
-Every transfer takes one wait state. PREADY is low in the first access
-cycle, in which the response and the read data are registered, and high in
-the second, which returns them. A write takes effect in its first access
-cycle, and PSLVERR of the second cycle tells whether it was accepted. No
-combinational path runs from ``apb_req_i`` to ``apb_resp_o``, apart from
-PREADY, which depends only on PSEL, PENABLE and the registered wait state.
+Every transfer takes one wait state. PADDR, PWRITE, PWDATA and PSTRB are
+registered in the setup cycle, in a triplicated register, and every
+decode, PSLVERR decision and write works from that register. The master
+must therefore hold them from the setup cycle to the end of the access, as
+APB requires. PREADY is low in the first access cycle, in which the
+response and the read data are registered, and high in the second, which
+returns them. A write takes effect in its first access cycle, and PSLVERR
+of the second cycle tells whether it was accepted. PREADY, PRDATA and
+PSLVERR are driven from registers, so no combinational path runs from
+``apb_req_i`` to ``apb_resp_o``. PRDATA and PSLVERR are zero outside the
+second access cycle.
 
 ====================== ============ ========================
 transfer               wait states  access cycles
@@ -26,7 +31,8 @@ read                   1            2
 ====================== ============ ========================
 
 Reads of the completion ring and of the fault log start the RAM read in the
-setup cycle and decode the SECDED word in the first access cycle. The ECC
+setup cycle, from PADDR on the bus, and decode the SECDED word in the first
+access cycle. The ECC
 counters and STATUS.RECORD_LOST count such a read once, in its second
 access cycle. PPROT is ignored.
 
@@ -240,10 +246,10 @@ RING_TAIL write is accepted when ``(new - old) mod 32`` is at most
 ``(RING_HEAD - old) mod 32``, and otherwise ends with PSLVERR. While the
 ring holds 16 records, job control waits to post and drops nothing.
 
-A record becomes readable in the cycle after RING_HEAD counts it. A read
-of the entry that is being posted in the same cycle returns its previous
-contents, and the post waits one cycle, because the read has priority on
-the RAM.
+A record becomes readable in the cycle after RING_HEAD counts it. A post
+never waits for a read. A read whose setup cycle is the cycle in which its
+entry is posted returns the new record, which is forwarded with its check
+bits and decoded like a RAM word.
 
 Fault log
 ---------
@@ -302,8 +308,12 @@ queue push and pop state, ring and  triplicated                    corrected, TM
 log pointers
 log entry forwarded to a read       SECDED, as a RAM word          corrected and counted in ECC_LOG, or
                                                                    PSLVERR and RECORD_LOST
-forward select of the log read      triplicated                    corrected, TMR_MISMATCH
-APB read response and wait state    triplicated                    corrected, TMR_MISMATCH
+record forwarded to a ring read     SECDED, as a RAM word          corrected and counted in ECC_RING, or
+in its post cycle                                                  PSLVERR and RECORD_LOST
+forward select of the log and ring  triplicated                    corrected, TMR_MISMATCH
+reads
+APB request, transfer phase, read   triplicated                    corrected, TMR_MISMATCH
+response and wait state
 interrupt causes, RECORD_LOST,      triplicated                    corrected, TMR_MISMATCH
 overflow flags, schedule status
 edges, SCHED_LOAD and HALT_CLEAR
