@@ -298,6 +298,13 @@ mnc_ratmatch    reader's pop decision into its stream queues     group and pop s
                                                                  placed ahead of the pop shift
 mnc_ratmatch    reader's share decrement                         split at the chunk width with the borrow
                                                                  selecting a decremented high part
+mnc_ratmatch    reader's chunk size into its position and room   the sums after a whole chunk and after the
+                to the wrap                                      share's last part are formed beside the
+                                                                 compares, which select at the end
+mnc_ratmatch    column handshake and restart of a fill into its  the outcomes of an appended column, a restart
+                accumulator, count and length                    and no column are formed from registers and
+                                                                 the column bits, and the handshake selects
+                                                                 among them last
 mnc_ratmatch    fill's next take                                 selected by compares against twice ``Zc`` beside
                                                                  the subtractions
 mnc_ratmatch    lifting size of a fill into its take of column   the take is formed one cycle after the counts

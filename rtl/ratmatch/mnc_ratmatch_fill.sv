@@ -85,14 +85,19 @@ module mnc_ratmatch_fill
   logic [ColWidth-1:0]      load_info_cols;
   logic [TakeWidth-1:0]     load_take;
   logic                     restart;
-  logic [TakeWidth-1:0]     take;
   logic [ZMax-1:0]          take_mask;
+  logic [ZMax-1:0]          first_mask;
   logic                     emit;
   logic [CountWidth-1:0]    count_kept;
   logic                     col_fire;
   logic                     flush;
   logic [AccWidth-1:0]      acc_kept;
+  logic [AccWidth-1:0]      acc_append;
+  logic [AccWidth-1:0]      acc_restart;
   logic [AccWidth-1:0]      acc_next;
+  logic [CountWidth-1:0]    count_append;
+  logic [CountWidth-1:0]    count_next;
+  logic [NcbWidth-1:0]      length_append;
   logic [ColWidth-1:0]      next_col;
   logic [NcbWidth-1:0]      next_info_left;
   logic [NcbWidth-1:0]      next_ncb_left;
@@ -114,22 +119,39 @@ module mnc_ratmatch_fill
 
   // a delivery that starts again at column 2 replaces the block
   assign restart = col_fire && cw_col_i.col == ColWidth'(2) && (count_q != '0 || word_q != '0);
-  assign take    = restart ? first_take_q : take_q;
 
   always_comb begin
     for (int unsigned j = 0; j < ZMax; j++) begin
-      take_mask[j] = TakeWidth'(j) < take;
+      take_mask[j]  = TakeWidth'(j) < take_q;
+      first_mask[j] = TakeWidth'(j) < first_take_q;
     end
   end
 
-  assign acc_kept = (emit && !restart) ? (acc_q >> WordWidth) : restart ? '0 : acc_q;
-  assign acc_next = acc_kept |
-      (col_fire ? (AccWidth'(cw_bits_i & take_mask) << (restart ? '0 : count_kept)) : '0);
+  // The outcomes of an appended column, a restart and no column are each formed from
+  // registers and the column bits alone. The handshake and the restart arrive late from the
+  // voted control and the encoder's output fifo, so they only select at the end.
+  assign acc_kept      = emit ? (acc_q >> WordWidth) : acc_q;
+  assign acc_append    = acc_kept | (AccWidth'(cw_bits_i & take_mask) << count_kept);
+  assign acc_restart   = AccWidth'(cw_bits_i & first_mask);
+  assign count_append  = count_kept + CountWidth'(take_q);
+  assign length_append = length_q + NcbWidth'(take_q);
 
-  // the take of the next column is formed a cycle ahead from registers alone, and the state
-  // after column 2 of a fresh fill is kept from the load, so a late restart only selects
-  // the next take compares the present counts with twice Zc instead of the reduced counts with
-  // Zc, and the reduced counts keep their order, so the subtractions run beside the compares
+  always_comb begin
+    acc_next   = acc_kept;
+    count_next = count_kept;
+    if (restart) begin
+      acc_next   = acc_restart;
+      count_next = CountWidth'(first_take_q);
+    end else if (col_fire) begin
+      acc_next   = acc_append;
+      count_next = count_append;
+    end
+  end
+
+  // The take of the next column is formed a cycle ahead from registers alone, and the state
+  // after column 2 of a fresh fill is kept from the load, so a late restart only selects. The
+  // next take compares the present counts with twice Zc instead of the reduced counts with Zc.
+  // The reduced counts keep their order, so the subtractions run beside the compares.
   logic [NcbWidth-1:0] twice_zc;
   logic                next_is_info;
   logic                info_short;
@@ -209,13 +231,13 @@ module mnc_ratmatch_fill
         word_q <= '0;
       end
       acc_q   <= acc_next;
-      count_q <= (restart ? '0 : count_kept) + (col_fire ? CountWidth'(take) : '0);
+      count_q <= count_next;
       if (col_fire) begin
         col_q       <= restart ? ColWidth'(3) : next_col;
         info_left_q <= restart ? second_info_left_q : next_info_left;
         ncb_left_q  <= restart ? second_ncb_left_q : next_ncb_left;
         take_q      <= restart ? second_take_q : next_take;
-        length_q    <= (restart ? '0 : length_q) + NcbWidth'(take);
+        length_q    <= restart ? NcbWidth'(first_take_q) : length_append;
         cols_done_q <= cw_col_i.last;
         if (cw_col_i.err) begin
           bad_q <= 1'b1;

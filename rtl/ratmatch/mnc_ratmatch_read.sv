@@ -127,19 +127,33 @@ module mnc_ratmatch_read
   assign offset  = pos[OffsetWidth-1:0];
   assign word    = pos[NcbWidth-1:OffsetWidth];
 
-  always_comb begin
-    count = ChunkWidth'(ChunkBits);
-    if (to_read_sel_q < EWidth'(count)) begin
-      count = ChunkWidth'(to_read_sel_q);
-    end
-    if (to_wrap < NcbWidth'(count)) begin
-      count = ChunkWidth'(to_wrap);
-    end
-  end
+  // The chunk is a whole one or the last part of the share, and it ends the lap when the room
+  // to the wrap is no longer. The position and room after either size are summed from the
+  // registers beside the compares, so the compares only select at the end.
+  logic                  read_full;
+  logic [ChunkWidth-1:0] chunk;
+  logic                  wrap;
+  logic [NcbWidth-1:0]   pos_full;
+  logic [NcbWidth-1:0]   pos_part;
+  logic [NcbWidth-1:0]   to_wrap_full;
+  logic [NcbWidth-1:0]   to_wrap_part;
+  logic [NcbWidth-1:0]   to_wrap_next;
 
-  assign room     = 32'(reserved_q[turn_q]) + ChunkBits <= QueueBits;
-  assign issue    = state_q == ReadRun && room && to_read_sel_q != '0;
-  assign pos_next = (to_wrap == NcbWidth'(count)) ? '0 : pos + NcbWidth'(count);
+  assign read_full = to_read_sel_q[EWidth-1:ChunkWidth-1] != '0;
+  assign chunk     = read_full ? ChunkWidth'(ChunkBits) :
+      ChunkWidth'(to_read_sel_q[ChunkWidth-2:0]);
+  assign wrap      = to_wrap[NcbWidth-1:ChunkWidth] == '0 && to_wrap[ChunkWidth-1:0] <= chunk;
+  assign count     = wrap ? to_wrap[ChunkWidth-1:0] : chunk;
+
+  assign pos_full     = pos + NcbWidth'(ChunkBits);
+  assign pos_part     = pos + NcbWidth'(to_read_sel_q[ChunkWidth-2:0]);
+  assign to_wrap_full = to_wrap - NcbWidth'(ChunkBits);
+  assign to_wrap_part = to_wrap - NcbWidth'(to_read_sel_q[ChunkWidth-2:0]);
+  assign pos_next     = wrap ? '0 : read_full ? pos_full : pos_part;
+  assign to_wrap_next = wrap ? length_q : read_full ? to_wrap_full : to_wrap_part;
+
+  assign room  = 32'(reserved_q[turn_q]) + ChunkBits <= QueueBits;
+  assign issue = state_q == ReadRun && room && to_read_sel_q != '0;
 
   // the share left is split at the chunk width, and the borrow selects a high part that was
   // decremented ahead, so the borrow does not ripple through the whole share
@@ -372,7 +386,7 @@ module mnc_ratmatch_read
             to_read_sel_q <= to_read_q[turn_next];
           end else if (issue) begin
             pos_sel_q     <= pos_next;
-            to_wrap_sel_q <= (to_wrap == NcbWidth'(count)) ? length_q : to_wrap - NcbWidth'(count);
+            to_wrap_sel_q <= to_wrap_next;
             to_read_sel_q <= to_read_next;
           end
           if (final_pop) begin
@@ -430,6 +444,13 @@ module mnc_ratmatch_read
       to_wrap_sel_q == length_q - pos_q[turn_q]);
   a_chunk_nonzero: assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> count != '0);
+  a_chunk_size: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> 32'(count) == ((32'(to_read_sel_q) < ChunkBits) ?
+      ((32'(to_wrap) < 32'(to_read_sel_q)) ? 32'(to_wrap) : 32'(to_read_sel_q)) :
+      ((32'(to_wrap) < ChunkBits) ? 32'(to_wrap) : ChunkBits)));
+  a_chunk_next: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> pos_next == ((to_wrap == NcbWidth'(count)) ? '0 : pos + NcbWidth'(count)) &&
+      to_wrap_next == ((to_wrap == NcbWidth'(count)) ? length_q : to_wrap - NcbWidth'(count)));
   a_pos_in_buffer: assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> pos < length_q);
   a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
