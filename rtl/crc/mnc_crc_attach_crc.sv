@@ -76,16 +76,44 @@ module mnc_crc_attach_crc #(
     return folded;
   endfunction
 
-  // the carried TB state is stepped back by the zero bits that pad the front of the
-  // block's first word, so the padded words advance it by exactly the payload length.
+  // bit j of the state after k steps back is the parity of the state bits in map k, row j
+  typedef logic [RewindStep:0][CrcWidth-1:0][CrcWidth-1:0] back_map_t;
+
+  function automatic back_map_t back_maps();
+    back_map_t           maps;
+    logic [CrcWidth-1:0] unit;
+    maps = '0;
+    for (int unsigned i = 0; i < CrcWidth; i++) begin
+      unit = CrcWidth'(1) << i;
+      for (int unsigned k = 0; k <= RewindStep; k++) begin
+        for (int unsigned j = 0; j < CrcWidth; j++) begin
+          maps[k][j][i] = unit[j];
+        end
+        unit = step_back(unit);
+      end
+    end
+    return maps;
+  endfunction
+
+  localparam back_map_t BackMaps = back_maps();
+
+  // The carried TB state is stepped back by the zero bits that pad the front of the block's
+  // first word, so the padded words advance it by exactly the payload length. Every count of
+  // steps is formed from tb_q as one parity per bit, and the count only selects at the end,
+  // because a chain of steps, each enabled by the count, is too deep for the clock.
+  logic [RewindStep:0][CrcWidth-1:0] back;
+  logic [RewindWidth-1:0]            back_steps;
+
   always_comb begin
-    rewind_next = tb_q;
-    for (int unsigned i = 0; i < RewindStep; i++) begin
-      if (RewindWidth'(i) < rewind_q) begin
-        rewind_next = step_back(rewind_next);
+    for (int unsigned k = 0; k <= RewindStep; k++) begin
+      for (int unsigned j = 0; j < CrcWidth; j++) begin
+        back[k][j] = ^(tb_q & BackMaps[k][j]);
       end
     end
   end
+
+  assign back_steps  = (rewind_q > RewindWidth'(RewindStep)) ? RewindWidth'(RewindStep) : rewind_q;
+  assign rewind_next = back[back_steps];
 
   // tb crc bits in stream order feed the cb crc one a cycle, which happens only with crc24a
   always_comb begin
@@ -121,5 +149,22 @@ module mnc_crc_attach_crc #(
   assign rewound_o = rewind_q == '0;
   assign tb_o      = tb_q;
   assign cb_o      = cb_q;
+
+`ifndef SYNTHESIS
+  function automatic logic [CrcWidth-1:0] step_back_by(logic [CrcWidth-1:0] state,
+                                                       logic [RewindWidth-1:0] steps);
+    logic [CrcWidth-1:0] result;
+    result = state;
+    for (int unsigned i = 0; i < RewindStep; i++) begin
+      if (RewindWidth'(i) < steps) begin
+        result = step_back(result);
+      end
+    end
+    return result;
+  endfunction
+
+  a_rewind_step: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rewind_next == step_back_by(tb_q, rewind_q));
+`endif
 
 endmodule
