@@ -288,6 +288,13 @@ mnc_crc_attach  beat buffer read into the word parity            the parity of a
                                                                  later from registered 4-bit partial sums
 mnc_crc_attach  packer room into the beat buffer read enable     the room and the next read are compared for both
                                                                  outcomes of the consume ahead of the select
+mnc_crc_attach  output handshake and block state into the       the outcomes with and without a consume are
+                packer's accumulator                             formed from registers and the word, with the
+                                                                 fill less the next consume kept in the voted
+                                                                 control, and the handshake selects last
+mnc_crc_attach  rewind count into the carried TB CRC             every count of steps back is one parity per
+                                                                 bit over a map computed at elaboration, and
+                                                                 the count selects at the end
 mnc_crc_attach  beat buffer read through the SECDED decoder      the held beat is kept as read, with the errors
                 into the held beat                               already reported for it
 mnc_crc_attach  DMA output-queue pointer through the DMA's       every read beat is registered before its check

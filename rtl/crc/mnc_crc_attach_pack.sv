@@ -32,8 +32,11 @@ module mnc_crc_attach_pack
   localparam int unsigned AccWidth = ZMax + WordWidth;
   localparam int unsigned FillWidth = $clog2(AccWidth + 1);
 
+  // the fill less the next consume is kept beside the fill, so the position of a word
+  // appended behind a consume needs no subtraction
   typedef struct packed {
     logic [FillWidth-1:0] fill;
+    logic [FillWidth-1:0] fill_left;
     logic [ColWidth-1:0]  col;
     logic                 skip;
     logic                 finished;
@@ -52,11 +55,17 @@ module mnc_crc_attach_pack
   logic                 out_fire;
   logic                 out_free;
   logic                 do_skip;
+  logic                 emit_due;
   logic                 do_emit;
+  logic                 consumed;
   logic [FillWidth-1:0] consume;
-  logic [FillWidth-1:0] fill_left;
+  logic                 room_skip;
+  logic                 room_emit;
+  logic                 take_consumed;
+  logic                 take_kept;
+  logic [AccWidth-1:0]  acc_consumed;
+  logic [AccWidth-1:0]  acc_kept;
   logic                 take;
-  logic                 room;
   logic                 mismatch;
 
   always_comb begin
@@ -66,43 +75,49 @@ module mnc_crc_attach_pack
   end
 
   // consume then append
-  assign out_fire     = ctl_q.out_valid && info_ready_i;
-  assign out_free     = !ctl_q.out_valid || out_fire;
-  assign do_skip      = ctl_q.skip && ctl_q.fill >= FillWidth'(skip_i);
-  assign do_emit      = !ctl_q.skip && !ctl_q.finished && ctl_q.fill >= FillWidth'(zc_i) &&
-                        out_free && !drop_i;
-  assign consume      = do_skip ? FillWidth'(skip_i) : (do_emit ? FillWidth'(zc_i) : '0);
-  assign fill_left    = ctl_q.fill - consume;
+  assign out_fire = ctl_q.out_valid && info_ready_i;
+  assign out_free = !ctl_q.out_valid || out_fire;
+  assign do_skip  = ctl_q.skip && ctl_q.fill >= FillWidth'(skip_i);
+  assign emit_due = !ctl_q.skip && !ctl_q.finished && ctl_q.fill >= FillWidth'(zc_i) && !drop_i;
+  assign do_emit  = emit_due && out_free;
+  assign consumed = do_skip || do_emit;
 
-  // room for a word after this cycle's consume, compared ahead of the consume select because
-  // the word read of the beat buffer waits on it
-  always_comb begin
-    if (do_skip) begin
-      room = ctl_q.fill <= FillWidth'(ZMax) + FillWidth'(skip_i);
-    end else if (do_emit) begin
-      room = ctl_q.fill <= FillWidth'(ZMax) + FillWidth'(zc_i);
-    end else begin
-      room = ctl_q.fill <= FillWidth'(ZMax);
-    end
-  end
+  // The room, take and accumulator after a skip or an emit are formed beside those with
+  // nothing consumed, from registers and the word alone. A block skips only before its first
+  // emit, so the skip flag picks the consume. The fill compares and the output handshake,
+  // which comes late through the encoder's intake, only select at the end, and the word read
+  // of the beat buffer waits on the take.
+  assign consume       = ctl_q.skip ? FillWidth'(skip_i) : FillWidth'(zc_i);
+  assign room_skip     = ctl_q.fill <= FillWidth'(ZMax) + FillWidth'(skip_i);
+  assign room_emit     = ctl_q.fill <= FillWidth'(ZMax) + FillWidth'(zc_i);
+  assign take_consumed = word_valid_i && !ctl_q.finished && !drop_i &&
+      (ctl_q.skip ? room_skip : room_emit);
+  assign take_kept     = word_valid_i && !ctl_q.finished && !drop_i &&
+      ctl_q.fill <= FillWidth'(ZMax);
+  assign acc_consumed  = (acc_q >> consume) |
+      (take_consumed ? (AccWidth'(word_i) << ctl_q.fill_left) : '0);
+  assign acc_kept      = acc_q | (take_kept ? (AccWidth'(word_i) << ctl_q.fill) : '0);
 
-  assign take         = word_valid_i && !ctl_q.finished && room && !drop_i;
+  assign take         = consumed ? take_consumed : take_kept;
+  assign acc_d        = consumed ? acc_consumed : acc_kept;
   assign word_ready_o = take;
-
-  always_comb begin
-    acc_d = acc_q >> consume;
-    if (take) begin
-      acc_d = acc_d | (AccWidth'(word_i) << fill_left);
-    end
-  end
 
   always_comb begin
     ctl_d = ctl_q;
     if (start_i) begin
-      ctl_d          = '0;
-      ctl_d.skip     = skip_i != '0;
+      ctl_d           = '0;
+      ctl_d.skip      = skip_i != '0;
+      ctl_d.fill_left = '0 - ((skip_i != '0) ? FillWidth'(skip_i) : FillWidth'(zc_i));
     end else begin
-      ctl_d.fill = fill_left + (take ? FillWidth'(WordWidth) : '0);
+      // after a consume the next one is an emit
+      if (consumed) begin
+        ctl_d.fill      = ctl_q.fill_left + (take_consumed ? FillWidth'(WordWidth) : '0);
+        ctl_d.fill_left = ctl_q.fill_left - FillWidth'(zc_i) +
+            (take_consumed ? FillWidth'(WordWidth) : '0);
+      end else begin
+        ctl_d.fill      = ctl_q.fill + (take_kept ? FillWidth'(WordWidth) : '0);
+        ctl_d.fill_left = ctl_q.fill_left + (take_kept ? FillWidth'(WordWidth) : '0);
+      end
       if (do_skip) begin
         ctl_d.skip = 1'b0;
       end
@@ -168,5 +183,12 @@ module mnc_crc_attach_pack
     info_col_o.last = ctl_q.out_last;
     info_col_o.err  = err_i || (ctl_q.out_last && mismatch);
   end
+
+`ifndef SYNTHESIS
+  a_one_consume: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(do_skip && emit_due));
+  a_fill_left: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !drop_i |-> ctl_q.fill_left == ctl_q.fill - consume);
+`endif
 
 endmodule
