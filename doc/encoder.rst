@@ -180,8 +180,8 @@ uncorrectable read. The rate matcher drops the block, the engine sets its
 lost flag, and the done record reads ``StageRetry`` with ``FaultParity``,
 so the block is encoded again from its information columns. The mark can
 rise while the column waits for ``cw_ready_i``. The bits are not checked
-in front of ``cw_valid_o``, because that tree gave the rate matcher's fill
--0.27 ns in the codec build (``make synth-codec``).
+in front of ``cw_valid_o``, to keep the parity tree of a whole column off
+the handshake into the rate matcher's fill.
 
 The FIFO also compares its count with the distance of its pointers in
 every cycle. An upset of the count or of a pointer breaks that equality,
@@ -596,8 +596,10 @@ double the rate matcher's flops and cells.
 unit             cells     flops     worst slack (ns)
 ================ ========= ========= ================
 ``mnc_enc``      71,786    9,670     3.14
-``mnc_ratmatch`` 83,385    9,173     2.86
+``mnc_ratmatch`` 86,670    9,180     2.95
 ================ ========= ========= ================
+
+The rate matcher's row was taken on commit 55086c9.
 
 In the rate matcher the fill's take of column 3 is formed one cycle behind
 the counts it starts from, and the fill loads the block geometry in three
@@ -605,8 +607,19 @@ steps during the three cycles of the refill wait, so the fill takes no
 longer. The write request address is summed in two 20-bit halves, and the
 low half with its carry is registered with the geometry, which the
 divisions leave many cycles to settle. In the run of the table those two
-paths have 7.13 ns and 8.44 ns, and the worst path runs through the
-stream reader's position update.
+paths have 8.13 ns and 7.35 ns.
+
+The column handshake and a restart reach the fill late, from the voted
+block sequencing and through the header check of the encoder's output
+FIFO. The fill therefore forms its accumulator, count and length for an
+appended column, for a restart and for no column from its registers and the
+column bits, and the handshake and the restart only select among the three.
+The stream reader likewise forms its position and its room to the wrap
+after a whole chunk and after the last part of a share beside the compares
+that size the chunk. In the run of the table the fill's accumulator has
+4.52 ns and the reader's position 3.88 ns, and the worst path runs from
+the packer's FIFO pointer through the reader's pop into its reserved
+counts.
 
 In the encoder the worst path runs from a codeword buffer macro through
 the SECDED decoder into the data of the output FIFO. The segment parity
@@ -617,13 +630,12 @@ differed only in that. The header check lies between the FIFO and
 well). A run with the check on the leaving beat gave 2.82 ns, on the
 header parity that the uncorrectable flag enters last.
 
-In the codec build (``make synth-codec``) with the header check alone,
-the path from the output FIFO's read pointer into the rate matcher's fill
-has 1.55 ns (1.93 ns without the checks, and -0.27 ns with the bits also
-checked in front of ``cw_valid_o``). In that run the encoder gave 1.47 ns
-and the rate matcher 1.43 ns, both without failing endpoints and on paths
-that the checks do not touch (the schedule unit's edge stream into the
-encoding engine, and the stream reader's position).
+In the codec build (``make synth-codec`` on commit 55086c9) the path from
+the output FIFO's read pointer into the rate matcher's fill has more than
+3.7 ns. The encoder gives 1.33 ns, from the schedule unit's edge stream
+into the engine's shift of the first parity column (``kb_shift_q``), and
+the rate matcher 2.13 ns, from a packer's FIFO pointer into the reader's
+queue fill. Neither has a failing endpoint.
 
 The synthesis of the whole codec build is given in the implementation
 chapter. A path inside a unit can be slower there than in the unit alone,

@@ -607,10 +607,10 @@ The figures are those of ``make pnr-report`` after
 units at a time, with the RTL of commit 7d9799d and the layout scripts and
 constraints of commit 710fcd3, and for the decoder of commit e5dc314,
 which sets the decoder's setup and hold margins. Job control was laid
-out on commit 1efab4f, rate recovery on commit 6340266 and the rate
-matcher on commit 220c0c4, each with the RTL of its unit in 1efab4f. The
-RTL of every other unit is the same in 7d9799d and 1efab4f, so each row is
-the layout of the present RTL.
+out on commit 1efab4f and rate recovery on commit 6340266, each with the
+RTL of its unit in 1efab4f, and the rate matcher and the CRC attach stage
+on commit 55086c9. The RTL of every other unit is the same in 7d9799d and
+1efab4f, so each row is the layout of the present RTL.
 Cells are the standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
@@ -624,9 +624,9 @@ unit                 cells area (um2) macros setup slow setup fast hold slow hol
 ``mnc_sched``       45,199  1,127,490      3      0.282      3.155     0.342     0.156   0        0 pass
 ``mnc_dec``        408,527 13,147,500    146      0.169      0.970     0.294     0.154   0        0 pass
 ``mnc_crc``         21,252    517,616      4      0.467      1.095     0.325     0.136   0        0 pass
-``mnc_crc_attach``  32,863    706,887      5      1.481      3.658     0.179     0.152   0        0 pass
+``mnc_crc_attach``  31,748    706,830      5      1.704      3.725     0.331     0.172   0        0 pass
 ``mnc_enc``         24,705    769,969      8      0.127      0.966     0.448     0.184   0        0 pass
-``mnc_ratmatch``   121,842  1,770,600      0      0.104      0.956     0.359     0.174   0        0 pass
+``mnc_ratmatch``   121,343  1,772,400      0      0.116      0.958     0.313     0.185   0        0 pass
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 
 Nine units pass, and every unit routed with no DRC violation and no
