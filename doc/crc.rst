@@ -788,13 +788,15 @@ This is well below the encoding time of a block, so the stage does not
 set the rate of an encode job.
 
 Synthesis of the unit alone at the slow corner (``make synth
-SYNTH_TOP=mnc_crc_attach SYNTH_KEEP= FILELIST=dv/unit/crcattach/lint.f``)
-met the 15.625 ns clock with a worst slack of 2.00 ns, in 37,126 cells
-with 3,636 registers. The beat buffer became five 64-word RAM macros and
-four words of flops. The worst path runs from the
-buffer RAM through the SECDED correction and the funnel into the word
-parity. The staged beat reaches the buffer with more than 10 ns of
-slack. The read data port is not timed in a synthesis of the unit alone,
+SYNTH_TOP=mnc_crc_attach SYNTH_KEEP= FILELIST=dv/unit/crcattach/lint.f``
+on commit 55086c9) met the 15.625 ns clock with a worst slack of 1.51 ns,
+in 37,552 cells with 3,666 registers. The beat buffer became five 64-word
+RAM macros and four words of flops. The worst path runs from the buffer
+RAM through the SECDED correction and the funnel into the word parity.
+The packer's accumulator follows with 1.83 ns, from the voted block state
+through the select of the output handshake, whose fan-out to the 512 bits
+takes about 6 ns of buffers. The staged beat reaches the buffer with more
+than 10 ns of slack. The read data port is not timed in a synthesis of the unit alone,
 because the constraints give its inputs no delay, so the path from the
 DMA that the staged beat shortens shows only in the codec build.
 
