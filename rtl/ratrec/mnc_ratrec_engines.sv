@@ -178,10 +178,11 @@ module mnc_ratrec_engines
   assign pick = |pick_oh;
 
 
+  // the data follow the oldest head alone, so the frontier compare reaches only the write enable
   always_comb begin
     pick_data = '0;
     for (int unsigned s = 0; s < NumStreams; s++) begin
-      if (pick_oh[s]) begin
+      if (best[s]) begin
         pick_data.entry = pick_data.entry | head[s];
         pick_data.par   = pick_data.par | head_par[s];
       end

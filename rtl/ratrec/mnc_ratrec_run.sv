@@ -35,17 +35,22 @@ module mnc_ratrec_run
   localparam int unsigned DivSteps = 7;
   localparam int unsigned StepWidth = $clog2(DivSteps + 1);
 
-  // distances to the breaks ahead, kept so that a run is a minimum of registers
+  // Distances to the breaks ahead, kept so that a run is a minimum of registers. Each distance
+  // carries a flag set when it exceeds one chunk and a lane, so the run compares six bits alone.
   typedef struct packed {
     logic [ColWidth-1:0]  col;
     logic [BankWidth-1:0] bank;
     logic [OffWidth-1:0]  off;
     logic [ZcWidth-1:0]   to_col;
+    logic                 col_far;
     logic [ZcWidth-1:0]   to_half;
+    logic                 half_far;
     logic                 half_open;
     logic [NcbWidth-1:0]  to_skip;
+    logic                 skip_far;
     logic                 skip_open;
     logic [NcbWidth-1:0]  to_wrap;
+    logic                 wrap_far;
   } pos_t;
 
   typedef enum logic [2:0] {
@@ -71,8 +76,12 @@ module mnc_ratrec_run
   // a distance counts only up to one past a chunk, so that a clipped distance never ties a run
   localparam int unsigned Far = ChunkLanes + 1;
 
-  function automatic logic [RunWidth-1:0] clip(logic [NcbWidth-1:0] distance);
-    return (distance > NcbWidth'(Far)) ? RunWidth'(Far) : RunWidth'(distance);
+  function automatic logic far_of(logic [NcbWidth-1:0] distance);
+    return |distance[NcbWidth-1:RunWidth] || distance[RunWidth-1:0] > RunWidth'(Far);
+  endfunction
+
+  function automatic logic [RunWidth-1:0] clip(logic far, logic [RunWidth-1:0] low);
+    return far ? RunWidth'(Far) : low;
   endfunction
 
   logic [RunWidth-1:0] d_chunk;
@@ -92,13 +101,45 @@ module mnc_ratrec_run
   // with K' = 2 Zc the fillers start at position 0, so v = 0 lies at column K_b
   assign wrap_col = (skip_en_i && kf_i == '0) ? kb_col_i : ColWidth'(2);
 
+  // A run is subtracted from the low bits of a distance alone. The upper bits are decremented
+  // beside the run's compares and taken on a borrow, so no borrow ripples after the run length.
+  localparam int unsigned UpperWidth = NcbWidth - RunWidth;
+
+  function automatic logic [NcbWidth-1:0] less_run(logic [NcbWidth-1:0] distance,
+                                                   logic [UpperWidth-1:0] upper_dec,
+                                                   logic [RunWidth-1:0] length);
+    logic [RunWidth:0] low;
+    low = {1'b0, distance[RunWidth-1:0]} - {1'b0, length};
+    return {low[RunWidth] ? upper_dec : distance[NcbWidth-1:RunWidth], low[RunWidth-1:0]};
+  endfunction
+
+  // the upper bits stay nonzero after a borrow when they held two or more
+  function automatic logic far_after(logic [NcbWidth-1:0] distance, logic [RunWidth-1:0] length);
+    logic [RunWidth:0] low;
+    logic              upper_left;
+    low        = {1'b0, distance[RunWidth-1:0]} - {1'b0, length};
+    upper_left = low[RunWidth] ? |distance[NcbWidth-1:RunWidth+1] :
+                                 |distance[NcbWidth-1:RunWidth];
+    return upper_left || low[RunWidth-1:0] > RunWidth'(Far);
+  endfunction
+
+  logic [UpperWidth-1:0] col_upper_dec;
+  logic [UpperWidth-1:0] half_upper_dec;
+  logic [UpperWidth-1:0] skip_upper_dec;
+  logic [UpperWidth-1:0] wrap_upper_dec;
+
+  assign col_upper_dec  = UpperWidth'(pos_q.to_col >> RunWidth) - 1'b1;
+  assign half_upper_dec = UpperWidth'(pos_q.to_half >> RunWidth) - 1'b1;
+  assign skip_upper_dec = pos_q.to_skip[NcbWidth-1:RunWidth] - 1'b1;
+  assign wrap_upper_dec = pos_q.to_wrap[NcbWidth-1:RunWidth] - 1'b1;
+
   // every pair is compared at once, and a distance that no other undercuts ends the run
   always_comb begin
     d_chunk  = RunWidth'(ChunkLanes) - RunWidth'(pos_q.off);
-    d_col    = clip(NcbWidth'(pos_q.to_col));
-    d_half   = pos_q.half_open ? clip(NcbWidth'(pos_q.to_half)) : RunWidth'(Far);
-    d_skip   = pos_q.skip_open ? clip(pos_q.to_skip) : RunWidth'(Far);
-    d_wrap   = clip(pos_q.to_wrap);
+    d_col    = clip(pos_q.col_far, pos_q.to_col[RunWidth-1:0]);
+    d_half   = pos_q.half_open ? clip(pos_q.half_far, pos_q.to_half[RunWidth-1:0]) : RunWidth'(Far);
+    d_skip   = pos_q.skip_open ? clip(pos_q.skip_far, pos_q.to_skip[RunWidth-1:0]) : RunWidth'(Far);
+    d_wrap   = clip(pos_q.wrap_far, pos_q.to_wrap[RunWidth-1:0]);
     at_wrap  = d_wrap <= d_chunk && d_wrap <= d_col && d_wrap <= d_half && d_wrap <= d_skip;
     at_skip  = d_skip <= d_chunk && d_skip <= d_col && d_skip <= d_half && d_skip <= d_wrap;
     at_col   = d_col <= d_chunk && d_col <= d_half && d_col <= d_skip && d_col <= d_wrap;
@@ -113,33 +154,35 @@ module mnc_ratrec_run
     pos_next           = pos_q;
     pos_next.bank      = pos_q.bank + 1'b1;
     pos_next.off       = '0;
-    pos_next.to_col    = pos_q.to_col - ZcWidth'(run_len);
-    pos_next.to_half   = pos_q.to_half - ZcWidth'(run_len);
+    pos_next.to_col    = ZcWidth'(less_run(NcbWidth'(pos_q.to_col), col_upper_dec, run_len));
+    pos_next.col_far   = far_after(NcbWidth'(pos_q.to_col), run_len);
+    pos_next.to_half   = ZcWidth'(less_run(NcbWidth'(pos_q.to_half), half_upper_dec, run_len));
+    pos_next.half_far  = far_after(NcbWidth'(pos_q.to_half), run_len);
     pos_next.half_open = pos_q.half_open && !at_half;
-    pos_next.to_skip   = pos_q.to_skip - NcbWidth'(run_len);
+    pos_next.to_skip   = less_run(pos_q.to_skip, skip_upper_dec, run_len);
+    pos_next.skip_far  = far_after(pos_q.to_skip, run_len);
     pos_next.skip_open = pos_q.skip_open && !at_skip;
-    pos_next.to_wrap   = pos_q.to_wrap - NcbWidth'(run_len);
+    pos_next.to_wrap   = less_run(pos_q.to_wrap, wrap_upper_dec, run_len);
+    pos_next.wrap_far  = far_after(pos_q.to_wrap, run_len);
+    if (at_wrap || at_skip || at_col) begin
+      pos_next.bank      = base;
+      pos_next.to_col    = zc_i;
+      pos_next.col_far   = far_of(NcbWidth'(zc_i));
+      pos_next.to_half   = ZcWidth'(HalfLanes);
+      pos_next.half_far  = far_of(NcbWidth'(HalfLanes));
+      pos_next.half_open = !dual_i && zc_i > ZcWidth'(HalfLanes);
+    end
     if (at_wrap) begin
       pos_next.col       = wrap_col;
-      pos_next.bank      = base;
-      pos_next.to_col    = zc_i;
-      pos_next.to_half   = ZcWidth'(HalfLanes);
-      pos_next.half_open = !dual_i && zc_i > ZcWidth'(HalfLanes);
       pos_next.to_skip   = kf_i;
+      pos_next.skip_far  = far_of(kf_i);
       pos_next.skip_open = skip_en_i && kf_i != '0;
       pos_next.to_wrap   = len_i;
+      pos_next.wrap_far  = far_of(len_i);
     end else if (at_skip) begin
-      pos_next.col       = kb_col_i;
-      pos_next.bank      = base;
-      pos_next.to_col    = zc_i;
-      pos_next.to_half   = ZcWidth'(HalfLanes);
-      pos_next.half_open = !dual_i && zc_i > ZcWidth'(HalfLanes);
+      pos_next.col = kb_col_i;
     end else if (at_col) begin
-      pos_next.col       = pos_q.col + 1'b1;
-      pos_next.bank      = base;
-      pos_next.to_col    = zc_i;
-      pos_next.to_half   = ZcWidth'(HalfLanes);
-      pos_next.half_open = !dual_i && zc_i > ZcWidth'(HalfLanes);
+      pos_next.col = pos_q.col + 1'b1;
     end else if (at_half) begin
       pos_next.bank = BankWidth'(HalfBanks);
     end
@@ -153,11 +196,15 @@ module mnc_ratrec_run
     p.col       = col;
     upper       = lane - ZcWidth'(HalfLanes);
     p.to_col    = zc_i - lane;
+    p.col_far   = far_of(NcbWidth'(p.to_col));
     p.to_half   = ZcWidth'(HalfLanes) - lane;
+    p.half_far  = far_of(NcbWidth'(p.to_half));
     p.half_open = !dual_i && lane < ZcWidth'(HalfLanes) && zc_i > ZcWidth'(HalfLanes);
     p.to_skip   = kf_i - v;
+    p.skip_far  = far_of(p.to_skip);
     p.skip_open = skip_en_i && v < kf_i;
     p.to_wrap   = len_i - v;
+    p.wrap_far  = far_of(p.to_wrap);
     if (dual_i || lane < ZcWidth'(HalfLanes)) begin
       p.bank = base + BankWidth'(lane >> OffWidth);
       p.off  = lane[OffWidth-1:0];
@@ -202,22 +249,46 @@ module mnc_ratrec_run
   assign push       = state_q == StRun && count_q < CountWidth'(Depth);
   assign count_left = count_q - CountWidth'(advance_i);
 
+  // Each place is formed for every advance from registers alone. The advance, which comes late
+  // from the placement stage, then picks one of the three.
+  run_t [2:0][Depth-1:0] queue_by;
+  logic [2:0][Depth-1:0] queue_par_by;
+  logic                  run_new_par;
+
+  assign run_new_par = ^run_new;
+
   always_comb begin
-    queue_next     = queue_q;
-    queue_par_next = queue_par_q;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      if (advance_i == 2'd1 && i + 1 < Depth) begin
-        queue_next[i]     = queue_q[i+1];
-        queue_par_next[i] = queue_par_q[i+1];
-      end else if (advance_i == 2'd2 && i + 2 < Depth) begin
-        queue_next[i]     = queue_q[i+2];
-        queue_par_next[i] = queue_par_q[i+2];
-      end
-      if (push && count_left == CountWidth'(i)) begin
-        queue_next[i]     = run_new;
-        queue_par_next[i] = ^run_new;
+    for (int unsigned shift = 0; shift < 3; shift++) begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        queue_by[shift][i]     = queue_q[i];
+        queue_par_by[shift][i] = queue_par_q[i];
+        if (i + shift < Depth) begin
+          queue_by[shift][i]     = queue_q[i+shift];
+          queue_par_by[shift][i] = queue_par_q[i+shift];
+        end
+        if (push && count_q == CountWidth'(i + shift)) begin
+          queue_by[shift][i]     = run_new;
+          queue_par_by[shift][i] = run_new_par;
+        end
       end
     end
+  end
+
+  always_comb begin
+    unique case (advance_i)
+      2'd1: begin
+        queue_next     = queue_by[1];
+        queue_par_next = queue_par_by[1];
+      end
+      2'd2: begin
+        queue_next     = queue_by[2];
+        queue_par_next = queue_par_by[2];
+      end
+      default: begin
+        queue_next     = queue_by[0];
+        queue_par_next = queue_par_by[0];
+      end
+    endcase
   end
 
   // division and queue control, triplicated and voted
@@ -298,8 +369,14 @@ module mnc_ratrec_run
   logic pos_en;
 
   assign pos_en = div_last || push;
-  assign pos_d  = div_last ? pos_of(v_q, ColWidth'(quo_last) + ColWidth'(2), ZcWidth'(rem_last)) :
-                             pos_next;
+
+  // pos_of reads the block inputs as well as its arguments, so it is called from a process
+  always_comb begin
+    pos_d = pos_next;
+    if (div_last) begin
+      pos_d = pos_of(v_q, ColWidth'(quo_last) + ColWidth'(2), ZcWidth'(rem_last));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (pos_en) begin
@@ -349,6 +426,11 @@ module mnc_ratrec_run
     count_q <= CountWidth'(Depth));
   a_pos_in_buffer: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     state_q == StRun |-> pos_q.to_wrap != '0 && pos_q.to_col != '0);
+  a_far_flags: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    state_q == StRun |-> pos_q.col_far == far_of(NcbWidth'(pos_q.to_col)) &&
+                         pos_q.wrap_far == far_of(pos_q.to_wrap) &&
+                         (!pos_q.half_open || pos_q.half_far == far_of(NcbWidth'(pos_q.to_half))) &&
+                         (!pos_q.skip_open || pos_q.skip_far == far_of(pos_q.to_skip)));
   a_run_nonzero: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     push |-> run_len != '0 && run_len <= RunWidth'(ChunkLanes));
 `endif

@@ -45,6 +45,8 @@ module mnc_ratrec_stream
 );
 
   localparam int unsigned BeatDepth = 2;
+  localparam int unsigned LowWidth = 8;
+  localparam int unsigned UpWidth = EWidth - LowWidth;
 
   // the wide streams can finish two chunks in a cycle, and a chunk holds its place for two
   localparam int unsigned PendDepth = (NumVals >= 8) ? 3 : 2;
@@ -73,6 +75,7 @@ module mnc_ratrec_stream
   logic   [    EWidth-1:0]           m_q;
   logic   [  CntWidth-1:0]           taken_q;
   logic   [    EWidth-1:0]           m_now;
+  logic   [   UpWidth-1:0]           m_up_q;
   logic   [  RunWidth-1:0]           used_q;
   logic   [ChunkLanes-1:0]           acc_mask_q;
   logic   [ChunkLanes-1:0][ValW-1:0] acc_data_q;
@@ -80,6 +83,7 @@ module mnc_ratrec_stream
   logic   [  CntWidth-1:0]           cnt_q;
   entry_t [ PendDepth-1:0]           pend_q;
   logic   [ PendWidth-1:0]           pcount_q;
+  logic   [ PendWidth-1:0]           free_q;
 
   // runs of the buffer walk
   logic       [2:0] run_valid;
@@ -181,19 +185,27 @@ module mnc_ratrec_stream
   end
 
   assign pop      = pop_q && pcount_q != '0;
-  assign free     = PendWidth'(PendDepth) - pcount_q + PendWidth'(pop);
+  assign free     = free_q;
   assign running  = state_q == StRun && active_q;
+
+  // The keys and the frontier add a step below 256 to m_q. A carry out of the low byte selects
+  // m_up_q, the upper bits plus one, which is held beside m_q, so no carry ripples into the
+  // chunk arbiter.
+  function automatic logic [EWidth-1:0] m_plus(logic [EWidth-1:0] m, logic [UpWidth-1:0] m_up,
+                                               logic [LowWidth-1:0] step);
+    logic [LowWidth:0] low;
+    low = {1'b0, m[LowWidth-1:0]} + {1'b0, step};
+    return {low[LowWidth] ? m_up : m[EWidth-1:LowWidth], low[LowWidth-1:0]};
+  endfunction
+
   // the value count is added a cycle late, to keep the adder off the consumption path, and is
   // complete in m_now
-  assign m_now    = m_q + EWidth'(taken_q);
+  logic [LowWidth:0] m_low_sum;
+  logic [UpWidth-1:0] m_up_now;
 
-  // The keys and the frontier add a step below 256 to m_q. The carry into the upper bits selects
-  // an increment instead of rippling through them, because both feed the chunk arbiter.
-  function automatic logic [EWidth-1:0] m_plus(logic [EWidth-1:0] m, logic [7:0] step);
-    logic [8:0] low;
-    low = {1'b0, m[7:0]} + {1'b0, step};
-    return {low[8] ? m[EWidth-1:8] + 1'b1 : m[EWidth-1:8], low[7:0]};
-  endfunction
+  assign m_low_sum = {1'b0, m_q[LowWidth-1:0]} + (LowWidth + 1)'(taken_q);
+  assign m_now     = m_plus(m_q, m_up_q, LowWidth'(taken_q));
+  assign m_up_now  = m_low_sum[LowWidth] ? m_up_q + 1'b1 : m_up_q;
 
   assign finished = m_q == eq_i && taken_q == '0;
   assign rem_a    = runs[0].len - used_q;
@@ -243,7 +255,7 @@ module mnc_ratrec_stream
   assign rem_short = SumWidth'(runs[0].len) + ~SumWidth'(used_q);
 
   // The choice is an and-or of one-hot terms, so that synthesis does not share an adder behind a
-  // multiplexer on the late free count.
+  // multiplexer on the free count.
   logic [4:0] stop_pick;
 
   assign stop_pick[0] = free == '0;
@@ -320,13 +332,19 @@ module mnc_ratrec_stream
   end
 
   // the last chunk sorts as if the stream ran on to its break
+  logic [LowWidth-1:0] step_a;
+  logic [LowWidth-1:0] step_b;
+
+  assign step_a = LowWidth'(taken_q) + LowWidth'(rem_a);
+  assign step_b = step_a + LowWidth'(runs[1].len);
+
   entry_t entry_a;
   entry_t entry_b;
   entry_t entry_final;
 
   always_comb begin
     entry_a      = '0;
-    entry_a.key  = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'(rem_a)), 3'(StreamId)});
+    entry_a.key  = KeyWidth'({m_plus(m_q, m_up_q, step_a), 3'(StreamId)});
     entry_a.col  = runs[0].col;
     entry_a.bank = runs[0].bank;
     entry_a.mask = acc_mask_q | lanes_a;
@@ -336,15 +354,14 @@ module mnc_ratrec_stream
     end
 
     entry_b      = '0;
-    entry_b.key  = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'(rem_a) + 8'(runs[1].len)),
-                              3'(StreamId)});
+    entry_b.key  = KeyWidth'({m_plus(m_q, m_up_q, step_b), 3'(StreamId)});
     entry_b.col  = runs[1].col;
     entry_b.bank = runs[1].bank;
     entry_b.mask = lanes_b;
     entry_b.data = data_b;
 
     entry_final      = '0;
-    entry_final.key  = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'(rem_a)), 3'(StreamId)});
+    entry_final.key  = KeyWidth'({m_plus(m_q, m_up_q, step_a), 3'(StreamId)});
     entry_final.col  = runs[0].col;
     entry_final.bank = runs[0].bank;
     entry_final.mask = acc_mask_q;
@@ -358,13 +375,19 @@ module mnc_ratrec_stream
   logic [NumVals-1:0][ValW-1:0] vals_left;
   logic                         drained;
 
+  // a limit of NumVals or more leaves nothing, so the shift has only the levels below it
+  localparam int unsigned ShiftLevels = $clog2(NumVals);
+
   always_comb begin
     vals_left = vals_q;
     if (take_any) begin
-      for (int unsigned k = 0; k < SumWidth; k++) begin
+      for (int unsigned k = 0; k < ShiftLevels; k++) begin
         if (limit[k]) begin
           vals_left = vals_left >> (ValW * (1 << k));
         end
+      end
+      if (limit[SumWidth-1:ShiftLevels] != '0) begin
+        vals_left = '0;
       end
     end
   end
@@ -411,10 +434,12 @@ module mnc_ratrec_stream
     state_e                  state;
     logic                    active;
     logic [EWidth-1:0]       m;
+    logic [UpWidth-1:0]      m_up;
     logic [CntWidth-1:0]     taken;
     logic [RunWidth-1:0]     used;
     logic [CntWidth-1:0]     cnt;
     logic [PendWidth-1:0]    pcount;
+    logic [PendWidth-1:0]    free;
     logic [ChunkLanes-1:0]   acc_mask;
     header_t [PendDepth-1:0] header;
   } ctl_t;
@@ -436,10 +461,12 @@ module mnc_ratrec_stream
     ctl_now.state    = state_q;
     ctl_now.active   = active_q;
     ctl_now.m        = m_q;
+    ctl_now.m_up     = m_up_q;
     ctl_now.taken    = taken_q;
     ctl_now.used     = used_q;
     ctl_now.cnt      = cnt_q;
     ctl_now.pcount   = pcount_q;
+    ctl_now.free     = free_q;
     ctl_now.acc_mask = acc_mask_q;
     ctl_now.header   = pend_header;
 
@@ -448,6 +475,7 @@ module mnc_ratrec_stream
       ctl_next.state    = StIdle;
       ctl_next.active   = 1'b0;
       ctl_next.m        = '0;
+      ctl_next.m_up     = UpWidth'(1);
       ctl_next.taken    = '0;
       ctl_next.used     = '0;
       ctl_next.cnt      = '0;
@@ -458,6 +486,7 @@ module mnc_ratrec_stream
         ctl_next.state    = StRun;
         ctl_next.active   = active_i;
         ctl_next.m        = '0;
+        ctl_next.m_up     = UpWidth'(1);
         ctl_next.taken    = '0;
         ctl_next.used     = '0;
         ctl_next.cnt      = '0;
@@ -469,6 +498,7 @@ module mnc_ratrec_stream
     end else if (running) begin
       ctl_next.pcount = pcount_next;
       ctl_next.m      = m_now;
+      ctl_next.m_up   = m_up_now;
       ctl_next.taken  = consumed;
       ctl_next.used   = comp_b ? n_c : comp_a ? n_b : take_any ? RunWidth'(stop_at) : used_q;
       ctl_next.cnt    = drained ? (beat_valid ? head_cnt : '0) :
@@ -484,6 +514,11 @@ module mnc_ratrec_stream
       end
       ctl_next.header = next_header;
     end
+
+    // The places free to the next cycle are counted a cycle ahead, because the count steers
+    // most of the placement and would otherwise start every path behind the pop.
+    ctl_next.free = PendWidth'(PendDepth) - ctl_next.pcount +
+                    PendWidth'(pop_i && !flush_i && ctl_next.pcount != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,26 +526,35 @@ module mnc_ratrec_stream
       state_q    <= StIdle;
       active_q   <= 1'b0;
       m_q        <= '0;
+      m_up_q     <= UpWidth'(1);
       taken_q    <= '0;
       used_q     <= '0;
       acc_mask_q <= '0;
       cnt_q      <= '0;
       pcount_q   <= '0;
+      free_q     <= PendWidth'(PendDepth);
     end else begin
       state_q    <= ctl_next.state;
       active_q   <= ctl_next.active;
       m_q        <= ctl_next.m;
+      m_up_q     <= ctl_next.m_up;
       taken_q    <= ctl_next.taken;
       used_q     <= ctl_next.used;
       acc_mask_q <= ctl_next.acc_mask;
       cnt_q      <= ctl_next.cnt;
       pcount_q   <= ctl_next.pcount;
+      free_q     <= ctl_next.free;
     end
   end
 
   // the control state and the chunk headers are duplicated and compared
   localparam int unsigned CtlWidth = $bits(ctl_t);
-  localparam ctl_t CtlReset = '{state: StIdle, default: '0};
+  localparam ctl_t CtlReset = '{
+    state: StIdle,
+    m_up: UpWidth'(1),
+    free: PendWidth'(PendDepth),
+    default: '0
+  };
 
   mnc_tmr_copy #(
     .T         (logic [CtlWidth-1:0]),
@@ -551,7 +595,8 @@ module mnc_ratrec_stream
   // Lower bound on the key of every chunk still to come, the unfinished last chunk included. Its
   // valid bit goes out apart from the key, so the end of the stream does not wait at the head of
   // the arbiter's key compare.
-  assign frontier_o       = KeyWidth'({m_plus(m_q, 8'(taken_q) + 8'd1), 3'(StreamId)});
+  assign frontier_o       = KeyWidth'({m_plus(m_q, m_up_q, LowWidth'(taken_q) + 1'b1),
+                                       3'(StreamId)});
   assign frontier_valid_o = running && !(finished && acc_mask_q == '0);
 
   // parity of the write address, bank and mask of the head chunk, which travels with it
@@ -577,9 +622,11 @@ module mnc_ratrec_stream
 
   assign err_o = !(state_q inside {StIdle, StRun}) || pend_over ||
                  ctl_now.state != ctl_shadow.state || ctl_now.active != ctl_shadow.active ||
-                 ctl_now.m != ctl_shadow.m || ctl_now.taken != ctl_shadow.taken ||
+                 ctl_now.m != ctl_shadow.m || ctl_now.m_up != ctl_shadow.m_up ||
+                 ctl_now.taken != ctl_shadow.taken ||
                  ctl_now.used != ctl_shadow.used ||
                  ctl_now.cnt != ctl_shadow.cnt || ctl_now.pcount != ctl_shadow.pcount ||
+                 ctl_now.free != ctl_shadow.free ||
                  ctl_now.acc_mask != ctl_shadow.acc_mask || |header_bad ||
                  (active_q && run_err);
 
@@ -595,6 +642,10 @@ module mnc_ratrec_stream
     running |-> m_q <= eq_i);
   a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     pop_i |-> head_valid_o);
+  a_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_q == PendWidth'(PendDepth) - pcount_q + PendWidth'(pop));
+  a_m_up: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_up_q == m_q[EWidth-1:LowWidth] + 1'b1);
   a_used_in_run: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     running && run_valid[0] |-> used_q < runs[0].len);
 `endif
