@@ -100,11 +100,13 @@ data) pass a two-entry register slice at the unit boundary, so neither
 slice and the split register behind it take three beats before the
 engines start.
 
-A beat is split into its streams by index arithmetic: stream ``s`` takes
-the lanes ``(s - phase) mod Qm + t Qm``, where ``phase`` is the stream of
-lane 0 and advances by 16 mod ``Qm`` a beat. Stream ``s`` has room for 16,
-8, 4, 4, 3, 3, 2 and 2 values a beat for ``s`` = 0 to 7, the most any
-``Qm`` gives it.
+A beat is split into its streams: stream ``s`` takes the lanes
+``(s - phase) mod Qm + t Qm``, where ``phase`` is the stream of lane 0 and
+advances by 16 mod ``Qm`` a beat. The phase is therefore 0 except at
+``Qm = 6``, and the lane of every slot is a constant of one of seven
+combinations of ``Qm`` and phase, which the split decodes instead of
+computing an index. Stream ``s`` has room for 16, 8, 4, 4, 3, 3, 2 and 2
+values a beat for ``s`` = 0 to 7, the most any ``Qm`` gives it.
 
 Each stream engine has a run generator and a placement stage. The run
 generator keeps the distance from the current position to each break

@@ -57,39 +57,97 @@ module mnc_ratrec_split
   end
 
   // Stream s of an LLR beat takes lanes (s - phase) mod Qm + t Qm, and exists only for Qm > s.
+  // The phase is 0 except at Qm = 6, so the lane of every slot is a constant of one of seven
+  // modes, and the slot selects its lane by the decoded mode instead of by index arithmetic.
+  localparam int unsigned NumModes = 7;
+
+  function automatic int unsigned mode_qm(int unsigned mode);
+    case (mode)
+      0: return 1;
+      1: return 2;
+      2: return 4;
+      3, 4, 5: return 6;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned mode_phase(int unsigned mode);
+    case (mode)
+      4: return 2;
+      5: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  // lane of slot t of stream s in a mode, past the beat when the mode has no such slot
+  function automatic int unsigned lane_of(int unsigned mode, int unsigned s, int unsigned t);
+    int unsigned qm;
+    qm = mode_qm(mode);
+    if (s >= qm) return BeatBytes;
+    return (s + qm - mode_phase(mode)) % qm + t * qm;
+  endfunction
+
+  logic [NumModes-1:0] mode;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModes; m++) begin
+      mode[m] = qm_i == 4'(mode_qm(m)) && phase_i == 3'(mode_phase(m));
+    end
+  end
+
   // The preload feeds stream 0 alone and drops the filler bytes of the region, lanes cut_lo to
-  // cut_hi - 1. Both indices are formed side by side, to keep the cut off the LLR path.
+  // cut_hi - 1, so slot t takes lane t below cut_lo and lane t + cut_hi - cut_lo from there on.
+  localparam int unsigned GapWidth = ByteCntWidth + 2;
+
+  logic signed [GapWidth-1:0]           gap;
+  logic        [BeatBytes-1:0][BeatBytes-1:0] pre_take;
+  logic        [BeatBytes-1:0]           llr_lane_ok;
+  logic        [BeatBytes-1:0]           harq_lane_ok;
+
+  assign gap = $signed(GapWidth'(cut_hi_i)) - $signed(GapWidth'(cut_lo_i));
+
+  always_comb begin
+    for (int unsigned t = 0; t < BeatBytes; t++) begin
+      for (int unsigned i = 0; i < BeatBytes; i++) begin
+        if (ByteCntWidth'(t) < cut_lo_i) begin
+          pre_take[t][i] = i == t;
+        end else begin
+          pre_take[t][i] = gap == GapWidth'(int'(i) - int'(t));
+        end
+      end
+    end
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      llr_lane_ok[i]  = ByteCntWidth'(i) < llr_bytes_i;
+      harq_lane_ok[i] = ByteCntWidth'(i) < harq_bytes_i;
+    end
+  end
+
   logic [NumStreams-1:0][BeatBytes-1:0] present;
 
   always_comb begin
     vals_o  = '0;
     present = '0;
     for (int unsigned s = 0; s < NumStreams; s++) begin
-      logic [3:0] first;
-      first = (3'(s) >= phase_i) ? 4'(s) - 4'(phase_i) : 4'(s) + qm_i - 4'(phase_i);
       for (int unsigned t = 0; t * (s + 1) < BeatBytes; t++) begin
-        logic [7:0] index;
-        logic [7:0] pre_index;
-        unique case (qm_i)
-          4'd2:    index = 8'(first) + 8'(t << 1);
-          4'd4:    index = 8'(first) + 8'(t << 2);
-          4'd6:    index = 8'(first) + 8'(t << 2) + 8'(t << 1);
-          4'd8:    index = 8'(first) + 8'(t << 3);
-          default: index = 8'(first) + 8'(t);
-        endcase
-        pre_index = 8'(t);
-        if (8'(t) >= 8'(cut_lo_i)) begin
-          pre_index = 8'(t) + 8'(cut_hi_i) - 8'(cut_lo_i);
-        end
-        if (preload_i) begin
-          if (s == 0 && pre_index < 8'(harq_bytes_i)) begin
-            vals_o[s][t]  = coded[pre_index[3:0]];
-            present[s][t] = 1'b1;
+        logic [BeatBytes-1:0] take;
+        take = '0;
+        for (int unsigned i = 0; i < BeatBytes; i++) begin
+          if (preload_i) begin
+            take[i] = s == 0 && harq_lane_ok[i] && pre_take[t][i];
+          end else if (llr_lane_ok[i]) begin
+            for (int unsigned m = 0; m < NumModes; m++) begin
+              if (i == lane_of(m, s, t) && mode[m]) begin
+                take[i] = 1'b1;
+              end
+            end
           end
-        end else if (4'(s) < qm_i && index < 8'(llr_bytes_i)) begin
-          vals_o[s][t]  = coded[index[3:0]];
-          present[s][t] = 1'b1;
         end
+        for (int unsigned i = 0; i < BeatBytes; i++) begin
+          if (take[i]) begin
+            vals_o[s][t] = vals_o[s][t] | coded[i];
+          end
+        end
+        present[s][t] = |take;
       end
     end
   end
