@@ -188,13 +188,37 @@ module mnc_ratrec_stream
   assign free     = free_q;
   assign running  = state_q == StRun && active_q;
 
-  // The keys and the frontier add a step below 256 to m_q. A carry out of the low byte selects
-  // m_up_q, the upper bits plus one, which is held beside m_q, so no carry ripples into the
-  // chunk arbiter.
+  // The keys and the frontier add a step below 256 to m_q. The low byte is added by a prefix
+  // tree, and its carry selects m_up_q, the upper bits plus one, which is held beside m_q, so no
+  // carry ripples into the chunk arbiter.
+  function automatic logic [LowWidth:0] low_sum(logic [LowWidth-1:0] a, logic [LowWidth-1:0] b,
+                                                logic carry_in);
+    logic [LowWidth-1:0] generate_bits;
+    logic [LowWidth-1:0] propagate_bits;
+    logic [LowWidth-1:0] generate_next;
+    logic [LowWidth-1:0] propagate_next;
+    logic [LowWidth-1:0] carries;
+    generate_bits     = a & b;
+    propagate_bits    = a ^ b;
+    generate_bits[0]  = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int unsigned span = 1; span < LowWidth; span = span * 2) begin
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int unsigned i = span; i < LowWidth; i++) begin
+        generate_next[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    carries = {generate_bits[LowWidth-2:0], carry_in};
+    return {generate_bits[LowWidth-1], (a ^ b) ^ carries};
+  endfunction
+
   function automatic logic [EWidth-1:0] m_plus(logic [EWidth-1:0] m, logic [UpWidth-1:0] m_up,
-                                               logic [LowWidth-1:0] step);
+                                               logic [LowWidth-1:0] step, logic carry_in);
     logic [LowWidth:0] low;
-    low = {1'b0, m[LowWidth-1:0]} + {1'b0, step};
+    low = low_sum(m[LowWidth-1:0], step, carry_in);
     return {low[LowWidth] ? m_up : m[EWidth-1:LowWidth], low[LowWidth-1:0]};
   endfunction
 
@@ -204,7 +228,7 @@ module mnc_ratrec_stream
   logic [UpWidth-1:0] m_up_now;
 
   assign m_low_sum = {1'b0, m_q[LowWidth-1:0]} + (LowWidth + 1)'(taken_q);
-  assign m_now     = m_plus(m_q, m_up_q, LowWidth'(taken_q));
+  assign m_now     = m_plus(m_q, m_up_q, LowWidth'(taken_q), 1'b0);
   assign m_up_now  = m_low_sum[LowWidth] ? m_up_q + 1'b1 : m_up_q;
 
   assign finished = m_q == eq_i && taken_q == '0;
@@ -344,7 +368,7 @@ module mnc_ratrec_stream
 
   always_comb begin
     entry_a      = '0;
-    entry_a.key  = KeyWidth'({m_plus(m_q, m_up_q, step_a), 3'(StreamId)});
+    entry_a.key  = KeyWidth'({m_plus(m_q, m_up_q, step_a, 1'b0), 3'(StreamId)});
     entry_a.col  = runs[0].col;
     entry_a.bank = runs[0].bank;
     entry_a.mask = acc_mask_q | lanes_a;
@@ -354,14 +378,14 @@ module mnc_ratrec_stream
     end
 
     entry_b      = '0;
-    entry_b.key  = KeyWidth'({m_plus(m_q, m_up_q, step_b), 3'(StreamId)});
+    entry_b.key  = KeyWidth'({m_plus(m_q, m_up_q, step_b, 1'b0), 3'(StreamId)});
     entry_b.col  = runs[1].col;
     entry_b.bank = runs[1].bank;
     entry_b.mask = lanes_b;
     entry_b.data = data_b;
 
     entry_final      = '0;
-    entry_final.key  = KeyWidth'({m_plus(m_q, m_up_q, step_a), 3'(StreamId)});
+    entry_final.key  = KeyWidth'({m_plus(m_q, m_up_q, step_a, 1'b0), 3'(StreamId)});
     entry_final.col  = runs[0].col;
     entry_final.bank = runs[0].bank;
     entry_final.mask = acc_mask_q;
@@ -595,7 +619,7 @@ module mnc_ratrec_stream
   // Lower bound on the key of every chunk still to come, the unfinished last chunk included. Its
   // valid bit goes out apart from the key, so the end of the stream does not wait at the head of
   // the arbiter's key compare.
-  assign frontier_o       = KeyWidth'({m_plus(m_q, m_up_q, LowWidth'(taken_q) + 1'b1),
+  assign frontier_o       = KeyWidth'({m_plus(m_q, m_up_q, LowWidth'(taken_q), 1'b1),
                                        3'(StreamId)});
   assign frontier_valid_o = running && !(finished && acc_mask_q == '0);
 
