@@ -44,7 +44,8 @@ Combining
 ---------
 
 The block's slot starts at zero, or, when HARQ combining is requested,
-with the block's stored HARQ region. The values are then added in
+with the block's stored HARQ region, in which a stored -128 is taken as
+-127. The values are then added in
 increasing ``p``: ``buf[k_n] = sat(buf[k_n] + y_p, 127)`` after every
 addition, so repetition has one defined result. Finally every filler
 position is set to +127. Positions that received nothing keep their start
