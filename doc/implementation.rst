@@ -321,6 +321,15 @@ macros. A two-port RAM is split into 32-bit columns and a one-port RAM into
 64-bit columns, one macro each. Arrays of up to 79 words use 64-word macros,
 and the words past 64 are kept in a flop bank beside the macros.
 
+A read of a flop-bank word normally leaves the macros disabled. When the
+``MacroReadAll`` parameter of ``mnc_ram_1r1w`` is set, the macros are read
+on every read at the address taken modulo 64, and only the flop-bank
+select and its read register decode the address. This keeps the address
+off a late read enable. The macro word of such a read is not used, but the
+macros have no collision handling, so the caller must not write the
+wrapped address in the same cycle. Only the channel RAMs of rate recovery
+set it.
+
 The 64-word two-port macro (``RM_IHPSG13_2P_64x32_c2``) has no bit mask and
 writes whole words, while the other macros have one. In that macro every
 segment of a RAM's write mask is given columns of its own, so the P RAM and
@@ -701,7 +710,7 @@ including compilation. The macros are 229 two-port macros of 64 words, 10
 of 256 words and 4 of 512 words, and 3 single-port macros of 512 words.
 A RAM with a write mask on the 64-word two-port macro takes whole columns
 for each mask segment. The wrapper enables the macro on every access when
-the RAM has no flop bank.
+the RAM has no flop bank, and on every read when ``MacroReadAll`` is set.
 
 The event registers of the units hold each event twice and replace a
 mismatching event by a parity event, so an event must carry no field that

@@ -2,6 +2,10 @@ module mnc_ram_1r1w #(
   parameter int unsigned Width = 32,
   parameter int unsigned Depth = 64,
   parameter int unsigned MaskWidth = 1,
+  // the flop model has no macros to read
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit MacroReadAll = 1'b0,
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -18,10 +22,11 @@ module mnc_ram_1r1w #(
 
 `ifdef MNC_SRAM_MACROS
   mnc_ram_macro #(
-    .Width    (Width),
-    .Depth    (Depth),
-    .MaskWidth(MaskWidth),
-    .OnePort  (1'b0)
+    .Width       (Width),
+    .Depth       (Depth),
+    .MaskWidth   (MaskWidth),
+    .OnePort     (1'b0),
+    .MacroReadAll(MacroReadAll)
   ) u_macro (
     .clk_i    (clk_i),
     .wr_en_i  (wr_en_i),

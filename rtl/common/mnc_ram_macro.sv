@@ -3,6 +3,7 @@ module mnc_ram_macro #(
   parameter int unsigned Depth = 64,
   parameter int unsigned MaskWidth = 1,
   parameter bit OnePort = 1'b0,
+  parameter bit MacroReadAll = 1'b0,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic                 clk_i,
@@ -84,9 +85,13 @@ module mnc_ram_macro #(
       end
     end
 
-    // without a bank the address fits the macro, and AddrWidth'(MacroDepth) would be 0
-    assign macro_wr    = wr_en_i && (BankWords == 0 || wr_addr_i < AddrWidth'(MacroDepth));
-    assign macro_rd    = rd_en_i && (BankWords == 0 || rd_addr_i < AddrWidth'(MacroDepth));
+    // Without a bank the address fits the macro, and AddrWidth'(MacroDepth) would be 0. With
+    // MacroReadAll a read of a bank word also reads the macros at the wrapped address, which
+    // keeps the address off a late read enable. That macro word is not used, but the macros
+    // have no collision handling, so the caller must not write the wrapped address meanwhile.
+    assign macro_wr = wr_en_i && (BankWords == 0 || wr_addr_i < AddrWidth'(MacroDepth));
+    assign macro_rd = rd_en_i && (MacroReadAll || BankWords == 0 ||
+                                  rd_addr_i < AddrWidth'(MacroDepth));
 
     for (genvar c = 0; c < Columns; c++) begin : g_column
       mnc_sram_cell #(
@@ -108,6 +113,9 @@ module mnc_ram_macro #(
     if (BankWords > 0) begin : g_bank
       logic [Width-1:0] bank [BankWords];
       logic [Width-1:0] bank_rdata_q;
+      logic             bank_rd;
+
+      assign bank_rd = rd_en_i && rd_addr_i >= AddrWidth'(MacroDepth);
 
       always_ff @(posedge clk_i) begin
         if (wr_en_i && !macro_wr) begin
@@ -117,11 +125,11 @@ module mnc_ram_macro #(
             end
           end
         end
-        if (rd_en_i && !macro_rd) begin
+        if (bank_rd) begin
           bank_rdata_q <= bank[rd_addr_i-AddrWidth'(MacroDepth)];
         end
         if (rd_en_i) begin
-          bank_hit_q <= !macro_rd;
+          bank_hit_q <= bank_rd;
         end
       end
 
@@ -130,6 +138,11 @@ module mnc_ram_macro #(
       assign bank_hit_q = 1'b0;
       assign rd_data_o  = macro_word;
     end
+
+`ifndef SYNTHESIS
+    a_macro_no_collision: assert property (@(posedge clk_i)
+      !(macro_wr && macro_rd && MacroAddr'(wr_addr_i) == MacroAddr'(rd_addr_i)));
+`endif
   end else begin : g_flops
     logic [Width-1:0] mem [Depth];
 
