@@ -336,12 +336,23 @@ decoder must not read the slot being loaded, which an assertion checks.
 Every bank has its own read address. In a cycle without a decoder read of
 the slot, a bank serves a write-back read first and a chunk write second.
 The two need the same bank only when they work on the same half of one
-slot, which job control never asks for. The write-back read and the chunk
-write are chosen for each bank without the decoder's request, which then
-only selects between that choice and its own address. The request arrives
-late in its cycle, so the outputs that depend on it within the cycle are
-late as well: the bank read enables and addresses, ``wb_rd_ready_o`` and
-``rmw_ready_o``. The logic behind the two readies must stay shallow.
+slot, which job control never asks for. Each bank chooses between the
+write-back read, the chunk write and the decoder's column without the
+decoder's enable (``ch_rd_en_i``). The column address (``ch_rd_col_i -
+2``) and the slot arrive earlier than the enable, which therefore only
+drives the last gate of each bank's read enable and address. The request
+arrives late in its cycle, so the outputs that depend on it within the
+cycle are late as well: the bank read enables and addresses,
+``wb_rd_ready_o`` and ``rmw_ready_o``. The logic behind the two readies
+must stay shallow.
+
+The channel RAMs set the wrapper's ``MacroReadAll`` parameter, so a bank's
+read enable goes to its macros with no address test. A read of column 66 or
+67 (words 64 and 65, held in the wrapper's flop bank) therefore also reads
+the macros at word 0 or 1, and that macro word is discarded. The macros
+have no collision handling, so a chunk write's read of word 64 or 65 waits
+while the write stage writes word 0 or 1 of the same bank. The decoder and
+the write-back never read a bank that is being written.
 
 HARQ write-back
 ---------------

@@ -14,6 +14,7 @@ module mnc_ratrec_buf
   localparam int unsigned WordBits = GranBits + CheckBits,
   localparam int unsigned Depth = NumColsMax - 2,
   localparam int unsigned AddrW = $clog2(Depth),
+  localparam int unsigned MacroWords = 64,
   localparam int unsigned ChBits = Cfg.ZMax * ChW
 ) (
   input  logic                                               clk_i,
@@ -66,9 +67,10 @@ module mnc_ratrec_buf
   for (genvar s = 0; s < 2; s++) begin : g_slot
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
       mnc_ram_1r1w #(
-        .Width    (WordBits),
-        .Depth    (Depth),
-        .MaskWidth(1)
+        .Width       (WordBits),
+        .Depth       (Depth),
+        .MaskWidth   (1),
+        .MacroReadAll(1'b1)
       ) u_ram (
         .clk_i    (clk_i),
         .wr_en_i  (wr_en[s][b]),
@@ -241,11 +243,12 @@ module mnc_ratrec_buf
   logic wb_grant;
   logic wb_on_rmw_bank;
   logic rmw_free;
+  logic g_wraps_write;
 
   assign wb_rd_ready_o  = !ch_hit[wb_rd_slot_i];
   assign wb_grant       = wb_rd_valid_i && wb_rd_ready_o;
   assign wb_on_rmw_bank = wb_rd_valid_i && wb_rd_slot_i == slot_i && wb_rd_bank_i == rmw_i.bank;
-  assign rmw_free       = !clr_busy_q && !wb_on_rmw_bank;
+  assign rmw_free       = !clr_busy_q && !wb_on_rmw_bank && !g_wraps_write;
   assign rmw_ready_o    = rmw_free && !ch_hit[slot_i];
   assign grant          = rmw_valid_i && rmw_ready_o;
   assign g_addr         = AddrW'(rmw_i.col - ColWidth'(2));
@@ -253,6 +256,12 @@ module mnc_ratrec_buf
   logic unused_key;
   assign unused_key   = ^rmw_i.key;
   assign g_hits_write = w_valid_q && w_bank_q == rmw_i.bank && w_addr_q == g_addr;
+
+  // The RAMs read their macros on every read, and the macros have no collision handling. A chunk
+  // read of a word past the macros therefore waits while the write stage writes the macro word
+  // it wraps onto.
+  assign g_wraps_write = w_valid_q && w_bank_q == rmw_i.bank && g_addr >= AddrW'(MacroWords) &&
+                         w_addr_q == g_addr - AddrW'(MacroWords);
 
   // stage valid flags and the forwarding select, triplicated
   typedef struct packed {
@@ -442,11 +451,15 @@ module mnc_ratrec_buf
     end
   end
 
-  // Read ports, the decoder first, then write-back, then chunk writes. The other two are chosen
-  // without the decoder's request, which then only switches each bank's enable and address.
+  // Read ports, the decoder first, then write-back, then chunk writes. Each bank's choice between
+  // the other two and the decoder's slot and column is made without the decoder's enable, which
+  // arrives late and only switches the last gate of each bank's enable and address.
   logic [AddrW-1:0]                          ch_addr;
+  logic [      1:0]                          ch_slot;
   logic [      1:0][NumBanks-1:0]            other_en;
   logic [      1:0][NumBanks-1:0][AddrW-1:0] other_addr;
+  logic [      1:0][NumBanks-1:0]            slot_en;
+  logic [      1:0][NumBanks-1:0][AddrW-1:0] slot_addr;
 
   assign ch_addr = AddrW'(ch_rd_col_i - ColWidth'(2));
 
@@ -468,9 +481,12 @@ module mnc_ratrec_buf
 
   always_comb begin
     for (int unsigned s = 0; s < 2; s++) begin
+      ch_slot[s] = ch_rd_slot_i == s[0];
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        rd_en[s][b]   = ch_hit[s] || other_en[s][b];
-        rd_addr[s][b] = ch_hit[s] ? ch_addr : other_addr[s][b];
+        slot_en[s][b]   = ch_slot[s] || other_en[s][b];
+        slot_addr[s][b] = ch_slot[s] ? ch_addr : other_addr[s][b];
+        rd_en[s][b]     = ch_rd_en_i ? slot_en[s][b] : other_en[s][b];
+        rd_addr[s][b]   = ch_rd_en_i ? slot_addr[s][b] : other_addr[s][b];
       end
     end
   end
@@ -906,6 +922,13 @@ module mnc_ratrec_buf
                  {1'b0, wb_rd_bank_i} < BankCountWidth'(NumBanks));
   a_wb_not_written: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_grant && wb_rd_slot_i == slot_i |-> !wr_en[slot_i][wb_rd_bank_i]);
+  for (genvar s = 0; s < 2; s++) begin : g_wrap_check
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      a_no_wrapped_collision: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_en[s][b] && rd_en[s][b] && rd_addr[s][b] >= AddrW'(MacroWords) |->
+        wr_addr != rd_addr[s][b] - AddrW'(MacroWords));
+    end
+  end
 `endif
 // verilog_format: on
 
