@@ -354,16 +354,16 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_regs SYNTH_KEEP=``) meets 15.625 ns with
-0.92 ns of slack at worst, with ideal clocks and before repair, on the path
-from the APB request into the fault log RAM. LOG_COUNT is cleared by any
-full aligned write, because it refuses none, so the decode of refused
-writes does not reach the write address of the log RAM. For the same
-reason the configuration registers and the staging words are written on
-a full aligned write to their address alone, and THRESH only with its
-thresholds in the order given above. These are exactly the writes that PSLVERR
-accepts at those addresses, and the assertions ``a_cfg_strobe_accepted``,
-``a_cfg_strobe_taken`` and ``a_stage_strobe_taken`` check it in
-simulation. The paths into the staging words and the configuration
-registers have 4.46 ns of slack in the same run (1.01 ns and 2.74 ns with
-the strobes of the full decode).
+(``make synth SYNTH_TOP=mnc_regs SYNTH_KEEP=``, commit 014b9d7) meets
+15.625 ns with 2.41 ns of slack at worst, with ideal clocks and before
+repair, on the read of the queue RAM into the parity of the queue answer.
+Every decode, PSLVERR decision and write strobe starts at the registered
+request, so the only paths from ``apb_req_i`` are the ring and log RAM
+reads that a read starts in its setup cycle, with 3.67 ns of slack.
+LOG_COUNT is cleared by any full aligned write, because it refuses none,
+and the configuration registers and the staging words are written on a
+full aligned write to their address alone, THRESH only with its
+thresholds in the order given above. These are exactly the writes that
+PSLVERR accepts at those addresses, and the assertions
+``a_cfg_strobe_accepted``, ``a_cfg_strobe_taken`` and
+``a_stage_strobe_taken`` check it in simulation.
