@@ -232,27 +232,24 @@ Timing
 ------
 
 A synthesis of the unit alone at the slow corner
-(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``) gives 354,251 cells and
-misses 15.625 ns by 0.95 ns at worst, with 3,073 failing endpoints. All of
-them are the decoder read outputs, which come straight from the RAM read
-and its correction and are timed there against the 6 ns output delay that
-the constraints give every port. The RAM macro alone takes 5.2 ns from the
-clock to its data. In the whole build these paths end at the decoder's own
-input register instead. Every path between registers meets the clock. The
-worst paths are these.
+(``make synth SYNTH_TOP=mnc_ratrec SYNTH_KEEP=``, commit 014b9d7) gives
+334,267 cells and meets 15.625 ns with 1.12 ns of slack at worst, with
+ideal clocks and before repair. The decoder read outputs leave the word
+register through the correction and meet the 6 ns output delay that the
+constraints give every port. The worst paths are these.
 
-================================================== =============
-path                                               worst slack
-================================================== =============
-RAM read to ``ch_rd_err_o`` (port budget 6 ns)     -0.95 ns
-RAM read to ``ch_rd_data_o`` (port budget 6 ns)    -0.86 ns
-RAM read to the read-modify-write base parity      +0.40 ns
-write-back funnel control to its beat register     +0.49 ns
-RAM read to write-back piece parity                +0.64 ns
-engine pending count to its value register         +1.47 ns
-engine stream index to the chunk arbiter queue     +1.61 ns
-chunk-write error event to the owed error counts   +6.40 ns
-================================================== =============
+========================================================== =============
+path                                                       worst slack
+========================================================== =============
+RAM read to the read-modify-write base parity              +1.12 ns
+RAM read through the write-back correction to its word     +1.82 ns
+register
+engine count on hand (``used_q``) to the pending values    +2.12 ns
+run queue to the engine's value register                   +2.12 ns
+engine count on hand to the run queue                      +2.30 ns
+decoder read word register to ``ch_rd_data_o`` (port       +2.77 ns
+budget 6 ns)
+========================================================== =============
 
 Two runs of the same RTL give the same slacks, but between runs whose RTL
 differed elsewhere in the unit, paths whose logic was the same moved by up
@@ -532,7 +529,8 @@ value counts in the beat queues     held three times and voted     none, outvote
 chosen chunk address, bank and      parity from the engine to the  load RETRY
 mask, read-modify-write stages      bank write
 write-back read word (``word_q``)   registered twice and compared  write-back RETRY
-                                    a cycle later (``u_word_copy``)
+                                    a cycle later
+                                    (``u_word_copy``)
 write-back pieces                   parity per byte, byte count    write-back RETRY; count
                                     held three times               outvoted
 write-back walk, funnel counters    triplicated                    none, outvoted
@@ -554,6 +552,8 @@ read-modify-write valid flags and   triplicated (``u_stage``)      none, outvote
 forwarding select
 decoder read request and its stage  triplicated (``u_ch_req``)     none, outvoted
 flags
+decoder read words (``dec_word_q``) SECDED of each word            corrected, or as in the
+                                                                   error table
 saturating adder                    built twice and compared       load RETRY
 slot clear counter and filler       triplicated (``u_clear``)      none, outvoted
 bounds
