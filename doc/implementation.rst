@@ -196,14 +196,28 @@ older-slot pointer                        and the older-slot pointer read the vo
                                           state after the events, and each block keeps the
                                           HARQ_STORE flag of its job
 26-bit address adder between the voted    the input addresses of the next allocation are summed
-state and the slot allocation             a cycle ahead into registers, so a job takes a slot at
-                                          most every second cycle
+state and the slot allocation             in two cycles into registers, the block sizes and the
+                                          lower halves first, so a job takes a slot at most every
+                                          third cycle
+store length product and region end adder the dispatch pipeline multiplies out the length and
+into the job's store range                adds the HARQ address in two halves, each in a cycle of
+                                          its own
+divisor product and shift into the k0     the dispatch pipeline forms the divisor of the first
+division                                  step, and each step halves it
+stage matches, retry sums and retry limit the encode sequencer registers its reports, and job
+compare of the encode sequencer into the  control takes them a cycle later
+fault log and the job state
+memory-error reports of the units through the sums of a cycle wait in the statistics lag
+the per-job sums into the statistics      register, and the retries wait there per source
+dispatch and record handshakes into the   the counting flags of the jobs select the error sums
+statistics                                at the end
 ========================================= =======================================================
 
-Two of these are seen at the ports. A record follows one cycle later when
-a watchdog trip of the unload stage is charged to the job in the cycle
-before it, and a job takes a slot at most every second cycle. The
-throughput figures of the test plan are measured with this RTL.
+Four of these are seen at the ports. A record follows one cycle later when
+a watchdog trip of the unload stage or a memory error is charged to the job
+in the cycle before it, a job takes a slot at most every third cycle, a
+descriptor is dispatched seven cycles after its request, and an encode job
+finishes or faults one cycle after the stage report that ends it.
 
 Codec build
 -----------

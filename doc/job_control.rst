@@ -34,15 +34,16 @@ module                   function
 Dispatch
 --------
 
-Dispatch runs as a short pipeline of five cycles. Job control requests a
+Dispatch runs as a short pipeline of eight cycles. Job control requests a
 descriptor in cycle ``t`` when, in cycle ``t - 1``, CTRL.ENABLE was set,
 the register unit reported its configuration good (``cfg_ok``), a schedule
 was loaded
 (SCHED_LOAD.READY), a queue held an entry, the next job context was free and
 no earlier request was still in the pipeline. The register unit pops the
 head of the highest-priority queue in cycle ``t``, with queue 0 the
-highest, and answers in cycle ``t + 2``. The answer is registered, checked
-in cycle ``t + 3`` and dispatched in cycle ``t + 4``. A descriptor whose
+highest, and answers in cycle ``t + 2``. The answer is registered and checked
+in cycle ``t + 3``, the end of its HARQ store range is formed in cycles
+``t + 4`` to ``t + 6``, and the job is dispatched in cycle ``t + 7``. A descriptor whose
 DESC_PUSH has its first access cycle in cycle ``t - 1`` or earlier
 therefore takes part in the choice of cycle ``t``, and a descriptor pushed
 in cycle ``t`` or later waits for the next request. Jobs take the job numbers 0 and 1 in turn.
@@ -118,7 +119,8 @@ Block parameters
 The lifting set index follows from ``Zc`` (``mnc_pkg::zc_lift_set``). The
 start position ``k0`` of the rate recovery chapter is computed after
 dispatch by restoring division, one quotient bit a cycle over six cycles,
-before the job's first load. Block ``r``
+before the job's first load. The divisor of the first step is formed in
+the dispatch pipeline and halved after each step. Block ``r``
 reads its LLRs from the input address plus ``E_0 + ... + E_(r-1)`` and
 uses HARQ region ``r``, at the HARQ address plus ``r`` times ``Ncb``
 rounded up to a multiple of 16.
@@ -186,8 +188,9 @@ a slot allocation. The load and write-back choices read the voted slots,
 and the load command of a new block is therefore presented three cycles
 after its allocation at the earliest. The addresses of the next one or two
 blocks of both jobs are computed before the job is chosen. The input
-addresses are summed a cycle ahead and held until the job's next
-allocation, so a job takes a slot at most every second cycle.
+addresses are summed from the voted state in two cycles, the lower half of
+each sum first, and held until the job's next allocation, so a job takes a
+slot at most every third cycle.
 
 A job finishes one cycle after the voted state shows every block
 committed, every write-back answered, its output done and its slots
@@ -276,6 +279,13 @@ is aborted, the sequencer drops its commands one cycle after
 ``idle_job_i`` of every unit, the three encode units included, before it
 posts the record. FIRST_FAIL_CB names the block of the stage report that
 ended the job, and for the retry limit the block of the last retry.
+
+The sequencer's reports to job control (a finished or faulted job, its
+retries, FIRST_FAIL_CB and its fault log entries) leave through a
+triplicated register, so job control takes each of them one cycle after the
+stage report or trip that caused it. The retry sums and the RETRY_LIMIT
+compare thus end in the sequencer. A job whose finish waits in that register
+is not taken by the sequencer again.
 
 The watchdog of an encode stage runs while the stage has a command
 presented or outstanding and restarts on every handshake of the stage. It
@@ -545,8 +555,8 @@ A job with HARQ_STORE reserves its whole store range, from its HARQ
 address to that address plus ``C`` times the region stride (``Ncb``
 rounded up to 16 bytes), at dispatch. The stride is kept in the job
 context in units of 16 bytes. The length is computed in the
-dispatch pipeline and added to the address in the first cycle of the
-``k0`` division, before any later job can run. The reservation is released block
+dispatch pipeline and added to the address there in two halves, so the
+range is complete when the job is dispatched. The reservation is released block
 by block from the bottom. Its held part starts at the region of the
 lowest block of the job that has no ``wb_done`` with status OK, or at the
 end of the range when every block has one. A block counts as unwritten

@@ -288,7 +288,7 @@ module mnc_fault
   logic      [   NumJobs-1:0][2:0] retry_trip;
   logic      [   NumJobs-1:0]      unload_last;
   retry_count_t               block_retry_ev;
-  retry_count_t               block_retry;
+  retry_count_t               trip_retry;
   block_end_t                 block_end;
   logic                       tb_valid;
   logic      [ NumStages-1:0] progress;
@@ -488,7 +488,8 @@ module mnc_fault
         block_retries[ss][hh] = {1'b0, q.slot[ss].block[hh].retries};
         if (q.slot[ss].phase != SlotFree && q.slot[ss].block[hh].valid) begin
           block_retries[ss][hh] = {1'b0, q.slot[ss].block[hh].retries}
-                               + (StatWidth + 1)'(q.retry_pend[ss][hh]);
+                               + (StatWidth + 1)'(q.retry_pend[ss][hh])
+                               + (StatWidth + 1)'(q.trip_pend[ss][hh]);
         end
       end
     end
@@ -521,7 +522,7 @@ module mnc_fault
     log_req    = '0;
     log_req[LogErr-1:0] = log_ev;
     retry_trip = '0;
-    block_retry = block_retry_ev;
+    trip_retry = '0;
     upset      = 1'b0;
     j          = 1'b0;
     sl         = 1'b0;
@@ -545,7 +546,7 @@ module mnc_fault
         end
         if (found) begin
           j = q.slot[sl].block[h].job;
-          block_retry[sl][h] = block_retry[sl][h] + 1'b1;
+          trip_retry[sl][h] = trip_retry[sl][h] + 1'b1;
           retry_trip[j] = retry_trip[j] + 1'b1;
           log_req[trip_log(st)] = make_log(
             q.job[j].tag,
@@ -557,8 +558,10 @@ module mnc_fault
       end
     end
 
-    // the retries of this cycle wait a cycle before they are added to the counts
-    d.retry_pend = block_retry;
+    // The retries of this cycle wait a cycle before they are added to the counts. The trips are
+    // held apart from the stage reports, so that their increment stays off the report path.
+    d.retry_pend = block_retry_ev;
+    d.trip_pend  = trip_retry;
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
         if (!slot_new[ss]) begin
@@ -659,9 +662,10 @@ module mnc_fault
     // An aborted job withdraws its waiting commands and frees its slots and buffers, from the
     // first cycle in which the units see the abort, because a unit may check that a command
     // stays valid until then. A command's slot is never new, so its owner is read from the
-    // voted slots.
+    // voted slots. Only a dispatch into the context can end the abort phase before this point,
+    // and that is taken from the dispatch flag rather than the job state after the events.
     for (int jj = 0; jj < NumJobs; jj++) begin
-      if (q.job[jj].phase == JobAbort && d.job[jj].phase == JobAbort) begin
+      if (q.job[jj].phase == JobAbort && !stats_clear[jj]) begin
         if (q.job[jj].abort_age != '1) begin
           d.job[jj].abort_age = q.job[jj].abort_age + 1'b1;
         end
@@ -781,7 +785,7 @@ module mnc_fault
 
   // fault log entries, one waiting per source
   // results of the jobs
-  logic       [NumJobs-1:0][3:0] retry_add;
+  logic       [NumJobs-1:0][NumRetrySrcs-1:0][2:0] retry_add;
 
   // a job counts from its dispatch until its record is taken
   assign upset_job = record_post ? !q.oldest_job : q.oldest_job;
@@ -791,7 +795,7 @@ module mnc_fault
       stats_clear[jj]    = dispatch && q.next_job == 1'(jj);
       stats_counting[jj] = stats_clear[jj]
                         || (q.job[jj].phase != JobIdle && !(record_post && q.oldest_job == 1'(jj)));
-      retry_add[jj]      = 4'(retry_ev[jj]) + 4'(retry_trip[jj]) + 4'(enc_retry[jj]);
+      retry_add[jj]      = {retry_ev[jj], retry_trip[jj], enc_retry[jj]};
     end
   end
 

@@ -22,23 +22,27 @@ module mnc_fault_dispatch
   output logic            tmr_mismatch_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DispIdle,
     DispAsk,
     DispRead,
     DispTake,
     DispCheck,
     DispHold,
+    DispSize,
+    DispEndLow,
+    DispEndHigh,
     DispReady
   } disp_phase_e;
 
   typedef struct packed {
-    disp_phase_e     phase;
-    mnc_desc_entry_t entry;
-    logic            lost;
-    logic            desc_ok;
-    logic            ordered;
-    job_t            job;
+    disp_phase_e        phase;
+    mnc_desc_entry_t    entry;
+    logic               lost;
+    logic               desc_ok;
+    logic               ordered;
+    logic [OffsetLow:0] end_low;
+    job_t               job;
   } disp_state_t;
 
   disp_state_t q;
@@ -86,7 +90,7 @@ module mnc_fault_dispatch
         end
       end
       DispCheck: begin
-        d.phase   = ctrl_i.cfg_ok ? DispReady : DispHold;
+        d.phase   = ctrl_i.cfg_ok ? DispSize : DispHold;
         d.lost    = q.entry.lost;
         d.desc_ok = desc_ok;
         d.ordered = q.entry.desc.harq_combine || q.entry.desc.fence;
@@ -96,12 +100,28 @@ module mnc_fault_dispatch
       // again once the register has been rewritten
       DispHold: begin
         if (ctrl_i.cfg_ok) begin
-          d.phase           = DispReady;
+          d.phase           = DispSize;
           d.job.overlap     = ctrl_i.overlap;
           d.job.dual_en     = ctrl_i.dual_en;
           d.job.retry_limit = ctrl_i.retry_limit;
           d.job.wdog_limit  = ctrl_i.wdog_limit;
         end
+      end
+      // The end of the HARQ store range takes three cycles from the registered job: the length
+      // is multiplied out, and the address is added to it in two halves. The divisor of the k0
+      // division is formed beside them.
+      DispSize: begin
+        d.phase        = DispEndLow;
+        d.job.harq_end = store_length(q.job.num_cb, q.job.region_beats);
+      end
+      DispEndLow: begin
+        d.phase         = DispEndHigh;
+        d.end_low       = add_low(q.job.next_harq, OffsetWidth'(q.job.harq_end));
+        d.job.div_value = k0_divisor(q.job.bg, q.job.zc);
+      end
+      DispEndHigh: begin
+        d.phase        = DispReady;
+        d.job.harq_end = add_high(q.job.next_harq, OffsetWidth'(q.job.harq_end), q.end_low);
       end
       DispReady: d.phase = DispIdle;
       default:   d.phase = DispIdle;

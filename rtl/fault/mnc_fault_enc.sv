@@ -55,10 +55,24 @@ module mnc_fault_enc
     logic [NumEncStages-1:0] tripped;
   } enc_state_t;
 
-  enc_state_t q;
-  enc_state_t d;
-  logic       state_mismatch;
-  logic       wdog_mismatch;
+  // reports to job control, registered
+  typedef struct packed {
+    logic [NumJobs-1:0]           finish;
+    logic [NumJobs-1:0]           fault;
+    logic [NumJobs-1:0]           fail_valid;
+    logic [CbWidth-1:0]           fail_cb;
+    logic [NumJobs-1:0][2:0]      retry;
+    log_pend_t [NumEncStages-1:0] log;
+    log_pend_t                    job_log;
+  } enc_report_t;
+
+  enc_state_t  q;
+  enc_state_t  d;
+  enc_report_t report_q;
+  enc_report_t report;
+  logic        state_mismatch;
+  logic        report_mismatch;
+  logic        wdog_mismatch;
 
   mnc_tmr_reg #(
     .T(enc_state_t)
@@ -71,7 +85,27 @@ module mnc_fault_enc
     .mismatch_o(state_mismatch)
   );
 
-  assign tmr_mismatch_o = state_mismatch || wdog_mismatch;
+  // The reports leave through a register, so the stage matches, retry sums and limit compare
+  // end here and job control sees every report one cycle late.
+  mnc_tmr_reg #(
+    .T(enc_report_t)
+  ) u_report (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .en_i      (1'b1),
+    .d_i       (report),
+    .q_o       (report_q),
+    .mismatch_o(report_mismatch)
+  );
+
+  assign finish_o       = report_q.finish;
+  assign fault_o        = report_q.fault;
+  assign fail_valid_o   = report_q.fail_valid;
+  assign fail_cb_o      = report_q.fail_cb;
+  assign retry_o        = report_q.retry;
+  assign log_o          = report_q.log;
+  assign job_log_o      = report_q.job_log;
+  assign tmr_mismatch_o = state_mismatch || report_mismatch || wdog_mismatch;
 
   // the done records repeat fields that the sequencer already holds
   logic unused_fields;
@@ -173,13 +207,7 @@ module mnc_fault_enc
     mnc_unit_e               stage_unit  [NumEncStages];
 
     d                   = q;
-    finish_o            = '0;
-    fault_o             = '0;
-    fail_valid_o        = '0;
-    fail_cb_o           = '0;
-    retry_o             = '0;
-    log_o               = '0;
-    job_log_o           = '0;
+    report              = '0;
     faulted             = 1'b0;
     retry_count         = '0;
     retry_cb            = q.rm_cb;
@@ -220,15 +248,15 @@ module mnc_fault_enc
             retry_count = retry_count + 1'b1;
             retry_cb    = q.tbin_cb;
           end else begin
-            faulted   = 1'b1;
-            fail_cb_o = q.tbin_cb;
+            faulted        = 1'b1;
+            report.fail_cb = q.tbin_cb;
           end
-          log_o[EncTbin] = make_log(job.tag, q.tbin_cb, UnitCrc, tbin_done_i.kind);
+          report.log[EncTbin] = make_log(job.tag, q.tbin_cb, UnitCrc, tbin_done_i.kind);
         end
         default: begin
-          faulted        = 1'b1;
-          fail_cb_o      = q.tbin_cb;
-          log_o[EncTbin] = make_log(job.tag, q.tbin_cb, UnitCrc, tbin_done_i.kind);
+          faulted             = 1'b1;
+          report.fail_cb      = q.tbin_cb;
+          report.log[EncTbin] = make_log(job.tag, q.tbin_cb, UnitCrc, tbin_done_i.kind);
         end
       endcase
     end
@@ -238,14 +266,14 @@ module mnc_fault_enc
       case (enc_done_i.status)
         StageOk: d.enc_cb = q.enc_cb + 1'b1;
         StageRetry: begin
-          retry_count   = retry_count + 1'b1;
-          retry_cb      = q.enc_cb;
-          log_o[EncEnc] = make_log(job.tag, q.enc_cb, UnitEnc, enc_done_i.kind);
+          retry_count        = retry_count + 1'b1;
+          retry_cb           = q.enc_cb;
+          report.log[EncEnc] = make_log(job.tag, q.enc_cb, UnitEnc, enc_done_i.kind);
         end
         default: begin
-          faulted       = 1'b1;
-          fail_cb_o     = q.enc_cb;
-          log_o[EncEnc] = make_log(job.tag, q.enc_cb, UnitEnc, enc_done_i.kind);
+          faulted            = 1'b1;
+          report.fail_cb     = q.enc_cb;
+          report.log[EncEnc] = make_log(job.tag, q.enc_cb, UnitEnc, enc_done_i.kind);
         end
       endcase
     end
@@ -259,20 +287,20 @@ module mnc_fault_enc
             retry_count = retry_count + 1'b1;
             retry_cb    = q.rm_cb;
           end else begin
-            faulted   = 1'b1;
-            fail_cb_o = q.rm_cb;
+            faulted        = 1'b1;
+            report.fail_cb = q.rm_cb;
           end
-          log_o[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
+          report.log[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
         end
         default: begin
           // The rate matcher has lost the block, and the encoder still keeps its codeword, so
           // the block is sent through both again. A done record of the first delivery that
           // is still on its way then no longer matches and is dropped.
-          retry_count  = retry_count + 1'b1;
-          retry_cb     = q.rm_cb;
-          d.enc_cb     = q.rm_cb;
-          d.enc_out    = 1'b0;
-          log_o[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
+          retry_count       = retry_count + 1'b1;
+          retry_cb          = q.rm_cb;
+          d.enc_cb          = q.rm_cb;
+          d.enc_out         = 1'b0;
+          report.log[EncRm] = make_log(job.tag, q.rm_cb, UnitRatmatch, rm_done_i.kind);
         end
       endcase
     end
@@ -288,22 +316,22 @@ module mnc_fault_enc
       end
     end
     if (trip_found) begin
-      retry_count       = retry_count + 1'b1;
-      retry_cb          = stage_cb[trip_stage];
-      log_o[trip_stage] = make_log(job.tag, stage_cb[trip_stage], stage_unit[trip_stage],
-                                   FaultWatchdog);
+      retry_count            = retry_count + 1'b1;
+      retry_cb               = stage_cb[trip_stage];
+      report.log[trip_stage] = make_log(job.tag, stage_cb[trip_stage], stage_unit[trip_stage],
+                                        FaultWatchdog);
     end
 
     // the sum is compared before it saturates, so that a RETRY_LIMIT of 255 can be passed
     retry_sum = {1'b0, q.retries} + (StatWidth + 1)'(retry_count);
     d.retries = saturate_count(retry_sum);
     if (running) begin
-      retry_o[q.job] = retry_count;
+      report.retry[q.job] = retry_count;
     end
     if (running && retry_count != '0 && retry_sum > {1'b0, job.retry_limit} && !faulted) begin
-      faulted   = 1'b1;
-      fail_cb_o = retry_cb;
-      job_log_o = make_log(job.tag, retry_cb, UnitFault, FaultRetries);
+      faulted        = 1'b1;
+      report.fail_cb = retry_cb;
+      report.job_log = make_log(job.tag, retry_cb, UnitFault, FaultRetries);
     end
 
     // issue in block order, the rate matcher's command never after the encoder's
@@ -327,14 +355,14 @@ module mnc_fault_enc
     end
 
     if (running && faulted) begin
-      fault_o[q.job]      = 1'b1;
-      fail_valid_o[q.job] = 1'b1;
+      report.fault[q.job]      = 1'b1;
+      report.fail_valid[q.job] = 1'b1;
     end
 
     // every block rate-matched, with its writes answered
     if (running && d.tbin_cb == job.num_cb && d.enc_cb == job.num_cb && d.rm_cb == job.num_cb) begin
-      finish_o[q.job] = 1'b1;
-      d               = '0;
+      report.finish[q.job] = 1'b1;
+      d                    = '0;
     end
 
     // an aborted job is dropped a cycle after the abort rises, as the decode stages do
@@ -342,11 +370,12 @@ module mnc_fault_enc
       d = '0;
     end
 
-    // the next encode job, the oldest first, and a fenced one after the earlier job's record
+    // The next encode job, the oldest first, and a fenced one after the earlier job's record.
+    // A job whose finish waits in the report register is not started again.
     if (!q.active) begin
       for (int k = 0; k < NumJobs; k++) begin
         if (!start_ok && job_i[start_job].phase == JobRun && job_i[start_job].op
-            && !job_i[start_job].out_done
+            && !job_i[start_job].out_done && !report_q.finish[start_job]
             && (start_job == oldest_job_i || !job_i[start_job].fence
                 || job_i[!start_job].phase inside {JobIdle, JobPost})) begin
           start_ok = 1'b1;
@@ -390,6 +419,8 @@ module mnc_fault_enc
     enc_cmd_valid_o |-> q.tbin_cb > q.enc_cb);
   a_one_encode_job: assert property (@(posedge clk_i) disable iff (!checks_on_q)
     q.active |-> job_i[q.job].op);
+  a_no_start_after_finish: assert property (@(posedge clk_i) disable iff (!checks_on_q)
+    !q.active && d.active |-> !report_q.finish[d.job]);
 
   // commands held by their encode stage
   c_tbin_held: cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -94,12 +94,12 @@ module mnc_fault_events
       end
       retry_ev[jj] = count;
     end
+    // the block counts are summed as a tree, because they follow the report matches
     for (int ss = 0; ss < NumSlots; ss++) begin
       for (int hh = 0; hh < NumHalves; hh++) begin
-        count = '0;
-        for (int rr = 0; rr < NumRetryReports; rr++) begin
-          count = count + 3'(block_retried[rr][ss][hh]);
-        end
+        count = (3'(block_retried[RetryLoad][ss][hh]) + 3'(block_retried[RetryWb][ss][hh]))
+              + (3'(block_retried[RetryDec][ss][hh]) + 3'(block_retried[RetryVerdict][ss][hh]))
+              + 3'(block_retried[RetryUnload][ss][hh]);
         block_retry[ss][hh] = count[1:0];
       end
     end
@@ -119,8 +119,6 @@ module mnc_fault_events
     logic                 sl;
     logic                 h;
     logic [  CbWidth-1:0] cb;
-    logic [SizeWidth-1:0] divisor;
-    logic [ DivWidth-1:0] step_value;
 
     ev        = q;
     fault_ev  = '0;
@@ -163,21 +161,16 @@ module mnc_fault_events
       end
     end
 
-    // k0 by restoring division, one quotient bit a cycle
+    // k0 by restoring division, one quotient bit a cycle, with the divisor of each step held
+    // in the job context
     for (int jj = 0; jj < NumJobs; jj++) begin
-      divisor    = (q.job[jj].bg == 1'b0) ? SizeWidth'(q.job[jj].zc) * SizeWidth'(66)
-                                           : SizeWidth'(q.job[jj].zc) * SizeWidth'(50);
-      step_value = DivWidth'(divisor) << q.job[jj].div_step;
       if (q.job[jj].phase == JobDivide) begin
-        if (q.job[jj].div_rem >= step_value) begin
-          ev.job[jj].div_rem = q.job[jj].div_rem - step_value;
+        if (q.job[jj].div_rem >= q.job[jj].div_value) begin
+          ev.job[jj].div_rem = q.job[jj].div_rem - q.job[jj].div_value;
           ev.job[jj].k0      = q.job[jj].k0 + (NcbWidth'(q.job[jj].zc) << q.job[jj].div_step);
         end
-        ev.job[jj].div_step = q.job[jj].div_step - 1'b1;
-        // the store range end, from the length worked out at dispatch
-        if (q.job[jj].div_step == StepWidth'(DivSteps - 1)) begin
-          ev.job[jj].harq_end = add_offset(q.job[jj].next_harq, OffsetWidth'(q.job[jj].harq_end));
-        end
+        ev.job[jj].div_value = q.job[jj].div_value >> 1;
+        ev.job[jj].div_step  = q.job[jj].div_step - 1'b1;
         if (q.job[jj].div_step == '0) begin
           ev.job[jj].phase = JobRun;
         end

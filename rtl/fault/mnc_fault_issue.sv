@@ -23,9 +23,11 @@ module mnc_fault_issue
 
   // The next allocation of each job is worked out for both jobs ahead of the job choice, so
   // the address adders start at the voted state and only a select follows the choice. The input
-  // addresses are summed a cycle ahead and read from the voted state, because their adders take
-  // most of a cycle. They hold for a job until its next allocation, so a job allocates at most
-  // every second cycle.
+  // addresses are summed over two cycles ahead of the allocation and read from the voted state,
+  // because one adder over the whole offset takes most of a cycle. The first cycle chooses the
+  // block sizes and adds the lower halves, and the second adds the rest from those registers.
+  // The sums hold for a job until its next allocation, so a job allocates at most every third
+  // cycle.
   typedef struct packed {
     logic               dual;
     logic [CbWidth-1:0] cb_second;
@@ -41,6 +43,10 @@ module mnc_fault_issue
   } plan_t;
 
   plan_t [NumJobs-1:0] plan;
+  logic  [NumJobs-1:0] plan_first_e0;
+  logic  [NumJobs-1:0] plan_second_e0;
+  logic  [NumJobs-1:0][OffsetLow:0] plan_low_first;
+  logic  [NumJobs-1:0][OffsetLow:0] plan_low_pair;
   logic  [NumSlots-1:0] slot_new;
   logic  [NumSlots-1:0] slot_free;
 
@@ -95,14 +101,11 @@ module mnc_fault_issue
 
   always_comb begin
     logic [OffsetWidth-1:0] stride;
-    mnc_addr_t              llr_e0;
-    mnc_addr_t              llr_e1;
-    mnc_addr_t              llr_e0_e0;
-    mnc_addr_t              llr_e0_e1;
-    mnc_addr_t              llr_e1_e1;
+    logic [OffsetWidth-1:0] offset_first;
+    logic [OffsetWidth-1:0] offset_pair;
+    logic [OffsetWidth-1:0] held_first;
+    logic [OffsetWidth-1:0] held_pair;
     range_end_t             harq_end_pair;
-    logic                   first_e0;
-    logic                   second_e0;
 
     for (int jj = 0; jj < NumJobs; jj++) begin
       plan[jj].dual = q.job[jj].dual_en && q.job[jj].dual_allowed
@@ -111,20 +114,27 @@ module mnc_fault_issue
       plan[jj].cb_second = q.job[jj].next_cb + 1'b1;
       plan[jj].e_first   = block_e(q.job[jj], q.job[jj].next_cb);
       plan[jj].e_second  = block_e(q.job[jj], plan[jj].cb_second);
-      first_e0           = q.job[jj].next_cb < q.job[jj].e1_first;
-      second_e0          = plan[jj].cb_second < q.job[jj].e1_first;
       stride             = OffsetWidth'(region_stride(q.job[jj]));
 
-      // Every input address is summed for each block size and pair of sizes, and the sizes of
-      // the next blocks only select a sum, which keeps the block compares ahead of the adders.
-      // The mixed pair comes from the job context, so no sum takes two adders.
-      llr_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0)));
-      llr_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1)));
-      llr_e0_e0 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e0) << 1));
-      llr_e0_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e_sum)));
-      llr_e1_e1 = mnc_addr_t'(add_offset(q.job[jj].next_llr, OffsetWidth'(q.job[jj].e1) << 1));
+      // first cycle of the input address sums, with the sizes of the next blocks
+      plan_first_e0[jj]  = q.job[jj].next_cb < q.job[jj].e1_first;
+      plan_second_e0[jj] = plan[jj].cb_second < q.job[jj].e1_first;
+      offset_first       = plan_first_e0[jj] ? OffsetWidth'(q.job[jj].e0)
+                                             : OffsetWidth'(q.job[jj].e1);
+      offset_pair        = plan_second_e0[jj] ? OffsetWidth'(q.job[jj].e0) << 1
+                         : plan_first_e0[jj]  ? OffsetWidth'(q.job[jj].e_sum)
+                                              : OffsetWidth'(q.job[jj].e1) << 1;
+      plan_low_first[jj] = add_low(q.job[jj].next_llr, offset_first);
+      plan_low_pair[jj]  = add_low(q.job[jj].next_llr, offset_pair);
 
-      plan[jj].llr_second  = first_e0 ? llr_e0 : llr_e1;
+      // second cycle, from the registered sizes and lower halves
+      held_first = q.plan_first_e0[jj] ? OffsetWidth'(q.job[jj].e0) : OffsetWidth'(q.job[jj].e1);
+      held_pair  = q.plan_second_e0[jj] ? OffsetWidth'(q.job[jj].e0) << 1
+                 : q.plan_first_e0[jj]  ? OffsetWidth'(q.job[jj].e_sum)
+                                        : OffsetWidth'(q.job[jj].e1) << 1;
+      plan[jj].llr_second = mnc_addr_t'(add_high(q.job[jj].next_llr, held_first,
+                                                    q.plan_low_first[jj]));
+
       // The region end of a second block is taken from the sum over both regions. Its top bit is
       // the carry of the second region alone, as if the first sum had been cut to an address.
       plan[jj].harq_end_first  = add_offset(q.job[jj].next_harq, stride);
@@ -136,7 +146,8 @@ module mnc_fault_issue
       };
       if (plan[jj].dual) begin
         plan[jj].next_cb   = q.job[jj].next_cb + CbWidth'(2);
-        plan[jj].next_llr  = second_e0 ? llr_e0_e0 : first_e0 ? llr_e0_e1 : llr_e1_e1;
+        plan[jj].next_llr  = mnc_addr_t'(add_high(q.job[jj].next_llr, held_pair,
+                                                     q.plan_low_pair[jj]));
         plan[jj].next_harq = mnc_addr_t'(harq_end_pair);
       end else begin
         plan[jj].next_cb   = plan[jj].cb_second;
@@ -373,9 +384,14 @@ module mnc_fault_issue
     next.load_hold  = alloc ? '1 : load_held;
     next.wb_hold    = alloc ? '1 : wb_held;
     for (int jj = 0; jj < NumJobs; jj++) begin
+      next.plan_first_e0[jj]   = plan_first_e0[jj];
+      next.plan_second_e0[jj]  = plan_second_e0[jj];
+      next.plan_low_first[jj]  = plan_low_first[jj];
+      next.plan_low_pair[jj]   = plan_low_pair[jj];
+      next.plan_low_valid[jj]  = !(alloc && lj == 1'(jj));
       next.plan_llr_second[jj] = plan[jj].llr_second;
       next.plan_llr_next[jj]   = plan[jj].next_llr;
-      next.plan_valid[jj]      = !(alloc && lj == 1'(jj));
+      next.plan_valid[jj]      = q.plan_low_valid[jj] && !(alloc && lj == 1'(jj));
     end
     if (alloc) begin
       next.job[lj].next_cb   = cur.job[lj].next_cb;

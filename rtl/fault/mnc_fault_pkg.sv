@@ -20,6 +20,8 @@ package mnc_fault_pkg;
   localparam int unsigned StageWb = 3;
   localparam int unsigned WdogWidth = 24;
   localparam int unsigned StatWidth = 8;
+  // retries of a cycle come from the stage events, the watchdog trips and the encode sequencer
+  localparam int unsigned NumRetrySrcs = 3;
   localparam int unsigned TotalWidth = 16;
   localparam int unsigned DivSteps = 6;
   localparam int unsigned StepWidth = 3;
@@ -37,6 +39,7 @@ package mnc_fault_pkg;
 
   // offsets added to addresses in one cycle, with the upper address bits selected by the carry
   localparam int unsigned OffsetWidth = EWidth + 2;
+  localparam int unsigned OffsetLow = OffsetWidth / 2;
 
   // end of a reserved range, one bit above the address
   typedef logic [AddrWidthMax:0] range_end_t;
@@ -89,6 +92,7 @@ package mnc_fault_pkg;
     logic [NcbWidth-1:0]   k0;
     logic [StepWidth-1:0]  div_step;
     logic [DivWidth-1:0]   div_rem;
+    logic [DivWidth-1:0]   div_value;
     logic [CbWidth-1:0]    next_cb;
     mnc_addr_t             next_llr;
     mnc_addr_t             next_harq;
@@ -190,9 +194,15 @@ package mnc_fault_pkg;
     logic [NumSlots-1:0][NumHalves-1:0]  load_hold;
     logic [NumSlots-1:0][NumHalves-1:0]  wb_hold;
     retry_count_t                        retry_pend;
+    retry_count_t                        trip_pend;
     mnc_addr_t [NumJobs-1:0]             plan_llr_second;
     mnc_addr_t [NumJobs-1:0]             plan_llr_next;
     logic [NumJobs-1:0]                  plan_valid;
+    logic [NumJobs-1:0]                  plan_first_e0;
+    logic [NumJobs-1:0]                  plan_second_e0;
+    logic [NumJobs-1:0][OffsetLow:0]     plan_low_first;
+    logic [NumJobs-1:0][OffsetLow:0]     plan_low_pair;
+    logic [NumJobs-1:0]                  plan_low_valid;
   } state_t;
 
   // helpers
@@ -220,6 +230,27 @@ package mnc_fault_pkg;
     return {low[OffsetWidth] ? high + 1'b1 : high, low[OffsetWidth-1:0]};
   endfunction
 
+  // Lower half of an offset sum, with its carry, for a sum that takes two cycles
+  function automatic logic [OffsetLow:0] add_low(mnc_addr_t base,
+                                                 logic [OffsetWidth-1:0] offset);
+    return {1'b0, base[OffsetLow-1:0]} + {1'b0, offset[OffsetLow-1:0]};
+  endfunction
+
+  // the rest of that sum in the next cycle, from the registered lower half
+  function automatic range_end_t add_high(mnc_addr_t base, logic [OffsetWidth-1:0] offset,
+                                          logic [OffsetLow:0] low);
+    logic [OffsetWidth-OffsetLow:0]    upper;
+    logic [AddrWidthMax-OffsetWidth:0] high;
+    upper = {1'b0, base[OffsetWidth-1:OffsetLow]} + {1'b0, offset[OffsetWidth-1:OffsetLow]}
+          + (OffsetWidth - OffsetLow + 1)'(low[OffsetLow]);
+    high = {1'b0, base[AddrWidthMax-1:OffsetWidth]};
+    return {
+      upper[OffsetWidth-OffsetLow] ? high + 1'b1 : high,
+      upper[OffsetWidth-OffsetLow-1:0],
+      low[OffsetLow-1:0]
+    };
+  endfunction
+
   // Ncb rounded up to whole 16-byte beats, as an increment of the beat count
   function automatic mnc_addr_t ncb_stride(logic [NcbWidth-1:0] ncb);
     logic [StrideWidth-5:0] beats;
@@ -234,9 +265,9 @@ package mnc_fault_pkg;
 
   // length of the store range of all blocks of a job
   function automatic range_end_t store_length(logic [CbWidth-1:0] num_cb,
-                                              logic [NcbWidth-1:0] ncb);
+                                              logic [StrideWidth-5:0] region_beats);
     logic [CbWidth+StrideWidth-1:0] length;
-    length = (CbWidth + StrideWidth)'(num_cb) * (CbWidth + StrideWidth)'(ncb_stride(ncb));
+    length = (CbWidth + StrideWidth)'(num_cb) * (CbWidth + StrideWidth)'({region_beats, 4'b0000});
     return range_end_t'(length);
   endfunction
 
@@ -255,6 +286,13 @@ package mnc_fault_pkg;
       3'b1_11: return n * DivWidth'(43);
       default: return '0;
     endcase
+  endfunction
+
+  // divisor of the first division step, halved after every step
+  function automatic logic [DivWidth-1:0] k0_divisor(logic bg, logic [ZcWidth-1:0] zc);
+    logic [SizeWidth-1:0] divisor;
+    divisor = bg ? SizeWidth'(zc) * SizeWidth'(50) : SizeWidth'(zc) * SizeWidth'(66);
+    return DivWidth'(divisor) << (DivSteps - 1);
   endfunction
 
   function automatic mnc_blk_cmd_t build_cmd(job_t job, block_t blk, logic slot, logic half,
@@ -336,8 +374,6 @@ package mnc_fault_pkg;
     job.next_llr      = {entry.desc.in_addr_hi, entry.desc.in_addr_lo};
     job.next_harq     = {entry.desc.harq_addr_hi, entry.desc.harq_addr_lo};
     job.harq_held     = job.next_harq;
-    // the first cycle of the division adds the HARQ address to this length
-    job.harq_end      = store_length(entry.desc.num_cb, entry.desc.ncb);
     job.region_beats  = (StrideWidth - 4)'(ncb_stride(entry.desc.ncb) >> 4);
     job.ils           = zc_lift_set(entry.desc.zc);
     job.div_step      = StepWidth'(DivSteps - 1);

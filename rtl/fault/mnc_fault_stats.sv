@@ -4,33 +4,35 @@ module mnc_fault_stats
 #(
   parameter int unsigned NumErrSrcs = 5
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic       [   NumJobs-1:0]          clear_i,
-  input  logic       [   NumJobs-1:0]          counting_i,
-  input  logic       [   NumJobs-1:0][3:0]     retry_add_i,
-  input  block_end_t                           block_end_i,
-  input  logic                                 tb_valid_i,
-  input  logic                                 tb_job_i,
-  input  logic                                 tb_crc_ok_i,
-  input  logic       [   NumJobs-1:0]          fail_valid_i,
-  input  logic       [   CbWidth-1:0]          fail_cb_i,
-  input  logic                                 upset_i,
-  input  logic                                 upset_job_i,
-  input  mnc_err_t   [NumErrSrcs-1:0]          err_i,
-  output job_stats_t [   NumJobs-1:0]          stats_o,
-  output logic       [   NumJobs-1:0]          settled_o,
-  output logic                                 tmr_mismatch_o
+  input  logic                                               clk_i,
+  input  logic                                               rst_ni,
+  input  logic       [   NumJobs-1:0]                        clear_i,
+  input  logic       [   NumJobs-1:0]                        counting_i,
+  input  logic       [   NumJobs-1:0][NumRetrySrcs-1:0][2:0] retry_add_i,
+  input  block_end_t                                         block_end_i,
+  input  logic                                               tb_valid_i,
+  input  logic                                               tb_job_i,
+  input  logic                                               tb_crc_ok_i,
+  input  logic       [   NumJobs-1:0]                        fail_valid_i,
+  input  logic       [   CbWidth-1:0]                        fail_cb_i,
+  input  logic                                               upset_i,
+  input  logic                                               upset_job_i,
+  input  mnc_err_t   [NumErrSrcs-1:0]                        err_i,
+  output job_stats_t [   NumJobs-1:0]                        stats_o,
+  output logic       [   NumJobs-1:0]                        settled_o,
+  output logic                                               tmr_mismatch_o
 );
 
   localparam int unsigned AddWidth = ErrCountWidth + 4;
 
   typedef job_stats_t [NumJobs-1:0] stats_state_t;
 
-  // the retries and final commits of a cycle, counted in the next cycle
+  // the retries, memory errors and final commits of a cycle, counted in the next cycle
   typedef struct packed {
-    logic [NumJobs-1:0][3:0] retry_add;
-    block_end_t              block_end;
+    logic [NumJobs-1:0][NumRetrySrcs-1:0][2:0] retry_add;
+    logic [NumJobs-1:0][AddWidth-1:0]          corrected_add;
+    logic [NumJobs-1:0][AddWidth-1:0]          uncorrectable_add;
+    block_end_t                                block_end;
   } lag_state_t;
 
   stats_state_t q;
@@ -39,6 +41,10 @@ module mnc_fault_stats
   lag_state_t   lag_d;
   logic         state_mismatch;
   logic         lag_mismatch;
+
+  logic [NumJobs-1:0][AddWidth-1:0] corrected_add;
+  logic [NumJobs-1:0][AddWidth-1:0] uncorrectable_add;
+  logic [NumJobs-1:0][AddWidth-1:0] retry_total;
 
   mnc_tmr_reg #(
     .T(stats_state_t)
@@ -68,10 +74,18 @@ module mnc_fault_stats
   assign lag_d.retry_add = retry_add_i;
   assign lag_d.block_end = block_end_i;
 
-  // a job's counts are final once no retry or commit of the job waits in the lag register
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
-      settled_o[j] = lag_q.retry_add[j] == '0
+      lag_d.corrected_add[j]     = counting_i[j] ? corrected_add[j] : '0;
+      lag_d.uncorrectable_add[j] = counting_i[j] ? uncorrectable_add[j] : '0;
+    end
+  end
+
+  // a job's counts are final once no retry, error or commit of the job waits in the lag register
+  always_comb begin
+    for (int j = 0; j < NumJobs; j++) begin
+      settled_o[j] = lag_q.retry_add[j] == '0 && lag_q.corrected_add[j] == '0
+                  && lag_q.uncorrectable_add[j] == '0
                   && !(lag_q.block_end.valid && lag_q.block_end.job == 1'(j));
     end
   end
@@ -83,16 +97,15 @@ module mnc_fault_stats
     return sum[StatWidth] ? '1 : sum[StatWidth-1:0];
   endfunction
 
-  // memory-error events of the units, every event of a cycle counted
-  logic [NumJobs-1:0][AddWidth-1:0] corrected_add;
-  logic [NumJobs-1:0][AddWidth-1:0] uncorrectable_add;
-
+  // Memory-error events of the units, every event of a cycle counted. The sums wait in the lag
+  // register, because the error reports leave the units late, and the counting flag of the job
+  // selects them at the end, because it follows the dispatch and record handshakes.
   always_comb begin
     corrected_add     = '0;
     uncorrectable_add = '0;
     for (int k = 0; k < NumErrSrcs; k++) begin
       for (int j = 0; j < NumJobs; j++) begin
-        if (err_i[k].valid && err_i[k].job == 1'(j) && counting_i[j]) begin
+        if (err_i[k].valid && err_i[k].job == 1'(j)) begin
           corrected_add[j] = corrected_add[j] + AddWidth'(err_i[k].corrected)
                            + AddWidth'(err_i[k].more_corrected);
           uncorrectable_add[j] = uncorrectable_add[j] + AddWidth'(err_i[k].uncorrectable)
@@ -101,8 +114,17 @@ module mnc_fault_stats
       end
     end
     for (int j = 0; j < NumJobs; j++) begin
-      if (upset_i && upset_job_i == 1'(j) && counting_i[j]) begin
+      if (upset_i && upset_job_i == 1'(j)) begin
         corrected_add[j] = corrected_add[j] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    retry_total = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      for (int r = 0; r < NumRetrySrcs; r++) begin
+        retry_total[j] = retry_total[j] + AddWidth'(lag_q.retry_add[j][r]);
       end
     end
   end
@@ -119,9 +141,9 @@ module mnc_fault_stats
         d[j].first_fail_cb = CbNone;
       end
 
-      d[j].retries       = add_sat(d[j].retries, AddWidth'(lag_q.retry_add[j]));
-      d[j].corrected     = add_sat(d[j].corrected, corrected_add[j]);
-      d[j].uncorrectable = add_sat(d[j].uncorrectable, uncorrectable_add[j]);
+      d[j].retries       = add_sat(d[j].retries, retry_total[j]);
+      d[j].corrected     = add_sat(d[j].corrected, lag_q.corrected_add[j]);
+      d[j].uncorrectable = add_sat(d[j].uncorrectable, lag_q.uncorrectable_add[j]);
 
       // a block's final commit
       if (block_end.valid && block_end.job == 1'(j)) begin
