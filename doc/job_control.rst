@@ -314,16 +314,17 @@ record within the abort bound given below. The test ``codec_watchdog``
 checks this bound for one stalled job of three blocks.
 
 The encode sequencer alone, synthesized at the slow corner with
-``make synth SYNTH_TOP=mnc_fault_enc SYNTH_KEEP= FILELIST=rtl/mnc_codec.f``,
-has 3,721 cells and a worst slack of +0.32 ns, on a path from its state to
-the failing job output (``fail_valid_o``), with the ports' 6 ns budget of
-the SDC. Job control of the decode-only build alone (``make synth
-SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 57,673 cells, 10,863 of them
-registers, and meets the clock with a worst slack of +2.07 ns on commit
-b92e41d, from the voted job state into the retry counts of the statistics
-lag register. The worst paths into the job state, the dispatch state and
-the fault log have +2.66 ns, +3.77 ns and +3.89 ns. The structure that
-keeps these paths short is given in the implementation chapter. Job control of the codec build has not been synthesized alone.
+``make synth SYNTH_TOP=mnc_fault_enc SYNTH_KEEP= FILELIST=rtl/mnc_codec.f``
+on commit 4c72428, has 5,064 cells and a worst slack of +3.99 ns, on a path
+from its state to the rate matcher's command (``rm_cmd_o``), with the ports'
+6 ns budget of the SDC. Job control of the decode-only build alone (``make
+synth SYNTH_TOP=mnc_fault SYNTH_KEEP=``) has 56,858 cells, 11,409 of them
+registers, and meets the clock with a worst slack of +3.06 ns on the same
+commit, from the voted slot phases into the decode choice. The worst paths
+into the dispatch state, the fault log and the statistics lag register have
++5.08 ns, +4.03 ns and +4.79 ns. The structure that keeps these paths short
+is given in the implementation chapter. Job control of the codec build has
+not been synthesized alone.
 
 Dual-block mode
 ---------------
