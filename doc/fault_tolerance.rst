@@ -47,8 +47,10 @@ every unit        FIFO count and pointers (``mnc_fifo``)   count against       F
 ``mnc_regs``      staging words                            parity              push refused with PSLVERR         ``upset_cfg``
 ``mnc_regs``      queue head register                      parity, RAM read    answer from the second read,      ``upset_desc_answer``
                                                            again               counted
-``mnc_regs``      status, pulses, coalescing, counters,    voting              masked, counted                   ``upset_regs_tmr``
-                  APB read state
+``mnc_regs``      status, pulses, coalescing, counters,    voting              masked, counted                   ``upset_regs_tmr``, ``upset_flops_regs``
+                  APB request, phase and read state
+``mnc_regs``      record forwarded to a ring read in its   SECDED, voting      corrected or masked, counted      none (known issues)
+                  post cycle
 ``mnc_regs``      log entry forwarded to a read in its     SECDED, voting      corrected or masked, counted;     ``upset_log_forward``
                   write cycle                                                  two wrong bits give PSLVERR
 ``mnc_fault``     job contexts, dispatch, watchdogs,       voting              masked, counted                   ``upset_tmr_all``, ``upset_flops_fault``
@@ -67,6 +69,7 @@ every unit        FIFO count and pointers (``mnc_fifo``)   count against       F
 ``mnc_ratrec``    HARQ combining adder                     two copies          load retried                      ``ratrec@1``
 ``mnc_ratrec``    split (ingress saturation and gather)    two copies          load retried                      ``ratrec@1``, ``upset_split``
 ``mnc_ratrec``    write-back read word                     two copies          write-back retried                ``ratrec@1``
+``mnc_ratrec``    decoder read words (``dec_word_q``)      SECDED of the word  corrected                         ``seu``, ``upset_flops_ratrec``
 ``mnc_ratrec``    write-back funnel                        parity per byte     write-back retried                ``upset_wb_funnel``
 ``mnc_sched``     edge streams                             lockstep pair       block retried                     ``upset_stream_pair``
 ``mnc_sched``     loader, scrubber, read owners, pair      voting              masked, counted                   ``upset_sched_state``

@@ -55,24 +55,25 @@ top.
 unit        cells     area (um2)   macros macro area   worst      failing
                                           (um2)        slack (ns) endpoints
 =========== ========= ============ ====== ============ ========== =========
-mnc_regs       29,553    1,082,239     11      578,830     -1.837       118
-mnc_fault      56,016      957,962      0            0      0.601         0
-mnc_dma        68,847    2,254,749     10      962,666      0.232         0
-mnc_ratrec    344,154   16,441,492    216   11,366,111     -1.820       131
-mnc_sched      35,568    1,024,177      3      450,307      0.935         0
-mnc_dec     1,006,592   44,216,282    575   31,531,388     -0.826        83
-mnc_crc        28,144    1,099,884     13      684,071      0.642         0
-ports                                                       0.950         0
-total       1,569,168   67,079,486    828   45,573,373     -1.837       332
+mnc_regs       30,818    1,104,523     11      578,830      1.313         0
+mnc_fault      56,371      987,101      0            0      1.407         0
+mnc_dma        68,803    2,255,994     10      962,666      1.029         0
+mnc_ratrec    333,920   16,530,358    216   11,366,111      0.878         0
+mnc_sched      35,586    1,025,203      3      450,307      0.810         0
+mnc_dec     1,008,569   44,200,976    575   31,531,388     -0.866        61
+mnc_crc        28,167    1,100,001     13      684,071      0.063         0
+ports                                                       3.737         0
+total       1,562,530   67,206,897    828   45,573,373     -0.866        61
 =========== ========= ============ ====== ============ ========== =========
 
-The table records one run of ``make synth`` on commit 666a729. The build
-holds 167,042 registers. The timing does not close with ideal clocks
-before repair, and the failing endpoints add up to a total negative slack
-of -354.6 ns. The layout estimate of synthesis meets the clock with
-0.001 ns to spare, on a path from the decoder's block control into a flag
-of its lockstep sequencer (``core_failed_q``). The run took 6.0 CPU
-minutes and 4.6 GB of memory. The codec build is given in its own section below.
+The table records one run of ``make synth`` on commit 4afbf3a. The build
+holds 171,865 registers. The timing does not close with ideal clocks
+before repair, on 61 endpoints of the decoder alone, which add up to a
+total negative slack of -13.2 ns. The layout estimate of synthesis meets
+the clock with 0.016 ns to spare, on a path from the decoder's block
+control into a flag of its lockstep sequencer (``flip_q``). The run took
+6.1 CPU minutes and 4.6 GB of memory. The codec build is given in its own
+section below.
 
 Worst paths
 -----------
@@ -80,16 +81,15 @@ Worst paths
 =========== ========== ============================================== =====================================================
 unit        slack (ns) from                                           to
 =========== ========== ============================================== =====================================================
-mnc_regs        -1.837 ``apb_req_i``, with its 6 ns input delay       push count of the descriptor queues
-                                                                      (``u_queue.u_push_count``)
-mnc_ratrec      -1.820 write-back control (``u_wb.u_ctl``)            the write-back accumulator (``u_wb.acc_q``)
-mnc_dec         -0.826 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
-mnc_dma          0.232 the read delivery's residue parity             an output queue's data (``g_out``)
+mnc_dec         -0.866 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
+mnc_crc          0.063 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
+mnc_sched        0.810 an edge stream's position (``cur_pos_q``)      the edge stream's state
+mnc_ratrec       0.878 an engine's run position (``u_run.pos_q``)     the run position
+mnc_dma          1.029 the read delivery's residue parity             an output queue's data (``g_out``)
                        (``residue_par_q``)
-mnc_fault        0.601 one voted copy of the job state (``u_state``)  another field of the job state
-mnc_crc          0.642 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_sched        0.935 read of the schedule RAM macro                 ``read_parity_q2``
-ports            0.950 ``apb_req_i``                                  ``apb_resp_o``
+mnc_regs         1.313 read of the descriptor queue macro             parity of the queue answer (``out_parity_q``)
+mnc_fault        1.407 one voted copy of the job state (``u_state``)  another field of the job state
+ports            3.737 the W queue's pointer in the DMA               ``axi_req_o``
 =========== ========== ============================================== =====================================================
 
 A synthesis of one unit alone (``make synth SYNTH_TOP=mnc_dec
@@ -232,7 +232,7 @@ that the summary lists them.
    make synth-codec
 
 The netlist and the reports are written to ``build/synth_codec``. The table
-records one run on commit 666a729. Its columns are those of the
+records one run on commit 4afbf3a. Its columns are those of the
 decode-only table. The encode sequencer's figures are also counted in job
 control.
 
@@ -240,26 +240,26 @@ control.
 unit              cells     area (um2)   macros macro area   worst      failing
                                                 (um2)        slack (ns) endpoints
 ================= ========= ============ ====== ============ ========== =========
-mnc_regs             30,017    1,085,131     11      578,830     -1.389       118
-mnc_fault            61,058    1,059,215      0            0     -0.326        75
-mnc_dma              70,488    2,270,799     10      962,666      0.226         0
-mnc_ratrec          345,071   16,451,962    216   11,366,111      0.712         0
-mnc_sched            60,647    1,420,337      3      450,307      0.316         0
-mnc_dec           1,006,050   44,185,084    575   31,531,388     -0.727        96
-mnc_crc              28,228    1,101,213     13      684,071      0.163         0
-mnc_crc_attach       37,972      773,697      5      263,104      0.348         0
-mnc_enc              71,106    2,424,595     26    1,368,143      2.131         0
-mnc_ratmatch         83,465    2,103,224     10      962,666      0.174         0
-mnc_fault_enc         3,107       42,861      0            0      2.116         0
-ports                                                             1.325         0
-total             1,794,431   72,878,324    869   48,167,287     -1.389       289
+mnc_regs             31,070    1,104,298     11      578,830      0.734         0
+mnc_fault            65,091    1,116,493      0            0     -0.474         9
+mnc_dma              70,111    2,272,139     10      962,666      0.845         0
+mnc_ratrec          334,322   16,525,760    216   11,366,111      1.038         0
+mnc_sched            60,666    1,418,818      3      450,307      1.202         0
+mnc_dec           1,008,113   44,203,337    575   31,531,388     -0.408        26
+mnc_crc              28,093    1,100,502     13      684,071      0.358         0
+mnc_crc_attach       37,610      776,742      5      263,104      0.548         0
+mnc_enc              70,777    2,427,172     26    1,368,143      2.296         0
+mnc_ratmatch         86,564    2,132,520     10      962,666      1.909         0
+mnc_fault_enc         4,537       74,086      0            0      1.207         0
+ports                                                             4.203         0
+total             1,792,722   73,080,755    869   48,167,287     -0.474        35
 ================= ========= ============ ====== ============ ========== =========
 
-The build holds 194,666 registers, and its failing endpoints add up to a
-total negative slack of -146.8 ns. The layout estimate of synthesis meets
-the clock with 0.02 ns to spare, on a path from the decoder's write
-sequencer into the parity of its forward register. The run took 7.2 CPU
-minutes and 5.3 GB of memory. The encode path adds 31 macros
+The build holds 199,957 registers, and its failing endpoints add up to a
+total negative slack of -7.7 ns. The layout estimate of synthesis meets
+the clock with 0.009 ns to spare, on a path from the decoder's block
+control into a flag of its lockstep sequencer (``core_failed_q``). The
+run took 7.4 CPU minutes and 5.0 GB of memory. The encode path adds 31 macros
 of 64 words (26 for the encoder's codeword buffers and 5 for the CRC
 attach stage's beat buffer) and the rate matcher's 10 macros of 256 words
 to the macros of the decode-only build.
@@ -267,28 +267,31 @@ to the macros of the decode-only build.
 =============== ========== ============================================== =====================================================
 unit            slack (ns) from                                           to
 =============== ========== ============================================== =====================================================
-mnc_regs            -1.389 ``apb_req_i``                                  push count of the descriptor queues
-mnc_dec             -0.727 block state (``u_ctl.u_block.u_control``)      parity of the forward register (``u_dp.fwd_par_q``)
-mnc_fault           -0.326 one voted copy of the job state (``u_state``)  the event log's state (``u_log.u_state``)
-mnc_crc              0.163 read of the hard-decision buffer macro         ``u_extract.lanes_parity_q``
-mnc_ratmatch         0.174 the encoder's output FIFO read pointer         a fill's accumulator (``u_fill.acc_q``)
-mnc_dma              0.226 the read delivery's residue (``residue_q``)    an output queue's data (``g_out``)
-mnc_sched            0.316 read of the schedule RAM macro                 ``read_parity_q2``
-mnc_crc_attach       0.348 read of the beat buffer macro                  word parity (``mem_parity_q``)
-mnc_ratrec           0.712 write-back control (``u_wb.u_ctl``)            parity of the write-back accumulator
-ports                1.325 ``apb_req_i``                                  ``apb_resp_o``
-mnc_fault_enc        2.116 one voted copy of job control's job state      the encode sequencer's state
-mnc_enc              2.131 a row flag of the encoder core                 the core shifter's take (``u_core.u_shift``)
+mnc_fault           -0.474 one voted copy of the job state (``u_state``)  another field of the job state
+mnc_dec             -0.408 block state (``u_ctl.u_block.u_control``)      the P RAM's flop bank
+mnc_crc              0.358 the block state of the output stage            its stream state (``u_stream_tmr``)
+                           (``u_block_tmr``)
+mnc_crc_attach       0.548 read of the beat buffer macro                  word parity (``mem_parity_q``)
+mnc_regs             0.734 read of the descriptor queue macro             parity of the queue answer (``out_parity_q``)
+mnc_dma              0.845 the read delivery's memory word                its client state (``u_clients``)
+                           (``mem_word_q``)
+mnc_ratrec           1.038 read of a channel RAM macro                    parity of a chunk write's base word
+                                                                          (``u_buf.w_base_par_q``)
+mnc_sched            1.202 an edge stream's position (``cur_pos_q``)      the edge stream's state
+mnc_fault_enc        1.207 one voted copy of job control's job state      the encode sequencer's report register
+mnc_ratmatch         1.909 a reader's start flag (``init_q``)             the reader's position (``pos_q``)
+mnc_enc              2.296 the encode edge stream's layer count           the core's shift (``u_core.kb_shift_q``)
+ports                4.203 the W queue's pointer in the DMA               ``axi_req_o``
 =============== ========== ============================================== =====================================================
 
-Every encode unit, rate recovery, the DMA, the schedule unit and the
-output stage meet the clock. The register unit, job control and the
-decoder fail.
+Every unit but job control and the decoder meets the clock. Job control's
+path from its own voted job state into the next state (-0.474 ns) has the
+same RTL as in the decode-only build, where it meets by 1.407 ns.
 
 The slacks of a unit can differ between the two builds by more than a
-nanosecond even where its RTL is the same. In the runs on 666a729 rate
-recovery gave -1.820 ns and +0.712 ns, and job control +0.601 ns and
--0.326 ns. A unit figure from one build therefore does not show how the
+nanosecond even where its RTL is the same. In the runs on 4afbf3a job
+control gave +1.407 ns and -0.474 ns, and the decoder -0.866 ns and
+-0.408 ns. A unit figure from one build therefore does not show how the
 other build will time.
 
 The encode units keep their paths short as follows.
@@ -302,7 +305,7 @@ mnc_crc_attach  beat buffer read into the word parity            the parity of a
                                                                  later from registered 4-bit partial sums
 mnc_crc_attach  packer room into the beat buffer read enable     the room and the next read are compared for both
                                                                  outcomes of the consume ahead of the select
-mnc_crc_attach  output handshake and block state into the       the outcomes with and without a consume are
+mnc_crc_attach  output handshake and block state into the        the outcomes with and without a consume are
                 packer's accumulator                             formed from registers and the word, with the
                                                                  fill less the next consume kept in the voted
                                                                  control, and the handshake selects last
@@ -553,8 +556,7 @@ with setup and clock uncertainty, at the slow corner in the routed units
 laid out with the uniform split (the receiving budget of 45 % is 7.03 ns). None
 of these inputs reaches an output of its unit. Rate recovery's channel
 read data (``ch_rd_data_o`` and ``ch_rd_err_o``) keeps the uniform split,
-because the decoder uses 5.74 ns from ``ch_rd_data_i`` to its registers
-and has too little of its budget to spare.
+because it leaves a register through the SECDED decode only.
 
 The maximum delay from an input to an output is the sum of the input
 delay, the output delay and the 10 % of the unit, because the input delay
@@ -627,47 +629,40 @@ Layout results
 
 The figures are those of ``make pnr-report`` after
 ``make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`` on each unit, up to three
-units at a time, with the RTL of commit 7d9799d and the layout scripts and
-constraints of commit 710fcd3, and for the decoder of commit e5dc314,
-which sets the decoder's setup and hold margins. Job control was laid
-out on commit 1efab4f and rate recovery on commit 6340266, each with the
-RTL of its unit in 1efab4f, and the rate matcher and the CRC attach stage
-on commit 55086c9. The RTL of every other unit is the same in 7d9799d and
-1efab4f, so each row is the layout of the present RTL.
+units at a time, with the layout scripts and constraints of commit
+710fcd3, and for the decoder of commit e5dc314, which sets the decoder's
+setup and hold margins. The register unit, the rate matcher and the CRC
+attach stage were laid out on commit 4f98e94, rate recovery on commit
+014b9d7, and job control, the DMA, the schedule unit, the output stage
+and the encoder on commit 4afbf3a. The routed netlists of the first four
+are proved equal to the RTL of 014b9d7, which is the RTL of these units
+in 4afbf3a (equivalence section). The decoder was laid out on commit
+7d9799d. Its RTL differs from that of 4afbf3a only in the RAM wrapper,
+whose flop-bank read enable was rewritten as the same Boolean function
+when the wrapper got the parameter that only rate recovery sets. That was
+read from the RTL, not proved on the decoder's layout.
 Cells are the standard cells after the flow, without fill, and the area includes the
 macros. Slacks are in ns and DRC counts the router's violations.
 
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 unit                 cells area (um2) macros setup slow setup fast hold slow hold fast DRC unrouted result
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
-``mnc_regs``        38,425  1,181,290     11      0.119      0.949     0.348     0.142   0        0 pass
-``mnc_fault``       66,597  1,054,790      0      1.489      3.673     0.264     0.175   0        0 pass
+``mnc_regs``        40,970  1,208,370     11      0.975      3.923     0.457     0.179   0        0 pass
+``mnc_fault``       65,699  1,078,730      0      1.606      3.692     0.322     0.149   0        0 pass
 ``mnc_dma``         91,503  2,471,430     10      0.239      1.002     0.389     0.151   0        0 pass
-``mnc_ratrec``     313,961  8,124,400     72     -3.924      1.637     0.391     0.093   0        0 fail
+``mnc_ratrec``     297,575  7,920,870     72      0.171      3.118     0.409     0.087   0        0 pass
 ``mnc_sched``       45,199  1,127,490      3      0.282      3.155     0.342     0.156   0        0 pass
 ``mnc_dec``        408,527 13,147,500    146      0.169      0.970     0.294     0.154   0        0 pass
 ``mnc_crc``         21,252    517,616      4      0.467      1.095     0.325     0.136   0        0 pass
 ``mnc_crc_attach``  31,748    706,830      5      1.704      3.725     0.331     0.172   0        0 pass
-``mnc_enc``         24,705    769,969      8      0.127      0.966     0.448     0.184   0        0 pass
+``mnc_enc``         24,759    772,650      8      0.081      0.940     0.359     0.192   0        0 pass
 ``mnc_ratmatch``   121,343  1,772,400      0      0.116      0.958     0.313     0.185   0        0 pass
 ================== ======= ========== ====== ========== ========== ========= ========= === ======== ======
 
-Nine units pass, and every unit routed with no DRC violation and no
-unrouted net. Rate recovery misses on a path of its RTL, at its 769
-channel read outputs, with a total of -2,762 ns:
-
-============== ========== ================================================ ===========================
-unit           slack (ns) start                                            end
-============== ========== ================================================ ===========================
-``mnc_ratrec`` -3.924     channel SRAM macro of a slot (``u_buf.g_slot``)  ``ch_rd_data_o`` and
-                                                                            ``ch_rd_err_o``
-============== ========== ================================================ ===========================
-
-The macro gives its read data 5.30 ns after the clock at the slow corner,
-and the SECDED decode of the channel word follows it to the port with no
-register. The decoder takes 5.74 ns of its 7.03 ns from these inputs to
-its registers, so the interface keeps the uniform split, and the path can
-only be mended by a register in the RTL on one side.
+Every unit passes, routed with no DRC violation and no unrouted net. Rate
+recovery's worst setup path at the slow corner runs from its decoder read
+word register (``u_buf.dec_word_q``) through the SECDED decode to
+``ch_rd_data_o``.
 
 The decoder's margins in the settings table cover the slack that its
 detailed routing takes. With the margins of the other units (commit
@@ -790,65 +785,42 @@ The reference of every unit but job control names unknown values, from
 reads past the end of an array or a constant table (for example in the
 DMA's write side), so those units were proved with the unknown values of
 the RTL free to take any value that serves. The synthesized units were
-proved on b92e41d with ``make equiv-units JOBS=2``, every unit at two
-threads and the codec units in ``MncCfgCodec96``, in 558 s. Rate recovery
-and the rate matcher were proved again on 6340266 (``make equiv-units
-EQUIV_UNITS="mnc_ratmatch mnc_ratrec" JOBS=2``, 181 s) and job control on
-1efab4f (``EQUIV_UNITS=mnc_fault``, 45 s), the only units whose RTL
-differs between b92e41d and 1efab4f, and their rows give those runs:
+proved with ``make equiv-units JOBS=2``, every unit at two threads and
+the codec units in ``MncCfgCodec96``: the register unit, the rate matcher,
+the CRC attach stage and rate recovery on commit 014b9d7, and the other
+six units on commit 4afbf3a. The RTL of every unit is the same in its
+commit and in 4afbf3a. The routed netlists (``6_final.v`` of each unit in
+the layout results above) were proved against the same RTL with ``make
+equiv-routed EQUIV_UNITS=<units> EQUIV_THREADS=2``, with a wall budget of
+3,600 s on 014b9d7 and 1,200 s on 4afbf3a. The decoder's routed netlist
+of 7d9799d was not checked again. The times are those of the checker on
+a machine loaded by other runs.
 
-================== ========== ======= ============== ======= ========= ======== ===========
-unit               cells      macros  unknown values threads synthesis total    result
-================== ========== ======= ============== ======= ========= ======== ===========
-``mnc_regs``       29,278     11      any            2       8 s       24 s     equivalent
-``mnc_fault``      53,756     0       none           2       9 s       45 s     equivalent
-``mnc_dma``        70,274     10      any            2       21 s      72 s     equivalent
-``mnc_ratrec``     245,212    72      any            2       38 s      136 s    equivalent
-``mnc_sched``      35,851     3       any            2       4 s       13 s     equivalent
-``mnc_crc``        17,870     4       any            2       3 s       10 s     equivalent
-``mnc_dec``        308,803    146     any            2       38 s      135 s    equivalent
-``mnc_crc_attach`` 26,948     5       any            2       4 s       13 s     equivalent
-``mnc_enc``        19,292     8       any            2       2 s       10 s     equivalent
-``mnc_ratmatch``   101,567    0       any            2       13 s      44 s     equivalent
-================== ========== ======= ============== ======= ========= ======== ===========
+================== ======== ============== ================= ===================
+unit               commit   synthesized    routed            routed result
+================== ======== ============== ================= ===================
+``mnc_regs``       014b9d7  10 s, equal    4 s               equivalent
+``mnc_fault``      4afbf3a  89 s, equal    37 s              equivalent
+``mnc_dma``        4afbf3a  52 s, equal    156 s             no answer (exit 2)
+``mnc_ratrec``     014b9d7  109 s, equal   79 s              equivalent
+``mnc_sched``      4afbf3a  27 s, equal    57 s              equivalent
+``mnc_crc``        4afbf3a  17 s, equal    3 s               equivalent
+``mnc_dec``        4afbf3a  205 s, equal   899 s on 7d9799d  no answer (exit 2)
+``mnc_crc_attach`` 014b9d7  14 s, equal    13 s              equivalent
+``mnc_enc``        4afbf3a  14 s, equal    27 s              equivalent
+``mnc_ratmatch``   014b9d7  33 s, equal    36 s              equivalent
+================== ======== ============== ================= ===================
 
-The times are wall-clock times on a machine loaded by upset campaigns,
-the total including the reference and the proof.
-
-The routed netlists (``6_final.v`` of each unit in the layout results
-above) were proved against the RTL that they were laid out from (commit
-7d9799d, job control 1efab4f, rate recovery 6340266, the rate matcher
-220c0c4) with ``make
-equiv-routed EQUIV_UNITS=<unit> EQUIV_THREADS=2``, one or two units at a
-time, the codec units in ``MncCfgCodec96`` and the wall budget of 1,200 s
-(3,600 s for rate recovery):
-
-================== ========== ======= ============== ======= ==================
-unit               instances  macros  unknown values total   result
-================== ========== ======= ============== ======= ==================
-``mnc_regs``       38,415     11      any            19 s    equivalent
-``mnc_fault``      66,522     0       none           29 s    equivalent
-``mnc_dma``        91,452     10      any            330 s   no answer (exit 2)
-``mnc_ratrec``     314,001    72      any            100 s   equivalent
-``mnc_sched``      45,192     3       any            107 s   equivalent
-``mnc_crc``        21,231     4       any            4 s     equivalent
-``mnc_dec``        408,041    146     any            899 s   no answer (exit 2)
-``mnc_crc_attach`` 32,816     5       any            23 s    equivalent
-``mnc_enc``        24,694     8       any            29 s    equivalent
-``mnc_ratmatch``   121,828    0       any            40 s    equivalent
-================== ========== ======= ============== ======= ==================
-
-The instances are the cells and macros of the routed netlist, which the
-layout writes without its fill cells. For ``mnc_dma`` the checker found
-no relation between the registers of the RTL and of the routed netlist
-(288 registers of the RTL without a partner) and proposed naming the
-reset. The routed netlist is flat, with the TMR copies named
+For ``mnc_dma`` the checker found no relation between the registers of
+the RTL and of the routed netlist, as in its earlier runs (288 registers
+of the RTL without a partner on 7d9799d), and proposed naming the reset.
+The routed netlist is flat, with the TMR copies named
 ``u_copy0/value_q``, where the stages of synthesis keep the copies as
 modules. ``make equiv-routed-hints`` repeated the layout synthesis byte
-for byte, and its proof was stopped after 120 s without a verdict. For
-``mnc_dec`` the checker found no relation
-between the registers of the RTL and of the routed netlist (exit 2 after
-899 s). With the stages of its repeated layout synthesis as hints
+for byte on 7d9799d, and its proof was stopped after 120 s without a
+verdict. For ``mnc_dec`` the checker found no relation between the
+registers of the RTL and of the routed netlist (exit 2 after 899 s on
+7d9799d). With the stages of its repeated layout synthesis as hints
 (``make equiv-routed-hints``, byte for byte the same netlist) it ended the
 same way after 1,190 s.
 

@@ -66,36 +66,29 @@ Missed targets
   ideal clocks. A register on the two paths would move the first write of
   every layer one cycle later, which changes the landing cycles that the
   read classification uses.
-* Rate recovery misses 64 MHz in its layout by 3.924 ns at the slow
-  corner on commit 6340266 (``make pnr-unit PNR_UNIT=mnc_ratrec``), at
-  ``ch_rd_err_o`` and every bit of ``ch_rd_data_o``, on a path of its RTL.
-  The channel SRAM's read data (5.30 ns after the clock) goes through the SECDED decode to
-  the port with no register. The decoder takes 5.74 ns of its 7.03 ns
-  from those inputs to its registers, so the budget of this interface
-  can't be moved, and a register is needed on one side of it.
 * Timing at 64 MHz is not met in synthesis of the 384-lane build
-  (``make synth``, results table, on 666a729), with ideal clocks before
-  repair. The register unit fails on 118 endpoints, from ``apb_req_i``
-  with its 6 ns input delay into the queue's push count (-1.84 ns), rate
-  recovery on 131, from its write-back control into the write-back
-  accumulator (-1.82 ns), and the decoder on 83, from its block state
-  into the P RAM's flop bank (-0.83 ns). The write-back RTL of rate
-  recovery is the same as on b92e41d, where that build's run gave the unit
-  +0.35 ns, and its layout meets the clock between registers. Job control
-  meets the clock there by 0.60 ns but fails in the codec build (below).
-  The decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``) fails
-  on its datapath, where the normalization into the first ``P`` write of
-  a layer and the sign flip of each half into the iteration state are the
-  longest paths (see the entry on the widened paths). The DMA, the
-  schedule unit and the output stage meet the clock in the build.
+  (``make synth``, results table, on 4afbf3a), with ideal clocks before
+  repair. The decoder fails on 61 endpoints, from its block state into
+  the P RAM's flop bank (-0.866 ns), and every other unit meets the
+  clock. The decoder alone (``make synth SYNTH_TOP=mnc_dec SYNTH_KEEP=``)
+  fails on its datapath, where the normalization into the first ``P``
+  write of a layer and the sign flip of each half into the iteration
+  state are the longest paths (see the entry on the widened paths).
 * The codec build (``make synth-codec``) does not meet 64 MHz either. On
-  commit 666a729 it gave -1.39 ns with 289 failing endpoints and a total
-  negative slack of -146.8 ns, in the register unit (-1.39 ns,
-  ``apb_req_i`` into the queue's push count), the decoder (-0.73 ns, its
-  block state into the forward register's parity) and job control
-  (-0.33 ns, its voted job state into the event log's state). Every encode
-  unit, rate recovery, the DMA, the schedule unit and the output stage
-  meet the clock.
+  commit 4afbf3a it gave -0.474 ns with 35 failing endpoints and a total
+  negative slack of -7.7 ns, in job control (-0.474 ns, from its voted job
+  state into the next state, 9 endpoints) and the decoder (-0.408 ns, its
+  block state into the P RAM's flop bank). Job control's path has the same
+  RTL in the 384-lane build, where it meets by 1.407 ns, and a run of the
+  codec build on RTL that differed only in rate recovery and the register
+  unit gave it +1.343 ns, so its margin is not its own.
+* Some paths between registers meet the clock in ``make synth`` or
+  ``make synth-codec`` on 4afbf3a with less than 0.5 ns to spare, so an
+  unrelated change can make them fail: the read of the output stage's
+  hard-decision buffer macro into its lane parity (+0.063 ns in the
+  384-lane build), the output stage's block state into its stream state
+  (+0.358 ns in the codec build) and job control's own state in the codec
+  build (above). Their RTL was not changed.
 * DMA read rate at 100 cycles of latency misses one beat a cycle, alone
   and together with writes (DMA chapter, seeds 1 to 10), and
   ``dma_rate@1`` fails on it. A burst that returns early waits in its slot
@@ -185,11 +178,13 @@ Other checks not met
   simulated.
 * Eight of the ten routed netlists are proved equal to their RTL
   (``make equiv-routed``). The equivalence checker gave no answer (exit 2)
-  for the DMA (330 s) and the decoder (899 s), where it found no relation
-  between the registers of the RTL and of the routed netlist. The
-  synthesized netlists of both units are proved equal
+  for the DMA (156 s on 4afbf3a) and the decoder (899 s on 7d9799d), where
+  it found no relation between the registers of the RTL and of the routed
+  netlist. The synthesized netlists of both units are proved equal
   (``make equiv-units``), so these routed checks are undecided, not
-  failed.
+  failed. The decoder's layout of 7d9799d was not repeated after the RAM
+  wrapper's flop-bank read enable was rewritten, and its routed netlist
+  was not checked against the present RTL.
 
 Weaknesses
 ----------
@@ -258,6 +253,24 @@ Weaknesses
   the bound with a unit that is still busy when the record is posted. The
   idle reports of the encode units of the codec build are not held in any
   test.
+* The register unit forwards a record to a ring read whose setup cycle is
+  the record's post cycle (``u_ring.forward_word_q``, SECDED, with a
+  triplicated select). No test upsets that register, and the random
+  campaigns never drew it while it was loaded. ``ring_read_post`` runs
+  the forward without upsets.
+* The channel RAMs of rate recovery read their macros on every read, also
+  for the two words held in flops, and a chunk write then waits one cycle
+  where its read would meet a write of the same macro word
+  (``g_wraps_write``). Only the 96-lane dual-block tests
+  (``zmax96_dual_pairing``, ``zmax96_dual_harq``,
+  ``zmax96_dual_overlap``) were seen to reach that wait, on the flop
+  models, and the assertion against a macro read and write of one address
+  in a cycle (``a_macro_no_collision``) runs only in the three tests on the
+  kit's SRAM models.
+* The rate recovery split picks each lane by one of seven decoded
+  combinations of ``Qm`` and phase, so a ``Qm`` outside the legal set gives
+  no values. Both copies of the split do the same, so the comparison of
+  the two does not flag it, and only the assertion on a legal ``Qm`` does.
 * The per-bank error flags of a rate recovery decoder read
   (``out_corrected_q``, ``out_uncorrectable_q``) are single flops, so an
   upset in one of them adds or drops one count without a trace. The owed

@@ -160,19 +160,19 @@ simulator, synthesis, the router and the equivalence checker are kept in
 |---|---|---|---|
 | cycles per iteration, BG1, Zc 384 | at most 395 | 350 at worst (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled); 350.0 from job spans; on b92e41d | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
 | cycles per iteration, BG2, Zc 384 | at most 246 | 222 at worst (181 fresh, 11 forwarded, 5 residue, 0 stalled); 223.1 from job spans; on b92e41d | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
-| decoded throughput, BG1 Zc 384, all 46 layers, 8 iterations, latency 100, overlap on, counting the K' - 24 payload bits of each block; random LLRs, so that no block converges and each runs its 8 full iterations | at least 160 Mb/s | 188.2 Mb/s in steady state over 8 blocks (2,864.0 cycles a block); 171.6 Mb/s from the first push over two jobs of 4 blocks, pipeline fill included; on b92e41d | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
-| the same with HARQ store (four writes in flight) | none | 171.5 Mb/s, on b92e41d | `make test ONLY=throughput_store` |
-| the same with HARQ combine | none | 150.1 Mb/s, on b92e41d | `make test ONLY=throughput_combine` |
+| decoded throughput, BG1 Zc 384, all 46 layers, 8 iterations, latency 100, overlap on, counting the K' - 24 payload bits of each block; random LLRs, so that no block converges and each runs its 8 full iterations | at least 160 Mb/s | 188.2 Mb/s in steady state over 8 blocks (2,864.0 cycles a block); 171.6 Mb/s from the first push over two jobs of 4 blocks, pipeline fill included; on 4afbf3a | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
+| the same with HARQ store (four writes in flight) | none | 171.5 Mb/s (3,144.2 cycles a block), on 4afbf3a | `make test ONLY=throughput_store` |
+| the same with HARQ combine | none | 149.6 Mb/s (3,604.6 cycles a block), on 4afbf3a | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
-| single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 385 of the correct ones counted; 300 of 300 with flops only; on e789fe2; and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`) on b92e41d | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
-| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,002 in encode jobs, none retried, missed or hung, 245 of the correct ones counted; 300 of 300 with flops only, 150 in encode jobs; on e789fe2 | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
+| single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 442 of the correct ones counted; 300 of 300 with flops only (84 counted, 19 drawn again); on cc21b48 (the RTL of 4afbf3a); and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`) on b92e41d | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,002 in encode jobs, none retried, missed or hung, 243 of the correct ones counted; SEUCFLOPS; on cc21b48 (the RTL of 4afbf3a) | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
-| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -1.84 ns with ideal clocks before repair, 332 failing endpoints, total -354.6 ns, in the register unit (APB input into the queue push count, -1.84 ns), rate recovery (write-back control into its accumulator, -1.82 ns) and the decoder (block state into the P RAM's flop bank, -0.83 ns); every other unit meets the clock; the layout estimate meets the clock by 0.001 ns; on 666a729 | `make synth` |
-| worst setup slack at 64 MHz, codec build | 0 ns or more | missed: -1.39 ns with ideal clocks before repair, 289 failing endpoints, total -146.8 ns, in the register unit (APB input into the queue push count, -1.39 ns), the decoder (-0.73 ns) and job control (-0.33 ns); every encode unit meets the clock; the layout estimate meets the clock by 0.02 ns; on 666a729 | `make synth-codec` |
-| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 9 of 10 units pass; rate recovery misses by 3.924 ns on a path of its RTL (channel SRAM through the SECDED decode to its read outputs, with no register); every unit routed with no DRC violation and no unrouted net; job control laid out on 1efab4f, rate recovery on 6340266, the rate matcher on 220c0c4, the other units on 7d9799d, each the present RTL of its unit; scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
-| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (750,351 cells, 246 macros); from unknown values no control output is unknown in reset or the 262 cycles after; on 666a729 | `make netlist-test`, `make netlist-reset-x` |
-| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10), on b92e41d, and for job control on 1efab4f and rate recovery and the rate matcher on 6340266 (each unit's RTL is the same in these and the present RTL); routed netlists of the layouts above, each against the RTL it was laid out from: 8 of 10 proved, no answer (exit 2) for the DMA and the decoder | `make equiv-units`, `make equiv-routed` |
+| worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -0.87 ns with ideal clocks before repair, 61 failing endpoints, total -13.2 ns, all in the decoder (block state into the P RAM's flop bank); every other unit meets the clock, rate recovery by 0.88 ns, the register unit by 1.31 ns and job control by 1.41 ns; the layout estimate meets the clock by 0.016 ns; on 4afbf3a | `make synth` |
+| worst setup slack at 64 MHz, codec build | 0 ns or more | missed: -0.47 ns with ideal clocks before repair, 35 failing endpoints, total -7.7 ns, in job control (its voted job state into the next state, -0.47 ns) and the decoder (-0.41 ns); every other unit meets the clock; the layout estimate meets the clock by 0.009 ns; on 4afbf3a | `make synth-codec` |
+| layout of each unit at 96 lanes, 64 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | every unit passes; every unit routed with no DRC violation and no unrouted net; rate recovery meets by 0.171 ns of setup at the slow corner and 0.087 ns of hold at the fast one; the register unit, the rate matcher and the CRC attach stage laid out on 4f98e94, rate recovery on 014b9d7, job control, the DMA, the schedule unit, the output stage and the encoder on 4afbf3a, each the RTL of its unit in 4afbf3a, and the decoder on 7d9799d, whose RTL differs from 4afbf3a only in a rewritten RAM wrapper line of the same logic (read, not proved on the layout); scripts of 710fcd3 (the decoder's margins of e5dc314), one unit at a time with PNR_CORES=2 | `make pnr-unit PNR_UNIT=<unit> PNR_CORES=2`, `make pnr-report` (runs in doc/implementation.rst) |
+| synthesized 96-lane netlist: one top-level test, and control outputs known after reset from unknown values | pass | `smoke` passes on the flat netlist (768,375 cells, 246 macros); from unknown values no control output is unknown in reset or the 263 cycles after; on cc21b48 (the RTL of 4afbf3a) | `make netlist-test`, `make netlist-reset-x` |
+| unit netlists equal to their RTL | proof | every unit's synthesized netlist at 96 lanes, the codec units in `MncCfgCodec96`, proved equal (10 of 10), the register unit, rate recovery, the rate matcher and the CRC attach stage on 014b9d7 and the other units on 4afbf3a (each unit's RTL is the same in its commit and in 4afbf3a); routed netlists of the layouts above: 8 of 10 proved, no answer (exit 2) for the DMA (on 4afbf3a) and the decoder (on 7d9799d) | `make equiv-units`, `make equiv-routed` |
 | encode and rate matching, BG1 Zc 384 | at most one decode at 8 iterations (8 x 350 = 2,800 cycles) | 1,815 cycles | `make test ONLY=enc_chain@perf` |
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure), on b92e41d | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure), on b92e41d | `make test ONLY=ratrec_rate@1` |
