@@ -69,7 +69,7 @@ every unit        FIFO count and pointers (``mnc_fifo``)   count against       F
 ``mnc_ratrec``    HARQ combining adder                     two copies          load retried                      ``ratrec@1``
 ``mnc_ratrec``    split (ingress saturation and gather)    two copies          load retried                      ``ratrec@1``, ``upset_split``
 ``mnc_ratrec``    write-back read word                     two copies          write-back retried                ``ratrec@1``
-``mnc_ratrec``    decoder read words (``dec_word_q``)      SECDED of the word  corrected                         ``seu``, ``upset_flops_ratrec``
+``mnc_ratrec``    decoder read words (``dec_word_q``)      SECDED of the word  corrected                         ``seu``
 ``mnc_ratrec``    write-back funnel                        parity per byte     write-back retried                ``upset_wb_funnel``
 ``mnc_sched``     edge streams                             lockstep pair       block retried                     ``upset_stream_pair``
 ``mnc_sched``     loader, scrubber, read owners, pair      voting              masked, counted                   ``upset_sched_state``
