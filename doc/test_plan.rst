@@ -1388,13 +1388,13 @@ the same, second record after the first, ``throughput``   2,865.0 cycles a    16
                                                           block, 188.2 Mb/s
 BG1 Zc 384, ten one-block jobs, unconverged, second to    2,864.0 cycles a    160 Mb/s
 tenth record, ``throughput_steady``                       block, 188.2 Mb/s
-the same with HARQ store, ``throughput_store``            3,143.9 cycles a    none
+the same with HARQ store, ``throughput_store``            3,144.2 cycles a    none
                                                           block, 171.5 Mb/s
-the same with HARQ combine, ``throughput_combine``        3,591.1 cycles a    none
-                                                          block, 150.1 Mb/s
+the same with HARQ combine, ``throughput_combine``        3,604.6 cycles a    none
+                                                          block, 149.6 Mb/s
 cycles per iteration, BG1 Zc 384, job spans,              350.0               395
 ``iteration_cycles``
-cycles per iteration, BG2 Zc 384, job spans,              223.1               246
+cycles per iteration, BG2 Zc 384, job spans,              227.5               246
 ``iteration_cycles``
 cycles per iteration, BG1 Zc 384, worst decoder count,    350                 395
 ``dec_paths`` and ``dec@paths``

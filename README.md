@@ -158,8 +158,8 @@ simulator, synthesis, the router and the equivalence checker are kept in
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration, BG1, Zc 384 | at most 395 | 350 at worst (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled); 350.0 from job spans; on b92e41d | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
-| cycles per iteration, BG2, Zc 384 | at most 246 | 222 at worst (181 fresh, 11 forwarded, 5 residue, 0 stalled); 223.1 from job spans; on b92e41d | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
+| cycles per iteration, BG1, Zc 384 | at most 395 | 350 at worst (reads per iteration: 296 fresh, 7 forwarded, 13 residue, 0 stalled), on b92e41d, whose decoder RTL is the present one; 350.0 from job spans on cc21b48 | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
+| cycles per iteration, BG2, Zc 384 | at most 246 | 222 at worst (181 fresh, 11 forwarded, 5 residue, 0 stalled), on b92e41d, whose decoder RTL is the present one; 227.5 from job spans on cc21b48 (223.1 on b92e41d) | `make test ONLY=dec@paths`, `make test ONLY=dec_paths`, `make test ONLY=iteration_cycles` |
 | decoded throughput, BG1 Zc 384, all 46 layers, 8 iterations, latency 100, overlap on, counting the K' - 24 payload bits of each block; random LLRs, so that no block converges and each runs its 8 full iterations | at least 160 Mb/s | 188.2 Mb/s in steady state over 8 blocks (2,864.0 cycles a block); 171.6 Mb/s from the first push over two jobs of 4 blocks, pipeline fill included; on 4afbf3a | `make test ONLY=throughput_steady`, `make test ONLY=throughput` |
 | the same with HARQ store (four writes in flight) | none | 171.5 Mb/s (3,144.2 cycles a block), on 4afbf3a | `make test ONLY=throughput_store` |
 | the same with HARQ combine | none | 149.6 Mb/s (3,604.6 cycles a block), on 4afbf3a | `make test ONLY=throughput_combine` |
