@@ -1,6 +1,6 @@
 // dual-block pairing in the 96-lane build
 
-typedef struct {
+typedef struct packed {
   bit          bg;
   int unsigned zc;
   int unsigned num_cb;
