@@ -263,8 +263,9 @@ depth 5
 """
 
 
-# each side is elaborated by slang and reduced to the proved module, with its RAMs cut out
-YOSYS_SIDE = """read_slang {files} --top {top} -DSYNTHESIS --keep-hierarchy
+# each side is elaborated by slang and reduced to the proved module, with its RAMs cut out; the
+# split of rate recovery unrolls past the default loop limit
+YOSYS_SIDE = """read_slang {files} --top {top} -DSYNTHESIS --keep-hierarchy --unroll-limit 100000
 hierarchy -top {module}
 setattr -mod -unset keep_hierarchy
 proc

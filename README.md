@@ -165,7 +165,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | the same with HARQ combine | none | 149.6 Mb/s (3,604.6 cycles a block), on 4afbf3a | `make test ONLY=throughput_combine` |
 | decoder cycles per iteration with encode jobs running, BG1 Zc 384 | unchanged | 349.72 with encode jobs, 349.91 alone | `make test ONLY=codec_mixed` |
 | single upsets ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), none retried, missed or hung, 442 of the correct ones counted; 300 of 300 with flops only (84 counted, 19 drawn again); on cc21b48 (the RTL of 4afbf3a); and 2,000 of 2,000 in a flop-only run of 2,000 draws (`SEU_UPSETS=2000 SEU_RUNS=4 SEU_ARGS=+upset_kind=flop`) on b92e41d | `make seu SEU_RUNS=4 SEU_JOBS=4`, `make seu-flops SEU_RUNS=2` |
-| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,002 in encode jobs, none retried, missed or hung, 243 of the correct ones counted; SEUCFLOPS; on cc21b48 (the RTL of 4afbf3a) | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
+| single upsets of the codec build ending correct, or flagged and retried | at least 99 % of 2,000 | 2,000 of 2,000 (100 %), 1,002 in encode jobs, none retried, missed or hung, 243 of the correct ones counted; 300 of 300 with flops only (68 counted, 17 drawn again), 147 in encode jobs; on cc21b48 (the RTL of 4afbf3a) | `make seu-codec SEU_CODEC_RUNS=4`, `make seu-codec-flops SEU_CODEC_RUNS=2` |
 | fixed-point loss at BLER 1e-2, BG1 Zc 384 rate 1/3 | at most 0.3 dB | 0.249 dB (95 % interval 0.240 to 0.260 dB, fit 0.255 dB), one fractional bit and the tuned α table, acceptance run of seed 8801 with the floating point measured on the same blocks; 115 and 108 fixed-point, 106 and 103 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | fixed-point loss at BLER 1e-2, BG2 Zc 52 rate 1/5 | at most 0.3 dB | 0.262 dB (95 % interval 0.230 to 0.289 dB, fit 0.275 dB), the same run; 113 and 101 fixed-point, 110 and 101 floating-point block errors at the bracketing points | `make perf` (runs in doc/performance.rst) |
 | worst setup slack at 64 MHz, 384 lanes | 0 ns or more | missed: -0.87 ns with ideal clocks before repair, 61 failing endpoints, total -13.2 ns, all in the decoder (block state into the P RAM's flop bank); every other unit meets the clock, rate recovery by 0.88 ns, the register unit by 1.31 ns and job control by 1.41 ns; the layout estimate meets the clock by 0.016 ns; on 4afbf3a | `make synth` |
