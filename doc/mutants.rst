@@ -65,7 +65,10 @@ row   module               change                                         make t
 ===== ==================== ============================================== ==================
 
 ``make mutants-equiv`` proved all four on commit b92e41d, in 129 s one
-after another on a machine with 8 cores loaded by upset campaigns. Only a
+after another on a machine with 8 cores loaded by upset campaigns, and
+``make mutants-equiv-29`` and ``make mutants-equiv-59`` proved rows 29 and
+59 again on commit 4afbf3a, whose rate recovery buffer and job control
+differ from b92e41d. The files of rows 16 and 51 are the same in both. Only a
 finished proof passes. A run that ends with no answer, or that reaches the
 time limit of 1,200 seconds, fails the target.
 
