@@ -181,7 +181,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | missed: 83 min 42 s, 302 passed, 0 failed, with the other six cores idle, on 2da8fcf; the machine ran about 2.9 times slower than earlier that day (`ncb_fillers_wrap` took 10.9 s alone on an idle core during the run against 3.8 s before); 54 min 11 s on b16046a | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on 2da8fcf | `make coverage-ci`, `make coverage-points` |
 | mutants: one-line RTL faults of `dv/mutants.tsv`, each killed by its test or proved equivalent | every row, at most two waived | 39 of 39 rows: 34 killed by their tests, 4 proved equivalent (rows 16 and 51 on b92e41d, rows 29 and 59 on 4afbf3a), 1 waived (row 56); in the CI run on 2da8fcf | `make mutants` (a step of `make ci`), `make mutants-equiv` |
-| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone, dispatch and `mnc_fault` on 666a729 and the other controllers on 2ff2866 (their RTL unchanged since); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
+| TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone: `mnc_fault` on 4afbf3a, dispatch, statistics and the encode sequencer on 4c72428 (the job-control RTL of 4afbf3a), the watchdog, the log and the ports on 2ff2866 (their own files unchanged since, the job-control package changed); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
 is "Review on 5G NR LDPC Code: Recommendations for DTTB System" (IEEE
