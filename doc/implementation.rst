@@ -98,9 +98,9 @@ list for the encode units) gave these worst slacks on commit b92e41d:
 -1.27 ns for the decoder with 398 failing endpoints, from its block state
 into the forward register's parity and the P RAM's flop bank, +0.67 ns
 for the DMA at its read data ports, and +2.07 ns for job control (see the
-job-control chapter). Rate recovery alone gave -1.32 ns on commit 6340266,
-at its decoder read ports (3,073 endpoints) and on 12 endpoints from a
-channel SRAM macro into the write-back's parity (-0.15 ns). A unit alone
+job-control chapter). On commit 014b9d7 rate recovery alone gave
++1.12 ns and the register unit alone +2.41 ns (see their chapters), and
+job control alone gave +3.06 ns on commit 4c72428. A unit alone
 meets its ports with the constraints' default input and output delays, so
 a unit figure alone does not show that the build meets the clock.
 
@@ -716,16 +716,16 @@ the release. The run must end with the test's own ``PASS`` line, and the
 simulator must exit with 0.
 
 ========================== ============================================== ============
-target                     result on 666a729                              time
+target                     result on cc21b48 (the RTL of 4afbf3a)         time
 ========================== ============================================== ============
-``make netlist-synth``     750,351 cells, 100,406 registers, 246 SRAM     130 s
-                           macros                                         (186 s of CPU)
-``make netlist-reset-x``   PASS: 7 of the 8 control outputs unknown       2 s
+``make netlist-synth``     768,375 cells, 103,094 registers, 246 SRAM     150 s of CPU
+                           macros
+``make netlist-reset-x``   PASS: 8 of the 8 control outputs unknown       3 s
                            before reset, none unknown in reset or in
-                           the 262 cycles after it
-``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          6 s
+                           the 263 cycles after it
+``make netlist-test``      PASS: 44 AR and 1 AW bursts, 20 bytes          9 s
                            compared, no control output unknown in the
-                           1,925 cycles after reset
+                           2,008 cycles after reset
 ========================== ============================================== ============
 
 The times are wall-clock times on a shared machine, the simulation times
@@ -955,10 +955,13 @@ Results
 The figures below come from ``make formal-tmr-kept`` and
 ``make formal-tmr-merged`` with ``TMR_TOP`` set to each unit and
 ``TMR_JOBS=2``, one run at a time on a shared machine (wall-clock time,
-synthesis of the unit included). ``mnc_fault_dispatch`` and ``mnc_fault``,
-which hold the descriptor check, were run on commit 666a729, and the
-other units on commit 2ff2866, whose RTL of those units is that of
-666a729.
+synthesis of the unit included). ``mnc_fault`` was run on commit 4afbf3a,
+``mnc_fault_dispatch``, ``mnc_fault_stats`` and ``mnc_fault_enc`` on
+commit 4c72428, whose job-control RTL is that of 4afbf3a, and the other
+units on commit 2ff2866, whose own files are those of 4afbf3a. On
+4c72428 each kept check of those three passed and each merged check
+failed, but their copy counts, failing copies and times were not
+recorded, so their rows give the earlier runs on 2ff2866 and 666a729.
 The merged check stops at the first failing copy partition.
 
 ======================= ========= ========================================= ========
@@ -978,8 +981,8 @@ unit                    netlist   result                                    time
 ``mnc_fault_ports``     merged    FAIL on ``u_state.u_copy0``               6 s
 ``mnc_fault_enc``       kept      PASS, 6 copies                            19 s
 ``mnc_fault_enc``       merged    FAIL on ``u_state.u_copy0``               10 s
-``mnc_fault``           kept      PASS, 21 copies, 25 of 25 partitions      1,536 s
-``mnc_fault``           merged    FAIL on ``u_ports.u_state.u_copy0``       978 s
+``mnc_fault``           kept      PASS, 21 copies, 25 of 25 partitions      1,327 s
+``mnc_fault``           merged    FAIL on ``u_dispatch.u_state.u_copy0``    690 s
 ======================= ========= ========================================= ========
 
 Every check gives its expected result. ``make formal-tmr`` has not been
