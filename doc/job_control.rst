@@ -636,8 +636,7 @@ cover point         what it counts
 ``c_wb_held``       a write-back command held by rate recovery
 ``c_dec_held``      a decode command held by the decoder
 ``c_unload_held``   an unload command held by the CRC unit
-``c_record_held``   a completion record held by the register unit (ring full, or a ring
-                    read in the same cycle)
+``c_record_held``   a completion record held by the register unit (ring full)
 ``c_tbin_held``     a TB input command held by the CRC attach stage
 ``c_enc_held``      an encode command held by the encoder
 ``c_rm_held``       a rate matching command held by the rate matcher
