@@ -129,6 +129,17 @@ Other checks not met
   (results table). The branches that only a flop upset reaches, which the
   coverage build cannot inject, and the arms that look unreachable are
   listed in the coverage chapter.
+* In the coverage build (Verilator) four upset tests that released a
+  forced value one time unit after a rising edge (``#1``, the time of the
+  falling edge) saw the testbench's APB host finish a transfer one cycle
+  late, which the register unit's assertion ``a_first_in_access``
+  stopped. The host samples PREADY through a clocking block. Those tests
+  (``upset_rmw_word``, ``upset_sched_repair``, ``upset_wb_funnel``,
+  ``upset_tb_crc``, and ``upset_split`` beside them) now release on the
+  falling edge by event control, and pass in both simulators. The cause in
+  the Verilator scheduler was not found, and an earlier register unit,
+  whose assertions did not look at the transfer phase, would have served
+  such a late transfer twice without a failure.
 * The decoder unit testbench builds its directed schedule with static
   methods of a class, because Verilator stopped ``dec@1`` and ``dec@2`` in
   the coverage build with a null pointer in ``add_layer`` when those
