@@ -137,9 +137,10 @@ Other checks not met
   (``upset_rmw_word``, ``upset_sched_repair``, ``upset_wb_funnel``,
   ``upset_tb_crc``, and ``upset_split`` beside them) now release on the
   falling edge by event control, and pass in both simulators. The cause in
-  the Verilator scheduler was not found, and an earlier register unit,
-  whose assertions did not look at the transfer phase, would have served
-  such a late transfer twice without a failure.
+  the Verilator scheduler was not found. By a reading of the earlier
+  register unit, whose assertions did not look at the transfer phase, it
+  would have taken such a late transfer as a second one without a
+  failure. That was not run.
 * The decoder unit testbench builds its directed schedule with static
   methods of a class, because Verilator stopped ``dec@1`` and ``dec@2`` in
   the coverage build with a null pointer in ``add_layer`` when those
