@@ -154,20 +154,22 @@ Other checks not met
   ``codec_rm_refill`` do not run in the coverage build, because they need
   the flop table that the build leaves out.
 * The cover point ``c_slot_write_held_preload`` of rate recovery (a
-  preload's chunk write held by the slot clear) is not reached by the CI
-  coverage step and is waived. No directed test for it has been written.
+  preload's chunk write held by the slot clear) is reached in the CI
+  coverage step only by ``harq_zc384_qm8`` (4 times on 4fbee9b), where
+  the preload's first chunk write meets the slot clear by the timing of
+  job control and the decoder. It was not reached on earlier RTL. No
+  directed test for it has been written.
 * ``make ci`` on two cores missed the 60 minutes that it is allowed in its
-  last measurement. ``.ci/run`` ran on a fresh clone of commit 2da8fcf
+  last measurement. ``.ci/run`` ran on a fresh clone of commit 4fbee9b
   with an empty HOME and a bare environment, held to two cores
   (``taskset -c 0,1``, so ``JOBS`` was 2) with the other six cores idle,
-  and passed (302 passed, 0 failed) in 83 min 42 s. Its steps took
-  4,720 s (the CI share of 261 tests, 7,198 CPU seconds), 2,157 s
-  (coverage), 424 s (lint), 55 s (elab) and 342 s (formal), and the
-  mutants took the rest of the run (about 300 s). The machine ran slow during that run: ``ncb_fillers_wrap``
-  took 10.9 s alone on an idle core during it, against 3.8 s earlier the
-  same day. The same steps on commit b16046a took 54 min 11 s, which is
-  also above the half hour that CI aims at. The coverage step and the
-  tests share the two cores, and lint, elab and formal run beside them.
+  and passed (308 passed, 0 failed) in 62 min 22 s. Its steps took
+  3,449 s (the CI share of 267 tests, 4,353 CPU seconds), 2,387 s
+  (coverage), 370 s (lint), 67 s (elab) and 315 s (formal), and the
+  mutants 283 s. The same steps on commit 2da8fcf took 83 min 42 s on a
+  machine that ran about 2.9 times slower. Both are above the half hour
+  that CI aims at. The coverage step and the tests share the two cores,
+  and lint, elab and formal run beside them.
 * ``upset_class_ratrec_slices`` at full size in ``make test`` drew 50 dead
   places for its live upsets on the merged flop list and hit the runner's
   limit of 1,200 s on a loaded machine (``make test JOBS=6`` at low

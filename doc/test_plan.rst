@@ -1559,16 +1559,21 @@ cover_bins_encode_ring  17 encode jobs of ``bg2_z3_crc16`` and one INVALID encod
 CI results
 ^^^^^^^^^^
 
-The coverage step of ``.ci/run`` on commit d81490c (``make coverage-ci``
-over the 47 tests of ``dv/coverage_ci.list`` in the codec build and
+The coverage step of ``.ci/run`` on commit 4fbee9b (``make coverage-ci``
+over the 48 tests of ``dv/coverage_ci.list`` in the codec build and
 ``sched@2`` of the schedule unit testbench, on two cores) passed with
-96.5 % of the lines and 93.9 % of the branches. Of the 220 user cover
-points, the 156 covergroup bins below were all hit, and 45 of the 64 cover
-properties of the RTL. The other 19 cover properties are waived by the 18
+96.3 % of the lines and 93.7 % of the branches. Of the 220 user cover
+points, the 156 covergroup bins below were all hit, and 46 of the 64 cover
+properties of the RTL. The other 18 cover properties are waived by the 17
 rules of ``dv/coverage_waivers.txt``, each with its reason. ``make
 coverage-points COV_DIR=build/cov-ci`` prints every point with its count
-and the tests that hit it. The table gives, for each covergroup, the bins
-that three tests or fewer hit in that run.
+and the tests that hit it. The tables below were taken from the CI run on
+commit d81490c, and their counts were not compared with the run on
+4fbee9b, in which ``u_fault.c_record_held`` was reached by
+``codec_ring_full`` alone (1,545 times) and
+``u_ratrec.c_slot_write_held_preload`` by ``harq_zc384_qm8`` (4 times).
+The first table gives, for each covergroup, the bins that three tests or
+fewer hit in that run.
 
 ==================================== ======== ==================================================
 cover point                          bins hit bins hit by three tests or fewer

@@ -141,11 +141,12 @@ formal one after another beside them, and the mutants last. It ends with
 the tally of every step and fails when any step fails. Its tests are the
 CI share of `dv/tests.list`: a test marked `noci` runs only outside CI, a
 campaign marked `ci:N` runs N upsets, and every other campaign runs half
-of its upsets, rounded up, unless it is marked `whole`. CI runs 261 of the
-300 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
+of its upsets, rounded up, unless it is marked `whole`. CI runs 267 of the
+319 tests. The plain copies of the top-level `@sva` tests, 11 `_random`
 copies, the codec copies of five decode-only upset tests, `codec_random`,
-`upset_class_crc_input_limit0` and the campaigns whose places a CI class
-test also draws from run only outside it, and the campaigns run 2 to 20
+`upset_class_crc_input_limit0`, the campaigns whose places a CI class
+test also draws from and, for time, 13 of the longer HARQ write-back,
+APB, random load and 96-lane pairing tests run only outside it, and the campaigns run 2 to 20
 upsets there. The CI share section of `doc/test_plan.rst` gives each group
 and size. `make test` and `make campaigns` run the whole list at full
 size. Tests start longest first by `dv/tests.times`, and the simulator
@@ -177,10 +178,10 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | DMA read rate at latency 100 | 1 beat a cycle | missed: 0.996 alone, 0.988 beside writes (seed 1, a known failure), on b92e41d | `make test ONLY=dma_rate@1` |
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure), on b92e41d | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines and 93.1 % branches on earlier RTL, in a run that failed (doc/coverage.rst); not run on the present RTL | `make coverage` |
-| line and branch coverage of rtl/, CI share | at least 90 % each | 96.5 % lines, 93.9 % branches, every unit at 90.6 % of its branches or more, 47 tests of the codec build and `sched@2` of the schedule unit testbench, on 2da8fcf | `make coverage-ci` (a step of `make ci`) |
-| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | missed: 83 min 42 s, 302 passed, 0 failed, with the other six cores idle, on 2da8fcf; the machine ran about 2.9 times slower than earlier that day (`ncb_fillers_wrap` took 10.9 s alone on an idle core during the run against 3.8 s before); 54 min 11 s on b16046a | `.ci/run` |
-| user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 201 of 220 hit, the other 19 waived by the 18 rules of `dv/coverage_waivers.txt`, on 2da8fcf | `make coverage-ci`, `make coverage-points` |
-| mutants: one-line RTL faults of `dv/mutants.tsv`, each killed by its test or proved equivalent | every row, at most two waived | 39 of 39 rows: 34 killed by their tests, 4 proved equivalent (rows 16 and 51 on b92e41d, rows 29 and 59 on 4afbf3a), 1 waived (row 56); in the CI run on 2da8fcf | `make mutants` (a step of `make ci`), `make mutants-equiv` |
+| line and branch coverage of rtl/, CI share | at least 90 % each | 96.3 % lines, 93.7 % branches, every unit at 90.8 % of its branches or more, 48 tests of the codec build and `sched@2` of the schedule unit testbench, on 4fbee9b | `make coverage-ci` (a step of `make ci`) |
+| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | missed: 62 min 22 s, 308 passed, 0 failed, with the other six cores idle, on 4fbee9b (tests 3,449 s for 267 tests, 4,353 CPU s; coverage 2,387 s; lint 370 s; elab 67 s; formal 315 s; mutants 283 s); 83 min 42 s on 2da8fcf on a machine that ran about 2.9 times slower | `.ci/run` |
+| user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 202 of 220 hit, the other 18 waived by the 17 rules of `dv/coverage_waivers.txt`, on 4fbee9b | `make coverage-ci`, `make coverage-points` |
+| mutants: one-line RTL faults of `dv/mutants.tsv`, each killed by its test or proved equivalent | every row, at most two waived | 39 of 39 rows: 34 killed by their tests, 4 proved equivalent (rows 16 and 51 on b92e41d, rows 29 and 59 on 4afbf3a), 1 waived (row 56); in the CI run on 4fbee9b | `make mutants` (a step of `make ci`), `make mutants-equiv` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone: `mnc_fault` on 4afbf3a, dispatch, statistics and the encode sequencer on 4c72428 (the job-control RTL of 4afbf3a), the watchdog, the log and the ports on 2ff2866 (their own files unchanged since, the job-control package changed); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
 
 The reference review of decoder architectures used for the decoder's shape
