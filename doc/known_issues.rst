@@ -160,13 +160,14 @@ Other checks not met
   job control and the decoder. It was not reached on earlier RTL. No
   directed test for it has been written.
 * ``make ci`` on two cores missed the 60 minutes that it is allowed in its
-  last measurement. ``.ci/run`` ran on a fresh clone of commit 4fbee9b
+  last measurement. ``.ci/run`` ran on a fresh clone of commit 4685e2f
   with an empty HOME and a bare environment, held to two cores
   (``taskset -c 0,1``, so ``JOBS`` was 2) with the other six cores idle,
-  and passed (308 passed, 0 failed) in 62 min 22 s. Its steps took
-  3,449 s (the CI share of 267 tests, 4,353 CPU seconds), 2,387 s
-  (coverage), 370 s (lint), 67 s (elab) and 315 s (formal), and the
-  mutants 283 s. The same steps on commit 2da8fcf took 83 min 42 s on a
+  and passed (308 passed, 0 failed) in 65 min 10 s. Its steps took
+  3,663 s (the CI share of 267 tests, 5,142 CPU seconds), 2,124 s
+  (coverage), 300 s (lint), 36 s (elab) and 264 s (formal), and the
+  mutants 245 s. The same run on commit 4fbee9b took 62 min 22 s, and on
+  commit 2da8fcf 83 min 42 s on a
   machine that ran about 2.9 times slower. Both are above the half hour
   that CI aims at. The coverage step and the tests share the two cores,
   and lint, elab and formal run beside them.

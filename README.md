@@ -179,7 +179,7 @@ simulator, synthesis, the router and the equivalence checker are kept in
 | rate recovery input at Zc 16 and above | 16 LLRs a cycle | missed: 15.83 at Zc 36 and Qm 1 (185 beats in 187 cycles), 16.00 in the other 19 cases (a known failure), on b92e41d | `make test ONLY=ratrec_rate@1` |
 | line and branch coverage of rtl/ | at least 90 % each | 95.5 % lines and 93.1 % branches on earlier RTL, in a run that failed (doc/coverage.rst); not run on the present RTL | `make coverage` |
 | line and branch coverage of rtl/, CI share | at least 90 % each | 96.3 % lines, 93.7 % branches, every unit at 90.8 % of its branches or more, 48 tests of the codec build and `sched@2` of the schedule unit testbench, on 4fbee9b | `make coverage-ci` (a step of `make ci`) |
-| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | missed: 62 min 22 s, 308 passed, 0 failed, with the other six cores idle, on 4fbee9b (tests 3,449 s for 267 tests, 4,353 CPU s; coverage 2,387 s; lint 370 s; elab 67 s; formal 315 s; mutants 283 s); 83 min 42 s on 2da8fcf on a machine that ran about 2.9 times slower | `.ci/run` |
+| `make ci` on a fresh clone, empty HOME, two cores (`taskset -c 0,1`) | within 60 minutes, aim half an hour | missed: 65 min 10 s, 308 passed, 0 failed, with the other six cores idle, on 4685e2f (tests 3,663 s for 267 tests, 5,142 CPU s; coverage 2,124 s; lint 300 s; elab 36 s; formal 264 s; mutants 245 s), and 62 min 22 s on 4fbee9b; 83 min 42 s on 2da8fcf on a machine that ran about 2.9 times slower | `.ci/run` |
 | user cover points: covergroup bins of the testbench and cover properties of the RTL | every one hit, or waived with its reason | 202 of 220 hit, the other 18 waived by the 17 rules of `dv/coverage_waivers.txt`, on 4fbee9b | `make coverage-ci`, `make coverage-points` |
 | mutants: one-line RTL faults of `dv/mutants.tsv`, each killed by its test or proved equivalent | every row, at most two waived | 39 of 39 rows: 34 killed by their tests, 4 proved equivalent (rows 16 and 51 on b92e41d, rows 29 and 59 on 4afbf3a), 1 waived (row 56); in the CI run on 4fbee9b | `make mutants` (a step of `make ci`), `make mutants-equiv` |
 | TMR copies survive merging | proof | kept netlist equal and merged netlist fails on every job-control controller and on job control as a whole (`mnc_fault`, 21 copies), each check run alone: `mnc_fault` on 4afbf3a, dispatch, statistics and the encode sequencer on 4c72428 (the job-control RTL of 4afbf3a), the watchdog, the log and the ports on 2ff2866 (their own files unchanged since, the job-control package changed); `make formal-tmr` not run as a whole | `make formal-tmr-kept`, `make formal-tmr-merged` |
